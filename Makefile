@@ -1,0 +1,114 @@
+# Batumi-DFE build and test
+
+SHELL := /bin/bash
+BUILD ?= build
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+JOBS ?= $(shell nproc)
+
+RTL_F := rtl/btm_dfe.f
+RTL_SRC = $(shell sed -e 's/\#.*//' $(RTL_F))
+
+# simulation flags shared by every test build
+SIM_FLAGS := --binary --timing --assert --timescale 1ns/1ps -j 4 -O3 --x-assign unique --x-initial unique \
+	-Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+	-CFLAGS -O1 -Irtl -Idv/tb -Idv/model -Idv/unit
+SIM_RUN_FLAGS := +verilator+rand+reset+2 +btm_ram_random
+
+TESTS :=
+KNOWN_FAIL :=
+
+include $(sort $(wildcard dv/unit/*/unit.mk))
+-include dv/tb/top.mk
+
+.PHONY: all ci lint elab test known-issues mutants clean help
+all: lint elab test
+
+help:
+	@echo "targets: lint elab test mutants synth pnr model clean"
+	@echo "single test: make test-NAME   tests: $(TESTS)"
+
+# every test NAME has NAME_TOP, NAME_SRC, optional NAME_BUILD (shared binary),
+# NAME_PARAMS (verilator -G), NAME_ARGS (plusargs) and NAME_CYCLES (budget)
+define test_template
+$(1)_BUILD ?= $(1)
+$(1)_BIN = $(BUILD)/sim/$$($(1)_BUILD)/V$$($(1)_TOP)
+$(BUILD)/sim/$$($(1)_BUILD)/V$$($(1)_TOP): $$($(1)_SRC) | $(BUILD)
+	@mkdir -p $(BUILD)/sim/$$($(1)_BUILD)
+	$(VERILATOR) $(SIM_FLAGS) $$($(1)_PARAMS) --top-module $$($(1)_TOP) \
+		--Mdir $(BUILD)/sim/$$($(1)_BUILD) $$(filter %.sv,$$($(1)_SRC)) \
+		> $(BUILD)/sim/$$($(1)_BUILD)/build.log 2>&1 || \
+		{ tail -40 $(BUILD)/sim/$$($(1)_BUILD)/build.log; exit 1; }
+test-$(1): $$($(1)_BIN)
+	@mkdir -p $(BUILD)/log
+	@start=$$$$(date +%s); \
+	$$($(1)_BIN) $(SIM_RUN_FLAGS) $$($(1)_ARGS) > $(BUILD)/log/$(1).log 2>&1; rc=$$$$?; \
+	secs=$$$$(( $$$$(date +%s) - start )); \
+	if [ $$$$rc -eq 0 ] && grep -q '^TEST PASSED' $(BUILD)/log/$(1).log && \
+	   ! grep -q '^%Error\|TEST FAILED' $(BUILD)/log/$(1).log; then \
+		echo "PASS $(1) ($$$${secs}s)"; echo pass > $(BUILD)/log/$(1).result; \
+	else \
+		echo "FAIL $(1) ($$$${secs}s, log $(BUILD)/log/$(1).log)"; grep -m5 'Error\|FAILED\|fatal' $(BUILD)/log/$(1).log; \
+		echo fail > $(BUILD)/log/$(1).result; \
+	fi
+endef
+
+$(foreach t,$(TESTS),$(eval $(call test_template,$(t))))
+
+$(BUILD):
+	@mkdir -p $(BUILD)
+
+# listed known failures run in their own target and never fail the build
+RUN_TESTS = $(filter-out $(KNOWN_FAIL),$(TESTS))
+
+test:
+	@mkdir -p $(BUILD)/log; rm -f $(BUILD)/log/*.result
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(RUN_TESTS)) || true
+	@pass=0; fail=0; \
+	for t in $(RUN_TESTS); do \
+		r=$$(cat $(BUILD)/log/$$t.result 2>/dev/null || echo "not run"); \
+		if [ "$$r" = pass ]; then pass=$$((pass+1)); else fail=$$((fail+1)); echo "failed: $$t ($$r)"; fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
+
+known-issues:
+	@mkdir -p $(BUILD)/log
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(KNOWN_FAIL)) > /dev/null 2>&1 || true
+	@for t in $(KNOWN_FAIL); do \
+		r=$$(cat $(BUILD)/log/$$t.result 2>/dev/null || echo "not run"); \
+		if [ "$$r" = pass ]; then echo "known issue test now passes: $$t"; \
+		else echo "known issue test still fails: $$t ($$r)"; fi; \
+	done
+
+# lint: verilator -Wall and slang on each shipped build, waivers in rtl/lint/
+LINT_BUILDS := default small single
+lint_default_PARAMS :=
+lint_small_PARAMS := -GNumChannels=3 -GNumModulators=2 -GMaxTaps=64
+lint_single_PARAMS := -GNumChannels=1 -GNumModulators=1 -GMaxTaps=64
+
+lint:
+	@set -e; for b in $(LINT_BUILDS); do \
+		case $$b in default) p="$(lint_default_PARAMS)";; small) p="$(lint_small_PARAMS)";; single) p="$(lint_single_PARAMS)";; esac; \
+		echo "verilator -Wall $$b $$p"; \
+		$(VERILATOR) --lint-only -Wall --top-module btm_dfe $$p rtl/lint/waivers.vlt $(RTL_SRC); \
+		echo "slang $$b $$p"; \
+		$(SLANG) -q --top btm_dfe $$p $(RTL_SRC) -Wextra; \
+	done
+	@echo "verible-verilog-format --verify rtl/"
+	@verible-verilog-format --verify $$(ls rtl/*.sv | grep -v btm_coef_pkg.sv)
+	@echo "lint passed"
+
+# elab: yosys reads the whole design, no latch, loop, undriven or multiply driven net
+elab: | $(BUILD)
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab.log -p "read_slang -D SYNTHESIS --top btm_dfe $(RTL_SRC); \
+		script syn/elab.ys"
+	@echo "elab passed"
+
+# everything CI runs, in one command
+ci: lint elab test known-issues
+
+clean:
+	rm -rf $(BUILD)

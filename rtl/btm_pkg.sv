@@ -1,0 +1,287 @@
+package btm_pkg;
+
+  // clock and modulator timing
+  localparam int unsigned CyclesPerPeriod = 400;
+  localparam int unsigned PeriodsPerWord = 16;
+  localparam int unsigned CyclesPerWord = CyclesPerPeriod * PeriodsPerWord;
+  localparam int unsigned CyclesPerMs = 409_600;
+  localparam int unsigned HalfPeriod = CyclesPerPeriod / 2;
+
+  // build limits
+  localparam int unsigned MaxChannels = 128;
+  localparam int unsigned MaxModulators = 2;
+  localparam int unsigned MaxStreams = MaxChannels * MaxModulators;
+  localparam int unsigned MaxTapsLimit = 256;
+  localparam int unsigned MinTaps = 64;
+
+  // widths
+  localparam int unsigned ChannelW = 7;
+  localparam int unsigned StreamW = 8;
+  localparam int unsigned SampleW = 24;
+  localparam int unsigned WordW = 16;
+  localparam int unsigned RateW = 3;
+  localparam int unsigned MaxRate = 4;
+  localparam int unsigned PhaseW = 9;
+  localparam int unsigned TapsW = 9;
+  localparam int unsigned CoefW = 24;
+  localparam int unsigned PulsePeriodW = 10;
+  localparam int unsigned LabelW = 32;
+  localparam int unsigned IndexW = 32;
+  localparam int unsigned CycleW = 64;
+  localparam int unsigned GroupDelayW = 24;
+  localparam int unsigned BankDelayW = 24;
+  localparam int unsigned HealthW = 4;
+
+  localparam logic signed [SampleW-1:0] SampleMax = 24'sh7f_ffff;
+  localparam logic signed [SampleW-1:0] SampleMin = -24'sh80_0000;
+
+  // defaults
+  localparam logic [PhaseW-1:0] DefaultPhaseOffset = 9'd200;
+  localparam logic [PulsePeriodW-1:0] DefaultPulsePeriodMs = 10'd1000;
+  localparam logic [31:0] DefaultWindow = 32'd40_960;
+  localparam logic [7:0] DefaultMissLimit = 8'd3;
+
+  // sample stream between engines
+  typedef logic signed [SampleW-1:0] sample_t;
+
+  typedef struct packed {
+    logic invalid;
+    logic test;
+    logic unstable;
+    logic clip;
+  } sample_flags_t;
+
+  localparam sample_flags_t NoFlags = '0;
+
+  typedef struct packed {
+    logic [StreamW-1:0] stream;
+    sample_t            sample;
+    sample_flags_t      flags;
+    logic               generation;
+  } stream_sample_t;
+
+  // packed modulator word, bit 0 is the earliest bit
+  typedef struct packed {
+    logic [StreamW-1:0] stream;
+    logic [WordW-1:0]   bits;
+    logic               unstable;
+    logic               generation;
+  } mod_word_t;
+
+  // time tag carried in-band after the resampler
+  typedef struct packed {
+    logic [LabelW-1:0] label;
+    logic [IndexW-1:0] index;
+    logic              epoch;
+    logic              settling;
+    logic              locked;
+    logic              holdover;
+    logic              slewing;
+    logic              step;
+  } tick_tag_t;
+
+  // grid side stream sample (H6 output and pair input)
+  typedef struct packed {
+    logic [StreamW-1:0] stream;
+    sample_t            sample;
+    sample_flags_t      flags;
+    logic               generation;
+    tick_tag_t          tag;
+  } grid_sample_t;
+
+  typedef enum logic [1:0] {
+    SourceA         = 2'd0,
+    SourceB         = 2'd1,
+    SourceAverage   = 2'd2,
+    SourceCrossfade = 2'd3
+  } pair_source_e;
+
+  typedef struct packed {
+    logic         pair_settling;
+    pair_source_e source;
+  } pair_status_t;
+
+  // per channel sample after the combiner and after the final filter
+  typedef struct packed {
+    logic [ChannelW-1:0] channel;
+    sample_t             sample;
+    sample_flags_t       flags;
+    pair_status_t        pair;
+    logic                generation;
+    tick_tag_t           tag;
+  } channel_sample_t;
+
+  // pulse event from the time base
+  typedef struct packed {
+    logic [LabelW-1:0] label;
+    logic [CycleW-1:0] timestamp;
+    logic              predicted;
+  } pulse_t;
+
+  // configuration applied at the epoch
+  typedef struct packed {
+    logic                    run;
+    logic [RateW-1:0]        rate;
+    logic                    bank;
+    logic [PhaseW-1:0]       phase_offset;
+    logic [PulsePeriodW-1:0] pulse_period_ms;
+    logic [LabelW-1:0]       epoch_label;
+    logic                    generation;
+  } cfg_t;
+
+  typedef enum logic {
+    ModeLinear  = 1'b0,
+    ModeMinimum = 1'b1
+  } fir_mode_e;
+
+  // final filter bank settings, loaded with the bank
+  typedef struct packed {
+    fir_mode_e             mode;
+    logic [TapsW-1:0]      length;
+    logic [BankDelayW-1:0] delay;
+  } bank_cfg_t;
+
+  // modulator interface static settings
+  typedef struct packed {
+    logic [PhaseW-1:0] capture_a;
+    logic [PhaseW-1:0] capture_b;
+  } capture_cfg_t;
+
+  typedef struct packed {
+    logic [15:0] run_limit;
+    logic [7:0]  density_window;
+    logic [11:0] density_low;
+    logic [11:0] density_high;
+    logic [15:0] reset_width;
+    logic [15:0] blanking;
+    logic        auto_reset;
+  } inst_cfg_t;
+
+  // combiner settings
+  typedef struct packed {
+    logic [15:0] crossfade_length;
+    logic [23:0] disagree_limit;
+    logic [15:0] disagree_time;
+  } pair_cfg_t;
+
+  // coefficient write port from the registers to an engine
+  typedef struct packed {
+    logic [1:0]  target;
+    logic [7:0]  addr;
+    logic [CoefW-1:0] data;
+  } coef_write_t;
+
+  localparam logic [1:0] CoefTargetBank0 = 2'd0;
+  localparam logic [1:0] CoefTargetBank1 = 2'd1;
+  localparam logic [1:0] CoefTargetPrototype = 2'd2;
+
+  // interrupt sources
+  typedef enum int unsigned {
+    IrqPulse         = 0,
+    IrqApplyDone     = 1,
+    IrqConfigError   = 2,
+    IrqCrcError      = 3,
+    IrqGlitch        = 4,
+    IrqMissedPulse   = 5,
+    IrqHoldover      = 6,
+    IrqStep          = 7,
+    IrqInstability   = 8,
+    IrqPairFallback  = 9,
+    IrqGap           = 10,
+    IrqInternalError = 11
+  } irq_source_e;
+
+  localparam int unsigned IrqCount = 12;
+
+  // internal queue overrun sources
+  typedef enum int unsigned {
+    OverrunModif    = 0,
+    OverrunSinc     = 1,
+    OverrunDroop    = 2,
+    OverrunHalfband = 3,
+    OverrunPair     = 4,
+    OverrunFinal    = 5,
+    OverrunFramer   = 6
+  } overrun_source_e;
+
+  localparam int unsigned OverrunCount = 7;
+
+  // register map, byte addresses
+  localparam int unsigned AddrW = 12;
+
+  localparam logic [AddrW-1:0] RegId = 12'h000;
+  localparam logic [AddrW-1:0] RegBuild = 12'h004;
+  localparam logic [AddrW-1:0] RegCtrl = 12'h008;
+  localparam logic [AddrW-1:0] RegApplyLabel = 12'h00c;
+  localparam logic [AddrW-1:0] RegShRun = 12'h010;
+  localparam logic [AddrW-1:0] RegShRate = 12'h014;
+  localparam logic [AddrW-1:0] RegShBank = 12'h018;
+  localparam logic [AddrW-1:0] RegShPhase = 12'h01c;
+  localparam logic [AddrW-1:0] RegShPulsePeriod = 12'h020;
+  localparam logic [AddrW-1:0] RegActive0 = 12'h024;
+  localparam logic [AddrW-1:0] RegActive1 = 12'h028;
+  localparam logic [AddrW-1:0] RegStatus = 12'h030;
+  localparam logic [AddrW-1:0] RegIrqStatus = 12'h034;
+  localparam logic [AddrW-1:0] RegIrqEnable = 12'h038;
+  localparam logic [AddrW-1:0] RegErrorInfo = 12'h03c;
+  localparam logic [AddrW-1:0] RegCycleLo = 12'h040;
+  localparam logic [AddrW-1:0] RegCycleHi = 12'h044;
+  localparam logic [AddrW-1:0] RegTimestampLo = 12'h048;
+  localparam logic [AddrW-1:0] RegTimestampHi = 12'h04c;
+  localparam logic [AddrW-1:0] RegLastLabel = 12'h050;
+  localparam logic [AddrW-1:0] RegNextLabel = 12'h054;
+  localparam logic [AddrW-1:0] RegWindow = 12'h058;
+  localparam logic [AddrW-1:0] RegMissLimit = 12'h05c;
+  localparam logic [AddrW-1:0] RegGlitchCount = 12'h060;
+  localparam logic [AddrW-1:0] RegMissedCount = 12'h064;
+  localparam logic [AddrW-1:0] RegTimeStatus = 12'h068;
+  localparam logic [AddrW-1:0] RegCapture = 12'h080;
+  localparam logic [AddrW-1:0] RegInstRunLimit = 12'h084;
+  localparam logic [AddrW-1:0] RegInstDensityWindow = 12'h088;
+  localparam logic [AddrW-1:0] RegInstDensityLimits = 12'h08c;
+  localparam logic [AddrW-1:0] RegResetWidth = 12'h090;
+  localparam logic [AddrW-1:0] RegBlanking = 12'h094;
+  localparam logic [AddrW-1:0] RegResetCtrl = 12'h098;
+  localparam logic [AddrW-1:0] RegResetPulse = 12'h09c;
+  localparam logic [AddrW-1:0] RegInstabilityCount = 12'h0a0;
+  localparam logic [AddrW-1:0] RegInstabilityLast = 12'h0a4;
+  localparam logic [AddrW-1:0] RegPairCrossfade = 12'h0b0;
+  localparam logic [AddrW-1:0] RegPairDisagreeLimit = 12'h0b4;
+  localparam logic [AddrW-1:0] RegPairDisagreeTime = 12'h0b8;
+  localparam logic [AddrW-1:0] RegBank0Cfg = 12'h100;
+  localparam logic [AddrW-1:0] RegBank0Delay = 12'h104;
+  localparam logic [AddrW-1:0] RegBank1Cfg = 12'h108;
+  localparam logic [AddrW-1:0] RegBank1Delay = 12'h10c;
+  localparam logic [AddrW-1:0] RegCoefSelect = 12'h110;
+  localparam logic [AddrW-1:0] RegCoefData = 12'h114;
+  localparam logic [AddrW-1:0] RegCoefAddr = 12'h118;
+  localparam logic [AddrW-1:0] RegCoefCrc = 12'h11c;
+  localparam logic [AddrW-1:0] RegCoefCheck = 12'h120;
+  localparam logic [AddrW-1:0] RegCoefCrcActual = 12'h124;
+  localparam logic [AddrW-1:0] RegGapCount = 12'h140;
+  localparam logic [AddrW-1:0] RegConfigErrorCount = 12'h144;
+  localparam logic [AddrW-1:0] RegRecordCount = 12'h148;
+  localparam logic [AddrW-1:0] RegCounterClear = 12'h14c;
+  localparam logic [AddrW-1:0] RegGroupDelayBase = 12'h400;
+
+  localparam logic [31:0] BlockId = 32'h4254_4d01;
+
+  // output record layout
+  localparam logic [7:0] RecordFormat = 8'h01;
+  localparam int unsigned HeaderBeats = 2;
+  localparam int unsigned RecordsInFifo = 32;
+
+  function automatic int unsigned record_beats(input int unsigned channels);
+    return HeaderBeats + (channels + 7) / 8 + (channels + 1) / 2;
+  endfunction
+
+  // records per pulse interval, zero when not whole
+  function automatic int unsigned records_per_pulse(input int unsigned period_ms,
+                                                    input int unsigned rate);
+    int unsigned quarter_ms;
+    quarter_ms = period_ms * 4;
+    if ((quarter_ms & ((32'd1 << rate) - 1)) != 0) return 0;
+    return quarter_ms >> rate;
+  endfunction
+
+endpackage
