@@ -23,7 +23,7 @@ KNOWN_FAIL :=
 include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/tb/top.mk
 
-.PHONY: all ci lint elab test known-issues mutants clean help
+.PHONY: all ci lint elab test known-issues mutants synth pnr clean help
 all: lint elab test
 
 help:
@@ -106,6 +106,20 @@ elab: | $(BUILD)
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab.log -p "read_slang -D SYNTHESIS --top btm_dfe $(RTL_SRC); \
 		script syn/elab.ys"
 	@echo "elab passed"
+
+# asap7 flow, outside CI: synth at full size, pnr at the reduced size below
+PNR_PARAMS ?= NumChannels 2 NumModulators 2 MaxTaps 64
+FLOW_RUN = @test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }; \
+	mkdir -p $(BUILD)/flow/$(1) && cd $(BUILD)/flow/$(1) && TMPDIR=/tmp \
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk BTM_ROOT=$(CURDIR) \
+	NUM_CORES=$(JOBS) $(2)
+
+synth:
+	$(call FLOW_RUN,full,synth)
+	$(call FLOW_RUN,full,floorplan)
+
+pnr:
+	$(call FLOW_RUN,reduced,VERILOG_TOP_PARAMS="$(PNR_PARAMS)" finish)
 
 # everything CI runs, in one command
 ci: lint elab test known-issues

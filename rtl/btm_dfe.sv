@@ -279,7 +279,7 @@ module btm_dfe
 
   // no resampler yet: H(r+1) outputs go straight back in as H6 jobs, untagged
   assign hb_grid_in_valid = hb_local_valid;
-  assign hb_local_ready = hb_grid_in_ready;
+  assign hb_local_ready   = hb_grid_in_ready;
   always_comb begin
     hb_grid_in_sample = '0;
     hb_grid_in_sample.stream = hb_local_sample.stream;

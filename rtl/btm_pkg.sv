@@ -55,7 +55,7 @@ package btm_pkg;
 
   typedef struct packed {
     logic [StreamW-1:0] stream;
-    sample_t            sample;
+    sample_t sample;
     sample_flags_t      flags;
     logic               generation;
   } stream_sample_t;
@@ -83,7 +83,7 @@ package btm_pkg;
   // grid side stream sample (H6 output and pair input)
   typedef struct packed {
     logic [StreamW-1:0] stream;
-    sample_t            sample;
+    sample_t sample;
     sample_flags_t      flags;
     logic               generation;
     tick_tag_t          tag;
@@ -104,7 +104,7 @@ package btm_pkg;
   // per channel sample after the combiner and after the final filter
   typedef struct packed {
     logic [ChannelW-1:0] channel;
-    sample_t             sample;
+    sample_t sample;
     sample_flags_t       flags;
     pair_status_t        pair;
     logic                generation;
@@ -166,8 +166,8 @@ package btm_pkg;
 
   // coefficient write port from the registers to an engine
   typedef struct packed {
-    logic [1:0]  target;
-    logic [7:0]  addr;
+    logic [1:0] target;
+    logic [7:0] addr;
     logic [CoefW-1:0] data;
   } coef_write_t;
 

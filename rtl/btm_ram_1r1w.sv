@@ -1,6 +1,6 @@
 module btm_ram_1r1w #(
-    parameter int unsigned Depth = 256,
-    parameter int unsigned Width = 32,
+    parameter  int unsigned Depth = 256,
+    parameter  int unsigned Width = 32,
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk,
@@ -13,8 +13,19 @@ module btm_ram_1r1w #(
 );
 
   localparam int unsigned FillW = ((Width + 31) / 32) * 32;
+  localparam int unsigned MaxRegfileBits = 4096;
 
-  logic [Width-1:0] mem[Depth];
+  // the PDK's macros are single-port, so a two-port array must stay small enough for flops
+  if (Depth * Width > MaxRegfileBits) begin : g_too_large
+    $error(
+        "btm_ram_1r1w: %0d x %0d bits exceeds %0d bits, use btm_ram_sp banks",
+        Depth,
+        Width,
+        MaxRegfileBits
+    );
+  end
+
+  logic [Width-1:0] mem         [Depth];
   logic [Width-1:0] macro_rdata;
   logic             read_q;
 

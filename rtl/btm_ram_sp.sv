@@ -1,6 +1,6 @@
 module btm_ram_sp #(
-    parameter int unsigned Depth = 256,
-    parameter int unsigned Width = 32,
+    parameter  int unsigned Depth = 256,
+    parameter  int unsigned Width = 32,
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk,

@@ -1,0 +1,29 @@
+# OpenROAD flow settings for btm_dfe on ASAP7
+export PLATFORM = asap7
+export DESIGN_NAME = btm_dfe
+export DESIGN_NICKNAME ?= btm_dfe
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export VERILOG_DEFINES = -D BTM_ASAP7
+export VERILOG_FILES = $(shell sed -e 's/\#.*//' -e 's|^|$(BTM_ROOT)/|' $(BTM_ROOT)/rtl/btm_dfe.f) \
+	$(foreach m,$(BTM_MACROS),$(wildcard $(PLATFORM_DIR)/verilog/$(m).sv $(PLATFORM_DIR)/verilog/$(m).v))
+export SDC_FILE = $(BTM_ROOT)/syn/constraint.sdc
+
+# reduced sizes for layout, set by the Makefile's pnr target
+export VERILOG_TOP_PARAMS ?=
+
+BTM_MACROS = fakeram7_64x256 fakeram7_128x64 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39
+export ADDITIONAL_LEFS = $(foreach m,$(BTM_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(BTM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+export ADDER_MAP_FILE :=
