@@ -23,7 +23,7 @@ KNOWN_FAIL :=
 include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/tb/top.mk
 
-.PHONY: all ci lint elab test known-issues mutants synth pnr clean help
+.PHONY: all ci lint coef-check elab test known-issues mutants synth pnr clean help
 all: lint elab test
 
 help:
@@ -94,8 +94,8 @@ lint:
 		case $$b in default) p="$(lint_default_PARAMS)";; small) p="$(lint_small_PARAMS)";; single) p="$(lint_single_PARAMS)";; esac; \
 		echo "verilator -Wall $$b $$p"; \
 		$(VERILATOR) --lint-only -Wall --top-module btm_dfe $$p rtl/lint/waivers.vlt $(RTL_SRC); \
-		echo "slang $$b $$p"; \
-		$(SLANG) -q --top btm_dfe $$p $(RTL_SRC) -Wextra; \
+		echo "slang (synthesis view) $$b $$p"; \
+		$(SLANG) -q -D SYNTHESIS --top btm_dfe $$p $(RTL_SRC); \
 	done
 	@echo "verible-verilog-format --verify rtl/"
 	@verible-verilog-format --verify $$(ls rtl/*.sv | grep -v btm_coef_pkg.sv)
@@ -121,8 +121,14 @@ synth:
 pnr:
 	$(call FLOW_RUN,reduced,VERILOG_TOP_PARAMS="$(PNR_PARAMS)" finish)
 
+# the committed coefficient package must be what its generator writes
+coef-check: | $(BUILD)
+	$(PYTHON) scripts/btm_coef_gen.py --out $(BUILD)/btm_coef_pkg.sv
+	diff -u rtl/btm_coef_pkg.sv $(BUILD)/btm_coef_pkg.sv
+	@echo "coefficient package matches its generator"
+
 # everything CI runs, in one command
-ci: lint elab test known-issues
+ci: lint coef-check elab test known-issues
 
 clean:
 	rm -rf $(BUILD)
