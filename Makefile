@@ -31,16 +31,24 @@ help:
 	@echo "single test: make test-NAME   tests: $(TESTS)"
 
 # every test NAME has NAME_TOP, NAME_SRC, optional NAME_BUILD (shared binary),
-# NAME_PARAMS (verilator -G), NAME_ARGS (plusargs) and NAME_CYCLES (budget)
+# NAME_PARAMS (verilator -G), NAME_ARGS (plusargs) and NAME_CYCLES (budget);
+# tests that share a build take top, sources and parameters from the first of them
+$(foreach t,$(TESTS),$(eval $(t)_BUILD ?= $(t)))
+BUILD_KEYS := $(sort $(foreach t,$(TESTS),$($(t)_BUILD)))
+$(foreach b,$(BUILD_KEYS),$(eval BUILD_FIRST_$(b) := \
+	$(firstword $(foreach t,$(TESTS),$(if $(filter $(b),$($(t)_BUILD)),$(t))))))
+
+define build_template
+$(BUILD)/sim/$(1)/V$$($$(BUILD_FIRST_$(1))_TOP): $$($$(BUILD_FIRST_$(1))_SRC) | $(BUILD)
+	@mkdir -p $(BUILD)/sim/$(1)
+	$(VERILATOR) $(SIM_FLAGS) $$($$(BUILD_FIRST_$(1))_PARAMS) --top-module $$($$(BUILD_FIRST_$(1))_TOP) \
+		--Mdir $(BUILD)/sim/$(1) $$(filter %.sv,$$($$(BUILD_FIRST_$(1))_SRC)) \
+		> $(BUILD)/sim/$(1)/build.log 2>&1 || \
+		{ tail -40 $(BUILD)/sim/$(1)/build.log; exit 1; }
+endef
+
 define test_template
-$(1)_BUILD ?= $(1)
 $(1)_BIN = $(BUILD)/sim/$$($(1)_BUILD)/V$$($(1)_TOP)
-$(BUILD)/sim/$$($(1)_BUILD)/V$$($(1)_TOP): $$($(1)_SRC) | $(BUILD)
-	@mkdir -p $(BUILD)/sim/$$($(1)_BUILD)
-	$(VERILATOR) $(SIM_FLAGS) $$($(1)_PARAMS) --top-module $$($(1)_TOP) \
-		--Mdir $(BUILD)/sim/$$($(1)_BUILD) $$(filter %.sv,$$($(1)_SRC)) \
-		> $(BUILD)/sim/$$($(1)_BUILD)/build.log 2>&1 || \
-		{ tail -40 $(BUILD)/sim/$$($(1)_BUILD)/build.log; exit 1; }
 test-$(1): $$($(1)_BIN)
 	@mkdir -p $(BUILD)/log
 	@start=$$$$(date +%s); \
@@ -55,6 +63,7 @@ test-$(1): $$($(1)_BIN)
 	fi
 endef
 
+$(foreach b,$(BUILD_KEYS),$(eval $(call build_template,$(b))))
 $(foreach t,$(TESTS),$(eval $(call test_template,$(t))))
 
 $(BUILD):

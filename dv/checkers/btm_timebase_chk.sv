@@ -1,0 +1,162 @@
+module btm_timebase_chk
+  import btm_pkg::*;
+(
+    input logic                clk,
+    input logic                rst_ni,
+    input logic   [CycleW-1:0] cycle_o,
+    input logic   [PhaseW-1:0] mod_phase_o,
+    input logic   [      31:0] mod_period_o,
+    input logic                pulse_valid_o,
+    input pulse_t              pulse_o,
+    input logic                glitch_o,
+    input logic                missed_o,
+    input logic                holdover_o,
+    input logic                tracking_o,
+    input logic                holdover_enter_o,
+    input logic   [      31:0] period_i,
+    input logic   [      31:0] window_low_i,
+    input logic   [      31:0] window_high_i
+);
+
+  localparam logic [PhaseW-1:0] LastPhase = PhaseW'(CyclesPerPeriod - 1);
+  localparam logic [CycleW-1:0] PulseLatency = CycleW'(4);
+
+  // history
+  logic [2:0] settled_q;
+  logic last_valid_q;
+  logic [CycleW-1:0] last_stamp_q;
+  logic [CycleW-1:0] spacing;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settled_q <= '0;
+    end else if (settled_q != 3'd7) begin
+      settled_q <= settled_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_valid_q <= 1'b0;
+      last_stamp_q <= '0;
+    end else if (pulse_valid_o) begin
+      last_valid_q <= 1'b1;
+      last_stamp_q <= pulse_o.timestamp;
+    end
+  end
+
+  assign spacing = pulse_o.timestamp - last_stamp_q;
+
+  // counters
+  counter_steps_by_one :
+  assert property (@(posedge clk) disable iff (!rst_ni) (settled_q != '0) |-> (cycle_o == $past(
+      cycle_o
+  ) + 1'b1));
+
+  phase_in_range :
+  assert property (@(posedge clk) disable iff (!rst_ni) mod_phase_o <= LastPhase);
+
+  phase_steps :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    (settled_q != '0) |->
+      (mod_phase_o == (($past(
+      mod_phase_o
+  ) == LastPhase) ? '0 : $past(
+      mod_phase_o
+  ) + 1'b1)));
+
+  period_steps_on_wrap :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    (settled_q != '0) |->
+      (mod_period_o == $past(
+      mod_period_o
+  ) + (($past(
+      mod_phase_o
+  ) == LastPhase) ? 32'd1 : 32'd0)));
+
+  // strobes
+  pulse_strobe_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_ni) pulse_valid_o |=> !pulse_valid_o);
+
+  glitch_strobe_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_ni) glitch_o |=> !glitch_o);
+
+  missed_strobe_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_ni) missed_o |=> !missed_o);
+
+  enter_strobe_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_ni) holdover_enter_o |=> !holdover_enter_o);
+
+  missed_is_predicted_pulse :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    missed_o == (pulse_valid_o && pulse_o.predicted));
+
+  // states
+  states_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_ni) !(holdover_o && tracking_o));
+
+  enter_starts_holdover :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    (settled_q != '0) |-> (holdover_enter_o == (holdover_o && !$past(
+      holdover_o
+  ))));
+
+  enter_with_missed :
+  assert property (@(posedge clk) disable iff (!rst_ni) holdover_enter_o |-> missed_o);
+
+  glitch_only_while_tracking :
+  assert property (@(posedge clk) disable iff (!rst_ni) glitch_o |-> ((settled_q != '0) && $past(
+      tracking_o
+  )));
+
+  holdover_leaves_on_pulse :
+  assert property (@(posedge clk) disable iff (!rst_ni) ((settled_q != '0) && $past(
+      holdover_o
+  ) && !holdover_o) |-> (pulse_valid_o && !pulse_o.predicted && tracking_o));
+
+  // one pulse per interval
+  accepted_pulse_latency :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    (pulse_valid_o && !pulse_o.predicted) |-> (cycle_o == pulse_o.timestamp + PulseLatency));
+
+  stamps_increase :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    (pulse_valid_o && last_valid_q) |-> ((spacing != '0) && !spacing[CycleW-1]));
+
+  accepted_inside_window :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    (pulse_valid_o && !pulse_o.predicted && last_valid_q && (settled_q > 3'd2) &&
+     $past(
+      tracking_o
+  )) |-> ((spacing >= CycleW'($past(
+      window_low_i, 2
+  ))) && (spacing <= CycleW'($past(
+      window_high_i, 2
+  )))));
+
+  stand_in_one_period :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    (pulse_valid_o && pulse_o.predicted && (settled_q > 3'd2)) |->
+      (last_valid_q && (spacing == CycleW'($past(
+      period_i, 2
+  )))));
+
+endmodule
+
+bind btm_timebase btm_timebase_chk u_timebase_chk (
+    .clk             (clk),
+    .rst_ni          (rst_ni),
+    .cycle_o         (cycle_o),
+    .mod_phase_o     (mod_phase_o),
+    .mod_period_o    (mod_period_o),
+    .pulse_valid_o   (pulse_valid_o),
+    .pulse_o         (pulse_o),
+    .glitch_o        (glitch_o),
+    .missed_o        (missed_o),
+    .holdover_o      (holdover_o),
+    .tracking_o      (tracking_o),
+    .holdover_enter_o(holdover_enter_o),
+    .period_i        (u_tracker.period_q),
+    .window_low_i    (u_tracker.window_low_q),
+    .window_high_i   (u_tracker.window_high_q)
+);

@@ -1,0 +1,166 @@
+module btm_timebase
+  import btm_pkg::*;
+#(
+    // counter value at reset, nonzero only in unit tests of the half wrap
+    parameter logic [CycleW-1:0] CycleStart = '0
+) (
+    input  logic                clk,
+    input  logic                rst_ni,
+    input  logic                timepulse_i,
+    input  cfg_t                cfg_i,
+    input  logic   [      31:0] window_i,
+    input  logic   [       7:0] miss_limit_i,
+    input  logic                next_label_valid_i,
+    input  logic   [LabelW-1:0] next_label_i,
+    output logic   [CycleW-1:0] cycle_o,
+    output logic   [PhaseW-1:0] mod_phase_o,
+    output logic   [      31:0] mod_period_o,
+    output logic                pulse_valid_o,
+    output pulse_t              pulse_o,
+    output logic                glitch_o,
+    output logic                missed_o,
+    output logic                holdover_o,
+    output logic                tracking_o,
+    output logic                holdover_enter_o
+);
+
+  localparam int unsigned PeriodX25W = PulsePeriodW + 5;
+  localparam int unsigned MsShift = 14;
+  localparam logic [PulsePeriodW-1:0] ShortestPeriodMs = PulsePeriodW'(1);
+
+  logic [CycleW-1:0] cycle;
+  logic edge_valid;
+  logic [CycleW-1:0] edge_stamp;
+  logic edge_next;
+
+  logic [PulsePeriodW-1:0] period_ms_q;
+  logic [PeriodX25W-1:0] period_x24_q;
+  logic [PulsePeriodW-1:0] period_x1_q;
+  logic [PeriodX25W-1:0] period_x25_q;
+  logic [31:0] period_cycles;
+
+  logic event_valid;
+  logic [CycleW-1:0] event_stamp;
+  logic event_predicted;
+  logic event_glitch;
+  logic event_missed;
+  logic event_holdover_enter;
+  logic state_tracking;
+  logic state_holdover;
+
+  logic label_pending_q;
+  logic [LabelW-1:0] label_written_q;
+  logic [LabelW-1:0] label_last_q;
+  logic [LabelW-1:0] label_next;
+  logic cfg_unused;
+
+  btm_cycle_counter #(
+      .StartValue(CycleStart)
+  ) u_counter (
+      .clk         (clk),
+      .rst_ni      (rst_ni),
+      .cycle_o     (cycle),
+      .mod_phase_o (mod_phase_o),
+      .mod_period_o(mod_period_o)
+  );
+
+  btm_pulse_frontend u_frontend (
+      .clk         (clk),
+      .rst_ni      (rst_ni),
+      .timepulse_i (timepulse_i),
+      .cycle_i     (cycle),
+      .edge_valid_o(edge_valid),
+      .edge_stamp_o(edge_stamp),
+      .edge_next_o (edge_next)
+  );
+
+  // only the pulse period is used here
+  assign cfg_unused = ^cfg_i;
+
+  // nominal period, 409,600 cycles per ms is 25 x 2^14
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      period_ms_q  <= ShortestPeriodMs;
+      period_x24_q <= '0;
+      period_x1_q  <= '0;
+      period_x25_q <= '0;
+    end else begin
+      period_ms_q  <= (cfg_i.pulse_period_ms == '0) ? ShortestPeriodMs : cfg_i.pulse_period_ms;
+      period_x24_q <= (PeriodX25W'(period_ms_q) << 4) + (PeriodX25W'(period_ms_q) << 3);
+      period_x1_q  <= period_ms_q;
+      period_x25_q <= period_x24_q + PeriodX25W'(period_x1_q);
+    end
+  end
+
+  assign period_cycles = 32'(period_x25_q) << MsShift;
+
+  btm_pulse_tracker u_tracker (
+      .clk              (clk),
+      .rst_ni           (rst_ni),
+      .edge_valid_i     (edge_valid),
+      .edge_stamp_i     (edge_stamp),
+      .edge_next_i      (edge_next),
+      .period_i         (period_cycles),
+      .window_i         (window_i),
+      .miss_limit_i     (miss_limit_i),
+      .event_valid_o    (event_valid),
+      .event_stamp_o    (event_stamp),
+      .event_predicted_o(event_predicted),
+      .glitch_o         (event_glitch),
+      .missed_o         (event_missed),
+      .holdover_enter_o (event_holdover_enter),
+      .tracking_o       (state_tracking),
+      .holdover_o       (state_holdover)
+  );
+
+  // pulse label
+  // A NEXT_LABEL write sampled on the same edge as the pulse goes to that pulse.
+  assign label_next = next_label_valid_i ? next_label_i :
+      label_pending_q ? label_written_q : label_last_q + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      label_pending_q <= 1'b0;
+      label_written_q <= '0;
+      label_last_q <= '1;
+    end else if (event_valid) begin
+      label_pending_q <= 1'b0;
+      label_last_q <= label_next;
+    end else if (next_label_valid_i) begin
+      label_pending_q <= 1'b1;
+      label_written_q <= next_label_i;
+    end
+  end
+
+  // outputs
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pulse_valid_o <= 1'b0;
+      glitch_o <= 1'b0;
+      missed_o <= 1'b0;
+      holdover_enter_o <= 1'b0;
+      tracking_o <= 1'b0;
+      holdover_o <= 1'b0;
+    end else begin
+      pulse_valid_o <= event_valid;
+      glitch_o <= event_glitch;
+      missed_o <= event_missed;
+      holdover_enter_o <= event_holdover_enter;
+      tracking_o <= state_tracking;
+      holdover_o <= state_holdover;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pulse_o <= '0;
+    end else if (event_valid) begin
+      pulse_o.label <= label_next;
+      pulse_o.timestamp <= event_stamp;
+      pulse_o.predicted <= event_predicted;
+    end
+  end
+
+  assign cycle_o = cycle;
+
+endmodule
