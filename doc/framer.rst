@@ -1,0 +1,214 @@
+Framer
+======
+
+``btm_framer`` collects the C channel samples of each output instant into one record, stores the
+record in an SRAM FIFO and sends it whole on the AXI4-Stream master. The record format is the one in
+the interface document (Output records), with R = HeaderBeats + ceil(C / 8) + ceil(C / 2) beats of 64
+bits. The FIFO holds RecordsInFifo = 32 records, which is 8 ms at 0.25 ms intervals.
+
+Space for a whole record is reserved when its first sample arrives, and the record becomes visible to
+the stream side (published) only when all of its beats are written. A record that does not fit at its
+first sample is dropped whole. Its samples are still accepted and discarded, ``gap_o`` strobes, and the
+gap count of the next record written tells the host how many records were lost. Nothing else ever
+drops a sample.
+
+Ports and parameters
+--------------------
+
+===========  =======  ========  ==========================================
+Parameter    Default  Range     Meaning
+===========  =======  ========  ==========================================
+NumChannels  128      1 to 128  channels C
+===========  =======  ========  ==========================================
+
+============  ===  ====================  ===================================================================
+Port          Dir  Type                  Use
+============  ===  ====================  ===================================================================
+clk           in   logic                 clock
+rst_ni        in   logic                 synchronized reset, active low
+cfg_i         in   ``cfg_t``             only ``run`` is used
+cfg_gen_i[2]  in   ``cfg_t``             ``rate``, ``pulse_period_ms`` and ``epoch_label`` per generation
+in_valid_i    in   logic                 input sample valid
+in_i          in   ``channel_sample_t``  one sample per channel per output instant, channel order
+in_ready_o    out  logic                 input sample accepted
+tdata_o       out  64 bits               AXI4-Stream data
+tkeep_o       out  8 bits                AXI4-Stream byte qualifiers
+tlast_o       out  logic                 last beat of a record
+tvalid_o      out  logic                 AXI4-Stream valid
+tready_i      in   logic                 AXI4-Stream ready
+gap_o         out  logic                 strobe per record dropped
+record_o      out  logic                 strobe per record published in the FIFO
+generation_o  out  logic                 generation of the last record started, dropped ones included
+overrun_o     out  logic                 design-error strobe, never raised
+============  ===  ====================  ===================================================================
+
+The framer counts channels itself. Sample n after a record start belongs to channel n, and a record
+starts with the first sample accepted after reset, after ``cfg_i.run`` rises, or after the last
+channel of the previous record. ``in_i.channel`` is not used by the logic (the checker asserts that it
+matches).
+
+Record assembly
+---------------
+
+A record is written as its samples arrive. The status byte of channel c is
+``{1'b0, in_i.pair, in_i.flags}``, which gives the bit order of the interface document (CLIP in bit 0,
+SOURCE in bits 5:4, SETTLING in bit 6). A sample beat is written after every odd channel and after the
+last channel, a status beat after every eighth channel and after the last channel, and beats 0 and 1
+after the last channel. The upper half of the last sample beat and the status bytes beyond channel
+C - 1 are zero. Every beat is written once, whole.
+
+Beat 0 carries the record flags and the gap count. GAP, SETTLING, EPOCH, LOCKED, HOLDOVER, SLEWING and
+STEP are fixed at the first sample. INVALID is the OR of the INVALID status flags of all C samples.
+
+============  =========================================================================================
+Record flag   Source
+============  =========================================================================================
+GAP           the gap count is not zero
+SETTLING      the settling count (below) is not zero at the record start, or the tag's ``settling``
+EPOCH         the record starts an epoch (below)
+LOCKED        ``tag.locked`` of channel 0
+HOLDOVER      ``tag.holdover`` of channel 0
+SLEWING       ``tag.slewing`` of channel 0
+STEP          ``tag.step`` of channel 0
+INVALID       OR of ``flags.invalid`` over the channels
+============  =========================================================================================
+
+Every channel of one output instant carries the same tag, which the time base fills in. Until it does,
+the tag fields are zero and so are these flags.
+
+Time tags
+---------
+
+Until the grid tokens carry the label and index, the framer counts them from the epoch. A record starts
+an epoch if it is the first record after reset, the first after ``cfg_i.run`` rises, or its first
+sample has a generation g different from that of the previous record started. An epoch record gets
+index 0, the label ``cfg_gen_i[g].epoch_label`` and the EPOCH flag. Every other record gets the index of
+the previous record plus one, except that after index N - 1 it gets index 0 and the previous label plus
+one. N is the number of records per pulse interval of generation g, (4 x ``pulse_period_ms``) >> rate,
+computed with a shift.
+
+The tag advances for every record started, dropped ones included, so the index of a record always
+tells its place in the pulse interval. When the epoch record itself is dropped, the next record written
+has the new generation bit and the GAP flag but no EPOCH flag.
+
+Settling
+--------
+
+At an epoch the settling count is loaded with SettleChain(r) + 128 records, and it drops by one at
+every record start after the flag has been taken. The first term covers the refill of the windows from
+the sinc to H6, and 128 is half the longest final filter (256 taps at 2 fs). The framer does not see the
+bank length, so the longest filter is assumed. The lead of the resampler will be added to the table
+once the time base exists.
+
+=====  ===================  ================================  ====================  ============
+r      Interval T           Sinc, droop, H1..H(r+1) span      Resampler and H6      SettleChain
+=====  ===================  ================================  ====================  ============
+0      0.25 ms              1.12 ms = 4.48 T                  11.25 T               17
+1      0.5 ms               2.25 ms = 4.49 T                  11.25 T               17
+2      1 ms                 4.50 ms = 4.50 T                  11.25 T               17
+3      2 ms                 9.00 ms = 4.50 T                  11.25 T               17
+4      4 ms                 18.00 ms = 4.50 T                 11.25 T               17
+=====  ===================  ================================  ====================  ============
+
+A span is (taps - 1) input intervals, from the budget lengths: sinc 76 modulator periods, droop 32 taps
+at 64 kHz, H1 to H5 19 taps at their input rate, resampler 16 taps and H6 31 taps at 4 fs, and the final
+filter L taps at 2 fs. The whole chain spans at most 15.75 T + (L - 1) T / 2, which rounds up to 16 +
+L / 2 records, and one record more covers the resampler's fractional start. If a stage length changes,
+the table changes with it.
+
+Gap counting
+------------
+
+The gap count is a 16-bit counter that saturates at 65535. It counts every dropped record and is copied
+into beat 0 of the next record written, which also gets the GAP flag. The count restarts at zero when
+that record's last sample is accepted. A record abandoned by a stop does not take the count, so the next
+record written still reports it. Reset clears the count.
+
+Record FIFO
+-----------
+
+The FIFO is a ring of 32 x R beats in two single-port RAMs (``btm_ram_sp``) of 16 x R words each.
+Beat address a is word a / 2 of bank a mod 2, so consecutive beats alternate between the banks. Records
+occupy fixed slots, because every record has R beats and the ring holds exactly 32 of them.
+
+Two counts describe the ring. ``reserved`` holds the beats of every reserved record not yet read from
+the RAM, and ``published`` the beats of published records not yet read.
+
+* A record fits when ``reserved`` <= 31 x R at its first sample. It then reserves R beats at the next
+  slot.
+* Its beats are written while it arrives. The record is published when its last sample has been taken
+  and every one of its beats is in the RAM, which adds R to ``published`` and advances the slot, and
+  ``record_o`` strobes one cycle later.
+* The read side reads one beat per cycle while ``published`` is not zero, and each read takes one beat
+  from both counts.
+
+Reads have priority over writes. The pending beat writes (one sample beat, one status beat, beats 0
+and 1) wait in registers, and in every cycle the first of them, in that order, whose bank is not being
+read is written. Because the read address alternates between the banks, a pending write waits at most
+one cycle for the read. Each sample waits only for the pending write it needs, and the first sample of
+a record waits until the previous record is published, so ``in_ready_o`` is never low for more than 12
+cycles in a row while the framer runs.
+
+The read data of the RAM arrives two cycles after the address and is registered into an output buffer
+of four beats. A read is issued only when the buffer has room for it and for the reads in flight, so
+the stream side reads at most four beats ahead of the AXI handshake. Space for a new record is judged
+against ``reserved``, so a record fits as soon as the beats of the oldest record have been read into the
+buffer.
+
+Output stream
+-------------
+
+``tvalid_o`` is high while the output buffer holds a beat, and ``tdata_o``, ``tkeep_o`` and ``tlast_o``
+come from the buffer's head, so they are stable while ``tready_i`` is low, and ``tvalid_o`` never waits
+for ``tready_i``. ``tlast_o`` marks beat R - 1 of every record, counted by the read side. ``tkeep_o`` is
+0xFF, except 0x0F on the last beat when C is odd. When ``tready_i`` stays high the beats of published
+records leave one per cycle without gaps. The first beat of a record is valid on the output four
+cycles after its publish at the earliest.
+
+Run and reset
+-------------
+
+While ``cfg_i.run`` is low, input samples are accepted and discarded. When it falls, a record that has
+not received its last sample is abandoned: its reservation is returned, it is never published, and
+``record_o`` does not strobe for it. Records already published, and a record whose last sample was
+taken, are still sent whole. The first record after ``cfg_i.run`` rises starts an epoch. The FIFO RAM
+needs no clearing sweep, because the stream side reads only published beats.
+
+A reset empties the FIFO and the output buffer, abandons a record on the stream, and clears the gap
+count and the tag state. ``tvalid_o`` and ``tlast_o`` are low in reset, and ``in_ready_o`` is low in
+reset and in the first cycle after it.
+
+``overrun_o`` strobes if a pending write is overwritten, a record is reserved without room or the output
+buffer overflows. These are design errors and the checker fails on any of them.
+
+Tests
+-----
+
+The testbench ``dv/unit/framer/tb_btm_framer.sv`` sends records with random gaps between samples and
+random flags and tags, drains the stream with random backpressure, and compares every record
+bit-exactly with a model written from the interface document and this one
+(``btm_framer_model_pkg``). It uses ``gap_o`` to learn which records were dropped and checks every
+decision against its own count of beats written and sent: a dropped record must have found more than
+31 x R beats outstanding, and a kept record at most 31 x R + 4. The checkers ``btm_framer_chk``
+(input order, ready-low bound, FIFO counts, a shadow of every beat that fails on a publish before all
+beats are written and on a read of an unpublished beat) and ``btm_axis_chk`` (stability while stalled,
+TLAST at beat R - 1 of every record, no gap inside a record while the sink takes beats, TKEEP, quiet
+in reset) are bound in every test.
+
+===========  ===  ===============================================  =======  =======  ======  ======
+Test         C    Content                                          Records  Dropped  Cycles  Result
+===========  ===  ===============================================  =======  =======  ======  ======
+framer_c1    1    65,540 records lost in a row (count saturates)   674      65,714   70,285  pass
+framer_c2    2    random gaps between samples                      655      158      5,361   pass
+framer_c7    7    odd C with the short last beat                   758      55       12,976  pass
+framer_c8    8    back-to-back samples                             744      69       11,771  pass
+framer_c128  128  default size (82 beats)                          357      48       68,351  pass
+===========  ===  ===============================================  =======  =======  ======  ======
+
+The Records column counts the records checked on the stream. Every test streams records under random
+backpressure past the end of settling, fills the FIFO with the stream stalled and applies a new
+configuration while it is full, runs six further epochs with one to twelve records per pulse and bursts
+of backpressure, stops in the middle of a record while whole records wait in the FIFO and fills it
+again afterwards, and resets with records in the FIFO and one on the stream, offering a sample in the
+first cycle after reset. The cycle budgets in ``dv/unit/framer/unit.mk`` are about twice the counts
+above, and each test runs in about a second.

@@ -1,0 +1,154 @@
+package btm_framer_model_pkg;
+
+  import btm_pkg::*;
+
+  typedef logic [63:0] beat_t;
+
+  typedef struct {
+    beat_t beats[$];
+    int    label;
+    int    index;
+    bit    generation;
+  } record_t;
+
+  // record tagging and layout as the interface document defines them
+  class framer_model;
+    int channels;
+    bit first;
+    bit last_generation;
+    int label;
+    int index;
+    int settle;
+    int gap_count;
+
+    // header of the record in progress
+    bit cur_generation;
+    int cur_rate;
+    int cur_label;
+    int cur_index;
+    bit cur_epoch;
+    bit cur_settling;
+    tick_tag_t cur_tag;
+    channel_sample_t samples[$];
+
+    function new(input int channels_i);
+      channels = channels_i;
+      reset();
+    endfunction
+
+    function void reset();
+      first = 1;
+      last_generation = 0;
+      label = 0;
+      index = 0;
+      settle = 0;
+      gap_count = 0;
+      samples.delete();
+    endfunction
+
+    static function int settle_records(input int rate);
+      return 17 + 128;
+    endfunction
+
+    static function int records_per_pulse(input cfg_t cfg);
+      return (int'(cfg.pulse_period_ms) * 4) >> cfg.rate;
+    endfunction
+
+    function int beats();
+      return 2 + (channels + 7) / 8 + (channels + 1) / 2;
+    endfunction
+
+    // first sample of a record, whether it is kept or dropped
+    function void start(input channel_sample_t s, input cfg_t gen_cfg[2]);
+      bit   epoch;
+      cfg_t cfg;
+      cfg   = gen_cfg[s.generation];
+      epoch = first || (s.generation != last_generation);
+      if (epoch) begin
+        index  = 0;
+        label  = int'(cfg.epoch_label);
+        settle = settle_records(cfg.rate);
+      end else if (index >= records_per_pulse(cfg) - 1) begin
+        index = 0;
+        label = label + 1;
+      end else begin
+        index = index + 1;
+      end
+      cur_settling = (settle > 0) || s.tag.settling;
+      if (settle > 0) settle--;
+      first = 0;
+      last_generation = s.generation;
+      cur_generation = s.generation;
+      cur_rate = int'(cfg.rate);
+      cur_label = label;
+      cur_index = index;
+      cur_epoch = epoch;
+      cur_tag = s.tag;
+      samples.delete();
+    endfunction
+
+    function void dropped();
+      if (gap_count < 65535) gap_count++;
+    endfunction
+
+    function void add(input channel_sample_t s);
+      samples.push_back(s);
+    endfunction
+
+    function void stop();
+      first = 1;
+      samples.delete();
+    endfunction
+
+    // the record once its last sample is in, and the gap count restarts
+    function record_t finish();
+      record_t rec;
+      logic [7:0] flags;
+      bit invalid;
+      int status_beats;
+      status_beats = (channels + 7) / 8;
+      invalid = 0;
+      foreach (samples[c]) invalid |= samples[c].flags.invalid;
+      flags = '0;
+      flags[0] = (gap_count != 0);
+      flags[1] = cur_settling;
+      flags[2] = cur_epoch;
+      flags[3] = cur_tag.locked;
+      flags[4] = cur_tag.holdover;
+      flags[5] = cur_tag.slewing;
+      flags[6] = cur_tag.step;
+      flags[7] = invalid;
+      rec.beats.push_back(
+          {8'h01, 8'(channels), 3'(cur_rate), cur_generation, 12'h000, 16'(gap_count), 8'h00, flags
+          });
+      rec.beats.push_back({32'(cur_label), 32'(cur_index)});
+      for (int b = 0; b < status_beats; b++) begin
+        beat_t beat;
+        beat = '0;
+        for (int k = 0; k < 8; k++) begin
+          int c;
+          c = b * 8 + k;
+          if (c < channels) beat[8*k+:8] = {1'b0, samples[c].pair, samples[c].flags};
+        end
+        rec.beats.push_back(beat);
+      end
+      for (int b = 0; b < (channels + 1) / 2; b++) begin
+        beat_t beat;
+        beat = '0;
+        for (int k = 0; k < 2; k++) begin
+          int c;
+          c = b * 2 + k;
+          if (c < channels) beat[32*k+:32] = 32'(signed'(samples[c].sample));
+        end
+        rec.beats.push_back(beat);
+      end
+      rec.label = cur_label;
+      rec.index = cur_index;
+      rec.generation = cur_generation;
+      gap_count = 0;
+      return rec;
+    endfunction
+
+  endclass
+
+endpackage

@@ -1,0 +1,122 @@
+module btm_pair
+  import btm_pkg::*;
+#(
+    parameter int unsigned NumChannels   = 128,
+    parameter int unsigned NumModulators = 2
+) (
+    input  logic                              clk,
+    input  logic                              rst_ni,
+    input  cfg_t                              cfg_i,
+    input  cfg_t                              cfg_gen_i      [2],
+    input  pair_cfg_t                         pair_cfg_i,
+    input  logic            [NumChannels-1:0] converged_i,
+    input  logic                              in_valid_i,
+    input  grid_sample_t                      in_i,
+    output logic                              in_ready_o,
+    output logic            [    StreamW-1:0] health_stream_o,
+    input  logic            [    HealthW-1:0] health_i,
+    output logic                              out_valid_o,
+    output channel_sample_t                   out_o,
+    input  logic                              out_ready_i,
+    output logic                              fallback_o,
+    output logic                              overrun_o
+);
+
+  localparam int unsigned OutDepth = (NumModulators == 1) ? 2 : 8;
+  localparam int unsigned OutCountW = $clog2(OutDepth + 1);
+
+  if (NumChannels < 1 || NumChannels > MaxChannels) begin : g_bad_channels
+    $error("NumChannels must be within 1..128");
+  end
+  if (NumModulators < 1 || NumModulators > MaxModulators) begin : g_bad_modulators
+    $error("NumModulators must be 1 or 2");
+  end
+
+  logic                            run_q;
+  logic                            start;
+  logic                            out_push;
+  channel_sample_t                 out_push_data;
+  logic            [OutCountW-1:0] out_count;
+
+  // the generation only travels with the samples here
+  logic                            unused_cfg;
+  assign unused_cfg = ^{cfg_gen_i[0], cfg_gen_i[1], cfg_i};
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= cfg_i.run;
+    end
+  end
+
+  assign start = cfg_i.run & ~run_q;
+
+  if (NumModulators == 1) begin : g_single
+    logic active_q;
+
+    always_ff @(posedge clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        active_q <= 1'b0;
+      end else begin
+        active_q <= 1'b1;
+      end
+    end
+
+    assign in_ready_o = active_q & (~run_q | (out_count < OutCountW'(OutDepth)));
+    assign out_push = in_valid_i & in_ready_o & run_q;
+    assign health_stream_o = '0;
+    assign fallback_o = 1'b0;
+
+    always_comb begin
+      out_push_data                    = '0;
+      out_push_data.channel            = in_i.stream[ChannelW-1:0];
+      out_push_data.sample             = in_i.sample;
+      out_push_data.flags              = in_i.flags;
+      out_push_data.pair.pair_settling = 1'b0;
+      out_push_data.pair.source        = SourceA;
+      out_push_data.generation         = in_i.generation;
+      out_push_data.tag                = in_i.tag;
+    end
+
+    logic unused_single;
+    assign unused_single = ^{start, pair_cfg_i, converged_i, health_i};
+  end else begin : g_pair
+    btm_pair_combiner #(
+        .NumChannels(NumChannels),
+        .OutDepth   (OutDepth)
+    ) u_combiner (
+        .clk            (clk),
+        .rst_ni         (rst_ni),
+        .run_i          (run_q),
+        .start_i        (start),
+        .pair_cfg_i     (pair_cfg_i),
+        .converged_i    (converged_i),
+        .in_valid_i     (in_valid_i),
+        .in_i           (in_i),
+        .in_ready_o     (in_ready_o),
+        .health_stream_o(health_stream_o),
+        .health_i       (health_i),
+        .out_count_i    (out_count),
+        .out_push_o     (out_push),
+        .out_data_o     (out_push_data),
+        .fallback_o     (fallback_o)
+    );
+  end
+
+  btm_pair_fifo #(
+      .Depth(OutDepth),
+      .ItemT(channel_sample_t)
+  ) u_out_fifo (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .push_i     (out_push),
+      .push_data_i(out_push_data),
+      .pop_i      (out_ready_i),
+      .valid_o    (out_valid_o),
+      .head_o     (out_o),
+      .count_o    (out_count),
+      .overrun_o  (overrun_o)
+  );
+
+endmodule
