@@ -107,7 +107,9 @@ lint:
 		$(SLANG) -q -D SYNTHESIS --top btm_dfe $$p $(RTL_SRC); \
 	done
 	@echo "verible-verilog-format --verify rtl/"
-	@verible-verilog-format --verify $$(ls rtl/*.sv | grep -v btm_coef_pkg.sv)
+	@for f in $$(ls rtl/*.sv | grep -v btm_coef_pkg.sv); do \
+		verible-verilog-format --verify $$f > /dev/null 2>&1 || { echo "not formatted: $$f"; exit 1; }; \
+	done
 	@echo "lint passed"
 
 # elab: yosys reads the whole design, no latch, loop, undriven or multiply driven net

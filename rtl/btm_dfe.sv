@@ -38,6 +38,18 @@ module btm_dfe
     output logic                   irq_o
 );
 
+  // supported builds
+  if (NumChannels < 1 || NumChannels > MaxChannels || NumModulators < 1 ||
+      NumModulators > MaxModulators || NumStreams > MaxStreams || MaxTaps < MinTaps ||
+      MaxTaps > MaxTapsLimit || MaxTaps % 2 != 0) begin : g_bad_build
+    $error(
+        "btm_dfe: unsupported build %0d channels, %0d modulators, %0d taps",
+        NumChannels,
+        NumModulators,
+        MaxTaps
+    );
+  end
+
   logic rst_sync_n;
 
   // time base

@@ -2,9 +2,6 @@ package btm_pkg;
 
   // clock and modulator timing
   localparam int unsigned CyclesPerPeriod = 400;
-  localparam int unsigned PeriodsPerWord = 16;
-  localparam int unsigned CyclesPerWord = CyclesPerPeriod * PeriodsPerWord;
-  localparam int unsigned CyclesPerMs = 409_600;
   localparam int unsigned HalfPeriod = CyclesPerPeriod / 2;
 
   // build limits
