@@ -118,6 +118,10 @@ elab: | $(BUILD)
 		script syn/elab.ys"
 	@echo "elab passed"
 
+# one-line mutants from dv/mutants/mutants.tsv, each applied to a copy and run against its tests
+mutants:
+	$(PYTHON) scripts/btm_mutants.py run --jobs $(JOBS) --build $(BUILD)
+
 # asap7 flow, outside CI: synth at full size, pnr at the reduced size below
 PNR_PARAMS ?= NumChannels 2 NumModulators 2 MaxTaps 64
 FLOW_RUN = @test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }; \
@@ -139,7 +143,7 @@ coef-check: | $(BUILD)
 	@echo "coefficient package matches its generator"
 
 # everything CI runs, in one command
-ci: lint coef-check elab test known-issues
+ci: lint coef-check elab test mutants known-issues
 
 clean:
 	rm -rf $(BUILD)

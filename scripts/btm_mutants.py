@@ -35,15 +35,33 @@ OPERATORS = [
     ("bit-and-to-or", r"(?<=\s)&(?=\s)", lambda m: "|"),
 ]
 
-CONTROL = re.compile(r"\b(if|case|valid|ready|state|enable|en_|_en\b|count|full|empty|run|done|last|ptr|addr)")
+CONTROL = re.compile(r"\b(if|case)\b|valid|ready|state|enable|_en\b|count|full|empty|run|done|last|ptr|"
+                     r"addr|epoch|pop|push|grant|busy|stop|sweep|flight|room|phase|sel")
 SKIP = re.compile(r"^\s*(//|input|output|logic|localparam|parameter|typedef|module|endmodule|import|"
-                  r"end\b|begin\b|else\s*$|default:|\.|\)|assert|cover|property|`)")
+                  r"end\b|begin\b|else\s*$|default:|\.|\)|assert|cover|property|`|for\s*\()")
+# reset branches and elaboration-time checks are left out: a mutant there only stops the unit or the build
+NOT_LOGIC = re.compile(r"rst_ni|genvar|unused|: g_|\$error|\$fatal")
+
+
+# file name prefixes of each unit
+UNIT_FILES = {
+    "modif": ["btm_modif"],
+    "sinc": ["btm_sinc"],
+    "droop": ["btm_droop"],
+    "halfband": ["btm_halfband", "btm_hb_"],
+    "final_fir": ["btm_final_fir", "btm_fir_"],
+    "pair": ["btm_pair"],
+    "framer": ["btm_framer"],
+    "regs": ["btm_regs"],
+    "timebase": ["btm_timebase", "btm_cycle_counter", "btm_pulse_"],
+}
 
 
 def unit_files(unit):
     out = subprocess.run(["git", "ls-files", "rtl"], capture_output=True, text=True, check=True).stdout
-    names = [f for f in out.split() if f.endswith(".sv")]
-    return sorted(f for f in names if re.search(rf"rtl/btm_{unit}(_\w+)?\.sv$", f))
+    names = [f for f in out.split() if f.endswith(".sv") and not f.endswith("_pkg.sv")]
+    return sorted(f for f in names
+                  if any(os.path.basename(f).startswith(p) for p in UNIT_FILES[unit]))
 
 
 def mutate(text):
@@ -58,7 +76,8 @@ def candidates(files):
     rows = []
     for f in files:
         for n, text in enumerate(open(f).read().splitlines(), 1):
-            if not text.strip() or SKIP.match(text):
+            # reset branches are left out, since a mutant there only stops the unit
+            if not text.strip() or SKIP.match(text) or NOT_LOGIC.search(text):
                 continue
             op, new = mutate(text)
             if op:
@@ -96,6 +115,7 @@ def draw(args):
     next_id = max([int(r["id"]) for r in rows], default=0) + 1
     for spec in args.units:
         unit, count, test = spec.split(":")
+        test = " ".join(test.split(","))
         count = int(count)
         cands = [c for c in candidates(unit_files(unit)) if (c[0], str(c[1])) not in taken]
         for kind, share in (("control", (count + 1) // 2), ("data", count // 2)):
@@ -121,21 +141,23 @@ def run_one(row, build):
         return row, "line gone"
     lines[n] = lines[n].replace(row["old"], row["new"])
     open(path, "w").write("\n".join(lines))
-    target = f"test-{row['test']}"
+    tests = row["test"].split()
     try:
-        res = subprocess.run(["make", "-C", work, "--no-print-directory", "BUILD=build", target],
-                             capture_output=True, text=True, timeout=900)
+        res = subprocess.run(["make", "-C", work, "--no-print-directory", "-k", "BUILD=build"]
+                             + [f"test-{t}" for t in tests], capture_output=True, text=True, timeout=900)
     except subprocess.TimeoutExpired:
         return row, "timed out"
     out = res.stdout
-    log_path = os.path.join(work, "build", "log", f"{row['test']}.log")
-    log = open(log_path, errors="replace").read() if os.path.exists(log_path) else ""
-    if re.search(rf"^PASS {re.escape(row['test'])}\b", out, re.M):
+    passed = [t for t in tests if re.search(rf"^PASS {re.escape(t)} ", out, re.M)]
+    if len(passed) == len(tests):
         return row, "survived"
-    # only a failure the testbench itself reports counts as a kill
-    if re.search(r"TEST FAILED|^%Error|^%Fatal|Assertion failed|watchdog", log, re.M):
-        return row, "killed"
-    if re.search(rf"^FAIL ", out, re.M):
+    # only a failure that a testbench itself reports counts as a kill
+    for t in tests:
+        log_path = os.path.join(work, "build", "log", f"{t}.log")
+        log = open(log_path, errors="replace").read() if os.path.exists(log_path) else ""
+        if re.search(r"TEST FAILED|^%Error|^%Fatal|Assertion failed|watchdog", log, re.M):
+            return row, "killed"
+    if re.search(r"^FAIL ", out, re.M):
         return row, "crashed"
     return row, "not built"
 
@@ -163,7 +185,7 @@ def main():
     sub = p.add_subparsers(dest="cmd", required=True)
     d = sub.add_parser("draw")
     d.add_argument("--seed", default="batumi")
-    d.add_argument("units", nargs="+", help="unit:count:test")
+    d.add_argument("units", nargs="+", help="unit:count:test[,test...]")
     r = sub.add_parser("run")
     r.add_argument("--jobs", type=int, default=os.cpu_count())
     r.add_argument("--build", default="build")
