@@ -1,0 +1,31 @@
+Mutants
+=======
+
+The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs. Each is a one-line fault in the RTL
+that ``make mutants`` applies to a copy of the repository, never to the product, and runs against the
+tests named in its row. A mutant is killed only when a testbench reports the failure (a mismatch, a
+failed assertion or its cycle watchdog). A build error, a crash or a wall-clock time-out is not a kill,
+and the run fails on any such row and on any survivor that has no waiver.
+
+The lines were drawn once with ``shuf`` by ``scripts/btm_mutants.py draw`` from the logic lines of each
+unit (declarations, reset branches, loop headers and elaboration checks are left out), half of each
+unit's share from control lines and half from data path lines. Each row's fault is the first operator
+of a fixed list that applies to the line: negate an ``if`` condition, swap ``&&`` and ``||``, swap ``==``
+and ``!=``, ``<`` to ``<=``, ``>=`` to ``>``, swap ``1'b1`` and ``1'b0``, swap ``+`` and ``-``, drop a
+``~``, ``<<`` to ``>>``, ``^`` to ``|`` and ``&`` to ``|``. The seed is ``batumi-dfe``. A later draw
+only adds rows, and a row leaves the table only if it does not build or its line is gone.
+
+=========  ====  =============================================================================
+Column     Type  Meaning
+=========  ====  =============================================================================
+id         int   row number, never reused
+unit       text  unit whose files the line was drawn from
+file       text  file of the mutant
+line       int   line number in that file when drawn
+kind       text  control or data
+operator   text  operator from the fixed list
+old        text  the line as drawn, without indentation
+new        text  the line with the fault
+test       text  tests that must catch it (sharing one build)
+waiver     text  reason, where a survivor is proved equivalent
+=========  ====  =============================================================================

@@ -1,0 +1,185 @@
+module btm_regs_chk
+  import btm_pkg::*;
+#(
+    parameter int unsigned NumChannels = 128
+) (
+    input logic                       clk,
+    input logic                       rst_ni,
+    input cfg_t                       cfg_o,
+    input cfg_t                       cfg_gen_o               [2],
+    input logic                       epoch_o,
+    input logic                       framer_generation_i,
+    input logic                       coef_write_valid_o,
+    input coef_write_t                coef_write_o,
+    input logic                       next_label_valid_o,
+    input logic                       reset_pulse_valid_o,
+    input logic                       irq_o,
+    input logic                       group_delay_rd_en_i,
+    input logic        [         6:0] group_delay_rd_channel_i,
+    input logic        [IrqCount-1:0] irq_status,
+    input logic        [IrqCount-1:0] irq_enable,
+    input logic        [         2:0] coef_valid,
+    input logic        [         2:0] coef_protected,
+    input logic                       apply_done,
+    input logic                       apply_refused,
+    input logic                       in_transition
+);
+
+  logic       transition_seen;
+  logic [2:0] protection_seen;
+  logic [2:0] protection_seen_q;
+  logic [4:0] whole_mask;
+  logic       previous_bank;
+  cfg_t       cfg_gen0;
+  cfg_t       cfg_gen1;
+
+  assign cfg_gen0 = cfg_gen_o[0];
+  assign cfg_gen1 = cfg_gen_o[1];
+
+  assign previous_bank = cfg_o.generation ? cfg_gen0.bank : cfg_gen1.bank;
+
+  // protection recomputed from the ports and the transition
+  assign transition_seen = cfg_o.run & (framer_generation_i != cfg_o.generation);
+  always_comb begin
+    for (int bank = 0; bank < 2; bank++) begin
+      protection_seen[bank] = (cfg_o.run & (cfg_o.bank == 1'(bank))) |
+                              (in_transition & (previous_bank == 1'(bank)));
+    end
+    protection_seen[2] = cfg_o.run;
+  end
+
+  assign whole_mask = 5'((1 << cfg_o.rate) - 1);
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      protection_seen_q <= '0;
+    end else begin
+      protection_seen_q <= protection_seen;
+    end
+  end
+
+  a_protection_matches :
+  assert property (@(posedge clk) disable iff (!rst_ni) protection_seen == coef_protected);
+
+  a_transition_covers_framer :
+  assert property (@(posedge clk) disable iff (!rst_ni) transition_seen |-> in_transition);
+
+  a_transition_needs_run :
+  assert property (@(posedge clk) disable iff (!rst_ni) in_transition |-> cfg_o.run);
+
+  // configuration
+  a_active_is_own_generation :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      cfg_o == (cfg_o.generation ? cfg_gen1 : cfg_gen0));
+
+  a_generation_fields :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      cfg_gen0.generation == 1'b0 && cfg_gen1.generation == 1'b1);
+
+  a_epoch_marks_change :
+  assert property (@(posedge clk) disable iff (!rst_ni) epoch_o == (cfg_o.generation != $past(
+      cfg_o.generation
+  )));
+
+  a_config_held :
+  assert property (@(posedge clk) disable iff (!rst_ni) !epoch_o |-> $stable(
+      cfg_o
+  ) && $stable(
+      cfg_gen0
+  ) && $stable(
+      cfg_gen1
+  ));
+
+  a_old_generation_kept :
+  assert property (@(posedge clk) disable iff (!rst_ni) epoch_o |-> (cfg_o.generation ? $stable(
+      cfg_gen0
+  ) : $stable(
+      cfg_gen1
+  )));
+
+  a_active_legal :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      cfg_o.rate <= 3'(MaxRate) && cfg_o.phase_offset <= 9'd399 && cfg_o.pulse_period_ms != '0 &&
+      cfg_o.pulse_period_ms <= 10'd1000 &&
+      ({cfg_o.pulse_period_ms, 2'b00} & 12'(whole_mask)) == '0);
+
+  a_no_apply_in_transition :
+  assert property (@(posedge clk) disable iff (!rst_ni) epoch_o |-> !$past(in_transition));
+
+  a_apply_outcome_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_ni) !(apply_done && apply_refused));
+
+  a_running_bank_valid :
+  assert property (@(posedge clk) disable iff (!rst_ni) cfg_o.run |-> coef_valid[cfg_o.bank]);
+
+  // a protected target keeps its valid bit
+  for (genvar target = 0; target < 3; target++) begin : g_target
+    a_protected_valid_held :
+    assert property (@(posedge clk) disable iff (!rst_ni) $past(
+        coef_protected[target]
+    ) |-> coef_valid[target] == $past(
+        coef_valid[target]
+    ));
+  end
+
+  // coefficient writes never reach a protected target
+  a_coef_target_known :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      coef_write_valid_o |-> coef_write_o.target != 2'd3);
+
+  a_coef_write_unprotected :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      coef_write_valid_o |-> !protection_seen_q[coef_write_o.target]);
+
+  // strobes from APB writes last one cycle, as a transfer takes two
+  a_next_label_strobe :
+  assert property (@(posedge clk) disable iff (!rst_ni) next_label_valid_o |=> !next_label_valid_o);
+
+  a_reset_pulse_strobe :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      reset_pulse_valid_o |=> !reset_pulse_valid_o);
+
+  a_coef_write_strobe :
+  assert property (@(posedge clk) disable iff (!rst_ni) coef_write_valid_o |=> !coef_write_valid_o);
+
+  // interrupt line
+  a_irq_follows :
+  assert property (@(posedge clk) disable iff (!rst_ni) irq_o == $past(|(irq_status & irq_enable)));
+
+  a_irq_reset :
+  assert property (@(posedge clk) !rst_ni |-> !irq_o);
+
+  a_step_unused :
+  assert property (@(posedge clk) disable iff (!rst_ni) !irq_status[IrqStep]);
+
+  // engine reads stay inside the table
+  a_group_delay_channel :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      group_delay_rd_en_i |-> 32'(group_delay_rd_channel_i) < NumChannels);
+
+endmodule
+
+bind btm_regs btm_regs_chk #(
+    .NumChannels(NumChannels)
+) u_regs_chk (
+    .clk                     (clk),
+    .rst_ni                  (rst_ni),
+    .cfg_o                   (cfg_o),
+    .cfg_gen_o               (cfg_gen_o),
+    .epoch_o                 (epoch_o),
+    .framer_generation_i     (framer_generation_i),
+    .coef_write_valid_o      (coef_write_valid_o),
+    .coef_write_o            (coef_write_o),
+    .next_label_valid_o      (next_label_valid_o),
+    .reset_pulse_valid_o     (reset_pulse_valid_o),
+    .irq_o                   (irq_o),
+    .group_delay_rd_en_i     (group_delay_rd_en_i),
+    .group_delay_rd_channel_i(group_delay_rd_channel_i),
+    .irq_status              (irq_status),
+    .irq_enable              (irq_enable),
+    .coef_valid              (coef_valid),
+    .coef_protected          (coef_protected),
+    .apply_done              (apply_done),
+    .apply_refused           (apply_refused),
+    .in_transition           (in_transition)
+);

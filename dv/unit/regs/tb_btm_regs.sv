@@ -1,0 +1,1525 @@
+module tb_btm_regs;
+  import btm_pkg::*;
+
+  parameter int unsigned NumChannels = 4;
+  parameter int unsigned NumModulators = 2;
+  parameter int unsigned MaxTaps = 256;
+
+  localparam int unsigned NumStreams = NumChannels * NumModulators;
+  localparam logic [1:0] TargetNone = 2'd3;
+
+  // status bits
+  localparam int unsigned StatusArmed = 0;
+  localparam int unsigned StatusTransition = 1;
+  localparam int unsigned StatusValid = 2;
+  localparam int unsigned StatusProtected = 5;
+  localparam int unsigned StatusGroupDelayInit = 8;
+  localparam int unsigned StatusReasons = 16;
+
+  // apply refusal reasons as in STATUS 20:16
+  localparam logic [4:0] ReasonNotWhole = 5'b00001;
+  localparam logic [4:0] ReasonRate = 5'b00010;
+  localparam logic [4:0] ReasonBank = 5'b00100;
+  localparam logic [4:0] ReasonTransition = 5'b01000;
+  localparam logic [4:0] ReasonLate = 5'b10000;
+
+  logic clk = 1'b0;
+  logic rst_ni;
+
+  logic [11:0] paddr;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic pready;
+  logic [31:0] prdata;
+  logic pslverr;
+  logic irq;
+
+  logic [63:0] cycle;
+  logic pulse_valid;
+  pulse_t pulse;
+  logic glitch;
+  logic missed;
+  logic holdover;
+  logic tracking;
+  logic holdover_enter;
+  logic [31:0] window;
+  logic [7:0] miss_limit;
+  logic next_label_valid;
+  logic [31:0] next_label;
+  cfg_t cfg;
+  cfg_t cfg_gen[2];
+  logic epoch;
+  bank_cfg_t bank_cfg[2];
+  capture_cfg_t capture_cfg;
+  inst_cfg_t inst_cfg;
+  pair_cfg_t pair_cfg;
+  logic reset_pulse_valid;
+  logic [7:0] reset_pulse_stream;
+  logic coef_write_valid;
+  coef_write_t coef_write;
+  logic instability;
+  logic [7:0] instability_stream;
+  logic pair_fallback;
+  logic gap;
+  logic record;
+  logic framer_generation;
+  logic [OverrunCount-1:0] overrun;
+  logic group_delay_rd_en;
+  logic [6:0] group_delay_rd_channel;
+  logic [23:0] group_delay_rd_data;
+
+  always #1.2207 clk = ~clk;
+
+  btm_regs #(
+      .NumChannels  (NumChannels),
+      .NumModulators(NumModulators),
+      .MaxTaps      (MaxTaps)
+  ) u_dut (
+      .clk                     (clk),
+      .rst_ni                  (rst_ni),
+      .paddr_i                 (paddr),
+      .psel_i                  (psel),
+      .penable_i               (penable),
+      .pwrite_i                (pwrite),
+      .pwdata_i                (pwdata),
+      .pstrb_i                 (pstrb),
+      .pprot_i                 (pprot),
+      .pready_o                (pready),
+      .prdata_o                (prdata),
+      .pslverr_o               (pslverr),
+      .irq_o                   (irq),
+      .cycle_i                 (cycle),
+      .pulse_valid_i           (pulse_valid),
+      .pulse_i                 (pulse),
+      .glitch_i                (glitch),
+      .missed_i                (missed),
+      .holdover_i              (holdover),
+      .tracking_i              (tracking),
+      .holdover_enter_i        (holdover_enter),
+      .window_o                (window),
+      .miss_limit_o            (miss_limit),
+      .next_label_valid_o      (next_label_valid),
+      .next_label_o            (next_label),
+      .cfg_o                   (cfg),
+      .cfg_gen_o               (cfg_gen),
+      .epoch_o                 (epoch),
+      .bank_cfg_o              (bank_cfg),
+      .capture_cfg_o           (capture_cfg),
+      .inst_cfg_o              (inst_cfg),
+      .pair_cfg_o              (pair_cfg),
+      .reset_pulse_valid_o     (reset_pulse_valid),
+      .reset_pulse_stream_o    (reset_pulse_stream),
+      .coef_write_valid_o      (coef_write_valid),
+      .coef_write_o            (coef_write),
+      .instability_i           (instability),
+      .instability_stream_i    (instability_stream),
+      .pair_fallback_i         (pair_fallback),
+      .gap_i                   (gap),
+      .record_i                (record),
+      .framer_generation_i     (framer_generation),
+      .overrun_i               (overrun),
+      .group_delay_rd_en_i     (group_delay_rd_en),
+      .group_delay_rd_channel_i(group_delay_rd_channel),
+      .group_delay_rd_data_o   (group_delay_rd_data)
+  );
+
+  int errors = 0;
+  int cycles = 0;
+  int watchdog_cycles = 100_000;
+  string test_name;
+
+  task automatic check(input bit condition, input string message);
+    if (!condition) begin
+      errors++;
+      $display("ERROR at cycle %0d: %s", cycles, message);
+    end
+  endtask
+
+  // free-running inputs and the watchdog
+  logic [63:0] cycle_load_value;
+  bit cycle_load = 1'b0;
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    cycle  <= cycle_load ? cycle_load_value : cycle + 64'd1;
+    if (cycles > watchdog_cycles) $fatal(1, "watchdog: %0d cycles", cycles);
+  end
+
+  always @(negedge clk) begin
+    if (!rst_ni) begin
+      check(!pready && !pslverr && prdata == '0 && !irq, "APB or irq active in reset");
+      check(!next_label_valid && !reset_pulse_valid && !coef_write_valid && !epoch,
+            "strobe in reset");
+    end
+  end
+
+  // APB master
+
+  bit abort_on_reset = 1'b0;
+
+  task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                     input logic [3:0] strb, output logic [31:0] rdata, output bit error,
+                     output int waits, output bit aborted);
+    psel    = 1'b1;
+    penable = 1'b0;
+    paddr   = addr;
+    pwrite  = write;
+    pwdata  = write ? data : $urandom;
+    pstrb   = write ? strb : 4'd0;
+    pprot   = 3'($urandom);
+    waits   = 0;
+    aborted = 1'b0;
+    rdata   = '0;
+    error   = 1'b0;
+    @(negedge clk);
+    penable = 1'b1;
+    forever begin
+      if (!rst_ni) begin
+        aborted = 1'b1;
+        break;
+      end
+      if (pready) begin
+        rdata = prdata;
+        error = pslverr;
+        break;
+      end
+      waits++;
+      @(negedge clk);
+    end
+    // a reset before the completing edge abandons the transfer
+    if (!aborted) begin
+      @(posedge clk);
+      aborted = !rst_ni;
+      @(negedge clk);
+    end
+    if (aborted) begin
+      psel    = 1'b0;
+      penable = 1'b0;
+      check(abort_on_reset, "transfer abandoned unexpectedly");
+    end else begin
+      psel    = 1'b0;
+      penable = 1'b0;
+      paddr   = 12'($urandom);
+      pwrite  = 1'($urandom);
+      pwdata  = $urandom;
+      pstrb   = 4'($urandom);
+    end
+  endtask
+
+  task automatic write_status(input logic [11:0] addr, input logic [31:0] data,
+                              input logic [3:0] strb, output bit error);
+    logic [31:0] rdata;
+    int waits;
+    bit aborted;
+    apb(1'b1, addr, data, strb, rdata, error, waits, aborted);
+    check(rdata == '0, $sformatf("write to %03h returned data %08h", addr, rdata));
+  endtask
+
+  task automatic wr(input logic [11:0] addr, input logic [31:0] data,
+                    input logic [3:0] strb = 4'hf);
+    bit error;
+    write_status(addr, data, strb, error);
+    check(!error, $sformatf("write %08h to %03h got PSLVERR", data, addr));
+  endtask
+
+  task automatic wr_refused(input logic [11:0] addr, input logic [31:0] data,
+                            input logic [3:0] strb = 4'hf);
+    bit error;
+    write_status(addr, data, strb, error);
+    check(error, $sformatf("write %08h to %03h should get PSLVERR", data, addr));
+  endtask
+
+  task automatic rd(input logic [11:0] addr, output logic [31:0] data);
+    bit error;
+    int waits;
+    bit aborted;
+    apb(1'b0, addr, '0, '0, data, error, waits, aborted);
+    check(!error, $sformatf("read of %03h got PSLVERR", addr));
+  endtask
+
+  task automatic rd_expect(input logic [11:0] addr, input logic [31:0] expected,
+                           input string what = "");
+    logic [31:0] data;
+    rd(addr, data);
+    check(data == expected, $sformatf(
+          "read %03h %s: %08h, expected %08h", addr, what, data, expected));
+  endtask
+
+  task automatic idle(input int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  // time base, data path and engine side
+
+  task automatic send_pulse(input logic [31:0] label, input bit predicted = 1'b0);
+    pulse_valid     = 1'b1;
+    pulse.label     = label;
+    pulse.timestamp = cycle;
+    pulse.predicted = predicted;
+    @(negedge clk);
+    pulse_valid = 1'b0;
+  endtask
+
+  // the framer starts a record of the active generation
+  task automatic framer_follow();
+    framer_generation = cfg.generation;
+    record            = 1'b1;
+    @(negedge clk);
+    record = 1'b0;
+  endtask
+
+  // a write whose access phase meets one cycle of a pulse
+  task automatic wr_with_pulse(input logic [11:0] addr, input logic [31:0] data,
+                               input logic [31:0] label, input bit expect_error = 1'b0);
+    bit error;
+    fork
+      write_status(addr, data, 4'hf, error);
+      begin
+        @(negedge clk);
+        send_pulse(label);
+      end
+    join
+    check(error == expect_error, $sformatf("write to %03h with pulse: PSLVERR %0d", addr, error));
+  endtask
+
+  // monitors
+
+  typedef struct packed {
+    logic [1:0]  target;
+    logic [7:0]  addr;
+    logic [23:0] data;
+  } coef_seen_t;
+
+  coef_seen_t coef_seen[$];
+  int next_label_strobes = 0;
+  int reset_pulse_strobes = 0;
+  int epochs = 0;
+  int pulse_cycle = -10;
+  logic [31:0] pulse_label_seen;
+
+  // an apply takes effect at the edge that ends its pulse cycle
+  always @(posedge clk) begin
+    if (rst_ni) begin
+      if (epoch) begin
+        check(pulse_cycle == cycles - 1 && cfg.epoch_label == pulse_label_seen,
+              "epoch_o not in the cycle after its pulse");
+      end
+      if (pulse_valid) begin
+        pulse_cycle = cycles;
+        pulse_label_seen = pulse.label;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_ni) begin
+      if (coef_write_valid) coef_seen.push_back(coef_write);
+      if (next_label_valid) next_label_strobes++;
+      if (reset_pulse_valid) reset_pulse_strobes++;
+      if (epoch) epochs++;
+    end
+  end
+
+  // independent models
+
+  // CRC-32 as in zlib, bytes of each word least significant first
+  function automatic logic [31:0] crc32(input logic [31:0] words[$]);
+    logic [31:0] crc;
+    crc = 32'hffff_ffff;
+    foreach (words[i]) begin
+      for (int b = 0; b < 4; b++) begin
+        crc = crc ^ {24'd0, words[i][8*b+:8]};
+        for (int k = 0; k < 8; k++) crc = crc[0] ? ((crc >> 1) ^ 32'hedb8_8320) : (crc >> 1);
+      end
+    end
+    return ~crc;
+  endfunction
+
+  typedef struct {
+    bit          mapped;
+    bit          read_only;
+    bit          stored;
+    logic [31:0] mask;
+    logic [31:0] reset;
+  } reg_info_t;
+
+  function automatic reg_info_t info(input logic [11:0] addr);
+    reg_info_t r;
+    logic [11:0] word;
+    word = {addr[11:2], 2'b00};
+    r = '{mapped: 1'b1, read_only: 1'b0, stored: 1'b1, mask: 32'hffff_ffff, reset: '0};
+    if (word >= RegGroupDelayBase && word < RegGroupDelayBase + 12'(4 * NumChannels)) begin
+      r.mask = 32'h00ff_ffff;
+      return r;
+    end
+    case (word)
+      RegId: r = '{1, 1, 0, 0, 32'h4254_4d01};
+      RegBuild: r = '{1, 1, 0, 0, (MaxTaps << 16) | (NumModulators << 8) | NumChannels};
+      RegCtrl: r = '{1, 0, 0, 0, 0};
+      RegApplyLabel: r = '{1, 0, 1, 32'hffff_ffff, 0};
+      RegShRun: r = '{1, 0, 1, 32'h1, 0};
+      RegShRate: r = '{1, 0, 1, 32'h7, 0};
+      RegShBank: r = '{1, 0, 1, 32'h1, 0};
+      RegShPhase: r = '{1, 0, 1, 32'h1ff, 200};
+      RegShPulsePeriod: r = '{1, 0, 1, 32'h3ff, 1000};
+      RegActive0: r = '{1, 1, 0, 0, 1000 << 16};
+      RegActive1: r = '{1, 1, 0, 0, 200};
+      RegStatus: r = '{1, 1, 0, 0, 0};
+      RegIrqStatus: r = '{1, 0, 0, 0, 0};
+      RegIrqEnable: r = '{1, 0, 1, 32'hfff, 0};
+      RegErrorInfo: r = '{1, 0, 0, 0, 0};
+      RegCycleLo: r = '{1, 1, 0, 0, 0};
+      RegCycleHi: r = '{1, 1, 0, 0, 0};
+      RegTimestampLo: r = '{1, 1, 0, 0, 0};
+      RegTimestampHi: r = '{1, 1, 0, 0, 0};
+      RegLastLabel: r = '{1, 1, 0, 0, 0};
+      RegNextLabel: r = '{1, 0, 1, 32'hffff_ffff, 0};
+      RegWindow: r = '{1, 0, 1, 32'hffff_ffff, 40960};
+      RegMissLimit: r = '{1, 0, 1, 32'hff, 3};
+      RegGlitchCount: r = '{1, 1, 0, 0, 0};
+      RegMissedCount: r = '{1, 1, 0, 0, 0};
+      RegTimeStatus: r = '{1, 1, 0, 0, 0};
+      RegCapture: r = '{1, 0, 1, 32'h01ff_01ff, 0};
+      RegInstRunLimit: r = '{1, 0, 1, 32'hffff, 64};
+      RegInstDensityWindow: r = '{1, 0, 1, 32'hff, 16};
+      RegInstDensityLimits: r = '{1, 0, 1, 32'h0fff_0fff, (244 << 16) | 12};
+      RegResetWidth: r = '{1, 0, 1, 32'hffff, 100};
+      RegBlanking: r = '{1, 0, 1, 32'hffff, 64};
+      RegResetCtrl: r = '{1, 0, 1, 32'h1, 0};
+      RegResetPulse: r = '{1, 0, 0, 0, 0};
+      RegInstabilityCount: r = '{1, 1, 0, 0, 0};
+      RegInstabilityLast: r = '{1, 1, 0, 0, 0};
+      RegPairCrossfade: r = '{1, 0, 1, 32'hffff, 64};
+      RegPairDisagreeLimit: r = '{1, 0, 1, 32'hff_ffff, 32'h8_0000};
+      RegPairDisagreeTime: r = '{1, 0, 1, 32'hffff, 256};
+      RegBank0Cfg: r = '{1, 0, 1, 32'h1_01ff, 64};
+      RegBank0Delay: r = '{1, 0, 1, 32'hff_ffff, 0};
+      RegBank1Cfg: r = '{1, 0, 1, 32'h1_01ff, 64};
+      RegBank1Delay: r = '{1, 0, 1, 32'hff_ffff, 0};
+      RegCoefSelect: r = '{1, 0, 0, 0, 3};
+      RegCoefData: r = '{1, 0, 0, 0, 0};
+      RegCoefAddr: r = '{1, 1, 0, 0, 0};
+      RegCoefCrc: r = '{1, 0, 1, 32'hffff_ffff, 0};
+      RegCoefCheck: r = '{1, 0, 0, 0, 0};
+      RegCoefCrcActual: r = '{1, 1, 0, 0, 0};
+      RegGapCount: r = '{1, 1, 0, 0, 0};
+      RegConfigErrorCount: r = '{1, 1, 0, 0, 0};
+      RegRecordCount: r = '{1, 1, 0, 0, 0};
+      RegCounterClear: r = '{1, 0, 0, 0, 0};
+      default: r = '{0, 0, 0, 0, 0};
+    endcase
+    return r;
+  endfunction
+
+  // refusal rules of the stored registers that need no other state (RUN clear)
+  function automatic bit refused_value(input logic [11:0] word, input logic [31:0] value,
+                                       input logic [3:0] strb);
+    case (word)
+      RegShPhase: return value[8:0] > 399;
+      RegShPulsePeriod: return value[9:0] == 0 || value[9:0] > 1000;
+      RegCapture: return value[8:0] > 399 || value[24:16] > 399;
+      RegInstDensityWindow: return value[7:0] == 0;
+      RegBank0Cfg, RegBank1Cfg: return value[0] || value[8:0] < 64 || value[8:0] > MaxTaps;
+      default: begin
+        if (word >= RegGroupDelayBase) return strb[2:0] != 3'b111;
+        return 1'b0;
+      end
+    endcase
+  endfunction
+
+  logic [31:0] model[logic [11:0]];
+
+  task automatic model_reset();
+    model.delete();
+    for (int a = 0; a < 4096; a += 4) begin
+      reg_info_t r;
+      r = info(12'(a));
+      if (r.mapped && r.stored) model[12'(a)] = r.reset;
+    end
+  endtask
+
+  // reset
+
+  task automatic apply_reset();
+    #0.4 rst_ni = 1'b0;
+    psel              = 1'b0;
+    penable           = 1'b0;
+    pulse_valid       = 1'b0;
+    glitch            = 1'b0;
+    missed            = 1'b0;
+    holdover_enter    = 1'b0;
+    instability       = 1'b0;
+    pair_fallback     = 1'b0;
+    gap               = 1'b0;
+    record            = 1'b0;
+    overrun           = '0;
+    gd_manual_en      = 1'b0;
+    framer_generation = 1'b0;
+    for (int c = 0; c < NumChannels; c++) begin
+      gd_shadow[c] = '0;
+      gd_active[c] = '0;
+    end
+    repeat (3) @(negedge clk);
+    rst_ni = 1'b1;
+  endtask
+
+  task automatic wait_group_delay_init();
+    logic [31:0] status;
+    do rd(RegStatus, status); while (status[StatusGroupDelayInit]);
+  endtask
+
+  // every word address: mapped registers return their reset value, others PSLVERR and zero
+  task automatic check_reset_values();
+    logic [31:0] data;
+    bit error;
+    int waits;
+    bit aborted;
+    for (int a = 0; a < 4096; a += 4) begin
+      reg_info_t r;
+      logic [11:0] addr;
+      addr = 12'(a) | 12'($urandom_range(0, 3));
+      r = info(12'(a));
+      apb(1'b0, addr, '0, '0, data, error, waits, aborted);
+      if (!r.mapped) begin
+        check(error && data == '0, $sformatf("unmapped read %03h: err %0d data %08h", a, error, data
+              ));
+      end else if (12'(a) != RegCycleLo && 12'(a) != RegCycleHi) begin
+        check(!error && data == r.reset, $sformatf(
+              "reset value of %03h: %08h, expected %08h", a, data, r.reset));
+      end
+    end
+    check(
+        cfg == cfg_gen[0] && cfg.run == 1'b0 && cfg.phase_offset == 200 &&
+          cfg.pulse_period_ms == 1000 && cfg.generation == 1'b0,
+        "cfg_o after reset");
+    check(cfg_gen[1].generation == 1'b1 && cfg_gen[1].run == 1'b0, "cfg_gen_o[1] after reset");
+    check(window == 40960 && miss_limit == 3, "time base settings after reset");
+    check(
+        capture_cfg == '0 && inst_cfg.run_limit == 64 && inst_cfg.density_window == 16 &&
+          inst_cfg.density_low == 12 && inst_cfg.density_high == 244 &&
+          inst_cfg.reset_width == 100 && inst_cfg.blanking == 64 && !inst_cfg.auto_reset,
+        "modulator settings after reset");
+    check(
+        pair_cfg.crossfade_length == 64 && pair_cfg.disagree_limit == 24'h08_0000 &&
+          pair_cfg.disagree_time == 256,
+        "pair settings after reset");
+    for (int b = 0; b < 2; b++) begin
+      check(bank_cfg[b].mode == ModeLinear && bank_cfg[b].length == 64 && bank_cfg[b].delay == 0,
+            "bank settings after reset");
+    end
+    check(!irq, "irq after reset");
+  endtask
+
+  // coefficient loading
+
+  function automatic int unsigned bank_words(input bit minimum, input int unsigned length);
+    return minimum ? length : length / 2;
+  endfunction
+
+  task automatic load(input logic [1:0] target, input logic [31:0] words[$], input bit good,
+                      input bit expect_valid);
+    logic [31:0] status;
+    logic [31:0] irq_before;
+    logic [31:0] crc;
+    int first;
+    crc = crc32(words);
+    rd(RegIrqStatus, irq_before);
+    wr(RegIrqStatus, 32'hfff);
+    wr(RegCoefSelect, 32'(target));
+    rd_expect(RegCoefAddr, 0, "after select");
+    rd_expect(RegCoefCrcActual, 0, "after select");
+    first = coef_seen.size();
+    foreach (words[i]) wr(RegCoefData, words[i]);
+    idle(1);
+    check(coef_seen.size() == first + words.size(), "coefficient writes seen");
+    for (int i = 0; i < words.size() && first + i < coef_seen.size(); i++) begin
+      check(coef_seen[first+i] == {target, 8'(i), words[i][23:0]}, $sformatf(
+            "coefficient write %0d: %h", i, coef_seen[first+i]));
+    end
+    rd_expect(RegCoefAddr, words.size(), "after load");
+    rd_expect(RegCoefCrcActual, crc, "running CRC");
+    wr(RegCoefCrc, good ? crc : crc ^ 32'h0000_0100);
+    wr(RegCoefCheck, 32'h1);
+    rd(RegStatus, status);
+    check(status[StatusValid+target] == expect_valid, $sformatf(
+          "target %0d valid %0d after check", target, status[StatusValid+target]));
+    rd(RegIrqStatus, status);
+    check(status[IrqCrcError] == !expect_valid, "CRC_ERROR interrupt after check");
+  endtask
+
+  function automatic void random_words(ref logic [31:0] words[$], input int unsigned count);
+    words.delete();
+    for (int i = 0; i < count; i++) words.push_back($urandom);
+  endfunction
+
+  task automatic load_bank(input bit bank, input bit minimum, input int unsigned length);
+    logic [31:0] words[$];
+    wr(bank ? RegBank1Cfg : RegBank0Cfg, {15'd0, minimum, 7'd0, 9'(length)});
+    random_words(words, bank_words(minimum, length));
+    load({1'b0, bank}, words, 1'b1, 1'b1);
+  endtask
+
+  // configuration model
+
+  cfg_t expected_cfg;
+  cfg_t expected_gen [2];
+
+  task automatic model_cfg_reset();
+    expected_cfg = cfg_t'{
+        run: 1'b0,
+        rate: '0,
+        bank: 1'b0,
+        phase_offset: 9'd200,
+        pulse_period_ms: 10'd1000,
+        epoch_label: '0,
+        generation: 1'b0
+    };
+    expected_gen[0] = expected_cfg;
+    expected_gen[1] = expected_cfg;
+    expected_gen[1].generation = 1'b1;
+  endtask
+
+  task automatic model_apply(input logic run, input logic [2:0] rate, input logic bank,
+                             input logic [8:0] phase, input logic [9:0] period,
+                             input logic [31:0] label);
+    expected_cfg = cfg_t'{
+        run: run,
+        rate: rate,
+        bank: bank,
+        phase_offset: phase,
+        pulse_period_ms: period,
+        epoch_label: label,
+        generation: ~expected_cfg.generation
+    };
+    expected_gen[expected_cfg.generation] = expected_cfg;
+  endtask
+
+  task automatic check_cfg(input string what);
+    check(cfg == expected_cfg, $sformatf("%s: cfg_o %p expected %p", what, cfg, expected_cfg));
+    check(cfg_gen[0] == expected_gen[0] && cfg_gen[1] == expected_gen[1], $sformatf(
+          "%s: cfg_gen_o", what));
+    rd_expect(RegActive0, {
+              6'd0,
+              expected_cfg.pulse_period_ms,
+              3'd0,
+              expected_cfg.generation,
+              3'd0,
+              expected_cfg.bank,
+              1'b0,
+              expected_cfg.rate,
+              3'd0,
+              expected_cfg.run
+              }, what);
+    rd_expect(RegActive1, 32'(expected_cfg.phase_offset), what);
+  endtask
+
+  task automatic write_shadow(input logic run, input logic [2:0] rate, input logic bank,
+                              input logic [8:0] phase, input logic [9:0] period);
+    wr(RegShRun, 32'(run));
+    wr(RegShRate, 32'(rate));
+    wr(RegShBank, 32'(bank));
+    wr(RegShPhase, 32'(phase));
+    wr(RegShPulsePeriod, 32'(period));
+  endtask
+
+  // arm for a label, send pulses up to it, and check the outcome
+  task automatic apply_at(input logic [31:0] label, input bit expect_done,
+                          input logic [4:0] expect_reasons = '0);
+    logic [31:0] status;
+    logic [31:0] errors_before;
+    int epochs_before;
+    rd(RegConfigErrorCount, errors_before);
+    wr(RegIrqStatus, 32'hfff);
+    wr(RegApplyLabel, label);
+    wr(RegCtrl, 32'h1);
+    rd_expect(RegCtrl, 32'h1, "armed");
+    epochs_before = epochs;
+    send_pulse(label - 2);
+    idle(2);
+    send_pulse(label - 1);
+    idle(2);
+    check(epochs == epochs_before, "apply before its label");
+    send_pulse(label, 1'($urandom));
+    idle(2);
+    check(epochs == epochs_before + int'(expect_done), $sformatf(
+          "apply at %0d: %0d epochs", label, epochs - epochs_before));
+    rd(RegIrqStatus, status);
+    check(status[IrqApplyDone] == expect_done && status[IrqConfigError] == !expect_done, $sformatf(
+          "apply interrupts %03h", status));
+    rd(RegStatus, status);
+    check(!status[StatusArmed], "arm cleared by the apply");
+    check(status[StatusReasons+:5] == expect_reasons, $sformatf(
+          "refusal reasons %05b, expected %05b", status[StatusReasons+:5], expect_reasons));
+    rd_expect(RegConfigErrorCount, errors_before + 32'(!expect_done), "refused applies");
+  endtask
+
+  // group delay engine port model
+
+  logic [23:0] gd_shadow[NumChannels];
+  logic [23:0] gd_active[NumChannels];
+  logic [23:0] gd_expected_s1;
+  logic [23:0] gd_expected_s2;
+  logic gd_valid_s1 = 1'b0;
+  logic gd_valid_s2 = 1'b0;
+  bit gd_random_reads = 1'b0;
+  int gd_engine_reads = 0;
+
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      gd_valid_s1 <= 1'b0;
+      gd_valid_s2 <= 1'b0;
+    end else begin
+      if (epoch) gd_active = gd_shadow;
+      if (gd_valid_s2) begin
+        check(group_delay_rd_data == gd_expected_s2, $sformatf(
+              "group delay engine read %06h, expected %06h", group_delay_rd_data, gd_expected_s2));
+        gd_engine_reads++;
+      end
+      gd_valid_s2 = gd_valid_s1;
+      gd_expected_s2 = gd_expected_s1;
+      gd_valid_s1 = group_delay_rd_en;
+      gd_expected_s1 = gd_active[group_delay_rd_channel];
+    end
+  end
+
+  logic gd_manual_en = 1'b0;
+  logic [6:0] gd_manual_channel = '0;
+  logic gd_random_en = 1'b0;
+  logic [6:0] gd_random_channel = '0;
+
+  always @(posedge clk) begin
+    gd_random_en      <= 1'($urandom);
+    gd_random_channel <= 7'($urandom_range(0, NumChannels - 1));
+  end
+
+  assign group_delay_rd_en = gd_random_reads ? gd_random_en : gd_manual_en;
+  assign group_delay_rd_channel = gd_random_reads ? gd_random_channel : gd_manual_channel;
+
+  task automatic gd_write(input int unsigned channel, input logic [23:0] value);
+    wr(RegGroupDelayBase + 12'(4 * channel), {8'($urandom), value});
+    gd_shadow[channel] = value;
+  endtask
+
+  // tests
+
+  // reset values of every address, then an access in the first cycle after reset
+  task automatic test_reset_values();
+    logic [31:0] data;
+    wait_group_delay_init();
+    check_reset_values();
+    apply_reset();
+    rd_expect(RegId, BlockId, "first cycle after reset");
+    apply_reset();
+    wr(RegWindow, 32'h1234_5678);
+    rd_expect(RegWindow, 32'h1234_5678, "write in the first cycle after reset");
+    check(window == 32'h1234_5678, "window_o");
+    apply_reset();
+    rd(RegStatus, data);
+    check(data[StatusGroupDelayInit], "group delay clear sweep after reset");
+    rd_expect(RegGroupDelayBase, 0, "group delay read waits for the sweep");
+    rd(RegStatus, data);
+    check(!data[StatusGroupDelayInit], "group delay sweep done");
+  endtask
+
+  // random traffic on the stored registers against the model, with strobes, back-to-back and
+  // idle gaps, waits on the group delay RAM, and reads of read-only and unmapped addresses
+  task automatic test_apb_random();
+    logic [11:0] stored_addrs[$];
+    logic [31:0] data;
+    bit error;
+    int waits;
+    bit aborted;
+    int max_waits = 0;
+    int back_to_back = 0;
+    int strobe_zero = 0;
+    int refused = 0;
+    model_reset();
+    foreach (model[a]) stored_addrs.push_back(a);
+    wait_group_delay_init();
+    gd_random_reads = 1'b1;
+    repeat (6000) begin
+      logic [11:0] addr;
+      logic [31:0] value;
+      logic [3:0] strb;
+      int choice;
+      choice = $urandom_range(0, 99);
+      if (choice < 80) addr = stored_addrs[$urandom_range(0, stored_addrs.size()-1)];
+      else addr = 12'($urandom_range(0, 1023) * 4);
+      addr = addr | 12'($urandom_range(0, 3));
+      if ($urandom_range(0, 1) == 0) begin
+        reg_info_t r;
+        logic [31:0] merged;
+        logic [31:0] mask;
+        logic [11:0] word;
+        word = {addr[11:2], 2'b00};
+        r = info(word);
+        // writes with side effects are left to the directed tests
+        if (r.mapped && !r.read_only && !r.stored) continue;
+        value = $urandom;
+        strb  = ($urandom_range(0, 3) == 0) ? 4'hf : 4'($urandom);
+        if (strb == 0) strobe_zero++;
+        apb(1'b1, addr, value, strb, data, error, waits, aborted);
+        if (!r.mapped || r.read_only) begin
+          check(error, $sformatf("write to %03h should fail", word));
+        end else if (strb == 0) begin
+          check(!error, "write with no strobes");
+        end else begin
+          mask   = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+          merged = ((model[word] & ~mask) | (value & mask)) & r.mask;
+          if (refused_value(word, merged, strb)) begin
+            check(error, $sformatf("write %08h/%h to %03h should be refused", value, strb, word));
+            refused++;
+          end else begin
+            check(!error, $sformatf("write %08h/%h to %03h refused", value, strb, word));
+            model[word] = (word >= RegGroupDelayBase) ? (value & r.mask) : merged;
+          end
+        end
+      end else begin
+        reg_info_t r;
+        logic [11:0] word;
+        word = {addr[11:2], 2'b00};
+        r = info(word);
+        apb(1'b0, addr, '0, '0, data, error, waits, aborted);
+        if (waits > max_waits) max_waits = waits;
+        if (!r.mapped) check(error && data == 0, $sformatf("unmapped read %03h", word));
+        else check(!error, $sformatf("read %03h got PSLVERR", word));
+        if (r.mapped && r.stored) begin
+          check(data == model[word], $sformatf(
+                "read %03h: %08h, model %08h", word, data, model[word]));
+        end
+      end
+      if ($urandom_range(0, 2) == 0) idle($urandom_range(1, 3));
+      else back_to_back++;
+    end
+    gd_random_reads = 1'b0;
+    gd_manual_en = 1'b0;
+    check(window == model[RegWindow] && miss_limit == model[RegMissLimit][7:0],
+          "time base outputs");
+    check(
+        capture_cfg.capture_a == model[RegCapture][8:0] &&
+          capture_cfg.capture_b == model[RegCapture][24:16],
+        "capture_cfg_o");
+    check(
+        inst_cfg.run_limit == model[RegInstRunLimit][15:0] &&
+          inst_cfg.density_window == model[RegInstDensityWindow][7:0] &&
+          inst_cfg.density_low == model[RegInstDensityLimits][11:0] &&
+          inst_cfg.density_high == model[RegInstDensityLimits][27:16] &&
+          inst_cfg.reset_width == model[RegResetWidth][15:0] &&
+          inst_cfg.blanking == model[RegBlanking][15:0] &&
+          inst_cfg.auto_reset == model[RegResetCtrl][0],
+        "inst_cfg_o");
+    check(
+        pair_cfg.crossfade_length == model[RegPairCrossfade][15:0] &&
+          pair_cfg.disagree_limit == model[RegPairDisagreeLimit][23:0] &&
+          pair_cfg.disagree_time == model[RegPairDisagreeTime][15:0],
+        "pair_cfg_o");
+    for (int b = 0; b < 2; b++) begin
+      logic [31:0] bank_word;
+      logic [31:0] delay_word;
+      bank_word  = model[b?RegBank1Cfg : RegBank0Cfg];
+      delay_word = model[b?RegBank1Delay : RegBank0Delay];
+      check(
+          bank_cfg[b].length == bank_word[8:0] && bank_cfg[b].mode == fir_mode_e'(bank_word[16]) &&
+            bank_cfg[b].delay == delay_word[23:0],
+          "bank_cfg_o");
+    end
+    check(next_label == model[RegNextLabel], "next_label_o");
+    $display("random APB: %0d back-to-back, %0d without strobes, %0d refused, longest wait %0d",
+             back_to_back, strobe_zero, refused, max_waits);
+    check(back_to_back > 1000 && strobe_zero > 50 && refused > 50, "random traffic coverage");
+  endtask
+
+  // back-to-back transfers, waits, strobes and strobed side effects
+  task automatic test_apb_protocol();
+    logic [31:0] data;
+    bit error;
+    int waits;
+    bit aborted;
+    int strobes_before;
+    wait_group_delay_init();
+
+    // back-to-back write then read, no wait states
+    apb(1'b1, RegWindow, 32'hcafe_f00d, 4'hf, data, error, waits, aborted);
+    check(waits == 0 && !error, "write without wait");
+    apb(1'b0, RegWindow, '0, '0, data, error, waits, aborted);
+    check(waits == 0 && data == 32'hcafe_f00d, "back-to-back read");
+
+    // strobes merge bytes, none leaves the register
+    wr(RegWindow, 32'h1111_2222, 4'b0101);
+    rd_expect(RegWindow, 32'hca11_f022, "byte strobes");
+    wr(RegWindow, 32'h0, 4'b0000);
+    rd_expect(RegWindow, 32'hca11_f022, "no strobes");
+    strobes_before = next_label_strobes;
+    wr(RegNextLabel, 32'h0000_0077, 4'b0000);
+    idle(2);
+    check(next_label_strobes == strobes_before, "NEXT_LABEL without strobes");
+    wr(RegNextLabel, 32'h0000_0077, 4'b0001);
+    idle(2);
+    check(next_label_strobes == strobes_before + 1 && next_label == 32'h77, "NEXT_LABEL strobe");
+    strobes_before = reset_pulse_strobes;
+    wr(RegResetPulse, 32'h0000_0300, 4'b0010);
+    idle(2);
+    check(reset_pulse_strobes == strobes_before, "RESET_PULSE needs byte lane 0");
+    wr(RegResetPulse, 32'(NumStreams - 1));
+    idle(2);
+    check(reset_pulse_strobes == strobes_before + 1 && reset_pulse_stream == 8'(NumStreams - 1),
+          "RESET_PULSE strobe");
+    rd_expect(RegResetPulse, 0, "write-only reads zero");
+
+    // a group delay read waits one cycle of RAM latency, and longer while the engine reads
+    // the half that holds the host's entry
+    gd_write(1, 24'h00_abcd);
+    apb(1'b0, RegGroupDelayBase + 12'd4, '0, '0, data, error, waits, aborted);
+    check(waits == 1 && data == 32'h00_abcd, $sformatf("group delay read: %0d waits", waits));
+    gd_write(2, 24'h00_0042);
+    wr(RegApplyLabel, 32'd10);
+    wr(RegCtrl, 32'h1);
+    send_pulse(32'd10);
+    gd_write(0, 24'h00_0001);
+    fork
+      apb(1'b0, RegGroupDelayBase + 12'd8, '0, '0, data, error, waits, aborted);
+      begin
+        gd_manual_en = 1'b1;
+        gd_manual_channel = 7'd3;
+        idle(5);
+        gd_manual_en = 1'b0;
+      end
+    join
+    check(waits == 1 && data == 32'h00_0042, $sformatf("engine on the other half: %0d waits", waits
+          ));
+    fork
+      apb(1'b0, RegGroupDelayBase + 12'd8, '0, '0, data, error, waits, aborted);
+      begin
+        gd_manual_en = 1'b1;
+        gd_manual_channel = 7'd2;
+        idle(5);
+        gd_manual_en = 1'b0;
+      end
+    join
+    check(waits == 6 && data == 32'h00_0042, $sformatf("blocked group delay read: %0d waits", waits
+          ));
+    fork
+      apb(1'b0, RegGroupDelayBase, '0, '0, data, error, waits, aborted);
+      begin
+        gd_manual_en = 1'b1;
+        gd_manual_channel = 7'd1;
+        idle(5);
+        gd_manual_en = 1'b0;
+      end
+    join
+    check(waits == 6 && data == 32'h00_0001, $sformatf("shadow half read by the engine: %0d", waits
+          ));
+    idle(3);
+  endtask
+
+  // every refused write, and that it had no effect
+  task automatic test_pslverr();
+    logic [31:0] data;
+    logic [31:0] words[$];
+    wait_group_delay_init();
+
+    // unmapped and read-only
+    wr_refused(12'h02c, 32'h1);
+    wr_refused(12'h0fc, 32'h1);
+    wr_refused(12'h3fc, 32'h1);
+    wr_refused(RegGroupDelayBase + 12'(4 * NumChannels), 32'h1);
+    for (int i = 0; i < 20; i++) begin
+      logic [11:0] ro[20];
+      ro = '{
+          RegId,
+          RegBuild,
+          RegActive0,
+          RegActive1,
+          RegStatus,
+          RegCycleLo,
+          RegCycleHi,
+          RegTimestampLo,
+          RegTimestampHi,
+          RegLastLabel,
+          RegGlitchCount,
+          RegMissedCount,
+          RegTimeStatus,
+          RegInstabilityCount,
+          RegInstabilityLast,
+          RegCoefAddr,
+          RegCoefCrcActual,
+          RegGapCount,
+          RegConfigErrorCount,
+          RegRecordCount
+      };
+      wr_refused(ro[i], 32'hffff_ffff);
+      wr_refused(ro[i], 32'hffff_ffff, 4'h0);
+    end
+    rd_expect(RegId, BlockId, "after refused write");
+
+    // range checks
+    wr_refused(RegShPhase, 32'd400);
+    wr(RegShPhase, 32'd399);
+    rd_expect(RegShPhase, 399, "phase kept");
+    wr_refused(RegShPulsePeriod, 32'd0);
+    wr_refused(RegShPulsePeriod, 32'd1001);
+    wr_refused(RegShPulsePeriod, 32'h400);
+    rd_expect(RegShPulsePeriod, 1000, "period kept");
+    wr_refused(RegCapture, 32'h0000_0190);
+    wr_refused(RegCapture, 32'h0190_0000);
+    wr(RegCapture, 32'h018f_018f);
+    rd_expect(RegCapture, 32'h018f_018f, "capture kept");
+    wr_refused(RegInstDensityWindow, 32'h100);
+    rd_expect(RegInstDensityWindow, 16, "density window kept");
+    wr_refused(RegResetPulse, 32'(NumStreams));
+    wr_refused(RegResetPulse, 32'hff);
+    idle(2);
+    check(reset_pulse_strobes == 0, "refused reset pulse strobed");
+    wr_refused(RegBank0Cfg, 32'd65);
+    wr_refused(RegBank0Cfg, 32'd62);
+    wr_refused(RegBank1Cfg, 32'(MaxTaps + 2));
+    wr(RegBank1Cfg, 32'(MaxTaps) | 32'h1_0000);
+    rd_expect(RegBank0Cfg, 64, "bank 0 kept");
+    rd_expect(RegBank1Cfg, 32'(MaxTaps) | 32'h1_0000, "bank 1 written");
+    wr_refused(RegGroupDelayBase, 32'h00ff_ffff, 4'b0011);
+    wr(RegGroupDelayBase, 32'hff12_3456, 4'b0111);
+    rd_expect(RegGroupDelayBase, 32'h0012_3456, "group delay");
+
+    // coefficient port
+    wr_refused(RegCoefData, 32'h1);
+    wr_refused(RegCoefCheck, 32'h1);
+    wr(RegCoefCheck, 32'h0);
+    wr(RegBank0Cfg, 32'd64);
+    wr(RegCoefSelect, 32'd0);
+    wr_refused(RegCoefData, 32'h1, 4'b0111);
+    for (int i = 0; i < 32; i++) wr(RegCoefData, 32'(i));
+    wr_refused(RegCoefData, 32'h1);
+    rd_expect(RegCoefAddr, 32, "linear bank holds L/2 words");
+    wr(RegCoefSelect, 32'd1);
+    for (int i = 0; i < MaxTaps; i++) wr(RegCoefData, 32'(i));
+    wr_refused(RegCoefData, 32'h1);
+    rd_expect(RegCoefAddr, MaxTaps, "minimum phase bank holds L words");
+    idle(2);
+    check(coef_seen.size() == 32 + MaxTaps, "refused coefficient writes reached the port");
+    wr(RegCoefSelect, 32'd2);
+    for (int i = 0; i < 8192; i++) wr(RegCoefData, 32'(i));
+    wr_refused(RegCoefData, 32'h1);
+    rd_expect(RegCoefAddr, 8192, "prototype holds 8,192 words");
+    wr(RegCoefSelect, 32'd3);
+    wr_refused(RegCoefData, 32'h1);
+    rd_expect(RegCoefSelect, 3, "deselected");
+
+    // protection: RUN with bank 0, then CAPTURE, bank 0 and the prototype are refused
+    load_bank(1'b0, 1'b0, 64);
+    write_shadow(1'b1, 3'd0, 1'b0, 9'd200, 10'd1000);
+    apply_at(32'd100, 1'b1);
+    framer_follow();
+    idle(2);
+    wr_refused(RegCapture, 32'h0);
+    wr_refused(RegBank0Cfg, 32'd128);
+    wr_refused(RegBank0Delay, 32'd5);
+    wr_refused(RegCoefSelect, 32'd0);
+    wr_refused(RegCoefSelect, 32'd2);
+    wr(RegBank1Delay, 32'd7);
+    wr(RegCoefSelect, 32'd1);
+    rd_expect(RegBank0Cfg, 64, "protected bank settings kept");
+    rd_expect(RegBank0Delay, 0, "protected bank delay kept");
+
+    // a selected target that becomes protected refuses data and checks
+    wr(RegCoefSelect, 32'd3);
+    write_shadow(1'b0, 3'd0, 1'b0, 9'd200, 10'd1000);
+    apply_at(32'd200, 1'b1);
+    wr(RegCoefSelect, 32'd2);
+    write_shadow(1'b1, 3'd0, 1'b0, 9'd200, 10'd1000);
+    apply_at(32'd300, 1'b1);
+    wr_refused(RegCoefData, 32'h1);
+    wr_refused(RegCoefCheck, 32'h1);
+    rd_expect(RegCoefAddr, 0, "prototype load held");
+    idle(2);
+  endtask
+
+  task automatic test_coef();
+    logic [31:0] words  [$];
+    logic [31:0] status;
+    // the testbench CRC against known zlib values
+    words = '{32'h3433_3231, 32'h3837_3635};
+    check(crc32(words) == 32'h9ae0_daaf, "testbench CRC of 12345678");
+    words = '{32'h0000_0001, 32'hdead_beef, 32'hffff_ffff, 32'h0080_0000};
+    check(crc32(words) == 32'h5412_b0cf, "testbench CRC of four words");
+    words.delete();
+    check(crc32(words) == 32'h0, "testbench CRC of nothing");
+    wait_group_delay_init();
+
+    // linear bank 0, minimum phase bank 1, and a failed check
+    wr(RegBank0Cfg, 32'd64);
+    random_words(words, 32);
+    load(2'd0, words, 1'b1, 1'b1);
+    wr(RegBank1Cfg, 32'h1_0000 | 32'(MaxTaps));
+    random_words(words, MaxTaps);
+    load(2'd1, words, 1'b0, 1'b0);
+    load(2'd1, words, 1'b1, 1'b1);
+
+    // a load short of the bank's word count fails its check even with the right CRC
+    words.pop_back();
+    load(2'd1, words, 1'b1, 1'b0);
+
+    // validity ends at the next select, data write or bank setting
+    load(2'd0, '{32'h1, 32'h2, 32'h3}, 1'b1, 1'b0);
+    random_words(words, 32);
+    load(2'd0, words, 1'b1, 1'b1);
+    wr(RegCoefSelect, 32'd0);
+    rd(RegStatus, status);
+    check(!status[StatusValid], "select invalidates");
+    random_words(words, 32);
+    load(2'd0, words, 1'b1, 1'b1);
+    wr_refused(RegCoefData, 32'h5);
+    rd(RegStatus, status);
+    check(status[StatusValid], "a coefficient beyond the load is refused and keeps the bank");
+    random_words(words, 32);
+    load(2'd0, words, 1'b1, 1'b1);
+    wr(RegBank0Cfg, 32'd64);
+    rd(RegStatus, status);
+    check(!status[StatusValid], "bank setting invalidates");
+    random_words(words, 32);
+    load(2'd0, words, 1'b1, 1'b1);
+    wr(RegBank0Delay, 32'd3);
+    rd(RegStatus, status);
+    check(status[StatusValid], "bank delay keeps the bank valid");
+
+    // resampler prototype
+    random_words(words, 8192);
+    load(2'd2, words, 1'b1, 1'b1);
+    rd(RegStatus, status);
+    check(status[StatusValid+:3] == 3'b101, $sformatf("valid bits %03b", status[StatusValid+:3]));
+  endtask
+
+  task automatic test_apply();
+    logic [31:0] data;
+    logic [31:0] status;
+    wait_group_delay_init();
+    model_cfg_reset();
+    for (int c = 0; c < NumChannels; c++) begin
+      gd_shadow[c] = '0;
+      gd_active[c] = '0;
+    end
+    gd_random_reads = 1'b1;
+
+    // stop-state apply needs no valid bank
+    write_shadow(1'b0, 3'd2, 1'b1, 9'd17, 10'd5);
+    apply_at(32'd50, 1'b1);
+    model_apply(1'b0, 3'd2, 1'b1, 9'd17, 10'd5, 32'd50);
+    check_cfg("apply without RUN");
+
+    // each refusal reason, with the old configuration kept
+    write_shadow(1'b0, 3'd3, 1'b1, 9'd17, 10'd5);
+    apply_at(32'd60, 1'b0, ReasonNotWhole);
+    write_shadow(1'b0, 3'd4, 1'b1, 9'd17, 10'd2);
+    apply_at(32'd61, 1'b0, ReasonNotWhole);
+    write_shadow(1'b0, 3'd5, 1'b1, 9'd17, 10'd64);
+    apply_at(32'd62, 1'b0, ReasonRate);
+    write_shadow(1'b1, 3'd4, 1'b1, 9'd17, 10'd8);
+    apply_at(32'd63, 1'b0, ReasonBank);
+    check_cfg("after refusals");
+    wr(RegApplyLabel, 32'd70);
+    wr(RegCtrl, 32'h1);
+    send_pulse(32'd71);
+    idle(2);
+    rd(RegStatus, status);
+    check(status[StatusReasons+:5] == ReasonLate && !status[StatusArmed], "late pulse refuses");
+    rd_expect(RegConfigErrorCount, 5, "refused applies counted");
+    wr(RegApplyLabel, 32'h0000_0010);
+    wr(RegCtrl, 32'h1);
+    send_pulse(32'hffff_fff0);
+    idle(2);
+    rd(RegStatus, status);
+    check(status[StatusArmed], "a label before APPLY_LABEL waits");
+    wr(RegCtrl, 32'h2);
+    rd_expect(RegCtrl, 0, "cancel");
+    send_pulse(32'h0000_0010);
+    idle(2);
+    check_cfg("after cancel");
+
+    // start with bank 0, then the transition refuses another apply
+    load_bank(1'b0, 1'b0, 64);
+    load_bank(1'b1, 1'b1, MaxTaps);
+    gd_write(0, 24'h10_0000);
+    gd_write(NumChannels - 1, 24'h20_0000);
+    write_shadow(1'b1, 3'd1, 1'b0, 9'd100, 10'd10);
+    apply_at(32'd80, 1'b1);
+    model_apply(1'b1, 3'd1, 1'b0, 9'd100, 10'd10, 32'd80);
+    check_cfg("start");
+    // the framer still shows generation 0 from before the stop, which is the new generation,
+    // so the transition waits for a record; bank 1 belongs to the previous generation
+    check(framer_generation == cfg.generation, "start lands on the framer's old generation");
+    rd(RegStatus, status);
+    check(status[StatusTransition] && status[StatusProtected+:3] == 3'b111, $sformatf(
+          "start transition, status %08h", status));
+    write_shadow(1'b1, 3'd0, 1'b1, 9'd100, 10'd10);
+    apply_at(32'd90, 1'b0, ReasonTransition);
+    framer_follow();
+    idle(2);
+    rd(RegStatus, status);
+    check(!status[StatusTransition] && status[StatusProtected+:3] == 3'b101,
+          "transition over: bank 0 and prototype protected");
+
+    // change to bank 1: both banks protected until the framer follows
+    gd_write(0, 24'h30_0000);
+    apply_at(32'd100, 1'b1);
+    model_apply(1'b1, 3'd0, 1'b1, 9'd100, 10'd10, 32'd100);
+    check_cfg("bank change");
+    rd(RegStatus, status);
+    check(status[StatusTransition] && status[StatusProtected+:3] == 3'b111, $sformatf(
+          "bank change transition, status %08h", status));
+    wr_refused(RegCoefSelect, 32'd0);
+    wr_refused(RegCoefSelect, 32'd1);
+    wr_refused(RegBank0Cfg, 32'd64);
+    wr_refused(RegBank1Delay, 32'd1);
+    framer_follow();
+    idle(2);
+    rd(RegStatus, status);
+    check(status[StatusProtected+:3] == 3'b110, "bank 0 free after the transition");
+    wr(RegBank0Delay, 32'd9);
+    wr_refused(RegBank1Delay, 32'd1);
+
+    // a write to a shadow register in the cycle of the apply is part of it
+    wr(RegApplyLabel, 32'd110);
+    wr(RegCtrl, 32'h1);
+    wr_with_pulse(RegShPhase, 32'd333, 32'd110);
+    idle(2);
+    model_apply(1'b1, 3'd0, 1'b1, 9'd333, 10'd10, 32'd110);
+    check_cfg("shadow write with the apply");
+    framer_follow();
+
+    // a write in the cycle after the pulse waits for the next apply
+    wr(RegApplyLabel, 32'd120);
+    wr(RegCtrl, 32'h1);
+    fork
+      send_pulse(32'd120);
+      wr(RegShPhase, 32'd44);
+    join
+    idle(2);
+    model_apply(1'b1, 3'd0, 1'b1, 9'd333, 10'd10, 32'd120);
+    check_cfg("shadow write after the apply");
+    rd_expect(RegShPhase, 44, "shadow keeps the late write");
+    framer_follow();
+
+    // APPLY_ARM in the cycle of the matching pulse arms in time
+    wr(RegApplyLabel, 32'd130);
+    wr_with_pulse(RegCtrl, 32'h1, 32'd130);
+    idle(2);
+    model_apply(1'b1, 3'd0, 1'b1, 9'd44, 10'd10, 32'd130);
+    check_cfg("arm with the pulse");
+    framer_follow();
+
+    // APPLY_CANCEL in the cycle of the matching pulse wins
+    wr(RegIrqStatus, 32'hfff);
+    wr(RegApplyLabel, 32'd140);
+    wr(RegCtrl, 32'h1);
+    wr_with_pulse(RegCtrl, 32'h2, 32'd140);
+    idle(2);
+    check_cfg("cancel with the pulse");
+    rd(RegIrqStatus, status);
+    check(status[IrqApplyDone+:2] == 2'b00, "cancel with the pulse neither applies nor refuses");
+
+    // a group delay write with the apply is part of it
+    wr(RegApplyLabel, 32'd150);
+    wr(RegCtrl, 32'h1);
+    gd_shadow[1] = 24'h44_4444;
+    wr_with_pulse(RegGroupDelayBase + 12'd4, 32'h0044_4444, 32'd150);
+    idle(2);
+    model_apply(1'b1, 3'd0, 1'b1, 9'd44, 10'd10, 32'd150);
+    check_cfg("group delay write with the apply");
+    for (int c = 0; c < NumChannels; c++) begin
+      rd_expect(RegGroupDelayBase + 12'(4 * c), 32'(gd_shadow[c]), "group delay shadow");
+    end
+    framer_follow();
+
+    // a coefficient load of the bank being applied makes the apply refuse it
+    wr(RegShBank, 32'd0);
+    wr(RegApplyLabel, 32'd160);
+    wr(RegCtrl, 32'h1);
+    wr_with_pulse(RegCoefSelect, 32'd0, 32'd160);
+    idle(2);
+    rd(RegStatus, status);
+    check(status[StatusReasons+:5] == ReasonBank, "select with the apply invalidates first");
+    check_cfg("select with the apply");
+
+    // a check that passes in the cycle of the apply validates first
+    begin
+      logic [31:0] words[$];
+      random_words(words, 32);
+      foreach (words[i]) wr(RegCoefData, words[i]);
+      wr(RegCoefCrc, crc32(words));
+      wr(RegApplyLabel, 32'd170);
+      wr(RegCtrl, 32'h1);
+      wr_with_pulse(RegCoefCheck, 32'h1, 32'd170);
+      idle(2);
+      model_apply(1'b1, 3'd0, 1'b0, 9'd44, 10'd10, 32'd170);
+      check_cfg("check with the apply");
+    end
+
+    // stop: nothing protected
+    framer_follow();
+    write_shadow(1'b0, 3'd0, 1'b0, 9'd44, 10'd10);
+    apply_at(32'd180, 1'b1);
+    model_apply(1'b0, 3'd0, 1'b0, 9'd44, 10'd10, 32'd180);
+    check_cfg("stop");
+    rd(RegStatus, status);
+    check(status[StatusProtected+:3] == 3'b000 && !status[StatusTransition], "stopped");
+    gd_random_reads = 1'b0;
+    gd_manual_en = 1'b0;
+    idle(4);
+    check(gd_engine_reads > 200, $sformatf("engine reads checked: %0d", gd_engine_reads));
+  endtask
+
+  task automatic test_irq();
+    logic [31:0] data;
+    logic [31:0] status;
+    wait_group_delay_init();
+    wr(RegIrqEnable, 32'hfff);
+
+    // every source sets its bit and the line follows
+    glitch = 1'b1;
+    idle(1);
+    glitch = 1'b0;
+    idle(1);
+    check(irq, "irq_o one cycle after the status bit");
+    fork
+      begin
+        missed             = 1'b1;
+        holdover_enter     = 1'b1;
+        instability        = 1'b1;
+        instability_stream = 8'(NumStreams - 1);
+        pair_fallback      = 1'b1;
+        gap                = 1'b1;
+        record             = 1'b1;
+        overrun            = 7'b100_0001;
+        idle(1);
+        missed         = 1'b0;
+        holdover_enter = 1'b0;
+        instability    = 1'b0;
+        pair_fallback  = 1'b0;
+        gap            = 1'b0;
+        record         = 1'b0;
+        overrun        = '0;
+      end
+      send_pulse(32'h55);
+    join
+    rd_expect(RegIrqStatus, 32'h0000_0f71, "every source");
+    rd_expect(RegErrorInfo, 32'h0000_0041, "sticky overrun bits");
+    rd_expect(RegInstabilityLast, NumStreams - 1, "instability stream");
+    rd_expect(RegLastLabel, 32'h55, "last label");
+    rd_expect(RegGlitchCount, 1, "glitches");
+    rd_expect(RegMissedCount, 1, "missed");
+    rd_expect(RegInstabilityCount, 1, "instabilities");
+    rd_expect(RegGapCount, 1, "gaps");
+    rd_expect(RegRecordCount, 1, "records");
+
+    // write one to clear, with a new event in the same cycle keeping its bit
+    wr(RegIrqStatus, 32'h0000_0001, 4'b0010);
+    rd_expect(RegIrqStatus, 32'h0000_0f71, "clear needs its byte strobe");
+    wr(RegErrorInfo, 32'h1);
+    rd_expect(RegErrorInfo, 32'h0000_0040, "overrun bit cleared");
+    fork
+      wr(RegIrqStatus, 32'hfff);
+      begin
+        idle(1);
+        glitch = 1'b1;
+        idle(1);
+        glitch = 1'b0;
+      end
+    join
+    rd_expect(RegIrqStatus, 32'h0000_0010, "event kept through the clear");
+    wr(RegIrqStatus, 32'hfff);
+    idle(1);
+    check(!irq, "irq_o after clear");
+
+    // enable masks the line, not the status
+    wr(RegIrqEnable, 32'h0);
+    fork
+      send_pulse(32'h56);
+    join
+    idle(2);
+    check(!irq, "masked source");
+    rd_expect(RegIrqStatus, 32'h1, "status set while masked");
+    wr(RegIrqEnable, 32'h1);
+    idle(1);
+    check(irq, "enable raises the line");
+    wr(RegIrqStatus, 32'h1);
+
+    // counter clear with an event in the same cycle counts the event
+    fork
+      wr(RegCounterClear, 32'h1);
+      begin
+        idle(1);
+        gap = 1'b1;
+        idle(1);
+        gap = 1'b0;
+      end
+    join
+    rd_expect(RegGapCount, 1, "event with the clear");
+    rd_expect(RegGlitchCount, 0, "cleared");
+    rd_expect(RegRecordCount, 0, "cleared");
+    wr(RegCounterClear, 32'h0);
+
+    // saturation and wrapping, from values set up through the hierarchy
+    u_dut.u_events.u_glitch.count_q = 32'hffff_fffe;
+    u_dut.u_events.u_record.count_q = 32'hffff_fffe;
+    repeat (3) begin
+      glitch = 1'b1;
+      record = 1'b1;
+      idle(1);
+    end
+    glitch = 1'b0;
+    record = 1'b0;
+    rd_expect(RegGlitchCount, 32'hffff_ffff, "saturated");
+    rd_expect(RegRecordCount, 32'h1, "wrapped");
+
+    // timestamp, and cycle counter reads across a carry into the high half
+    cycle_load_value = 64'h0000_0007_ffff_ffe8;
+    cycle_load = 1'b1;
+    idle(1);
+    cycle_load = 1'b0;
+    idle(1);
+    send_pulse(32'h99);
+    rd_expect(RegTimestampLo, pulse.timestamp[31:0], "timestamp low");
+    rd_expect(RegTimestampHi, pulse.timestamp[63:32], "timestamp high");
+    repeat (12) begin
+      logic [63:0] cycle_before;
+      logic [63:0] cycle_after;
+      logic [31:0] high;
+      cycle_before = cycle;
+      rd(RegCycleLo, data);
+      cycle_after = cycle;
+      rd(RegCycleHi, high);
+      check({high, data} >= cycle_before && {high, data} <= cycle_after, $sformatf(
+            "cycle %08h_%08h outside %h..%h", high, data, cycle_before, cycle_after));
+    end
+    check(cycle[63:32] == 32'h8, "cycle reads crossed the carry");
+
+    // time base and status inputs
+    tracking = 1'b1;
+    holdover = 1'b1;
+    rd_expect(RegTimeStatus, 32'h3, "time status");
+    framer_generation = 1'b1;
+    rd(RegStatus, status);
+    check(status[9], "framer generation in STATUS");
+    framer_generation = 1'b0;
+    tracking = 1'b0;
+    holdover = 1'b0;
+  endtask
+
+  // reset asserted in the middle of traffic, then an access in the first cycle after it
+  task automatic test_reset_traffic();
+    logic [31:0] data;
+    logic [31:0] words[$];
+    bit error;
+    int waits;
+    bit aborted;
+    wait_group_delay_init();
+    model_cfg_reset();
+    abort_on_reset = 1'b1;
+
+    // during a register write's access phase
+    wr(RegWindow, 32'h1);
+    fork
+      apb(1'b1, RegMissLimit, 32'h9, 4'hf, data, error, waits, aborted);
+      begin
+        @(negedge clk);
+        apply_reset();
+      end
+    join
+    check(aborted, "write abandoned by reset");
+    check_reset_values();
+
+    // during a waited group delay read, with the engine on the same half
+    wr(RegGroupDelayBase, 32'h0012_0000);
+    fork
+      apb(1'b0, RegGroupDelayBase + 12'd4, '0, '0, data, error, waits, aborted);
+      begin
+        gd_manual_en = 1'b1;
+        gd_manual_channel = 7'd0;
+        idle(3);
+        apply_reset();
+      end
+    join
+    check(aborted, "group delay read abandoned by reset");
+    rd_expect(RegId, BlockId, "first cycle after reset");
+    wait_group_delay_init();
+    check_reset_values();
+
+    // in the middle of a coefficient load and an armed apply
+    load_bank(1'b0, 1'b0, 64);
+    write_shadow(1'b1, 3'd0, 1'b0, 9'd12, 10'd4);
+    apply_at(32'd5, 1'b1);
+    wr(RegCoefSelect, 32'd1);
+    wr(RegCoefData, 32'h7);
+    wr(RegApplyLabel, 32'd9);
+    wr(RegCtrl, 32'h1);
+    fork
+      apb(1'b1, RegCoefData, 32'h8, 4'hf, data, error, waits, aborted);
+      begin
+        @(negedge clk);
+        #0.7;
+        apply_reset();
+      end
+    join
+    rd_expect(RegCoefAddr, 0, "first cycle after reset");
+    rd_expect(RegCoefSelect, 3, "target after reset");
+    check_cfg("configuration after reset");
+    wait_group_delay_init();
+    check_reset_values();
+    send_pulse(32'd9);
+    idle(2);
+    check(epochs == 1, "apply disarmed by reset");
+    abort_on_reset = 1'b0;
+  endtask
+
+  initial begin
+    rst_ni             = 1'b0;
+    psel               = 1'b0;
+    penable            = 1'b0;
+    paddr              = '0;
+    pwrite             = 1'b0;
+    pwdata             = '0;
+    pstrb              = '0;
+    pprot              = '0;
+    cycle_load_value   = 64'h0000_0001_ffff_ff00;
+    cycle_load         = 1'b1;
+    pulse_valid        = 1'b0;
+    pulse              = '0;
+    glitch             = 1'b0;
+    missed             = 1'b0;
+    holdover           = 1'b0;
+    tracking           = 1'b0;
+    holdover_enter     = 1'b0;
+    instability        = 1'b0;
+    instability_stream = '0;
+    pair_fallback      = 1'b0;
+    gap                = 1'b0;
+    record             = 1'b0;
+    framer_generation  = 1'b0;
+    overrun            = '0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "reset_values";
+    void'($value$plusargs("cycles=%d", watchdog_cycles));
+    void'($urandom(32'd1));
+    apply_reset();
+    cycle_load = 1'b0;
+    case (test_name)
+      "reset_values": test_reset_values();
+      "apb_random": test_apb_random();
+      "apb_protocol": test_apb_protocol();
+      "pslverr": test_pslverr();
+      "coef": test_coef();
+      "apply": test_apply();
+      "irq": test_irq();
+      "reset_traffic": test_reset_traffic();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+    idle(4);
+    $display("%s: %0d cycles", test_name, cycles);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,209 @@
+#ifndef BTM_REGS_H
+#define BTM_REGS_H
+
+/*
+ * Applying a configuration
+ *   Write the SH_* registers and GROUP_DELAY[c], write the label of the target pulse to
+ *   APPLY_LABEL, then set BTM_CTRL_APPLY_ARM. At the pulse with that label the whole shadow set
+ *   becomes active at once and APPLY_DONE is raised, or the apply is refused, CONFIG_ERROR is
+ *   raised and BTM_STATUS_REFUSED_* tell why. A pulse past the label also refuses. Either way the
+ *   arm is cleared. After a start or a bank change, wait until BTM_STATUS_TRANSITION is clear
+ *   before the next apply or a load of the previous bank.
+ *
+ * Loading coefficients
+ *   For a bank write BANKn_CFG first. Write COEF_SELECT, then every coefficient to COEF_DATA with
+ *   all byte strobes (L/2 words for a linear bank, L for minimum phase, 8192 for the prototype),
+ *   then COEF_CRC and 1 to COEF_CHECK. The CRC is zlib's crc32 over the little-endian bytes of the
+ *   words as written, so on a little-endian host crc32(0, (const void *)words, 4 * count). A
+ *   passing check sets BTM_STATUS_*_VALID, a failing one raises CRC_ERROR.
+ */
+
+/* register offsets */
+#define BTM_REG_ID                   0x000u
+#define BTM_REG_BUILD                0x004u
+#define BTM_REG_CTRL                 0x008u
+#define BTM_REG_APPLY_LABEL          0x00Cu
+#define BTM_REG_SH_RUN               0x010u
+#define BTM_REG_SH_RATE              0x014u
+#define BTM_REG_SH_BANK              0x018u
+#define BTM_REG_SH_PHASE             0x01Cu
+#define BTM_REG_SH_PULSE_PERIOD      0x020u
+#define BTM_REG_ACTIVE0              0x024u
+#define BTM_REG_ACTIVE1              0x028u
+#define BTM_REG_STATUS               0x030u
+#define BTM_REG_IRQ_STATUS           0x034u
+#define BTM_REG_IRQ_ENABLE           0x038u
+#define BTM_REG_ERROR_INFO           0x03Cu
+#define BTM_REG_CYCLE_LO             0x040u
+#define BTM_REG_CYCLE_HI             0x044u
+#define BTM_REG_TIMESTAMP_LO         0x048u
+#define BTM_REG_TIMESTAMP_HI         0x04Cu
+#define BTM_REG_LAST_LABEL           0x050u
+#define BTM_REG_NEXT_LABEL           0x054u
+#define BTM_REG_WINDOW               0x058u
+#define BTM_REG_MISS_LIMIT           0x05Cu
+#define BTM_REG_GLITCH_COUNT         0x060u
+#define BTM_REG_MISSED_COUNT         0x064u
+#define BTM_REG_TIME_STATUS          0x068u
+#define BTM_REG_CAPTURE              0x080u
+#define BTM_REG_INST_RUN_LIMIT       0x084u
+#define BTM_REG_INST_DENSITY_WINDOW  0x088u
+#define BTM_REG_INST_DENSITY_LIMITS  0x08Cu
+#define BTM_REG_RESET_WIDTH          0x090u
+#define BTM_REG_BLANKING             0x094u
+#define BTM_REG_RESET_CTRL           0x098u
+#define BTM_REG_RESET_PULSE          0x09Cu
+#define BTM_REG_INSTABILITY_COUNT    0x0A0u
+#define BTM_REG_INSTABILITY_LAST     0x0A4u
+#define BTM_REG_PAIR_CROSSFADE       0x0B0u
+#define BTM_REG_PAIR_DISAGREE_LIMIT  0x0B4u
+#define BTM_REG_PAIR_DISAGREE_TIME   0x0B8u
+#define BTM_REG_BANK0_CFG            0x100u
+#define BTM_REG_BANK0_DELAY          0x104u
+#define BTM_REG_BANK1_CFG            0x108u
+#define BTM_REG_BANK1_DELAY          0x10Cu
+#define BTM_REG_BANK_CFG(n)          (0x100u + 8u * (n))
+#define BTM_REG_BANK_DELAY(n)        (0x104u + 8u * (n))
+#define BTM_REG_COEF_SELECT          0x110u
+#define BTM_REG_COEF_DATA            0x114u
+#define BTM_REG_COEF_ADDR            0x118u
+#define BTM_REG_COEF_CRC             0x11Cu
+#define BTM_REG_COEF_CHECK           0x120u
+#define BTM_REG_COEF_CRC_ACTUAL      0x124u
+#define BTM_REG_GAP_COUNT            0x140u
+#define BTM_REG_CONFIG_ERROR_COUNT   0x144u
+#define BTM_REG_RECORD_COUNT         0x148u
+#define BTM_REG_COUNTER_CLEAR        0x14Cu
+#define BTM_REG_GROUP_DELAY(c)       (0x400u + 4u * (c))
+
+#define BTM_ID_VALUE                 0x42544D01u
+
+/* BUILD */
+#define BTM_BUILD_CHANNELS_SHIFT     0
+#define BTM_BUILD_CHANNELS_MASK      0x000000FFu
+#define BTM_BUILD_MODULATORS_SHIFT   8
+#define BTM_BUILD_MODULATORS_MASK    0x00000300u
+#define BTM_BUILD_MAX_TAPS_SHIFT     16
+#define BTM_BUILD_MAX_TAPS_MASK      0x01FF0000u
+
+/* CTRL */
+#define BTM_CTRL_APPLY_ARM           (1u << 0)
+#define BTM_CTRL_APPLY_CANCEL        (1u << 1)
+
+/* shadow registers */
+#define BTM_SH_RUN_MASK              0x00000001u
+#define BTM_SH_RATE_MASK             0x00000007u
+#define BTM_SH_RATE_MAX              4u
+#define BTM_SH_BANK_MASK             0x00000001u
+#define BTM_SH_PHASE_MASK            0x000001FFu
+#define BTM_SH_PHASE_MAX             399u
+#define BTM_SH_PULSE_PERIOD_MASK     0x000003FFu
+#define BTM_SH_PULSE_PERIOD_MAX      1000u
+
+/* ACTIVE0 and ACTIVE1 */
+#define BTM_ACTIVE0_RUN              (1u << 0)
+#define BTM_ACTIVE0_RATE_SHIFT       4
+#define BTM_ACTIVE0_RATE_MASK        0x00000070u
+#define BTM_ACTIVE0_BANK             (1u << 8)
+#define BTM_ACTIVE0_GENERATION       (1u << 12)
+#define BTM_ACTIVE0_PERIOD_SHIFT     16
+#define BTM_ACTIVE0_PERIOD_MASK      0x03FF0000u
+#define BTM_ACTIVE1_PHASE_MASK       0x000001FFu
+
+/* STATUS */
+#define BTM_STATUS_APPLY_ARMED          (1u << 0)
+#define BTM_STATUS_TRANSITION           (1u << 1)
+#define BTM_STATUS_BANK0_VALID          (1u << 2)
+#define BTM_STATUS_BANK1_VALID          (1u << 3)
+#define BTM_STATUS_PROTOTYPE_VALID      (1u << 4)
+#define BTM_STATUS_BANK0_PROTECTED      (1u << 5)
+#define BTM_STATUS_BANK1_PROTECTED      (1u << 6)
+#define BTM_STATUS_PROTOTYPE_PROTECTED  (1u << 7)
+#define BTM_STATUS_GROUP_DELAY_INIT     (1u << 8)
+#define BTM_STATUS_FRAMER_GENERATION    (1u << 9)
+#define BTM_STATUS_REFUSED_NOT_WHOLE    (1u << 16)
+#define BTM_STATUS_REFUSED_RATE         (1u << 17)
+#define BTM_STATUS_REFUSED_BANK         (1u << 18)
+#define BTM_STATUS_REFUSED_TRANSITION   (1u << 19)
+#define BTM_STATUS_REFUSED_LATE         (1u << 20)
+#define BTM_STATUS_REFUSED_MASK         0x001F0000u
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define BTM_IRQ_PULSE                (1u << 0)
+#define BTM_IRQ_APPLY_DONE           (1u << 1)
+#define BTM_IRQ_CONFIG_ERROR         (1u << 2)
+#define BTM_IRQ_CRC_ERROR            (1u << 3)
+#define BTM_IRQ_GLITCH               (1u << 4)
+#define BTM_IRQ_MISSED_PULSE         (1u << 5)
+#define BTM_IRQ_HOLDOVER             (1u << 6)
+#define BTM_IRQ_STEP                 (1u << 7)
+#define BTM_IRQ_INSTABILITY          (1u << 8)
+#define BTM_IRQ_PAIR_FALLBACK        (1u << 9)
+#define BTM_IRQ_GAP                  (1u << 10)
+#define BTM_IRQ_INTERNAL_ERROR       (1u << 11)
+#define BTM_IRQ_ALL                  0x00000FFFu
+
+/* ERROR_INFO, one sticky bit per unit */
+#define BTM_ERROR_MODIF              (1u << 0)
+#define BTM_ERROR_SINC               (1u << 1)
+#define BTM_ERROR_DROOP              (1u << 2)
+#define BTM_ERROR_HALFBAND           (1u << 3)
+#define BTM_ERROR_PAIR               (1u << 4)
+#define BTM_ERROR_FINAL              (1u << 5)
+#define BTM_ERROR_FRAMER             (1u << 6)
+
+/* TIME_STATUS */
+#define BTM_TIME_TRACKING            (1u << 0)
+#define BTM_TIME_HOLDOVER            (1u << 1)
+#define BTM_TIME_LOCKED              (1u << 2)
+#define BTM_TIME_SLEWING             (1u << 3)
+
+/* CAPTURE */
+#define BTM_CAPTURE_A_SHIFT          0
+#define BTM_CAPTURE_A_MASK           0x000001FFu
+#define BTM_CAPTURE_B_SHIFT          16
+#define BTM_CAPTURE_B_MASK           0x01FF0000u
+
+/* modulator instability */
+#define BTM_INST_RUN_LIMIT_MASK      0x0000FFFFu
+#define BTM_INST_DENSITY_WINDOW_MASK 0x000000FFu
+#define BTM_INST_DENSITY_LOW_SHIFT   0
+#define BTM_INST_DENSITY_LOW_MASK    0x00000FFFu
+#define BTM_INST_DENSITY_HIGH_SHIFT  16
+#define BTM_INST_DENSITY_HIGH_MASK   0x0FFF0000u
+#define BTM_RESET_WIDTH_MASK         0x0000FFFFu
+#define BTM_BLANKING_MASK            0x0000FFFFu
+#define BTM_RESET_CTRL_AUTO_RESET    (1u << 0)
+#define BTM_RESET_PULSE_STREAM_MASK  0x000000FFu
+#define BTM_INSTABILITY_LAST_MASK    0x000000FFu
+
+/* combiner */
+#define BTM_PAIR_CROSSFADE_MASK      0x0000FFFFu
+#define BTM_PAIR_DISAGREE_LIMIT_MASK 0x00FFFFFFu
+#define BTM_PAIR_DISAGREE_TIME_MASK  0x0000FFFFu
+
+/* BANKn_CFG and BANKn_DELAY */
+#define BTM_BANK_CFG_LENGTH_SHIFT    0
+#define BTM_BANK_CFG_LENGTH_MASK     0x000001FFu
+#define BTM_BANK_CFG_MINIMUM_PHASE   (1u << 16)
+#define BTM_BANK_DELAY_MASK          0x00FFFFFFu
+#define BTM_BANK_DELAY_FRACTION_BITS 16
+
+/* coefficient port */
+#define BTM_COEF_TARGET_BANK0        0u
+#define BTM_COEF_TARGET_BANK1        1u
+#define BTM_COEF_TARGET_PROTOTYPE    2u
+#define BTM_COEF_TARGET_NONE         3u
+#define BTM_COEF_DATA_MASK           0x00FFFFFFu
+#define BTM_COEF_ADDR_MASK           0x00003FFFu
+#define BTM_COEF_CHECK_GO            (1u << 0)
+#define BTM_PROTOTYPE_WORDS          8192u
+
+/* COUNTER_CLEAR */
+#define BTM_COUNTER_CLEAR_ALL        (1u << 0)
+
+/* GROUP_DELAY[c] */
+#define BTM_GROUP_DELAY_MASK         0x00FFFFFFu
+#define BTM_GROUP_DELAY_FRACTION_BITS 16
+
+#endif
