@@ -7,6 +7,7 @@ module tb_btm_modif;
   localparam int unsigned Groups = NumModulators;
   localparam int unsigned LogDepth = 4096;
   localparam int unsigned Period = CyclesPerPeriod;
+  localparam int unsigned CyclesPerWord = 16 * CyclesPerPeriod;
 
   // the modulator model changes its output this long after the edge that raises its clock
   localparam realtime Tco = 1.5ns;
