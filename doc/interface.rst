@@ -137,7 +137,7 @@ Offset    Name                 Access   Reset       Fields
 0x060     GLITCH_COUNT         RO       0           pulses outside the window, saturating
 0x064     MISSED_COUNT         RO       0           missed pulses, saturating
 0x068     TIME_STATUS          RO       0           0 tracking, 1 holdover, 2 locked, 3 slewing (2 and 3 read 0 until the servo is built)
-0x080     CAPTURE              RW       0, 0        8:0 capture cycle A, 24:16 capture cycle B (0 to 399)
+0x080     CAPTURE              RW       100, 100    8:0 capture cycle A, 24:16 capture cycle B (0 to 399)
 0x084     INST_RUN_LIMIT       RW       64          15:0 longest allowed run of equal bits
 0x088     INST_DENSITY_WINDOW  RW       16          7:0 density window in words, 1 to 255
 0x08C     INST_DENSITY_LIMITS  RW       12, 244     11:0 lowest, 27:16 highest ones count per window

@@ -288,45 +288,48 @@ module btm_regs #(
   logic         [            31:0] window_q;
   logic         [             7:0] miss_limit_q;
   capture_cfg_t                    capture_q;
-  inst_cfg_t                       inst_q;
-  pair_cfg_t                       pair_q;
-  logic         [     StreamW-1:0] reset_stream_q;
-  logic                            reset_pulse_valid_q;
-  logic         [            31:0] cycle_hi_q;
-  logic         [      CycleW-1:0] timestamp_q;
-  logic         [      LabelW-1:0] last_label_q;
-  logic         [     StreamW-1:0] instability_last_q;
+
+  // half a period after each edge, so pad and clock-to-output delays of a few ns still land in the right period
+  localparam logic [PhaseW-1:0] DefaultCapture = PhaseW'(100);
+  inst_cfg_t                    inst_q;
+  pair_cfg_t                    pair_q;
+  logic      [     StreamW-1:0] reset_stream_q;
+  logic                         reset_pulse_valid_q;
+  logic      [            31:0] cycle_hi_q;
+  logic      [      CycleW-1:0] timestamp_q;
+  logic      [      LabelW-1:0] last_label_q;
+  logic      [     StreamW-1:0] instability_last_q;
 
   // submodule outputs
-  logic                            armed;
-  logic                            apply_done;
-  logic                            apply_refused;
-  logic         [             4:0] apply_reasons;
-  logic                            in_transition;
-  bank_cfg_t                       bank_cfg              [2];
-  logic         [             1:0] coef_select;
-  logic         [            13:0] coef_addr;
-  logic         [            31:0] coef_crc;
-  logic         [            31:0] coef_crc_actual;
-  logic         [             2:0] coef_valid;
-  logic         [             1:0] bank_valid_next;
-  logic         [             2:0] coef_protected;
-  logic                            crc_error;
-  logic         [    IrqCount-1:0] irq_status;
-  logic         [    IrqCount-1:0] irq_enable;
-  logic         [OverrunCount-1:0] error_info;
-  logic         [            31:0] glitch_count;
-  logic         [            31:0] missed_count;
-  logic         [            31:0] instability_count;
-  logic         [            31:0] gap_count;
-  logic         [            31:0] config_error_count;
-  logic         [            31:0] record_count;
+  logic                         armed;
+  logic                         apply_done;
+  logic                         apply_refused;
+  logic      [             4:0] apply_reasons;
+  logic                         in_transition;
+  bank_cfg_t                    bank_cfg            [2];
+  logic      [             1:0] coef_select;
+  logic      [            13:0] coef_addr;
+  logic      [            31:0] coef_crc;
+  logic      [            31:0] coef_crc_actual;
+  logic      [             2:0] coef_valid;
+  logic      [             1:0] bank_valid_next;
+  logic      [             2:0] coef_protected;
+  logic                         crc_error;
+  logic      [    IrqCount-1:0] irq_status;
+  logic      [    IrqCount-1:0] irq_enable;
+  logic      [OverrunCount-1:0] error_info;
+  logic      [            31:0] glitch_count;
+  logic      [            31:0] missed_count;
+  logic      [            31:0] instability_count;
+  logic      [            31:0] gap_count;
+  logic      [            31:0] config_error_count;
+  logic      [            31:0] record_count;
 
   // register words as read
-  logic         [            31:0] word_build;
-  logic         [            31:0] word_active0;
-  logic         [            31:0] word_active1;
-  logic         [            31:0] word_status;
+  logic      [            31:0] word_build;
+  logic      [            31:0] word_active0;
+  logic      [            31:0] word_active1;
+  logic      [            31:0] word_status;
 
   assign word_build = {7'd0, 9'(MaxTaps), 6'd0, 2'(NumModulators), 8'(NumChannels)};
   assign word_active0 = {
@@ -773,7 +776,7 @@ module btm_regs #(
   // modulator interface and combiner settings
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      capture_q <= '0;
+      capture_q <= '{capture_a: DefaultCapture, capture_b: DefaultCapture};
       reset_stream_q <= '0;
       inst_q <= inst_cfg_t'{
           run_limit: 16'd64,

@@ -383,7 +383,7 @@ module tb_btm_regs;
       RegGlitchCount: r = '{1, 1, 0, 0, 0};
       RegMissedCount: r = '{1, 1, 0, 0, 0};
       RegTimeStatus: r = '{1, 1, 0, 0, 0};
-      RegCapture: r = '{1, 0, 1, 32'h01ff_01ff, 0};
+      RegCapture: r = '{1, 0, 1, 32'h01ff_01ff, (100 << 16) | 100};
       RegInstRunLimit: r = '{1, 0, 1, 32'hffff, 64};
       RegInstDensityWindow: r = '{1, 0, 1, 32'hff, 16};
       RegInstDensityLimits: r = '{1, 0, 1, 32'h0fff_0fff, (244 << 16) | 12};
@@ -499,7 +499,7 @@ module tb_btm_regs;
     check(cfg_gen[1].generation == 1'b1 && cfg_gen[1].run == 1'b0, "cfg_gen_o[1] after reset");
     check(window == 40960 && miss_limit == 3, "time base settings after reset");
     check(
-        capture_cfg == '0 && inst_cfg.run_limit == 64 && inst_cfg.density_window == 16 &&
+        capture_cfg.capture_a == 100 && capture_cfg.capture_b == 100 && inst_cfg.run_limit == 64 && inst_cfg.density_window == 16 &&
           inst_cfg.density_low == 12 && inst_cfg.density_high == 244 &&
           inst_cfg.reset_width == 100 && inst_cfg.blanking == 64 && !inst_cfg.auto_reset,
         "modulator settings after reset");
