@@ -1,0 +1,339 @@
+int bank_taps[2][];
+bit [31:0] first_label;
+
+function automatic int unsigned plusarg_int(input string name, input int unsigned fallback);
+  int unsigned value;
+  if ($value$plusargs({name, "=%d"}, value)) return value;
+  return fallback;
+endfunction
+
+function automatic real plusarg_real(input string name, input real fallback);
+  real value;
+  if ($value$plusargs({name, "=%f"}, value)) return value;
+  return fallback;
+endfunction
+
+// minimum-phase bank: the linear design under a decaying window, so no two taps pair up
+function automatic void design_minimum(input int unsigned length, output int taps[]);
+  int  linear[];
+  real values[];
+  real sum;
+  design_linear(length, linear);
+  values = new[length];
+  taps = new[length];
+  sum = 0.0;
+  for (int i = 0; i < length; i++) begin
+    values[i] = real'(linear[i]) * $exp(-3.0 * i / length);
+    sum = sum + values[i];
+  end
+  for (int i = 0; i < length; i++) taps[i] = int'($floor(values[i] / sum * 8388608.0 + 0.5));
+endfunction
+
+task automatic prepare_bank(input bit bank, input int unsigned length, input bit minimum_phase,
+                            input bit corrupt_crc = 0);
+  if (minimum_phase) design_minimum(length, bank_taps[bank]);
+  else design_linear(length, bank_taps[bank]);
+  load_bank(bank, bank_taps[bank], minimum_phase, length, 24'h0, corrupt_crc);
+endtask
+
+localparam bit [31:0] FirstLabel = 32'd1000;
+
+// reset and the oscillator and pulse model from plusargs, pulses not yet running
+task automatic bring_up(input real period_s);
+  oscillator.offset_ppm = plusarg_real("offset_ppm", 0.0);
+  oscillator.drift_ppm_per_s = plusarg_real("drift_ppm", 0.0);
+  pulses.period_s = period_s;
+  pulses.jitter_rms_s = plusarg_real("jitter_ns", 0.0) * 1e-9;
+  reset_dut();
+  host.check(RegBuild, {7'h0, 9'(MaxTaps), 6'h0, 2'(M), 8'(C)});
+endtask
+
+// the first pulse after reset is accepted at once, so it carries the first apply
+task automatic start_first(input int unsigned rate, input bit bank, input int unsigned phase,
+                           input int unsigned period_ms);
+  host.write(RegNextLabel, FirstLabel);
+  tracker.label_written = 1;
+  tracker.written_label = FirstLabel;
+  arm_apply(FirstLabel, 1, rate, bank, phase, period_ms);
+  fork
+    drive_pulses();
+  join_none
+  @(apply_event);
+  repeat (200) @(posedge clk);
+  calibrate_time();
+  check_active(1, rate, bank, period_ms, phase);
+  active_rate = rate;
+  active_period_ms = period_ms;
+  active_label = FirstLabel;
+  first_label = FirstLabel;
+endtask
+
+// apply two pulses ahead and wait for it
+task automatic apply_next(input int unsigned rate, input bit bank, input int unsigned phase,
+                          input int unsigned period_ms, input bit run = 1,
+                          input bit expect_refusal = 0);
+  bit [31:0] label;
+  @(pulse_event);
+  repeat (2000) @(posedge clk);
+  label = tracker.label + 2;
+  arm_apply(label, run, rate, bank, phase, period_ms, expect_refusal);
+  if (expect_refusal) begin
+    while (tracker.label < label) @(pulse_event);
+  end else begin
+    @(apply_event);
+  end
+  repeat (200) @(posedge clk);
+  if (!expect_refusal) begin
+    check_active(run, rate, bank, period_ms, phase);
+    active_rate = rate;
+    active_period_ms = period_ms;
+    active_label = label;
+  end
+endtask
+
+function automatic int unsigned default_period_ms(input int unsigned rate);
+  return rate <= 2 ? 1 : (rate == 3 ? 2 : 4);
+endfunction
+
+// c = 1, m = 2, r = 0, 64-tap linear bank through the coefficient port, apply at a pulse
+task automatic test_smoke();
+  set_tones(0.25);
+  bring_up(1e-3);
+  prepare_bank(0, 64, 0);
+  start_first(0, 0, 200, 1);
+  run_records(40);
+endtask
+
+// one configuration from plusargs: rate, taps, minimum, period_ms, records, phase, ready
+task automatic test_run();
+  int unsigned rate, taps, period_ms, records, phase;
+  bit minimum_phase;
+  rate = plusarg_int("rate", 0);
+  taps = plusarg_int("taps", 64);
+  minimum_phase = plusarg_int("minimum", 0);
+  period_ms = plusarg_int("period_ms", default_period_ms(rate));
+  records = plusarg_int("records", 40);
+  phase = plusarg_int("phase", 200);
+  sink.ready_probability = plusarg_real("ready", 1.0);
+  set_tones(plusarg_real("amplitude", 0.25), plusarg_real("tone_hz", 37.0) / (1 << rate));
+  bring_up(period_ms * 1e-3);
+  host.write(RegCapture, {
+             7'h0, 9'(plusarg_int("capture_b", 0)), 7'h0, 9'(plusarg_int("capture_a", 0))});
+  model.set_capture(plusarg_int("capture_a", 0), plusarg_int("capture_b", 0));
+  prepare_bank(0, taps, minimum_phase);
+  start_first(rate, 0, phase, period_ms);
+  run_records(records);
+  if (dump_enabled) write_dump(first_label, bank_taps[0], 1);
+endtask
+
+// rate up and down, bank switch between lengths and modes, phase offset 0 and 399
+task automatic test_reconfigure();
+  set_tones(0.25, 9.0);
+  bring_up(1e-3);
+  prepare_bank(0, 64, 0);
+  prepare_bank(1, plusarg_int("taps1", 256), 1);
+  start_first(0, 0, 200, 1);
+  run_records(plusarg_int("records", 24));
+  apply_next(2, 0, 0, 1);
+  run_records(plusarg_int("records", 24) / 4);
+  apply_next(0, 1, 399, 1);
+  run_records(plusarg_int("records", 24));
+  apply_next(1, 1, 399, 1);
+  run_records(plusarg_int("records", 24) / 2);
+  apply_next(0, 0, 200, 1);
+  run_records(plusarg_int("records", 24));
+endtask
+
+// the sink stalls until the fifo overflows, once inside a generation and once across an epoch
+task automatic test_backpressure();
+  bit [31:0] gaps;
+  longint unsigned stall;
+  set_tones(0.25);
+  bring_up(1e-3);
+  prepare_bank(0, 64, 0);
+  prepare_bank(1, 64, 1);
+  sink.ready_probability = 0.3;
+  start_first(0, 0, 200, 1);
+  run_records(20);
+
+  // records every 102,400 cycles into a fifo of 32 records: stall for more than it holds
+  stall = 64'd102_400 * (RecordsInFifo + 6);
+  sink.stall_from = sink.cycle;
+  sink.stall_until = sink.cycle + stall;
+  record_timeout = stall + 64'd4_000_000;
+  #((sink.stall_until - sink.cycle) * PeriodNs);
+  run_records(RecordsInFifo + 8);
+  if (board.gap_flags == 0) fail("no gap was marked after the fifo overflowed");
+  read_register(RegGapCount, gaps);
+  if (gaps != board.gap_records)
+    fail($sformatf("GAP_COUNT %0d, records report %0d lost", gaps, board.gap_records));
+
+  // overflow again while the next epoch passes
+  @(pulse_event);
+  sink.stall_from  = sink.cycle;
+  sink.stall_until = sink.cycle + stall;
+  apply_next(0, 1, 200, 1);
+  #((sink.stall_until - sink.cycle) * PeriodNs);
+  run_records(RecordsInFifo + 16);
+  read_register(RegGapCount, gaps);
+  if (gaps != board.gap_records)
+    fail($sformatf("GAP_COUNT %0d, records report %0d lost", gaps, board.gap_records));
+  if (board.epochs != 2) fail($sformatf("%0d epochs seen across the overflow", board.epochs));
+endtask
+
+// a failed crc leaves the bank invalid and an apply that selects it is refused
+task automatic test_crc();
+  bit [31:0] value;
+  set_tones(0.25);
+  bring_up(1e-3);
+  prepare_bank(0, 64, 0);
+  prepare_bank(1, 64, 0, 1);
+  start_first(0, 0, 200, 1);
+  run_records(8);
+  host.write(RegIrqStatus, '1);
+  apply_next(0, 1, 200, 1, 1, 1);
+  check_active(1, 0, 0, 1, 200);
+  read_register(RegConfigErrorCount, value);
+  if (value != 1) fail($sformatf("CONFIG_ERROR_COUNT %0d after a refused apply", value));
+  read_register(RegIrqStatus, value);
+  if (!value[IrqConfigError]) fail("no configuration error interrupt after a refused apply");
+  run_records(8);
+
+  // half a record per pulse at r = 3 and 1 ms is refused as well
+  apply_next(3, 0, 200, 1, 1, 1);
+  check_active(1, 0, 0, 1, 200);
+  read_register(RegConfigErrorCount, value);
+  if (value != 2) fail($sformatf("CONFIG_ERROR_COUNT %0d after a fractional N", value));
+  run_records(8);
+
+  // the active bank is protected: selecting it or writing data to it must be refused
+  begin
+    bit [31:0] unused;
+    bit select_error, data_error;
+    host.transfer(1, RegCoefSelect, 32'h0, unused, select_error);
+    host.transfer(1, RegCoefData, 32'h0, unused, data_error);
+    if (!select_error && !data_error) fail("a coefficient write to the active bank was accepted");
+  end
+  prepare_bank(1, 64, 0);
+  apply_next(0, 1, 200, 1);
+  run_records(8);
+  host.write(12'h3f0, 32'h1, 1);
+  host.write(RegId, 32'h1, 1);
+endtask
+
+// one modulator stuck, first a on channel 0, then b
+task automatic test_unstable();
+  bit [31:0] value;
+  set_tones(0.25);
+  bring_up(1e-3);
+  prepare_bank(0, 64, 0);
+  host.write(RegResetCtrl, 32'h1);
+  model.limits.auto_reset = 1;
+  host.write(RegIrqEnable, 32'h1 << IrqInstability);
+  start_first(0, 0, 200, 1);
+  run_records(12);
+  modulator_a[0].mode = ModStuck;
+  board.tone_frequency[0] = 0.0;
+  wait (irq);
+  read_register(RegInstabilityLast, value);
+  if (value[7:0] != 0) fail($sformatf("INSTABILITY_LAST %0d, expected stream 0", value[7:0]));
+  modulator_a[0].mode = ModNormal;
+  host.write(RegIrqStatus, '1);
+  run_records(40);
+  if (M == 2) begin
+    modulator_b[0].mode = ModOscillate;
+    wait (irq);
+    read_register(RegInstabilityLast, value);
+    if (value[7:0] != 1) fail($sformatf("INSTABILITY_LAST %0d, expected stream 1", value[7:0]));
+    modulator_b[0].mode = ModNormal;
+    run_records(40);
+  end
+  read_register(RegInstabilityCount, value);
+  if (value != model.detections)
+    fail($sformatf("INSTABILITY_COUNT %0d, the model detected %0d", value, model.detections));
+  for (int s = 0; s < S; s++)
+    foreach (model.reset_fall[s][i])
+      if (model.reset_fall[s][i] - model.reset_rise[s][i] != 100 * 400)
+        fail($sformatf(
+             "reset pulse of stream %0d lasts %0d cycles, expected 40000",
+             s,
+             model.reset_fall[s][i] - model.reset_rise[s][i]
+             ));
+  if (model.reset_rise[0].size() == 0) fail("no reset pulse on stream 0");
+  if (M == 2 && model.reset_rise[1].size() == 0) fail("no reset pulse on stream 1");
+endtask
+
+// reset in the middle of a record, then the whole bring-up again
+task automatic test_reset();
+  set_tones(0.25);
+  bring_up(1e-3);
+  prepare_bank(0, 64, 0);
+  start_first(0, 0, 200, 1);
+  run_records(10);
+  wait (axis.tvalid && !axis.tlast);
+  #(PeriodNs * 0.37);
+  disable_pulses();
+  reset_dut();
+  prepare_bank(0, 64, 1);
+  start_first(0, 0, 200, 1);
+  run_records(10);
+endtask
+
+// glitches 100 us after a true pulse and single dropouts leave the records contiguous
+task automatic test_timepulse();
+  bit [31:0] value;
+  set_tones(0.25);
+  bring_up(1e-3);
+  prepare_bank(0, 64, 0);
+  start_first(0, 0, 200, 1);
+  for (int k = 0; k < 4; k++) pulses.glitch_after_s[pulse_number+2+3*k] = 100e-6;
+  pulses.dropout[pulse_number+6] = 1;
+  run_records(64);
+  read_register(RegGlitchCount, value);
+  if (value != 4) fail($sformatf("GLITCH_COUNT %0d, expected 4", value));
+  read_register(RegMissedCount, value);
+  if (value != 1) fail($sformatf("MISSED_COUNT %0d, expected 1", value));
+
+  // four pulses missing: holdover at the third stand-in, then a return confirmed by spacing
+  begin
+    int first_missing;
+    @(pulse_event);
+    first_missing = pulse_number + 1;
+    for (int k = 0; k < 4; k++) pulses.dropout[first_missing+k] = 1;
+    #(3.6 * 409600.0 * PeriodNs);
+    tracker.advance(longint'(cycle_now()) - 4);
+    read_register(RegTimeStatus, value);
+    if (value[1:0] != 2'b10 || tracker.state != btm_pulse_tracker_model::Holdover)
+      fail($sformatf("TIME_STATUS %0h in holdover, model state %0d", value, tracker.state));
+    while (pulse_number < first_missing + 5) @(pulse_event);
+    repeat (100) @(posedge clk);
+    read_register(RegTimeStatus, value);
+    if (value[1:0] != 2'b01 || tracker.state != btm_pulse_tracker_model::Tracking)
+      fail($sformatf("TIME_STATUS %0h after the return, model state %0d", value, tracker.state));
+    read_register(RegMissedCount, value);
+    if (value != tracker.missed)
+      fail($sformatf("MISSED_COUNT %0d, model %0d", value, tracker.missed));
+    read_register(RegLastLabel, value);
+    if (value != tracker.label) fail($sformatf("LAST_LABEL %0d, model %0d", value, tracker.label));
+    run_records(16);
+  end
+endtask
+
+task automatic disable_pulses();
+  disable drive_pulses;
+  timepulse = 1'b0;
+endtask
+
+task automatic run_test(input string name);
+  case (name)
+    "smoke": test_smoke();
+    "run": test_run();
+    "reconfigure": test_reconfigure();
+    "backpressure": test_backpressure();
+    "crc": test_crc();
+    "unstable": test_unstable();
+    "reset": test_reset();
+    "timepulse": test_timepulse();
+    default: $fatal(1, "unknown test %s", name);
+  endcase
+endtask

@@ -1,0 +1,283 @@
+`timescale 1ns / 1ps
+
+module tb_btm_dfe #(
+    parameter int unsigned NumChannels = 1,
+    parameter int unsigned NumModulators = 2,
+    parameter int unsigned MaxTaps = 256
+);
+
+  import btm_pkg::*;
+  import btm_tb_pkg::*;
+  import btm_model_pkg::*;
+
+  localparam int unsigned C = NumChannels;
+  localparam int unsigned M = NumModulators;
+  localparam int unsigned S = C * M;
+
+  // the simulated clock period only orders events, local time is counted in cycles
+  localparam real PeriodNs = 2.442;
+  localparam real ModulatorDelayNs = 1.5;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  logic timepulse = 1'b0;
+  logic mod_clk_a;
+  logic mod_clk_b;
+  logic [S-1:0] mod_rst;
+  logic [C-1:0] mod_data_a = '0;
+  logic [C-1:0] mod_data_b = '0;
+  logic test_dac;
+  logic irq;
+
+  always #(PeriodNs / 2.0) clk = !clk;
+
+  // an edge on rst_n before the first clock edge, so the asynchronous resets act at time zero
+  initial #(PeriodNs * 0.1) rst_n = 1'b0;
+
+  btm_apb_if apb (.clk(clk));
+  btm_axis_if axis (.clk(clk));
+
+  btm_dfe #(
+      .NumChannels(NumChannels),
+      .NumModulators(NumModulators),
+      .MaxTaps(MaxTaps)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .mod_clk_a_o(mod_clk_a),
+      .mod_clk_b_o(mod_clk_b),
+      .mod_rst_o(mod_rst),
+      .mod_data_a_i(mod_data_a),
+      .mod_data_b_i(mod_data_b),
+      .timepulse_i(timepulse),
+      .paddr(apb.paddr),
+      .psel(apb.psel),
+      .penable(apb.penable),
+      .pwrite(apb.pwrite),
+      .pwdata(apb.pwdata),
+      .pstrb(apb.pstrb),
+      .pprot(apb.pprot),
+      .pready(apb.pready),
+      .prdata(apb.prdata),
+      .pslverr(apb.pslverr),
+      .tdata(axis.tdata),
+      .tkeep(axis.tkeep),
+      .tlast(axis.tlast),
+      .tvalid(axis.tvalid),
+      .tready(axis.tready),
+      .test_dac_o(test_dac),
+      .irq_o(irq)
+  );
+
+  // cycle count and watchdogs
+  longint unsigned cycle = 0;
+  longint unsigned cycle_budget = 64'd50_000_000;
+  longint unsigned record_timeout = 64'd0;
+  longint unsigned last_progress = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > cycle_budget) $fatal(1, "watchdog: cycle budget of %0d exceeded", cycle_budget);
+    if (record_timeout != 0 && cycle > last_progress + record_timeout)
+      $fatal(1, "watchdog: no record for %0d cycles at cycle %0d", record_timeout, cycle);
+  end
+
+  function automatic longint unsigned cycle_now();
+    return longint'(($realtime - PeriodNs / 2.0) / PeriodNs + 0.5);
+  endfunction
+
+  // outside world
+  btm_oscillator oscillator;
+  btm_timepulse pulses;
+  btm_modulator modulator_a[C];
+  btm_modulator modulator_b[C];
+  btm_apb_host host;
+  btm_axis_sink sink;
+  btm_scoreboard board;
+  btm_chain_model model;
+  btm_rng rng;
+  int unsigned seed;
+
+  // bits and records for the double-precision reference script
+  bit dump_enabled = 0;
+  string dump_path;
+  bit dump_bits[S][$];
+  string dump_records[$];
+
+  longint unsigned edges_a = 0;
+  longint unsigned edges_b = 0;
+  bit modulators_frozen = 0;
+
+  // modulators launch their bit a fixed delay after their clock edge
+  always @(posedge mod_clk_a) begin
+    logic [C-1:0] bits;
+    longint unsigned at;
+    real gps;
+    at = cycle_now();
+    if (first_edge_a == 0) first_edge_a = at;
+    gps = oscillator.gps_of_cycle(real'(at));
+    for (int c = 0; c < C; c++)
+    bits[c] = mod_rst[c*M] ? modulator_a[c].reset_bit() : modulator_a[c].step(gps);
+    if (model != null) model.push_bits(0, edges_a, at, bits);
+    if (dump_enabled) for (int c = 0; c < C; c++) dump_bits[c*M].push_back(bits[c]);
+    edges_a++;
+    mod_data_a <= #(ModulatorDelayNs) bits;
+  end
+
+  always @(mod_rst) if (model != null) model.reset_change(longint'(cycle_now()), 256'(mod_rst));
+
+  if (M == 2) begin : g_group_b
+    always @(posedge mod_clk_b) begin
+      logic [C-1:0] bits;
+      longint unsigned at;
+      real gps;
+      at  = cycle_now();
+      gps = oscillator.gps_of_cycle(real'(at));
+      for (int c = 0; c < C; c++)
+      bits[c] = mod_rst[c*M+1] ? modulator_b[c].reset_bit() : modulator_b[c].step(gps);
+      if (model != null) model.push_bits(1, edges_b, at, bits);
+      if (dump_enabled) for (int c = 0; c < C; c++) dump_bits[c*M+1].push_back(bits[c]);
+      edges_b++;
+      mod_data_b <= #(ModulatorDelayNs) bits;
+    end
+  end
+
+  // timepulse driver: waits in simulated time for the local instant of each pulse, kept clear
+  // of clock edges so the synchronizer outcome is defined
+  int pulse_number = 0;
+  real pulse_local[int];
+  int unsigned pulses_sent = 0;
+  event pulse_event;
+
+  task automatic wait_local(input real local_s);
+    real target, phase;
+    target = PeriodNs / 2.0 + local_s / CycleSeconds * PeriodNs;
+    phase  = (target - PeriodNs / 2.0) / PeriodNs;
+    phase  = phase - $floor(phase);
+    if (phase < 0.01 || phase > 0.99) target = target + 0.05 * PeriodNs;
+    if (target > $realtime) #(target - $realtime);
+  endtask
+
+  // sampling edge of a rise, the time base model, and any apply that the pulse makes
+  btm_pulse_tracker_model tracker;
+  longint unsigned apply_latency = 3;
+  bit armed_valid = 0;
+  bit [31:0] armed_label;
+  int unsigned armed_period_ms;
+  event apply_event;
+  real epoch_gps;
+
+  function automatic void sampled_rise();
+    longint sampling_edge;
+    int unsigned emitted_before;
+    sampling_edge  = longint'($ceil(($realtime - PeriodNs / 2.0) / PeriodNs));
+    emitted_before = tracker.emitted.size();
+    tracker.rising(sampling_edge);
+    for (int i = emitted_before; i < tracker.emitted.size(); i++) begin
+      if (armed_valid && tracker.emitted[i].label == armed_label) begin
+        armed_valid = 0;
+        model.applied(armed_label, tracker.emitted[i].emit_cycle + apply_latency);
+        epoch_gps = pulses.gps_of_pulse(pulse_number);
+        tracker.period = longint'(armed_period_ms) * 409600;
+        ->apply_event;
+      end
+    end
+  endfunction
+
+  task automatic drive_pulses();
+    real at;
+    pulse_number = pulses.first_pulse_after(real'(cycle_now()) * CycleSeconds);
+    forever begin
+      at = pulses.local_of_pulse(pulse_number);
+      if (!pulses.dropout.exists(pulse_number)) begin
+        wait_local(at);
+        timepulse = 1'b1;
+        sampled_rise();
+        pulse_local[pulse_number] = at;
+        pulses_sent++;
+        ->pulse_event;
+        wait_local(at + pulses.width_s);
+        timepulse = 1'b0;
+      end
+      if (pulses.glitch_after_s.exists(pulse_number)) begin
+        wait_local(at + pulses.glitch_after_s[pulse_number]);
+        timepulse = 1'b1;
+        sampled_rise();
+        wait_local(at + pulses.glitch_after_s[pulse_number] + pulses.glitch_width_s);
+        timepulse = 1'b0;
+      end
+      pulse_number++;
+    end
+  endtask
+
+  // record progress for the watchdog
+  class progress_handler extends btm_record_handler;
+    btm_scoreboard board;
+    virtual function void take(input btm_record record);
+      string line;
+      board.take(record);
+      if (dump_enabled) begin
+        line = $sformatf("record %0d %0d %0d", record.label, record.index, record.flags);
+        foreach (record.sample[c]) line = {line, $sformatf(" %0d", record.sample[c])};
+        dump_records.push_back(line);
+      end
+    endfunction
+  endclass
+
+  // the sink samples at the rising edge and drives tready for the next one
+  event record_done;
+
+  initial axis.tready = 1'b0;
+
+  always @(posedge clk) begin
+    int unsigned records_before;
+    if (sink != null) begin
+      records_before = sink.records;
+      sink.sample_edge();
+      axis.tready <= sink.next_ready();
+      if (sink.records != records_before) begin
+        last_progress = cycle;
+        ->record_done;
+      end
+    end
+  end
+
+  `include "btm_tb_env.svh"
+  `include "btm_tests.svh"
+
+  initial begin
+    string test;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", cycle_budget)) cycle_budget = 64'd50_000_000;
+    if (!$value$plusargs("test=%s", test)) test = "smoke";
+    dump_enabled = $value$plusargs("dump=%s", dump_path);
+    rng = new(seed);
+    oscillator = new(0.0, 0.0, -0.000_731);
+    pulses = new(oscillator, seed + 17);
+    for (int c = 0; c < C; c++) begin
+      modulator_a[c] = new();
+      modulator_b[c] = new();
+    end
+    tracker = new();
+    apply_latency = plusarg_int("apply_latency", 3);
+    host = new(apb);
+    host.idle();
+    sink  = new(axis, C, seed + 29);
+    board = new(C);
+    model = new(C, M, MaxTaps);
+    board.checkers.push_back(model);
+    model.verbose = $test$plusargs("model_verbose");
+    check_clock_phase = $test$plusargs("check_clock_phase");
+    begin
+      progress_handler handler;
+      handler = new();
+      handler.board = board;
+      sink.handler = handler;
+    end
+    $display("test %s: C %0d M %0d MaxTaps %0d seed %0d budget %0d cycles", test, C, M, MaxTaps,
+             seed, cycle_budget);
+    run_test(test);
+    finish_test();
+  end
+
+endmodule

@@ -1,0 +1,392 @@
+`timescale 1ns / 1ps
+
+module tb_btm_tb_selftest;
+
+  import btm_pkg::*;
+  import btm_tb_pkg::*;
+  import btm_model_pkg::*;
+  import btm_coef_pkg::*;
+
+  localparam int unsigned Channels = 5;
+  localparam int unsigned Records = 40;
+  localparam longint unsigned CycleBudget = 200_000;
+
+  logic clk = 0;
+  always #1.221 clk = !clk;
+
+  btm_axis_if axis (.clk(clk));
+
+  int unsigned failures = 0;
+  longint unsigned cycles = 0;
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > CycleBudget) $fatal(1, "watchdog: %0d cycles", cycles);
+  end
+
+  function automatic void fail(input string text);
+    failures++;
+    $display("ERROR %s", text);
+  endfunction
+
+  // windowed single-bin dft of a bit sequence, returns amplitude and phase of a sine
+  function automatic void dft_bin(input bit bits[], input real frequency, output real amplitude,
+                                  output real phase);
+    real re, im, w, angle, norm;
+    int n;
+    n = bits.size();
+    re = 0.0;
+    im = 0.0;
+    norm = 0.0;
+    for (int i = 0; i < n; i++) begin
+      w = 0.35875 - 0.48829 * $cos(2.0 * Pi * i / n) + 0.14128 * $cos(4.0 * Pi * i / n) -
+          0.01168 * $cos(6.0 * Pi * i / n);
+      angle = 2.0 * Pi * frequency * i / ModulatorHz;
+      re = re + w * (bits[i] ? 1.0 : -1.0) * $cos(angle);
+      im = im + w * (bits[i] ? 1.0 : -1.0) * $sin(angle);
+      norm = norm + w;
+    end
+    amplitude = 2.0 * $sqrt(re * re + im * im) / norm;
+    phase = $atan2(re, im);
+  endfunction
+
+  // modulator: dc density, tone amplitude and phase, in-band noise, instability modes
+  task automatic check_modulator();
+    btm_modulator modulator;
+    bit bits[];
+    int unsigned ones, longest, run;
+    bit now, previous;
+    real density, amplitude, phase, noise, bin_amplitude, bin_phase, spacing;
+    localparam int N = 65536;
+
+    foreach (dc_levels[i]) begin
+      modulator = new();
+      modulator.offset = dc_levels[i];
+      ones = 0;
+      for (int k = 0; k < N; k++) ones += modulator.step(k / ModulatorHz);
+      density = real'(ones) / N;
+      if (density - (1.0 + dc_levels[i]) / 2.0 > 2e-4 || (1.0 + dc_levels[i]) / 2.0 - density > 2e-4)
+        fail($sformatf("modulator dc %f: ones density %f", dc_levels[i], density));
+      else $display("modulator dc %f: ones density %f", dc_levels[i], density);
+    end
+
+    modulator = new();
+    modulator.tones.add(0.5, 1000.0, 0.3);
+    bits = new[N];
+    for (int k = 0; k < N; k++) bits[k] = modulator.step(k / ModulatorHz);
+    dft_bin(bits, 1000.0, amplitude, phase);
+    $display("modulator tone: amplitude %f phase %f", amplitude, phase);
+    if (amplitude < 0.4995 || amplitude > 0.5005) fail($sformatf("tone amplitude %f", amplitude));
+    if (phase < 0.299 || phase > 0.301) fail($sformatf("tone phase %f", phase));
+
+    // in-band noise from bins between 50 hz and 2 khz that are clear of the window's main lobe
+    spacing = ModulatorHz / N;
+    noise   = 0.0;
+    for (int b = 4; b * spacing < 2000.0; b++) begin
+      if (b * spacing > 1000.0 - 8 * spacing && b * spacing < 1000.0 + 8 * spacing) continue;
+      dft_bin(bits, b * spacing, bin_amplitude, bin_phase);
+      noise = noise + bin_amplitude * bin_amplitude / 2.0;
+    end
+    noise = 10.0 * $log10(noise / 1.0 + 1e-30);
+    $display("modulator in-band noise %0.1f dB of full scale", noise);
+    if (noise > -110.0) fail($sformatf("in-band noise %0.1f dB", noise));
+
+    modulator = new();
+    modulator.mode = ModOscillate;
+    modulator.oscillate_run = 300;
+    longest = 0;
+    run = 0;
+    for (int k = 0; k < 4000; k++) begin
+      now = modulator.step(k / ModulatorHz);
+      run = (k > 0 && now == previous) ? run + 1 : 1;
+      previous = now;
+      if (run > longest) longest = run;
+    end
+    if (longest != 300) fail($sformatf("oscillating modulator longest run %0d", longest));
+
+    modulator = new();
+    modulator.mode = ModStuck;
+    modulator.stuck_value = 0;
+    ones = 0;
+    for (int k = 0; k < 1000; k++) ones += modulator.step(k / ModulatorHz);
+    if (ones != 0) fail("stuck modulator toggles");
+
+    modulator = new();
+    ones = 0;
+    for (int k = 0; k < 100; k++) ones += modulator.reset_bit();
+    if (ones != 50) fail("modulator in reset does not toggle");
+  endtask
+
+  real dc_levels[] = '{0.0, 0.25, -0.5, 0.55};
+
+  task automatic check_oscillator();
+    btm_oscillator oscillator;
+    real local_s, back;
+    oscillator = new(48.7, 0.01, -0.125);
+    for (int i = 0; i < 20; i++) begin
+      local_s = 0.37 * i;
+      back = oscillator.local_of_gps(oscillator.gps_of_local(local_s));
+      if (back - local_s > 1e-14 || local_s - back > 1e-14)
+        fail($sformatf("oscillator map at %f returns %e", local_s, back - local_s));
+    end
+    if (oscillator.gps_of_local(1.0) - oscillator.gps_of_local(0.0) > 1.0 - 48e-6)
+      fail("oscillator offset has the wrong sign");
+  endtask
+
+  task automatic check_crc();
+    logic [31:0] words[$];
+    words.push_back(32'h3433_3231);
+    words.push_back(32'h3837_3635);
+    if (crc32_words(words) != 32'h9ae0_daaf)
+      fail($sformatf("crc-32 of 12345678 is %08h", crc32_words(words)));
+  endtask
+
+  // record parser: synthetic records through the sink under backpressure
+  class collector extends btm_record_handler;
+    btm_record seen[$];
+    virtual function void take(input btm_record record);
+      seen.push_back(record);
+    endfunction
+  endclass
+
+  bit [63:0] sent_data[$];
+  bit [7:0] sent_keep[$];
+  bit sent_last[$];
+  btm_record sent[$];
+
+  function automatic void build_record(input btm_rng rng, input int unsigned serial);
+    btm_record record;
+    int unsigned status_beats, sample_beats;
+    bit [63:0] beat;
+    record = new();
+    record.channels = Channels;
+    record.rate = 3'(rng.below(5));
+    record.generation = rng.below(2);
+    record.gap_count = 16'(rng.below(3));
+    record.flags = 16'(rng.below(256));
+    record.label = 32'(rng.next());
+    record.index = serial;
+    record.status = new[Channels];
+    record.sample = new[Channels];
+    foreach (record.status[c]) begin
+      record.status[c] = 8'(rng.below(128));
+      record.sample[c] = int'(rng.below(1 << 24)) - (1 << 23);
+    end
+    sent.push_back(record);
+    status_beats = (Channels + 7) / 8;
+    sample_beats = (Channels + 1) / 2;
+    sent_data.push_back({
+                        RecordFormat,
+                        8'(Channels),
+                        record.rate,
+                        record.generation,
+                        12'h0,
+                        record.gap_count,
+                        record.flags
+                        });
+    sent_data.push_back({record.label, record.index});
+    for (int b = 0; b < status_beats; b++) begin
+      beat = '0;
+      for (int c = 8 * b; c < 8 * b + 8 && c < Channels; c++) beat[8*(c%8)+:8] = record.status[c];
+      sent_data.push_back(beat);
+    end
+    for (int b = 0; b < sample_beats; b++) begin
+      beat = '0;
+      for (int c = 2 * b; c < 2 * b + 2 && c < Channels; c++) beat[32*(c%2)+:32] = record.sample[c];
+      sent_data.push_back(beat);
+    end
+    for (int b = 0; b < status_beats + sample_beats + HeaderBeats; b++) begin
+      sent_keep.push_back(
+          (b == status_beats + sample_beats + 1 && Channels % 2 == 1) ? 8'h0f : 8'hff);
+      sent_last.push_back(b == status_beats + sample_beats + 1);
+    end
+  endfunction
+
+  task automatic drive_records(input btm_rng rng);
+    axis.tvalid = 0;
+    axis.tdata  = '0;
+    axis.tkeep  = '0;
+    axis.tlast  = 0;
+    while (sent_data.size() > 0) begin
+      bit fire;
+      @(posedge clk);
+      fire = axis.tvalid && axis.tready;
+      @(negedge clk);
+      if (fire) begin
+        void'(sent_data.pop_front());
+        void'(sent_keep.pop_front());
+        void'(sent_last.pop_front());
+        axis.tvalid = 0;
+      end
+      if (sent_data.size() == 0) break;
+      if (axis.tvalid || rng.uniform() < 0.7) begin
+        axis.tvalid = 1;
+        axis.tdata  = sent_data[0];
+        axis.tkeep  = sent_keep[0];
+        axis.tlast  = sent_last[0];
+      end
+    end
+  endtask
+
+  task automatic check_parser();
+    btm_axis_sink sink;
+    collector seen;
+    btm_rng rng;
+    rng = new(7);
+    seen = new();
+    sink = new(axis, Channels, 11);
+    sink.ready_probability = 0.6;
+    sink.back_to_back = 0;
+    sink.handler = seen;
+    for (int i = 0; i < Records; i++) build_record(rng, i);
+    fork
+      forever begin
+        @(posedge clk);
+        sink.sample_edge();
+        axis.tready <= sink.next_ready();
+      end
+    join_none
+    drive_records(rng);
+    repeat (10) @(posedge clk);
+    if (sink.errors != 0) fail($sformatf("sink reported %0d errors", sink.errors));
+    if (seen.seen.size() != Records) fail($sformatf("parsed %0d records", seen.seen.size()));
+    foreach (seen.seen[i]) begin
+      btm_record got, want;
+      got  = seen.seen[i];
+      want = sent[i];
+      if (got.label != want.label || got.index != want.index || got.flags != want.flags ||
+          got.gap_count != want.gap_count || got.rate != want.rate ||
+          got.generation != want.generation)
+        fail($sformatf("record %0d header differs: %s", i, got.describe()));
+      foreach (want.sample[c])
+      if (got.sample[c] != want.sample[c] || got.status[c] != want.status[c])
+        fail($sformatf("record %0d channel %0d differs", i, c));
+    end
+  endtask
+
+  task automatic check_parser_errors();
+    btm_record record;
+    bit [63:0] data[$];
+    bit [7:0] keep[$];
+    record = new();
+    data   = '{{8'h01, 8'(Channels), 48'h0}, 64'h0, 64'h0, 64'h0, 64'h0, 64'h0};
+    keep   = '{8'hff, 8'hff, 8'hff, 8'hff, 8'hff, 8'h0f};
+    if (parse_record(data, keep, Channels, record) != "") fail("legal record refused");
+    keep[5] = 8'hff;
+    if (parse_record(data, keep, Channels, record) == "") fail("wrong tkeep accepted");
+    keep[5] = 8'h0f;
+    data[3][31:0] = 32'h0080_0000;
+    if (parse_record(data, keep, Channels, record) == "") fail("unextended sample accepted");
+    data[3] = 0;
+    data.push_back(0);
+    keep.push_back(8'hff);
+    if (parse_record(data, keep, Channels, record) == "") fail("long record accepted");
+  endtask
+
+  // model stages against the properties their document states
+  task automatic check_model_stages();
+    btm_sinc_stream sinc;
+    btm_droop_stream droop;
+    btm_rng rng;
+    model_sample_t window[32];
+    model_sample_t out;
+    longint csd, exact_twice, sum_twice;
+    int unsigned exact, differ;
+    logic [15:0] word;
+    real direct;
+    int bits[$];
+
+    if (btm_droop_stream::sum_constant() != longint'(DroopSumConst))
+      fail($sformatf(
+           "droop constant %08h, the package holds %08h",
+           btm_droop_stream::sum_constant(),
+           DroopSumConst
+           ));
+
+    rng = new(3);
+    exact = 0;
+    differ = 0;
+    for (int trial = 0; trial < 4000; trial++) begin
+      foreach (window[k]) begin
+        window[k].value = longint'(rng.below(1 << 24)) - 64'sd8388608;
+        window[k].flags = '0;
+      end
+      csd = btm_droop_stream::csd_sum(window);
+      sum_twice = 0;
+      for (int k = 0; k < 16; k++)
+      sum_twice += longint'(DroopCoef[k]) * (window[k].value + window[31-k].value);
+      exact_twice = (sum_twice + (64'sd1 << 23)) >>> 24;
+      if (csd == exact_twice) exact++;
+      else if (csd - exact_twice == 1 || exact_twice - csd == 1) differ++;
+      else fail($sformatf("droop csd sum %0d, exact %0d", csd, exact_twice));
+    end
+    $display("droop model: %0d exact, %0d one lsb off", exact, differ);
+    if (exact < 3600) fail("droop model rounds exactly on too few outputs");
+
+    for (int set = 0; set < 2; set++) begin
+      btm_halfband_stream halfband;
+      model_sample_t hb_out;
+      real exact, worst;
+      halfband = new(set == 1);
+      worst = 0.0;
+      for (int n = 0; n < 4000; n++) begin
+        window[0].value = (n % 300 < 40) ? ((n % 600 < 300) ? SampleHigh : SampleLow) :
+            longint'(rng.below(1 << 24)) - 64'sd8388608;
+        window[0].flags = '0;
+        if (halfband.push(window[0], hb_out)) begin
+          exact = 0.0;
+          for (int k = 0; k < halfband.taps; k++) begin
+            real tap;
+            int unsigned offset;
+            offset = k > halfband.centre ? k - halfband.centre : halfband.centre - k;
+            if (k == halfband.centre) tap = 0.5;
+            else if (offset % 2 == 1)
+              tap = real'(set == 1 ? H6Coef[(offset-1)/2] : HbCoef[(offset-1)/2]) / 16777216.0;
+            else tap = 0.0;
+            exact += tap * real'(halfband.window[k].value);
+          end
+          if (exact > 8388607.0) exact = 8388607.0;
+          if (exact < -8388608.0) exact = -8388608.0;
+          if (real'(hb_out.value) - exact > worst) worst = real'(hb_out.value) - exact;
+          if (exact - real'(hb_out.value) > worst) worst = exact - real'(hb_out.value);
+        end
+      end
+      $display("halfband model %0d: worst distance to the exact sum %f lsb", set, worst);
+      if (worst > 0.6) fail("halfband model strays from the exact sum");
+    end
+
+    sinc = new();
+    for (int n = 0; n < 64; n++) begin
+      word = 16'(rng.next());
+      for (int i = 0; i < 16; i++) bits.push_back(word[i]);
+      out = sinc.push(word, 0, 0);
+      direct = 0.0;
+      for (int k = 0; k < 76; k++) begin
+        int t;
+        t = bits.size() - 1 - k;
+        direct += 8.0 * btm_sinc_stream::Coef[k] * ((t >= 0 ? bits[t] : (t % 2 != 0)) ? 1.0 : -1.0);
+      end
+      if (real'(out.value) != direct)
+        fail($sformatf("sinc output %0d, direct %f", out.value, direct));
+    end
+    sinc.clear();
+    for (int n = 0; n < 6; n++) out = sinc.push(16'hffff, 0, 0);
+    if (out.value != SampleHigh || !out.flags[FlagClipBit]) fail("sinc full scale does not clip");
+    sinc.clear();
+    out = sinc.push(16'haaaa, 0, 0);
+    if (out.value != 0) fail($sformatf("sinc of the alternating history gives %0d", out.value));
+  endtask
+
+  initial begin
+    check_model_stages();
+    check_oscillator();
+    check_crc();
+    check_parser_errors();
+    check_modulator();
+    check_parser();
+    if (failures == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", failures);
+    $finish;
+  end
+
+endmodule

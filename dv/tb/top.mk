@@ -1,0 +1,87 @@
+# top-level tests of btm_dfe (tb_btm_dfe), one binary per parameter set
+TOP_RTL = $(shell sed -e 's/\#.*//' rtl/btm_dfe.f 2>/dev/null)
+TOP_CHECKERS = $(foreach f,$(sort $(wildcard dv/checkers/btm_*_chk.sv)),$(if $(filter rtl/$(patsubst %_chk.sv,%,$(notdir $(f))).sv,$(TOP_RTL)),$(f)))
+TOP_TB = dv/tb/btm_tb_if.sv dv/tb/btm_tb_pkg.sv dv/model/btm_model_pkg.sv dv/tb/tb_btm_dfe.sv \
+	dv/tb/btm_tb_env.svh dv/tb/btm_tests.svh
+TOP_SRC = $(TOP_RTL) $(TOP_CHECKERS) $(TOP_TB)
+
+# testbench components alone: modulator spectrum and density, record parser, crc
+TESTS += tb_selftest
+tb_selftest_TOP := tb_btm_tb_selftest
+tb_selftest_SRC := rtl/btm_pkg.sv rtl/btm_coef_pkg.sv dv/tb/btm_tb_if.sv dv/tb/btm_tb_pkg.sv \
+	dv/model/btm_model_pkg.sv dv/tb/tb_btm_tb_selftest.sv
+tb_selftest_CYCLES := 2000
+
+# name, build, parameters, plusargs and cycle budget of each top-level test
+define top_test
+$(1)_TOP := tb_btm_dfe
+$(1)_SRC = $$(TOP_SRC)
+$(1)_BUILD := $(2)
+$(1)_PARAMS := $(3)
+$(1)_CYCLES := $(5)
+$(1)_ARGS := $(4) +cycles=$(5)
+endef
+
+C1M2 := -GNumChannels=1 -GNumModulators=2 -GMaxTaps=256
+C2M2 := -GNumChannels=2 -GNumModulators=2 -GMaxTaps=256
+C4M2 := -GNumChannels=4 -GNumModulators=2 -GMaxTaps=256
+C5M2 := -GNumChannels=5 -GNumModulators=2 -GMaxTaps=256
+C3M1 := -GNumChannels=3 -GNumModulators=1 -GMaxTaps=256
+C16M2 := -GNumChannels=16 -GNumModulators=2 -GMaxTaps=256
+C128M2 := -GNumChannels=128 -GNumModulators=2 -GMaxTaps=256
+
+TOP_FAST := top_smoke top_rate1 top_rate2 top_rate3 top_rate4 top_lin256_c2 top_min256_c2 \
+	top_c5 top_m1_c3 top_reconfigure top_backpressure top_crc top_unstable top_reset \
+	top_timepulse top_ppm_plus top_ppm_minus
+TOP_LONG := top_c4 top_c16 top_c128 top_rate3_settled top_rate4_settled top_precision
+
+$(eval $(call top_test,top_smoke,top_c1_m2,$(C1M2),+test=smoke +check_clock_phase +seed=1,6000000))
+$(eval $(call top_test,top_rate1,top_c1_m2,$(C1M2),+test=run +rate=1 +taps=64 +minimum=1 +records=24 +seed=2,8000000))
+$(eval $(call top_test,top_rate2,top_c1_m2,$(C1M2),+test=run +rate=2 +taps=64 +records=12 +seed=3,8000000))
+$(eval $(call top_test,top_rate3,top_c1_m2,$(C1M2),+test=run +rate=3 +taps=64 +records=8 +seed=4,10000000))
+$(eval $(call top_test,top_rate4,top_c1_m2,$(C1M2),+test=run +rate=4 +taps=64 +minimum=1 +records=5 +seed=5,14000000))
+$(eval $(call top_test,top_lin256_c2,top_c2_m2,$(C2M2),+test=run +taps=256 +records=40 +amplitude=0.55 +seed=6,8000000))
+$(eval $(call top_test,top_min256_c2,top_c2_m2,$(C2M2),+test=run +taps=256 +minimum=1 +records=40 +capture_a=399 +capture_b=0 +phase=399 +seed=7,8000000))
+$(eval $(call top_test,top_c5,top_c5_m2,$(C5M2),+test=run +taps=64 +records=30 +ready=0.5 +seed=8,8000000))
+$(eval $(call top_test,top_m1_c3,top_c3_m1,$(C3M1),+test=run +taps=64 +minimum=1 +records=30 +seed=9,8000000))
+$(eval $(call top_test,top_reconfigure,top_c1_m2,$(C1M2),+test=reconfigure +records=12 +seed=10,24000000))
+$(eval $(call top_test,top_backpressure,top_c2_m2,$(C2M2),+test=backpressure +seed=11,24000000))
+$(eval $(call top_test,top_crc,top_c1_m2,$(C1M2),+test=crc +seed=12,14000000))
+$(eval $(call top_test,top_unstable,top_c2_m2,$(C2M2),+test=unstable +seed=13,24000000))
+$(eval $(call top_test,top_reset,top_c1_m2,$(C1M2),+test=reset +seed=14,12000000))
+$(eval $(call top_test,top_timepulse,top_c1_m2,$(C1M2),+test=timepulse +seed=15,24000000))
+$(eval $(call top_test,top_ppm_plus,top_c1_m2,$(C1M2),+test=run +offset_ppm=50 +drift_ppm=0.01 +jitter_ns=15 +records=60 +seed=16,12000000))
+$(eval $(call top_test,top_ppm_minus,top_c1_m2,$(C1M2),+test=run +offset_ppm=-50 +jitter_ns=15 +records=60 +seed=17,12000000))
+
+$(eval $(call top_test,top_c4,top_c4_m2,$(C4M2),+test=run +taps=256 +records=170 +seed=23,30000000))
+$(eval $(call top_test,top_c16,top_c16_m2,$(C16M2),+test=run +taps=256 +records=170 +seed=18,30000000))
+$(eval $(call top_test,top_c128,top_c128_m2,$(C128M2),+test=run +taps=256 +minimum=1 +records=20 +seed=19,8000000))
+$(eval $(call top_test,top_rate3_settled,top_c1_m2,$(C1M2),+test=run +rate=3 +taps=256 +records=150 +seed=20,130000000))
+$(eval $(call top_test,top_rate4_settled,top_c1_m2,$(C1M2),+test=run +rate=4 +taps=64 +records=60 +seed=21,105000000))
+$(eval $(call top_test,top_precision,top_c1_m2,$(C1M2),+test=run +rate=0 +taps=256 +records=400 +amplitude=0.5 +dump=$(BUILD)/log/top_precision.dump +seed=22,45000000))
+
+TESTS += $(TOP_FAST)
+
+LONG_TESTS := $(TOP_LONG)
+
+# the precision run is judged by the double-precision reference
+PRECISION_DUMP = $(BUILD)/log/top_precision.dump
+
+.PHONY: test-long ref-top_precision
+ref-top_precision:
+	@if $(PYTHON) scripts/btm_chain_ref.py $(PRECISION_DUMP) --settle 160 > $(BUILD)/log/ref_precision.log 2>&1; \
+	then echo "PASS ref-top_precision"; echo pass > $(BUILD)/log/ref_precision.result; \
+	else echo "FAIL ref-top_precision (log $(BUILD)/log/ref_precision.log)"; echo fail > $(BUILD)/log/ref_precision.result; fi
+	@cat $(BUILD)/log/ref_precision.log
+
+test-long:
+	@mkdir -p $(BUILD)/log
+	@$(MAKE) --no-print-directory -k -j $(JOBS) TESTS="$(LONG_TESTS)" $(addprefix test-,$(LONG_TESTS)) || true
+	@$(MAKE) --no-print-directory ref-top_precision
+	@pass=0; fail=0; \
+	for t in $(LONG_TESTS) ref_precision; do \
+		r=$$(cat $(BUILD)/log/$$t.result 2>/dev/null || echo "not run"); \
+		if [ "$$r" = pass ]; then pass=$$((pass+1)); else fail=$$((fail+1)); echo "failed: $$t ($$r)"; fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
