@@ -41,7 +41,8 @@ $(foreach b,$(BUILD_KEYS),$(eval BUILD_FIRST_$(b) := \
 define build_template
 $(BUILD)/sim/$(1)/V$$($$(BUILD_FIRST_$(1))_TOP): $$($$(BUILD_FIRST_$(1))_SRC) | $(BUILD)
 	@mkdir -p $(BUILD)/sim/$(1)
-	$(VERILATOR) $(SIM_FLAGS) $$($$(BUILD_FIRST_$(1))_PARAMS) --top-module $$($$(BUILD_FIRST_$(1))_TOP) \
+	@echo "build $(1)"
+	@$(VERILATOR) $(SIM_FLAGS) $$($$(BUILD_FIRST_$(1))_PARAMS) --top-module $$($$(BUILD_FIRST_$(1))_TOP) \
 		--Mdir $(BUILD)/sim/$(1) $$(filter %.sv,$$($$(BUILD_FIRST_$(1))_SRC)) \
 		> $(BUILD)/sim/$(1)/build.log 2>&1 || \
 		{ tail -40 $(BUILD)/sim/$(1)/build.log; exit 1; }

@@ -415,8 +415,12 @@ Beat              Bits                  Content
 c / 2
 ================  ====================  =============================================================
 
-``tkeep`` is 0xFF on every beat except the last sample beat when C is odd, where it is 0x0F. Status bytes
-beyond channel C - 1 are zero.
+``tkeep`` is 0xFF on every beat except the last sample beat when C is odd, where it is 0x0F and the upper
+half of ``tdata`` is zero. Status bytes beyond channel C - 1 are zero.
+
+When the first record of a configuration is itself dropped, the next record written carries the new
+generation bit and the GAP flag, but not the EPOCH flag, and its index counts on from the dropped
+ones. The host recognizes the epoch from the change of the generation bit.
 
 =====  ============  ==============================================================================
 Bit    Record flag   Set when

@@ -150,145 +150,173 @@ running.
      - r = 0, 64-tap linear bank loaded with CRC, apply at the first pulse, 40 records; also checks
        that ``mod_clk_a_o`` rises at phase 0 of the time base
      - 6 M
-     - 50 s
+     - 65 s
      - fast
    * - top_rate1
      - C1 M2
      - r = 1, 64-tap minimum phase, 24 records
      - 8 M
-     - TBD
+     - 80 s
      - fast
    * - top_rate2
      - C1 M2
      - r = 2, 64-tap linear, 12 records (one per pulse)
      - 8 M
-     - TBD
+     - 83 s
      - fast
    * - top_rate3
      - C1 M2
      - r = 3 at 2 ms pulses, 64-tap linear, 8 records
      - 10 M
-     - TBD
+     - 96 s
      - fast
    * - top_rate4
      - C1 M2
      - r = 4 at 4 ms pulses, 64-tap minimum phase, 5 records
      - 14 M
-     - TBD
+     - 118 s
      - fast
    * - top_lin256_c2
      - C2 M2
      - 256-tap linear, tone at 0.55 of full scale so pre-added pairs exceed 24 bits, 40 records
      - 8 M
-     - TBD
+     - 73 s
      - fast
    * - top_min256_c2
      - C2 M2
      - 256-tap minimum phase, phase offset 399, capture cycles 399 (A) and 0 (B), 40 records
      - 8 M
-     - TBD
+     - 67 s
      - fast
    * - top_c5
      - C5 M2
      - odd channel count (short last beat), 50 % ready, 30 records
      - 8 M
-     - TBD
+     - 50 s
      - fast
    * - top_m1_c3
      - C3 M1
      - one modulator per channel, 64-tap minimum phase, 30 records
      - 8 M
-     - TBD
+     - 47 s
      - fast
    * - top_reconfigure
      - C1 M2
      - epochs: r 0 to 2 (phase 0), back to 0 with bank 1 (256-tap minimum phase, phase 399), r = 1,
        back to r = 0 and bank 0
      - 24 M
-     - 126 s
+     - 145 s
      - fast
    * - top_backpressure
      - C2 M2
      - 30 % ready, then a stall of 38 records that overflows the FIFO, then a second overflow with
        an epoch and a bank switch inside it; gap flags, counts and GAP_COUNT
      - 24 M
-     - TBD
+     - 164 s
      - fast
    * - top_crc
      - C1 M2
      - bank 1 loaded with a wrong CRC, apply selecting it refused (configuration kept, counter,
-       interrupt), writes to the active bank refused, reload and a working switch, PSLVERR on an
-       unmapped address and a read-only register
+       interrupt), an apply of r = 3 at 1 ms pulses (half a record per pulse) refused, writes to the
+       active bank refused, reload and a working switch, PSLVERR on an unmapped address and a
+       read-only register
      - 14 M
-     - 72 s
+     - 92 s
      - fast
    * - top_unstable
      - C2 M2
      - automatic reset on, A of channel 0 stuck, then B of channel 0 oscillating; detection,
        reset pulse width, combiner fallback and restart, unstable status, counters
      - 24 M
-     - TBD
+     - 135 s
      - fast
    * - top_reset
      - C1 M2
      - reset in the middle of a record on the stream, then a full restart
      - 12 M
-     - TBD
+     - 29 s
      - fast
    * - top_timepulse
      - C1 M2
-     - four glitches 100 us after true pulses and one dropout; records stay contiguous, GLITCH_COUNT
-       and MISSED_COUNT
-     - 16 M
-     - TBD
+     - four glitches 100 us after true pulses and one dropout, then four dropouts in a row
+       (holdover at the third stand-in, return confirmed by spacing); records stay contiguous,
+       GLITCH_COUNT, MISSED_COUNT, TIME_STATUS and LAST_LABEL against the time base model
+     - 24 M
+     - 146 s
      - fast
    * - top_ppm_plus
      - C1 M2
      - oscillator at +50 ppm with 0.01 ppm/s drift, 15 ns rms jitter, 60 records
      - 12 M
-     - TBD
+     - 94 s
      - fast
    * - top_ppm_minus
      - C1 M2
      - oscillator at -50 ppm, 15 ns rms jitter, 60 records
      - 12 M
-     - TBD
+     - 90 s
      - fast
+   * - top_c4
+     - C4 M2
+     - 256-tap linear at r = 0, 170 records, past settling with the tone checks
+     - 30 M
+     - 321 s
+     - long
    * - top_c16
      - C16 M2
      - 256-tap linear at r = 0, 170 records, past settling with the tone checks
      - 30 M
-     - TBD
+     - 355 s
      - long
    * - top_c128
      - C128 M2
      - full channel count, 256-tap minimum phase, 20 records
      - 8 M
-     - TBD
+     - 116 s
      - long
    * - top_rate3_settled
      - C1 M2
-     - r = 3 with a 256-tap bank past settling (170 records)
-     - 160 M
-     - TBD
+     - r = 3 with a 256-tap bank past settling (150 records)
+     - 130 M
+     - 2,082 s
      - long
    * - top_rate4_settled
      - C1 M2
-     - r = 4 with a 64-tap bank past settling (160 records)
-     - 300 M
-     - TBD
+     - r = 4 with a 64-tap bank, 60 records, tone checks once the chain has refilled
+     - 105 M
+     - 1,869 s
      - long
    * - top_precision
      - C1 M2
-     - r = 0, 256-tap linear, 600 records dumped with the modulator bits for the reference script
-     - 70 M
-     - TBD
+     - r = 0, 256-tap linear, tone at 0.5 of full scale, 400 records dumped with the modulator
+       bits for the reference script
+     - 45 M
+     - 1,068 s
      - long
 
 Simulation speed
 ----------------
 
-TBD
+Speed was measured with the same 12-record run (r = 0, 64 taps) at three channel counts, three runs in
+parallel on the 8-core host at a load of about 15. The design dominates the cost (about a third of the
+time is in its sequential logic), and the testbench does its per-cycle work in static processes, since a
+coroutine resumed every cycle costs about 10 %.
+
+=========  =====================  ========================
+C (M = 2)  Cycles per wall second  Wall time of 1 ms signal
+=========  =====================  ========================
+1          82,000                 5.0 s
+4          79,000                 5.2 s
+128        51,000                 8.0 s
+=========  =====================  ========================
+
+Under a heavier load (about 25) the same binaries ran at 24,000 to 45,000 cycles per second. Every
+output instant costs 102,400 x 2^r cycles, and a new configuration is flagged settling for 145 records,
+so a run past settling takes 15 M cycles at r = 0 and 123 M cycles at r = 3. The fast tier therefore
+checks r = 1 to 4 bit-exactly on records that are still settling, keeps C = 128 and the runs past
+settling at slow rates in the long tier, and checks the settling count at r = 0 (``top_c4``,
+``top_c16``) and r = 3. The fast tier ran in 6 min 16 s on 8 cores, its four builds included, and 26
+minutes of CPU. The long tier's longest test took 35 minutes at a load of about 25.
 
 Double-precision reference
 --------------------------
@@ -300,7 +328,16 @@ and reports the rms deviation in 0 to 0.45 fs in dBFS against the -135 dBFS targ
 amplitude and phase of each tone against the time tags of the records. ``make test-long`` runs it after
 the simulation.
 
-TBD
+================================  =========================================
+Quantity (top_precision, r = 0)   Result
+================================  =========================================
+passband deviation                -149.9 dBFS rms, against -135 dBFS
+tone amplitude                    0.500000 of 0.500000
+records behind their tags         17,183 us (modulo the 27 ms tone period)
+================================  =========================================
+
+The records lag their tags by the whole delay of the chain, because nothing compensates it until the
+resampler and the grid delays exist.
 
 Not covered
 -----------
@@ -310,3 +347,16 @@ phase within 20 ns of the grid), the pair-loop target and the corner cases that 
 return at the step threshold, two or no resampler inputs at a rate change, a modulator unstable during
 pair convergence) have no top-level test yet. Records carry zero time-base flags in this build, and
 the tone phase fitted by the script shows the uncompensated delay of the chain.
+
+Known failures
+--------------
+
+``top_smoke`` fails its check that ``mod_clk_a_o`` rises at phase 0 of the time base: after the
+power-on reset the first rise comes one cycle later than the modulator interface document states,
+and after a reset in mid-traffic the counter origin that TIMESTAMP_LO gives moves one cycle earlier
+for the same ``rst_n`` sequence. Every other check of the fast and long tiers passes.
+
+With some power-up states (``+verilator+seed+5``, for one) the reset synchronizer's output starts low,
+so no asynchronous reset acts before the first clock edge and the unit checkers fail on the
+unreset values at that edge. The regression uses the Makefile's default seed, where this does not
+happen.

@@ -6,9 +6,10 @@ export DESIGN_NICKNAME ?= btm_dfe
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export VERILOG_DEFINES = -D BTM_ASAP7
-export VERILOG_FILES = $(shell sed -e 's/\#.*//' -e 's|^|$(BTM_ROOT)/|' $(BTM_ROOT)/rtl/btm_dfe.f) \
-	$(foreach m,$(BTM_MACROS),$(wildcard $(PLATFORM_DIR)/verilog/$(m).sv $(PLATFORM_DIR)/verilog/$(m).v))
+# the macros are black boxes taken from their Liberty files, so their Verilog models are not read
+export VERILOG_FILES = $(shell sed -e 's/\#.*//' -e '/^ *$$/d' -e 's|^|$(BTM_ROOT)/|' $(BTM_ROOT)/rtl/btm_dfe.f)
 export SDC_FILE = $(BTM_ROOT)/syn/constraint.sdc
+export ABC_CLOCK_PERIOD_IN_PS = 2441
 
 # reduced sizes for layout, set by the Makefile's pnr target
 export VERILOG_TOP_PARAMS ?=
@@ -27,3 +28,4 @@ export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
+export PRE_FLOORPLAN_TCL = $(BTM_ROOT)/syn/floorplan_pre.tcl

@@ -27,10 +27,6 @@ package btm_model_pkg;
     bit [2:0] pair;
   } model_sample_t;
 
-  function automatic longint floor_div_pow2(input longint value, input int unsigned shift);
-    return value >>> shift;
-  endfunction
-
   function automatic void saturate(inout model_sample_t sample);
     if (sample.value > SampleHigh) begin
       sample.value = SampleHigh;
@@ -511,7 +507,6 @@ package btm_model_pkg;
     longint next_word[2];
     longint start_word;
     bit running;
-    int unsigned run_serial;
 
     btm_sinc_stream sinc[];
     btm_droop_stream droop[];
@@ -521,7 +516,6 @@ package btm_model_pkg;
     longint reset_fall[][$];
     bit reset_level[];
     int unsigned detections;
-    int detected_stream[$];
     btm_halfband_stream halfband[][6];
     btm_final_channel final_channel[];
     model_sample_t grid[][$];
@@ -640,7 +634,6 @@ package btm_model_pkg;
         reset_level[s] = 0;
       end
       detections = 0;
-      detected_stream.delete();
       for (int g = 0; g < 2; g++) begin
         edge_cycle[g].delete();
         next_word[g] = -1;
@@ -788,10 +781,7 @@ package btm_model_pkg;
             bit unstable, detected, request;
             longint arrival;
             unstable = detector[s].evaluate(bits, word_pulsed(s, word), limits, detected, request);
-            if (detected) begin
-              detections++;
-              detected_stream.push_back(s);
-            end
+            if (detected) detections++;
             arrival = slot_of_last(group, word) + channels + 2 * s + HalfbandLatency;
             stream_word(s, bits, unstable, setting, arrival);
           end
@@ -818,7 +808,6 @@ package btm_model_pkg;
         sweep_end = run_config.cycle + streams + 1;
         start_word = period_of(sweep_end) / 16 + 1;
         running = 1;
-        run_serial = run_config.serial;
         foreach (sinc[s]) begin
           sinc[s].clear();
           droop[s].clear();

@@ -27,6 +27,8 @@ endfunction
 // reset with an apb transfer held during it that must not complete, then the first access in
 // the first cycle after the synchronizer releases
 task automatic reset_dut(input int unsigned cycles = 16);
+  // rst_n starts high so that its fall is an event the asynchronous resets see
+  if ($realtime == 0) #(PeriodNs * 0.1);
   rst_n = 1'b0;
   #(PeriodNs * 0.3);
   check_reset_outputs("right after rst_n fell");
@@ -288,6 +290,8 @@ task automatic finish_test();
   bit [31:0] value;
   record_timeout = 0;
   board.report();
+  $display("model: %0d records compared sample by sample, %0d detections", model.checked,
+           model.detections);
   $display("cycles %0d, pulses %0d, records %0d, beats %0d", cycle, pulses_sent, sink.records,
            sink.beats_total);
   read_register(RegErrorInfo, value);

@@ -31,8 +31,6 @@ module tb_btm_dfe #(
 
   always #(PeriodNs / 2.0) clk = !clk;
 
-  // an edge on rst_n before the first clock edge, so the asynchronous resets act at time zero
-  initial #(PeriodNs * 0.1) rst_n = 1'b0;
 
   btm_apb_if apb (.clk(clk));
   btm_axis_if axis (.clk(clk));
@@ -106,7 +104,6 @@ module tb_btm_dfe #(
 
   longint unsigned edges_a = 0;
   longint unsigned edges_b = 0;
-  bit modulators_frozen = 0;
 
   // modulators launch their bit a fixed delay after their clock edge
   always @(posedge mod_clk_a) begin
@@ -145,7 +142,6 @@ module tb_btm_dfe #(
   // timepulse driver: waits in simulated time for the local instant of each pulse, kept clear
   // of clock edges so the synchronizer outcome is defined
   int pulse_number = 0;
-  real pulse_local[int];
   int unsigned pulses_sent = 0;
   event pulse_event;
 
@@ -193,7 +189,6 @@ module tb_btm_dfe #(
         wait_local(at);
         timepulse = 1'b1;
         sampled_rise();
-        pulse_local[pulse_number] = at;
         pulses_sent++;
         ->pulse_event;
         wait_local(at + pulses.width_s);

@@ -1,0 +1,217 @@
+Synthesis and timing
+====================
+
+The design is synthesized for the ASAP7 PDK with the OpenROAD flow scripts (ORFS), RVT standard cells and
+one clock ``clk`` of 2441 ps (409.6 MHz). Setup is timed at the slow corner (SS, 0.63 V, 100 C) and hold at
+the fast corner (FF, 0.77 V, 25 C). The flow is configured by ``syn/config.mk`` and constrained by
+``syn/constraint.sdc``. Two kinds of run are described here: ``make synth``, which takes the whole design
+at full size through Yosys synthesis and the flow's floorplan stage, and a trial run per unit, which
+synthesizes one unit with the same cells and times it with OpenSTA. The trial runs exist to find long paths
+early, one unit at a time, and do not replace the flow.
+
+Flow settings
+-------------
+
+``make synth`` runs the flow's ``synth`` and ``floorplan`` targets in ``build/flow/full`` with
+``BTM_ROOT`` set to the repository and ``FLOW_HOME`` taken from the environment. ``make pnr`` runs the
+whole flow at the reduced size of ``PNR_PARAMS`` in ``build/flow/reduced``.
+
+==============================  ===================================  ===================================================
+Setting                         Value                                Reason
+==============================  ===================================  ===================================================
+``SYNTH_HDL_FRONTEND``          ``slang``                            SystemVerilog front end of Yosys
+``SYNTH_ARGS``                  ``-noabc``                           mapping is done once, by the flow's timed ABC call
+``VERILOG_DEFINES``             ``-D BTM_ASAP7``                     selects the macro mapping in ``btm_ram_core``
+``VERILOG_FILES``               files of ``rtl/btm_dfe.f``           macros are black boxes from their Liberty files
+``ABC_CLOCK_PERIOD_IN_PS``      2441                                 ABC maps for the real clock period
+``CORNER``, ``CORNERS``         ``WC``, ``WC BC``                    setup at SS, hold at FF
+``ADDITIONAL_LEFS``, ``_LIBS``  the five ``fakeram7`` macros used    macro views for the flow
+``CORE_UTILIZATION``            40
+``PLACE_DENSITY``               0.55
+``MACRO_PLACE_HALO``            2 2
+``GDS_ALLOW_EMPTY``             ``fake.*``                           the fake macros have no layout
+``ADDER_MAP_FILE``              empty                                adders are left to ABC
+``PRE_FLOORPLAN_TCL``           ``syn/floorplan_pre.tcl``            see below
+==============================  ===================================  ===================================================
+
+The fakeram macros have one Liberty file each, with a single corner, so the same file is read for both
+corners.
+
+Before placement the reset net is one unbuffered tree from the reset synchronizer to every flop (about
+8,000 asynchronous set and reset pins), so its recovery and removal checks fail by tens of nanoseconds until
+placement buffers it. ``syn/floorplan_pre.tcl`` turns recovery and removal checks off for the floorplan
+stage only, so that the floorplan's timing repair and its report deal with data pins. The later stages of
+the flow time the reset net in full.
+
+Constraints
+-----------
+
+==========================================  =========================  =========================
+Ports                                       Max delay                  Min delay
+==========================================  =========================  =========================
+APB inputs and ``tready``                   input, 30 % (732 ps)       input, 5 % (122 ps)
+``rst_n``, ``timepulse_i``, modulator data  input, 30 %, false path    input, 5 %, false path
+all outputs                                 output, 30 % (732 ps)      output, -5 % (-122 ps)
+==========================================  =========================  =========================
+
+The APB inputs are ``paddr``, ``psel``, ``penable``, ``pwrite``, ``pwdata``, ``pstrb`` and ``pprot``.
+The asynchronous inputs each enter through a two-flop synchronizer (``btm_sync`` or ``btm_reset_sync``), so
+no path from them is timed. This is the only timing exception. A minimum output delay of -122 ps asks for
+122 ps of hold at the receiver, which a flop driving an output port cannot give while the clock is ideal.
+Hold repair at clock tree synthesis is meant to buffer these paths.
+
+RAM macros
+----------
+
+``btm_ram_core`` maps every array over 4,096 bits to tiles of one of five ``fakeram7`` macros, chosen by
+depth (64, 128 or 256 rows, otherwise 2,048) and by width at 256 rows (at least 128 bits take the 256-bit
+macro). Smaller arrays stay flops. Read data of a tile row is selected by the row of the last read. At full
+size the design contains 44 macros:
+
+==================  =====================================================  ==========================  ======
+Unit                RAM                                                    Macro                       Tiles
+==================  =====================================================  ==========================  ======
+``btm_modif``       ``u_detect.u_state``                                   ``fakeram7_256x34``         2
+``btm_sinc``        ``u_state_ram``                                        ``fakeram7_256x256``        1
+``btm_droop``       ``u_window_ram``                                       ``fakeram7_256x256``        3
+``btm_halfband``    ``u_datapath.g_hb_ram[0..4]`` (H1 to H5 windows)       ``fakeram7_256x256``        2 each
+``btm_halfband``    ``u_datapath.u_h6_ram``                                ``fakeram7_256x256``        3
+``btm_pair``        ``g_pair.u_combiner.u_state_ram``                      ``fakeram7_128x64``         1
+``btm_final_fir``   ``g_hist[0..1].u_hist`` (history, two banks)           ``fakeram7_2048x39``        8 each
+``btm_final_fir``   ``g_coef[0..1].u_coef`` (coefficients)                 ``fakeram7_256x34``         1 each
+``btm_final_fir``   ``u_buffer.g_bank[0..1].u_ram`` (input buffer)         ``fakeram7_64x256``         1 each
+``btm_framer``      ``u_fifo.g_bank[0..1].u_bank`` (record FIFO)           ``fakeram7_2048x39``        2 each
+==================  =====================================================  ==========================  ======
+
+Commands
+--------
+
+The full-size run, with two threads for the flow::
+
+   make synth JOBS=2
+
+A trial run of one unit, with its parameters and a folder name (results in ``build/syn/<name>/<unit>``)::
+
+   syn/unit_run.sh btm_sinc "NumStreams 4" small
+   syn/unit_run.sh btm_final_fir "NumChannels 128 MaxTaps 256" full
+
+``syn/unit_synth.tcl`` reads the design with ``read_slang -D SYNTHESIS -D BTM_ASAP7``, runs ``synth
+-flatten`` with the flow's Kogge-Stone carry map, maps flops to the SS sequential library and logic with
+ABC (the flow's speed script at a 2441 ps target, same driver, load and excluded cells as the flow).
+``syn/unit_timing.tcl`` times the netlist in OpenSTA with the SS and FF libraries, an ideal clock and no
+wire load. Inputs and outputs carry no delay there, so only paths between flops and macros are timed. The
+same script times the flow's netlist when ``BTM_NETLIST`` names it.
+
+``syn/flow_timing.tcl`` reports a stage of the flow at both corners, data pins only, through the flow's
+``run`` target (``BTM_STAGE`` selects the stage, ``2_floorplan`` by default)::
+
+   make -C build/flow/full -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk BTM_ROOT=$PWD \
+       run RUN_SCRIPT=$PWD/syn/flow_timing.tcl
+
+Results
+-------
+
+Trial runs per unit
+~~~~~~~~~~~~~~~~~~~
+
+Slack is the worst register-to-register slack in ps, setup at SS and hold at FF, with ideal clock and no
+wire load. Areas are in square micrometres. No unit has a failing path at either size.
+
+At small size (NumStreams 4, NumChannels 2, NumModulators 2, MaxTaps 64) no array is large enough for a
+macro, so every RAM is flops:
+
+==================  ==========  ======  ===========  ===========  ==========
+Unit                Std cells   Flops   Cell area    Setup (SS)   Hold (FF)
+==================  ==========  ======  ===========  ===========  ==========
+``btm_timebase``    4,221       991     686          1436         31
+``btm_regs``        9,197       1,307   1,235        1505         31
+``btm_modif``       7,768       1,600   1,172        1682         29
+``btm_sinc``        12,550      1,862   1,728        1429         28
+``btm_droop``       36,211      6,905   5,423        1669         28
+``btm_halfband``    94,575      19,037  13,800       1493         29
+``btm_pair``        16,214      2,935   2,333        1226         31
+``btm_final_fir``   43,401      8,552   6,377        1633         40
+``btm_framer``      41,160      9,199   6,315        1507         33
+==================  ==========  ======  ===========  ===========  ==========
+
+At full size (NumStreams 256, NumChannels 128, NumModulators 2, MaxTaps 256):
+
+==================  ==========  ======  ======  ===========  ===========  ===========  ==========
+Unit                Std cells   Flops   Macros  Cell area    Macro area   Setup (SS)   Hold (FF)
+==================  ==========  ======  ======  ===========  ===========  ===========  ==========
+``btm_timebase``    4,221       991     0       686          0            1436         31
+``btm_regs``        42,146      7,619   0       5,970        0            1307         31
+``btm_modif``       94,008      16,482  2       12,963       731          1627         10
+``btm_sinc``        9,394       1,168   1       1,254        2,752        1381         14
+``btm_droop``       20,249      3,086   3       2,981        8,256        1750         14
+``btm_halfband``    37,799      5,988   13      5,196        35,774       1579         15
+``btm_pair``        15,996      2,788   1       2,268        344          1224         10
+``btm_final_fir``   17,242      2,416   20      2,327        57,428       1518         18
+``btm_framer``      5,012       946     4       719          13,415       1677         26
+==================  ==========  ======  ======  ===========  ===========  ===========  ==========
+
+The worst paths at full size are the reciprocal iteration of the pair combiner
+(``u_recip.quotient_q`` to ``u_recip.step_q``, 20 levels), the event counters of the registers (write
+decode into the 32-bit increment, 19 to 20 levels) and the sinc between its fourth and fifth pipeline stages (20 levels).
+Note that the small builds are larger than the full ones in four units, because their RAMs are flops.
+
+Whole design
+~~~~~~~~~~~~
+
+``make synth`` at full size (NumChannels 128, NumModulators 2, MaxTaps 256):
+
+===============================  ============================
+Quantity                         Value
+===============================  ============================
+Standard cells                   230,333
+Flops                            39,049
+Macros                           44
+Standard cell area               32,286 um2
+Macro area (Liberty)             118,700 um2
+Synthesis run time               22 min, 0.87 GB peak memory
+===============================  ============================
+
+The synthesized netlist, timed by ``syn/unit_timing.tcl`` (register to register, ideal clock, no wire
+load), has a worst setup slack of 1135 ps at SS and a worst hold slack of 8 ps at FF. The worst setup path
+crosses a unit boundary, from the final filter's output FIFO read pointer (``u_final_fir.slot_read_ptr_q``)
+through the framer's input logic to ``u_framer.label_q`` (25 levels).
+
+The floorplan stage went through at the flow's defaults with the settings above:
+
+=======================================  ==============================================
+Quantity                                 Value
+=======================================  ==============================================
+Die                                      619.4 um x 619.4 um
+Core area                                381,061 um2 at 40 % utilization
+Macros placed (``rtl_macro_placer``)     44, 120,194 um2 by their LEF outlines
+Tie cells added                          1,524 low, 8,005 high
+Tap and end cap cells                    15,815 and 9,270
+Setup repair at floorplan                none needed
+Run time of ``make synth``               58 min on a shared machine, 1.5 GB peak memory
+=======================================  ==============================================
+
+Timing after the floorplan, from ``syn/flow_timing.tcl`` with data pins only, the clock still ideal and no
+wires:
+
+=======================================  ==================  ================
+Check                                    Worst slack (ps)    Failing endpoints
+=======================================  ==================  ================
+Setup, SS, all paths                     566                 0
+Hold, FF, to registers                   8                   0
+Hold, FF, to output ports                -84                 359 of 368
+=======================================  ==================  ================
+
+The worst setup path starts at an input port. The APB address (``paddr``, 732 ps of input delay) is decoded
+in the registers, selects the owner and dirty bits of one of the 128 channels in
+``btm_regs_group_delay`` and then the read of its flop array, 25 levels in all. The hold failures are all at
+output ports, as explained under Constraints, and hold repair at clock tree synthesis has not been run to
+confirm that they go.
+
+Not run
+-------
+
+``make pnr`` has not been run, so there is no placement, clock tree, routing, parasitic extraction or
+post-layout timing, and the reset net's recovery and removal checks have not been met in any run. The
+gate-level simulation of the synthesized netlist from X in Icarus has not been run. All slacks above are
+before placement, without wires, and with an ideal clock, so they are optimistic and must not be read as
+sign-off figures.
