@@ -138,7 +138,11 @@ def run_one(row, build):
     lines = open(path).read().split("\n")
     n = int(row["line"]) - 1
     if n >= len(lines) or lines[n].strip() != row["old"]:
-        return row, "line gone"
+        # the line may have moved since the draw; it is gone only if its text is not there once
+        moved = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(moved) != 1:
+            return row, "line gone"
+        n = moved[0]
     lines[n] = lines[n].replace(row["old"], row["new"])
     open(path, "w").write("\n".join(lines))
     tests = row["test"].split()

@@ -115,7 +115,8 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
 - The long tier's settled runs at r = 3 and r = 4 take about 35 minutes each, over the half-hour aim.
 - A top-level test with a tone in each alias band (review finding 11) is not written. The generator's
   response check covers the coefficients.
-- `make ci` took 21 minutes on the 8-core host with other jobs running, against the ten-minute aim.
+- `make ci` took 22 minutes on the 8-core host with other jobs running (load about 18), against the
+  ten-minute aim.
 
 ## Documents
 
