@@ -14,7 +14,9 @@ Flow settings
 
 ``make synth`` runs the flow's ``synth`` and ``floorplan`` targets in ``build/flow/full`` with
 ``BTM_ROOT`` set to the repository and ``FLOW_HOME`` taken from the environment. ``make pnr`` runs the
-whole flow at the reduced size of ``PNR_PARAMS`` in ``build/flow/reduced``.
+whole flow at the reduced size of ``PNR_PARAMS`` in ``build/flow/reduced``. ``DESIGN_NAME`` (a unit's
+module name) and ``VERILOG_TOP_PARAMS`` can be set on the command line of the flow's Makefile to take one
+unit through the flow with the same configuration and constraints.
 
 ==============================  ===================================  ===================================================
 Setting                         Value                                Reason
@@ -56,7 +58,9 @@ all outputs                                 output, 30 % (732 ps)      output, -
 
 The APB inputs are ``paddr``, ``psel``, ``penable``, ``pwrite``, ``pwdata``, ``pstrb`` and ``pprot``.
 The asynchronous inputs each enter through a two-flop synchronizer (``btm_sync`` or ``btm_reset_sync``), so
-no path from them is timed. This is the only timing exception. A minimum output delay of -122 ps asks for
+no path from them is timed. This is the only timing exception. Every other input except ``clk`` is taken
+as synchronous, so the same file constrains a unit run on its own, where ``rst_ni`` comes from the reset
+synchronizer of the top and is timed. A minimum output delay of -122 ps asks for
 122 ps of hold at the receiver, which a flop driving an output port cannot give while the clock is ideal.
 Hold repair at clock tree synthesis is meant to buffer these paths.
 
@@ -168,7 +172,7 @@ Flops                            39,049
 Macros                           44
 Standard cell area               32,286 um2
 Macro area (Liberty)             118,700 um2
-Synthesis run time               22 min, 0.87 GB peak memory
+Synthesis run time               15 min, 0.86 GB peak memory
 ===============================  ============================
 
 The synthesized netlist, timed by ``syn/unit_timing.tcl`` (register to register, ideal clock, no wire
@@ -187,7 +191,7 @@ Macros placed (``rtl_macro_placer``)     44, 120,194 um2 by their LEF outlines
 Tie cells added                          1,524 low, 8,005 high
 Tap and end cap cells                    15,815 and 9,270
 Setup repair at floorplan                none needed
-Run time of ``make synth``               58 min on a shared machine, 1.5 GB peak memory
+Run time of ``make synth``               42 min on a shared machine, 1.5 GB peak memory
 =======================================  ==============================================
 
 Timing after the floorplan, from ``syn/flow_timing.tcl`` with data pins only, the clock still ideal and no
@@ -206,6 +210,17 @@ in the registers, selects the owner and dirty bits of one of the 128 channels in
 ``btm_regs_group_delay`` and then the read of its flop array, 25 levels in all. The hold failures are all at
 output ports, as explained under Constraints, and hold repair at clock tree synthesis has not been run to
 confirm that they go.
+
+Reduced size
+~~~~~~~~~~~~
+
+At the size of ``PNR_PARAMS`` (NumChannels 2, NumModulators 2, MaxTaps 64) the whole design was run as a
+trial (``syn/unit_run.sh btm_dfe "NumChannels 2 NumModulators 2 MaxTaps 64" reduced``). It has 238,510
+standard cells and 48,861 flops, more than at full size, because no array reaches the 4,096 bits of a macro
+and every RAM becomes flops. Its worst register-to-register slack is 1095 ps for setup at SS and 28 ps for hold at FF. The
+halfband alone has 37,799 standard cells at full size, where its RAMs are macros, and its datapath does not
+shrink with the channel count. No reduced build of the whole design is expected to come under 40,000
+cells, so layout has to be done unit by unit.
 
 Not run
 -------

@@ -1,7 +1,7 @@
 # OpenROAD flow settings for btm_dfe on ASAP7
 export PLATFORM = asap7
-export DESIGN_NAME = btm_dfe
-export DESIGN_NICKNAME ?= btm_dfe
+export DESIGN_NAME ?= btm_dfe
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc

@@ -1,6 +1,5 @@
-# timing of a flow stage at both corners, run through the flow's "run" target:
-#   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=... BTM_ROOT=... run RUN_SCRIPT=syn/flow_timing.tcl
-# BTM_STAGE names the stage (default 2_floorplan)
+# timing of one flow stage at both corners, run by the flow's "run" target
+# (BTM_STAGE names the stage, 2_floorplan by default)
 source $::env(SCRIPTS_DIR)/load.tcl
 
 set stage [expr {[info exists ::env(BTM_STAGE)] ? $::env(BTM_STAGE) : "2_floorplan"}]
@@ -25,7 +24,8 @@ report_checks -path_delay min -scenes BC -group_path_count 5 -digits 0 > ${out}_
 set summary [open ${out}_summary.txt w]
 puts $summary "setup_slack_WC [worst_slack_of -path_delay max -scenes WC]"
 puts $summary "hold_slack_BC [worst_slack_of -path_delay min -scenes BC]"
-puts $summary "hold_slack_BC_to_registers [worst_slack_of -path_delay min -scenes BC -to [all_registers -data_pins]]"
+puts $summary "hold_slack_BC_to_registers [worst_slack_of -path_delay min -scenes BC \
+  -to [all_registers -data_pins]]"
 puts $summary "setup_failing_endpoints_WC [llength [find_timing_paths -path_delay max -scenes WC \
   -slack_max 0 -group_path_count 1000000 -endpoint_path_count 1]]"
 set hold_ports 0
