@@ -21,6 +21,7 @@ TESTS :=
 KNOWN_FAIL :=
 
 include $(sort $(wildcard dv/unit/*/unit.mk))
+-include dv/formal/formal.mk
 -include dv/tb/top.mk
 
 .PHONY: all ci lint coef-check elab test known-issues mutants synth pnr clean help

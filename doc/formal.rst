@@ -1,0 +1,234 @@
+Formal proofs
+=============
+
+Four units carry SymbiYosys proofs of the properties that simulation misses most easily: the atomic
+configuration switch of the registers, the job scheduler of the halfband engine, the holding buffer and
+serializer of the modulator interface, and the record FIFO of the framer. Each proof has one harness
+module ``dv/formal/btm_<unit>_fv.sv`` that instantiates the unit at a small size, drives every input
+freely under assumptions taken from the unit's documented interface, and states the properties. Each
+proof has one SymbiYosys file ``dv/formal/btm_<unit>.sby``, whose tasks run in parallel.
+
+Yosys reads the design with ``read_slang``, which takes only immediate assertions or a clocked
+``assert property`` of one expression. Every property is therefore one expression, with the history it
+needs kept in registers of the harness. The same properties are written as concurrent SVA in bound
+checkers and run in Verilator (`Simulation of the same properties`_).
+
+Running
+-------
+
+``make formal`` runs the proofs one after the other, each under a limit of 300 s of wall time
+(``FORMAL_TIMEOUT``), and prints one line per proof followed by a count:
+
+.. code-block:: text
+
+   PASS regs (49s, epoch:PASS hold:PASS coef:PASS delay_engine:PASS delay_host:PASS reach:PASS)
+   PASS halfband (75s, jobs_s1:PASS jobs_s2:PASS jobs_free_s2:PASS stream_s1:PASS reach_s1:PASS)
+   PASS modif (32s, timed:PASS)
+   PASS framer (5s, record:PASS flow:PASS reach:PASS)
+   4 passed, 0 failed
+
+A proof passes when every task passes. A task that fails or cannot be built makes the proof FAIL, and a
+task that runs out of time or ends without a result makes it UNDECIDED. Both count as failed, and the
+target then fails. Work directories are ``build/formal/proof/<unit>_<task>``, with a counterexample
+trace in ``engine_0`` when a task fails.
+
+Method
+------
+
+Unbounded proofs use ``abc pdr``, or k-induction with ``smtbmc yices`` where PDR does not converge within
+the limit. An induction needs the harness to relate its own bookkeeping to the unit's state, so those
+harnesses carry further assertions named ``lemma_*``. They are proved together with the properties and
+are part of the result. Cover statements (``cover_*``, task ``reach``) show that the assumptions leave
+the interesting behaviour reachable. Every harness starts in reset and allows reset again at any time.
+
+Before PDR, the halfband proof maps its RAMs to flops, splits every net to single bits and deletes all
+logic outside the cone of the assertions and assumptions, because the sample data would otherwise keep
+about 11,000 flops in the model. The registers proof replaces the CRC network (``btm_regs_crc``) by a
+free value (a cut point). This over-approximates the unit, so a pass still holds for the real CRC. The
+data checks of the CRC are left to the register tests.
+
+Registers
+---------
+
+``btm_regs`` at NumChannels = 2, NumModulators = 1, MaxTaps = 64. The harness is an APB4 manager (access
+phase after setup, address, data and strobes held until PREADY, no strobes on reads) and a model of the
+host view: shadow registers, APPLY_LABEL, the arm, the coefficient selection and group delays, all
+updated by transfers that complete without PSLVERR, with byte strobes. A bank counts as possibly valid
+from a COEF_CHECK until the next COEF_SELECT of it, COEF_DATA into it or write of its BANKn_CFG. The
+framer is a model whose records start only while RUN is set and only with a generation that is still
+live. Samples of the old generation are taken to be in flight from an apply that keeps RUN set until the
+framer starts a record of the new generation. Pulses and labels are free.
+
+====================================  ======================================================================
+Property                              Statement
+====================================  ======================================================================
+``epoch_only_change``                 ``cfg_o`` and ``cfg_gen_o`` change only in a cycle with ``epoch_o``
+``epoch_from_match``                  ``epoch_o`` follows an armed pulse whose label equals APPLY_LABEL
+``epoch_atomic``                      at ``epoch_o`` every shadowed field equals the shadow of the apply
+                                      cycle, the label is the pulse's, the generation is inverted, the new
+                                      generation's copy equals ``cfg_o`` and the other keeps the old
+                                      configuration
+``epoch_active_generation``           ``cfg_o`` always equals ``cfg_gen_o`` of its own generation
+``epoch_cfg_legal``                   rate at most 4, phase offset at most 399, pulse period 1 to 1000
+``hold_old_generation``               while old samples are in flight there is no epoch and the old
+                                      generation's configuration does not change
+``hold_refused_apply``                a late label, or a matching label with N not whole, a rate above 4,
+                                      RUN with a bank that cannot be valid, or old samples in flight, is
+                                      followed by no epoch and an unchanged ``cfg_o``
+``coef_write_unprotected``            ``coef_write_valid_o`` never names target 3 nor a target that was
+                                      protected when the write completed
+``delay_engine_read``                 a group delay read on the engine port returns, two cycles later, the
+                                      active value, which takes the shadow value at the epoch
+``delay_host_read``                   a host read of GROUP_DELAY[c] returns the shadow value
+====================================  ======================================================================
+
+Tasks ``epoch``, ``hold``, ``coef``, ``delay_engine`` and ``delay_host`` use ``abc pdr`` and are
+unbounded. All pass. Task ``reach`` reaches an epoch with a new phase offset, a late apply, a coefficient
+write and a nonzero group delay on the engine port within 8 cycles. The proof takes 49 s of wall time.
+
+Halfband engine
+---------------
+
+``btm_halfband`` at NumStreams = 1 and 2. Inputs follow the valid/ready rules and name existing streams,
+and the outputs see free backpressure. In the steady configuration the unit runs from reset with one
+rate (any code, a value above 4 acting as 4) and one generation, every input has that generation, and
+the H6 inputs carry their number per stream in ``tag.index``. In task ``jobs_free_s2`` the configuration
+is free in every cycle: run, rate, generation and the run bit of each generation may change at any time.
+
+====================================  ======================================================================
+Property                              Statement
+====================================  ======================================================================
+``queue_no_overrun``                  ``overrun_o`` is never raised
+``queue_recirc_never_waits``          a recirculated job that is not of the last stage is started in its
+                                      read slot whenever the engine is enabled
+``job_pipeline_once``                 a job leaves the pipeline exactly when it was started PipeStages
+                                      cycles earlier without a stop in between
+``job_pop_once``                      every queue pop is one start or one discard, and every start one pop
+``job_result_pushed``                 every result not killed by a stop goes into exactly one queue
+``progress_droop_turn``               a ready droop head with no recirculated job ready is started, or waits
+                                      for one H6 job and is started at its next ready slot
+``progress_h6_turn``                  the same for a ready H6 head behind one droop job
+``stream_local_owed``                 a local output of stream s is owed: inputs of s, divided by
+                                      2^(r + 1), exceed the outputs already given
+``stream_grid_owed``                  an H6 output of s is owed and carries the tag of input 2m + 1, m being
+                                      its number among the outputs of s
+``stream_none_lost``                  when every queue and the pipeline are empty, no output is owed
+====================================  ======================================================================
+
+Tasks ``jobs_s1``, ``jobs_s2`` (steady) and ``jobs_free_s2`` (free configuration) prove the ``queue_*``,
+``job_*`` and ``progress_*`` properties by k-induction of depth 12, with lemmas on the jobs in flight
+per destination, the reserved room of every queue and the turn flags. They are unbounded and pass. The
+``stream_*`` properties are proved only bounded: task ``stream_s1`` runs ``abc bmc3`` to depth 24 from
+reset at NumStreams = 1. That depth covers the first local and H6 outputs at rate 0 only. Task
+``reach_s1`` reaches a recirculated start, a local output, a second H6 output and a droop start after an
+H6 turn within 21 cycles. The proof takes 75 s of wall time.
+
+Modulator interface
+-------------------
+
+Both holding buffers (``btm_modif_buffer``), the serializer (``btm_modif_serial``) and the detector
+between them (``btm_modif_detect``) at NumChannels = 1, NumModulators = 2, with RUN set from reset. The
+harness stands in for capture: each group has one slot per modulator period at its own fixed phase (0 to
+399), labels count the slots, and group B may be one period late, so B's slot of an edge lies from 399
+cycles before to 799 cycles after A's. Slot bits and the detector's inputs (settings, marks) are free.
+``word_ready_i`` may be low for at most T = 5,100 - 2S = 5,096 cycles per round beyond the sinc's pace of
+one word per two cycles, which is the bound stated in the modulator interface document.
+
+====================================  ======================================================================
+Property                              Statement
+====================================  ======================================================================
+``hold_not_overwritten``              neither buffer's nor the serializer's overrun is ever raised
+``hold_read_once``                    a holding entry is read once after each copy, and a copy never meets
+                                      an entry not yet read
+``round_in_order``                    a round issues its streams in order, and the next round starts only
+                                      after all S were issued
+``word_stream_order``                 words reach the sinc in stream order 0 to S - 1, round after round
+====================================  ======================================================================
+
+Task ``timed`` proves all four by k-induction of depth 8 with ``smtbmc yices``. The lemmas tie the time
+since each group's last copy to the slot count and phase, bound the time since the round start by the
+stall count plus two cycles per word moved, and follow every word's stream through the detector stages
+and the output queue. The proof is unbounded and passes in 32 s. With the stall limit raised to 6,300
+cycles the induction fails, so the stated bound is what the proof relies on.
+
+Framer
+------
+
+``btm_framer`` (with ``btm_framer_fifo``) at NumChannels = 3, so a record has R = 5 beats and the ring
+160 beats in 32 slots, the full depth of the shipped FIFO. Input samples follow the valid/ready rules,
+and RUN, the generation configuration and ``tready_i`` are free in every cycle. The harness observes the
+RAM ports of the FIFO and keeps its own count of reserved beats by the rule in the framer document.
+
+====================================  ======================================================================
+Property                              Statement
+====================================  ======================================================================
+``record_drop_strobe``                ``gap_o`` strobes exactly for a record whose first sample finds more
+                                      than 31 x R beats reserved and not yet read
+``record_drop_count``                 the header of the next record written carries the number of records
+                                      lost before it (saturating at 65,535) and the GAP flag
+``record_slot_free``                  a kept record's slot holds no published beat not yet read
+``record_write_once``                 every RAM write lands inside the slot of the record in progress, and
+                                      each beat is written once
+``record_publish_complete``           a record is published only when all its R beats are written
+``record_publish_after_last``         only a record whose last sample was taken is published
+``record_publish_bound``              it is published at most 12 cycles after its last sample
+``record_read_published``             reads take published beats only, in ring order
+``flow_no_overrun``                   ``overrun_o`` is never raised
+``flow_ready_low_bound``              ``in_ready_o`` is never low for more than 12 cycles in a row while
+                                      RUN is set
+====================================  ======================================================================
+
+Task ``record`` proves the ``record_*`` properties by k-induction of depth 16 and task ``flow`` the
+``flow_*`` properties with ``abc pdr``. Both are unbounded and pass. Task ``reach`` publishes a record
+within 12 cycles and abandons one by a stop within 4. A drop needs 31 records in the FIFO, beyond the
+reach of a cover trace, so drops are reached in simulation only. The proof takes 5 s.
+
+Simulation of the same properties
+---------------------------------
+
+Every property above runs as concurrent SVA in Verilator. Where a unit's own checker already asserts it,
+that assertion stands: ``btm_regs_chk`` (changes only at the epoch, own generation, legal configuration),
+``btm_halfband_chk`` (no overrun, pipeline and pop conservation), ``btm_modif_buffer_chk``
+(``hold_not_overwritten``, ``hold_read_once``) and ``btm_framer_chk`` (publish complete, read of
+published beats, no overrun, ready-low bound). The others are in checkers of their own, bound like the
+rest and compiled into the units' testbenches:
+
+=================================  ========================================  ==========================================
+Checker                            Bound to                                  Tests (``make test-<name>``)
+=================================  ========================================  ==========================================
+``btm_regs_fv_chk``                ``btm_regs``                              ``regs_fv_apply``, ``regs_fv_coef``,
+                                                                             ``regs_fv_reset_traffic``,
+                                                                             ``regs_fv_apb_random``
+``btm_halfband_fv_chk``            ``btm_halfband``                          ``halfband_fv_s256_r1``, ``halfband_fv_s1``
+``btm_modif_fv_chk``               ``btm_modif_serial``                      ``modif_fv_backpressure``,
+                                                                             ``modif_fv_reset``
+``btm_framer_fv_chk``              ``btm_framer``                            ``framer_fv_c1``, ``framer_fv_c7``
+=================================  ========================================  ==========================================
+
+The tests are registered in ``dv/formal/formal.mk`` and reuse the units' testbenches and arguments. All
+ten pass. In simulation the per-stream counts of the halfband checker stay armed only until the first
+change of run, rate or generation, and the modulator interface checker restarts its stream order after
+a stop. Each of these assertions was seen to fail in its unit's testbench once its expression was inverted
+(the recirculation assertion at rate 3, since at rate 1 no recirculated job recirculates again).
+
+Not proved
+----------
+
+* Registers: the CRC itself (cut), the counters, interrupts and every register outside the
+  configuration and coefficient path. Reachability of old samples in flight needs a loaded bank, about 70
+  cycles of APB traffic, and is shown in simulation only.
+* Halfband engine: the arithmetic, and whether a job completes a pair, which comes from the window RAM.
+  The per-stream counts are bounded to 24 cycles at NumStreams = 1, so they say nothing beyond the first
+  outputs at rate 0. Progress is proved as the arbiter's turn order, not as a number of cycles; the cycle
+  bound per queue head is asserted in simulation by ``btm_halfband_chk``.
+* Modulator interface: capture, clocks, pulses and the detector's arithmetic; the word contents (only
+  the stream order is followed); phase offset changes, so the skipped edge that the stall bound also
+  covers is not in the proof; stops; more than one channel.
+* Framer: the record contents other than the gap count and flag, the AXI4-Stream side beyond the RAM
+  reads, and channel counts other than 3.
+
+A coefficient write that completes in the cycle of an apply that starts the data path is judged against
+the configuration of that cycle, as the interface document states, so a write to the resampler
+prototype can reach ``coef_write_valid_o`` in the first cycle with RUN set. ``coef_write_unprotected``
+judges protection when the write completes and so accepts it. An engine that asserts that no prototype
+write arrives while RUN is set would see it.

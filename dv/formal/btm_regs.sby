@@ -1,0 +1,41 @@
+[tasks]
+epoch proof
+hold proof
+coef proof
+delay_engine proof
+delay_host proof
+reach
+
+[options]
+proof: mode prove
+reach: mode cover
+reach: depth 16
+
+[engines]
+proof: abc pdr
+reach: smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS --blackboxed-module btm_regs_crc --top btm_regs_fv btm_pkg.sv btm_ram_1r1w.sv btm_regs_crc.sv btm_regs_apb.sv btm_regs_counter.sv btm_regs_events.sv btm_regs_apply.sv btm_regs_coef.sv btm_regs_group_delay.sv btm_regs.sv btm_regs_fv.sv
+hierarchy -top btm_regs_fv
+cutpoint -blackbox
+prep -top btm_regs_fv
+epoch: chformal -assert -remove btm_regs_fv/t:$check btm_regs_fv/epoch_* %d
+hold: chformal -assert -remove btm_regs_fv/t:$check btm_regs_fv/hold_* %d
+coef: chformal -assert -remove btm_regs_fv/t:$check btm_regs_fv/coef_* %d
+delay_engine: chformal -assert -remove btm_regs_fv/t:$check btm_regs_fv/delay_engine_* %d
+delay_host: chformal -assert -remove btm_regs_fv/t:$check btm_regs_fv/delay_host_* %d
+reach: chformal -assert -remove
+
+[files]
+rtl/btm_pkg.sv
+rtl/btm_ram_1r1w.sv
+rtl/btm_regs_crc.sv
+rtl/btm_regs_apb.sv
+rtl/btm_regs_counter.sv
+rtl/btm_regs_events.sv
+rtl/btm_regs_apply.sv
+rtl/btm_regs_coef.sv
+rtl/btm_regs_group_delay.sv
+rtl/btm_regs.sv
+dv/formal/btm_regs_fv.sv

@@ -100,8 +100,10 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   measured, and the corner cases that need these units have no test.
 - Review findings 1, 2, 9 and 10 and cases R1, R3 and R5 of `doc/design_review.rst` are settled in the
   specification but not built.
-- `make coverage` and `make formal` in CI, `make pnr` and the gate-level run from X in Icarus have not
-  been run. `make synth` ran at full size through floorplan (`doc/synthesis.rst`); timing after
+- `make formal` (SymbiYosys: register apply, halfband arbiter, modulator holding buffer, framer FIFO,
+  each at a small size, see `doc/formal.rst`) passes but is not yet part of CI, and the halfband
+  per-stream counts are proved only to a depth of 24 cycles. `make coverage`, `make pnr` and the
+  gate-level run from X in Icarus have not been run. `make synth` ran at full size through floorplan (`doc/synthesis.rst`); timing after
   placement and routing is not known.
 - The framer flags 145 records as settling after every epoch, the count for a 256-tap bank, because it
   does not see the bank length. Shorter banks settle sooner than flagged.
