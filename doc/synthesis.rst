@@ -172,7 +172,7 @@ Flops                            39,049
 Macros                           44
 Standard cell area               32,286 um2
 Macro area (Liberty)             118,700 um2
-Synthesis run time               15 min, 0.86 GB peak memory
+Synthesis run time               13 min, 0.86 GB peak memory
 ===============================  ============================
 
 The synthesized netlist, timed by ``syn/unit_timing.tcl`` (register to register, ideal clock, no wire
@@ -191,7 +191,7 @@ Macros placed (``rtl_macro_placer``)     44, 120,194 um2 by their LEF outlines
 Tie cells added                          1,524 low, 8,005 high
 Tap and end cap cells                    15,815 and 9,270
 Setup repair at floorplan                none needed
-Run time of ``make synth``               42 min on a shared machine, 1.5 GB peak memory
+Run time of ``make synth``               35 min on a shared machine, 1.5 GB peak memory
 =======================================  ==============================================
 
 Timing after the floorplan, from ``syn/flow_timing.tcl`` with data pins only, the clock still ideal and no

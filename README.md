@@ -105,6 +105,12 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   per-stream counts are proved only to a depth of 24 cycles. `make coverage`, `make pnr` and the
   gate-level run from X in Icarus have not been run. `make synth` ran at full size through floorplan (`doc/synthesis.rst`); timing after
   placement and routing is not known.
+- `make pnr` cannot lay the design out whole: at `PNR_PARAMS` every RAM falls below the macro threshold
+  and becomes flops (238,510 cells), so layout has to be done unit by unit from the same config, which
+  is not set up yet. After floorplan 359 outputs miss their 122 ps hold requirement with the clock still
+  ideal; clock tree synthesis, which should repair them, has not been run. Two paths to watch, both
+  passing: the final filter's output pointer into the framer (+1135 ps, 25 levels) and the APB address
+  into the group-delay read (+566 ps after floorplan).
 - The framer flags 145 records as settling after every epoch, the count for a 256-tap bank, because it
   does not see the bank length. Shorter banks settle sooner than flagged.
 - The droop FIR's decimation phase counts from its clearing sweep rather than from the modulator period
