@@ -208,7 +208,7 @@ module btm_framer
   always_comb begin
     start_flags          = '0;
     start_flags.gap      = (gap_count_q != '0);
-    start_flags.settling = (settle_load != '0) | in_i.tag.settling;
+    start_flags.settling = (settle_load != '0);
     start_flags.epoch    = epoch;
     start_flags.locked   = in_i.tag.locked;
     start_flags.holdover = in_i.tag.holdover;

@@ -70,7 +70,6 @@ package btm_pkg;
     logic [LabelW-1:0] label;
     logic [IndexW-1:0] index;
     logic              epoch;
-    logic              settling;
     logic              locked;
     logic              holdover;
     logic              slewing;
@@ -108,12 +107,110 @@ package btm_pkg;
     tick_tag_t           tag;
   } channel_sample_t;
 
-  // pulse event from the time base
+  // pulse event from the time base, with its slot in modulator periods and phase
   typedef struct packed {
     logic [LabelW-1:0] label;
     logic [CycleW-1:0] timestamp;
+    logic [31:0]       period;
+    logic [PhaseW-1:0] phase;
     logic              predicted;
   } pulse_t;
+
+  // grid time: positions in local modulator periods, the base tick is 62.5 us (16 kHz)
+  localparam int unsigned GridPosW = 64;
+  localparam int unsigned GridPosFracW = 32;
+  localparam int unsigned TickLenW = 56;
+  localparam int unsigned TickLenFracW = 48;
+  localparam int unsigned TokenTickLenW = 40;
+  localparam int unsigned DriftW = 48;
+  localparam int unsigned SlewW = 48;
+  localparam int unsigned SlewRateW = 32;
+  localparam int unsigned SlewLimitW = 22;
+  localparam int unsigned BaseTicksW = 14;
+  localparam int unsigned ContextDepth = 128;
+  localparam int unsigned TrimW = 28;
+  localparam logic [31:0] PhaseToFrac = 32'd10_737_418;
+  localparam logic [TickLenW-1:0] NominalTickLength = TickLenW'(64) << TickLenFracW;
+
+  // interval context, one per accepted or predicted pulse
+  typedef struct packed {
+    logic [GridPosW-1:0]     position;
+    logic [TickLenW-1:0]     tick_length;
+    logic signed [SlewW-1:0] slew;
+    logic [SlewRateW-1:0]    slew_rate;
+    logic [SlewLimitW-1:0]   slew_limit;
+    logic [BaseTicksW-1:0]   base_ticks;
+    logic [LabelW-1:0]       label;
+    logic                    generation;
+    logic                    run;
+    logic                    epoch;
+    logic                    locked;
+    logic                    holdover;
+    logic                    step;
+  } interval_ctx_t;
+
+  // grid token, one per tick at 4 fs
+  typedef struct packed {
+    logic [GridPosW-1:0]      position;
+    logic [TokenTickLenW-1:0] tick_length;
+    logic                     generation;
+    logic                     last;
+    tick_tag_t                tag;
+  } grid_token_t;
+
+  // servo gains: mantissa scaled by 2^-shift
+  typedef struct packed {
+    logic [5:0]  shift;
+    logic [15:0] mantissa;
+  } servo_gain_t;
+
+  typedef struct packed {
+    servo_gain_t           track_phase;
+    servo_gain_t           track_freq;
+    servo_gain_t           track_drift;
+    servo_gain_t           acq_phase;
+    servo_gain_t           acq_freq;
+    servo_gain_t           acq_drift;
+    logic [31:0]           settle_limit;
+    logic [7:0]            settle_count;
+    logic [31:0]           step_threshold;
+    logic [SlewRateW-1:0]  slew_rate;
+    logic [SlewLimitW-1:0] slew_limit;
+    logic [31:0]           bias_limit;
+  } servo_cfg_t;
+
+  typedef enum logic [1:0] {
+    ServoIdle     = 2'd0,
+    ServoAcquire  = 2'd1,
+    ServoTrack    = 2'd2,
+    ServoHoldover = 2'd3
+  } servo_mode_e;
+
+  typedef struct packed {
+    servo_mode_e mode;
+    logic        locked;
+    logic        slewing;
+    logic [31:0] phase_error;
+    logic [31:0] freq_error;
+    logic [31:0] drift;
+    logic [31:0] slew_remaining;
+  } servo_status_t;
+
+  // servo register defaults, for 1 s pulses
+  localparam servo_gain_t DefaultTrackPhase = '{shift: 6'd18, mantissa: 16'd28836};
+  localparam servo_gain_t DefaultTrackFreq = '{shift: 6'd37, mantissa: 16'd51957};
+  localparam servo_gain_t DefaultTrackDrift = '{shift: 6'd42, mantissa: 16'd45740};
+  localparam servo_gain_t DefaultAcqPhase = '{shift: 6'd16, mantissa: 16'd32768};
+  localparam servo_gain_t DefaultAcqFreq = '{shift: 6'd32, mantissa: 16'd32768};
+  localparam servo_gain_t DefaultAcqDrift = '{shift: 6'd35, mantissa: 16'd32768};
+  localparam logic [31:0] DefaultSettleLimit = 32'd87_960_930;
+  localparam logic [7:0] DefaultSettleCount = 8'd16;
+  localparam logic [31:0] DefaultStepThreshold = 32'd671_089;
+  localparam logic [SlewRateW-1:0] DefaultSlewRate = 32'd7_036_874;
+  localparam logic [SlewLimitW-1:0] DefaultSlewLimit = 22'd3_518_437;
+  localparam logic [SlewLimitW-1:0] MaxSlewLimit = 22'd3_518_437;
+  localparam logic [31:0] DefaultBiasLimit = 32'd6_596_820;
+  localparam logic [GroupDelayW-1:0] MaxGroupDelay = 24'h07_ffff;
 
   // configuration applied at the epoch
   typedef struct packed {
@@ -162,10 +259,12 @@ package btm_pkg;
   } pair_cfg_t;
 
   // coefficient write port from the registers to an engine
+  localparam int unsigned CoefPortAddrW = 13;
+
   typedef struct packed {
-    logic [1:0] target;
-    logic [7:0] addr;
-    logic [CoefW-1:0] data;
+    logic [1:0]               target;
+    logic [CoefPortAddrW-1:0] addr;
+    logic [CoefW-1:0]         data;
   } coef_write_t;
 
   localparam logic [1:0] CoefTargetBank0 = 2'd0;
@@ -185,23 +284,26 @@ package btm_pkg;
     IrqInstability   = 8,
     IrqPairFallback  = 9,
     IrqGap           = 10,
-    IrqInternalError = 11
+    IrqInternalError = 11,
+    IrqLockLost      = 12
   } irq_source_e;
 
-  localparam int unsigned IrqCount = 12;
+  localparam int unsigned IrqCount = 13;
 
   // internal queue overrun sources
   typedef enum int unsigned {
-    OverrunModif    = 0,
-    OverrunSinc     = 1,
-    OverrunDroop    = 2,
-    OverrunHalfband = 3,
-    OverrunPair     = 4,
-    OverrunFinal    = 5,
-    OverrunFramer   = 6
+    OverrunModif     = 0,
+    OverrunSinc      = 1,
+    OverrunDroop     = 2,
+    OverrunHalfband  = 3,
+    OverrunPair      = 4,
+    OverrunFinal     = 5,
+    OverrunFramer    = 6,
+    OverrunResampler = 7,
+    OverrunToken     = 8
   } overrun_source_e;
 
-  localparam int unsigned OverrunCount = 7;
+  localparam int unsigned OverrunCount = 9;
 
   // register map, byte addresses
   localparam int unsigned AddrW = 12;
@@ -232,6 +334,10 @@ package btm_pkg;
   localparam logic [AddrW-1:0] RegGlitchCount = 12'h060;
   localparam logic [AddrW-1:0] RegMissedCount = 12'h064;
   localparam logic [AddrW-1:0] RegTimeStatus = 12'h068;
+  localparam logic [AddrW-1:0] RegPhaseError = 12'h070;
+  localparam logic [AddrW-1:0] RegFreqError = 12'h074;
+  localparam logic [AddrW-1:0] RegDrift = 12'h078;
+  localparam logic [AddrW-1:0] RegSlewRemaining = 12'h07c;
   localparam logic [AddrW-1:0] RegCapture = 12'h080;
   localparam logic [AddrW-1:0] RegInstRunLimit = 12'h084;
   localparam logic [AddrW-1:0] RegInstDensityWindow = 12'h088;
@@ -259,6 +365,18 @@ package btm_pkg;
   localparam logic [AddrW-1:0] RegConfigErrorCount = 12'h144;
   localparam logic [AddrW-1:0] RegRecordCount = 12'h148;
   localparam logic [AddrW-1:0] RegCounterClear = 12'h14c;
+  localparam logic [AddrW-1:0] RegGainTrackPhase = 12'h180;
+  localparam logic [AddrW-1:0] RegGainTrackFreq = 12'h184;
+  localparam logic [AddrW-1:0] RegGainTrackDrift = 12'h188;
+  localparam logic [AddrW-1:0] RegGainAcqPhase = 12'h18c;
+  localparam logic [AddrW-1:0] RegGainAcqFreq = 12'h190;
+  localparam logic [AddrW-1:0] RegGainAcqDrift = 12'h194;
+  localparam logic [AddrW-1:0] RegSettleLimit = 12'h198;
+  localparam logic [AddrW-1:0] RegSettleCount = 12'h19c;
+  localparam logic [AddrW-1:0] RegStepThreshold = 12'h1a0;
+  localparam logic [AddrW-1:0] RegSlewRate = 12'h1a4;
+  localparam logic [AddrW-1:0] RegSlewLimit = 12'h1a8;
+  localparam logic [AddrW-1:0] RegBiasLimit = 12'h1ac;
   localparam logic [AddrW-1:0] RegGroupDelayBase = 12'h400;
 
   localparam logic [31:0] BlockId = 32'h4254_4d01;

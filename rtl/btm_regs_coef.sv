@@ -198,7 +198,7 @@ module btm_regs_coef #(
       coef_write_q <= '0;
     end else if (do_data) begin
       coef_write_q.target <= select_q;
-      coef_write_q.addr   <= addr_q[7:0];
+      coef_write_q.addr   <= addr_q[btm_pkg::CoefPortAddrW-1:0];
       coef_write_q.data   <= data_word_i[CoefW-1:0];
     end
   end

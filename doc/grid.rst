@@ -1,0 +1,276 @@
+Grid time
+=========
+
+Samples leave the block on the GPS time grid while the local oscillator runs free. The time base
+measures each timepulse against the local modulator period counter, and a third-order servo estimates
+the local position of every pulse and the local length of the grid tick. For every pulse it pushes an
+interval context, and a token generator turns the contexts into one token per grid tick at 4 fs. Each
+token gives the resampler the local position at which to evaluate every stream for that tick, together
+with the tick's time tag. This document defines every quantity that crosses a unit boundary, bit-exactly,
+so that the transaction-level model can follow it. The servo, token generator and resampler documents
+add their pipelines and ports.
+
+Units and formats
+-----------------
+
+Local time is counted in modulator periods (400 cycles, 976.5625 ns nominal). The base tick is the grid
+tick at r = 0, 62.5 us of GPS time, 64 periods nominal. A tick at rate r is 2^r base ticks, and a pulse
+interval of ``pulse_period_ms`` milliseconds holds P = 16 x ``pulse_period_ms`` base ticks.
+
+All arithmetic below is on integers. Shifts of signed values are arithmetic, ``floor`` rounds towards
+minus infinity, and a sum taken "modulo 2^w" wraps in w bits. Products are exact before the shift.
+
+=================  =======  =============  ==================================================
+Quantity           Width    LSB            Meaning
+=================  =======  =============  ==================================================
+position           64 u     2^-32 periods  local position, modulo 2^32 periods (Q32.32)
+tick length v      56 u     2^-48 periods  local length of one base tick (Q8.48)
+drift a            48 s     2^-48 periods  change of v per pulse interval
+slew O             48 s     2^-40 periods  remaining slew (grid position minus servo phase)
+slew rate R        32 u     2^-40 periods  slew per base tick (SLEW_RATE)
+slew limit         22 u     2^-32 periods  SLEW_LIMIT, at most 3,518,437 (0.8 ns)
+phase error e      64 s     2^-32 periods  pulse position minus prediction
+group delay gd     24 u     2^-16 ticks    GROUP_DELAY, at most 0x07FFFF (under 8 ticks)
+bank delay         24 u     2^-16 ticks    BANKn_DELAY
+pair trim          28 s     2^-24 periods  B's delay trim from the pair unit
+=================  =======  =============  ==================================================
+
+The constant ``PhaseToFrac`` = 10,737,418 turns a count of clock cycles within a period into a
+fraction: c cycles are c x ``PhaseToFrac`` in units of 2^-32 periods.
+
+Pulse position
+--------------
+
+The front end stamps each pulse with the modulator period counter and phase of its slot (``pulse_t``
+fields ``period`` and ``phase``: the values of ``mod_period_o`` and ``mod_phase_o`` in the cycle that
+begins at the slot edge). A stand-in pulse carries the period of its predecessor plus 1,024 x
+``pulse_period_ms`` and the same phase, which is its timestamp in periods. The measured position of a
+pulse is
+
+   t = period x 2^32 + phase x PhaseToFrac
+
+Servo
+-----
+
+The servo keeps the phase estimate theta (position), the tick length v, the drift a, the slew O, a mode
+(idle, acquire, track, holdover), a settle count and a bias filter b (48 bits signed, 2^-32 periods). It
+works once per pulse event (accepted or stand-in), in event order. P_prev is the base tick count of the
+interval that the event ends, as stored in the previous context.
+
+**Prediction.** With the state left by the previous event:
+
+   vm = v + (a >> 1)
+
+   theta_p = (theta + floor(P_prev x vm / 2^16)) modulo 2^64
+
+   O_next = slew(P_prev), with slew(k) = sign(O) x max(abs(O) - k x R, 0)
+
+where R is the slew rate stored in the previous context.
+
+**First pulse.** In idle, an accepted pulse sets theta = t, v = 64 x 2^48, a = 0, O = 0, b = 0, the
+settle count to 0 and the mode to acquire. No prediction is made. A stand-in cannot occur in idle.
+
+**Accepted pulse in acquire or track.** The error is e = t - theta_p, taken modulo 2^64 as a signed
+number, and es is e limited to the range -2^43 to 2^43 - 1. With the gains of the mode held before this
+pulse (acquire or track, each a mantissa M and a shift S):
+
+   theta = (theta_p + floor(es x M_phase / 2^S_phase)) modulo 2^64
+
+   v = (v + a + floor(es x M_freq x 2^16 / 2^S_freq)) modulo 2^56
+
+   a = (a + floor(es x M_drift x 2^16 / 2^S_drift)) modulo 2^48, signed
+
+   O = O_next
+
+Then, in acquire, the settle count increments when abs(e) <= SETTLE_LIMIT (zero-extended) and clears
+otherwise. When it reaches max(SETTLE_COUNT, 1) the mode changes to track and b is cleared. In track,
+the bias filter takes b = b + ((es - b) >> 10). When abs(b) > BIAS_LIMIT, the mode changes to acquire,
+the settle count clears and lock is lost.
+
+**Stand-in.** A stand-in (``predicted`` set) updates theta = theta_p, v = (v + a) modulo 2^56 and
+O = O_next, and leaves a. In acquire it clears the settle count. If the front end enters holdover with
+this stand-in (``holdover_enter``), the mode changes to holdover.
+
+**Return.** An accepted pulse in holdover is the confirmed return. With e as above, theta = t, v = (v +
+a) modulo 2^56, b = 0 and the mode changes to track. If abs(e) <= STEP_THRESHOLD x 2^16, the error is
+slewed: O = O_next - e x 2^8, limited to the 48-bit range. Otherwise the grid steps: O = 0, the context
+carries the step flag and the STEP interrupt is raised.
+
+**Lock.** After each event the servo reports locked when the mode is track and abs(O) <= SLEW_LIMIT x
+2^8, and slewing when abs(O) > SLEW_LIMIT x 2^8. LOCK_LOST is raised when locked falls.
+
+The gains are stored as ``servo_gain_t`` (mantissa 15:0, shift 21:16). At 1 s pulses the tracking
+defaults place the loop's natural frequency at about 0.055 rad/s, where the loop noise from 15 ns rms of
+jitter stays within the 4.4 ns rms of the timing budget and a drift onset of 24 h leaves about 0.7 ns
+of tracking error. Faster pulses need gains scaled for their rate, because every gain acts per pulse.
+
+Interval context
+----------------
+
+After every event the servo pushes one context (``interval_ctx_t``) for the interval that the pulse
+starts, no later than 2,000 cycles after ``pulse_valid``:
+
+================  =================================================================================
+Field             Value
+================  =================================================================================
+position          theta after the update
+tick_length       vm = v + (a >> 1) after the update, the interval-mean tick length
+slew              O after the update
+slew_rate         SLEW_RATE at the push
+slew_limit        SLEW_LIMIT at the push
+base_ticks        P = 16 x ``pulse_period_ms`` of the configuration active after the pulse
+label             label of the pulse
+generation, run   of the configuration active after the pulse (after an apply at this pulse)
+epoch             an apply took effect at this pulse
+locked            locked after the event, as above
+holdover          the mode is holdover after the event
+step              the event stepped the grid
+================  =================================================================================
+
+The local position of base offset k (a number of base ticks, possibly fractional with 16 fraction bits,
+written kf = k x 2^16) within interval j is
+
+   G_j(kf) = (position_j + floor(kf x tick_length_j / 2^32) + floor(slew_j(floor(kf / 2^16)) / 2^8))
+   modulo 2^64
+
+with slew_j(k) = sign(slew_j) x max(abs(slew_j) - k x slew_rate_j, 0).
+
+Grid tokens
+-----------
+
+Ticks of interval j are numbered m = 0 to 4N - 1, where 4N = base_ticks_j >> r and r is the rate of the
+context's generation. Intervals whose context has run clear yield no ticks. A token is made for every
+tick of every running interval, in order, and each token describes the tick and its projected instant.
+
+**Tick side.** The tag of tick (j, m) is the label of context j, index m >> 2, and the flags:
+
+==========  =====================================================================================
+Tag flag    Value
+==========  =====================================================================================
+epoch       epoch_j and m < 4
+holdover    holdover_j
+slewing     abs(slew_j(m x 2^r)) > slew_limit_j x 2^8
+locked      locked_j and not slewing
+step        the tick is one of the StepSpan = 48 + 2 L ticks from the first tick whose projected
+            instant lies in an interval with the step flag (L is the bank length of the tick's
+            generation)
+==========  =====================================================================================
+
+The token's generation is that of context j, and ``last`` is set on the final tick of an interval whose
+next context has the epoch flag.
+
+**Projected instant.** The tick is evaluated at grid instant k + D0, with D0 = 12 + bank delay (in
+ticks, 16 fraction bits) of the tick's generation's bank. Its base offset is
+bf = (m x 2^16 + D0) x 2^r in interval j. While bf >= base_ticks x 2^16 of the current interval, bf is
+reduced by it and the walk moves to the next context. The token then carries
+
+   position = G_j'(bf)
+
+   tick_length = tick_length_j' >> 16 (Q8.32)
+
+for the interval j' where the walk ends. A context is popped when the ticks of its interval are done
+and no later tick can project into it.
+
+**Lead.** The projected side runs ahead of the tick side by D0 ticks, and the token waits for the
+context of j'. The contexts between the two, plus those that arrive while the inputs of the projected
+instant are awaited (16 ticks), must fit in the FIFO. At the shortest legal pulse period for each rate
+(1 ms for r = 0 to 2, 2 ms for r = 3, 4 ms for r = 4) the lead in intervals is:
+
+======  ==================  =====================  =======================
+r       base ticks a pulse  64-tap linear (D0 75)  256-tap linear (D0 267)
+======  ==================  =====================  =======================
+0       16                  6                      18
+1       16                  12                     36
+2       16                  23                     71
+3       32                  23                     71
+4       64                  23                     71
+======  ==================  =====================  =======================
+
+The largest bank delay (0xFFFFFF, 268 ticks with the 12) gives at most 72 intervals, so the FIFO holds
+``ContextDepth`` = 128 contexts.
+
+Configuration in local time
+---------------------------
+
+Local stages (modulator interface, sinc, droop, H1 to H5) run on ``cfg_local``, which follows the active
+configuration with a delay. It takes the active configuration at the first cycle in which
+``mod_period`` is a multiple of 1,024 and ``mod_phase`` is 0, once the active generation differs from
+its own and either ``cfg_local.run`` is clear or the resampler has finished the token with ``last`` set
+for generation ``cfg_local.generation`` (``gen_done``). Every generation therefore starts its words at
+a word index W0 that is a multiple of 64, and the decimation phases of every stage follow from it: the
+droop pairs words (2i, 2i + 1) and H1 to H(r + 1) pair their inputs from the start of the generation.
+The modulator interface starts packing after RUN rises at the first word whose index is a multiple of
+64, and it reports the start period P0_g = 16 x W0 of each generation g on ``gen_start_period_o[g]``.
+
+Input instants
+^^^^^^^^^^^^^^
+
+Bit n of group A is the modulator's sample at local position n. The sinc, the droop and every halfband
+are linear phase, so H(r + 1) output i of generation g represents the local position
+
+   T_g(i) = P0_g + i x 64 x 2^r + 1.5 - 512 x 2^r periods
+
+which is the base Tbase_g = P0_g x 2^32 + ChainOffset(r) plus i x 2^(38 + r) in units of 2^-32 periods,
+with ChainOffset(r) = (1.5 - 512 x 2^r) x 2^32 modulo 2^64. An output is complete when its whole
+support lies after P0_g, which holds for i >= 17 at every rate (``PreSpan``). Bit n of group B is
+sampled at n + ``phase_offset`` / 400.
+
+Resampler
+---------
+
+Stream s of channel c is evaluated for a token of generation g at
+
+   u_s = (position + Tgd_c + L_s - Tbase_g) modulo 2^64, taken as a signed number
+
+   Tgd_c = floor(gd_c x tick_length x 2^r / 2^16)
+
+   L_s = 0 for A, and (trim_c x 2^8 - phase_offset_g x PhaseToFrac) for B
+
+where gd_c is the group delay of channel c in generation g and r the rate of generation g. The input
+position u_s / 2^(38 + r) has the integer part n = u_s >> (38 + r), the phase p = bits 37 + r to 29 + r
+of u_s (9 bits) and the interpolation weight lambda = bits 28 + r to 11 + r (18 bits). The 32-bit phase
+register of the stream is bits 42 + r to 11 + r.
+
+The prototype h holds 8,192 signed 24-bit coefficients with 22 fraction bits, h[8192] = 0, and entry
+512 t + p is the kernel at offset t - 8 + p / 512 input samples. For t = 0 to 15:
+
+   c_t = 16 x h[512 t + p] + floor((h[512 t + p + 1] - h[512 t + p]) x lambda / 2^14)
+
+   acc = sum over t of c_t x x[n + 8 - t]
+
+   y = floor((acc + 2^25) / 2^26)
+
+where x[i] is input i of the generation (zero for i < 0). y is saturated to 24 bits, which sets the
+clip flag. The output's flags are the OR of the flags of x[n - 7] to x[n + 8], and invalid is also set
+when any of these indices is below ``PreSpan`` (17) or was no longer held. The output carries the
+token's generation and tag.
+
+The resampler starts a token when every stream has received input n + 8 of the token's generation. A
+token whose window is incomplete for any stream (an index below 17) is started only while the framer
+reports at least 4 free record slots, which paces the catch-up ticks after an epoch. Each stream's
+history holds its last 32 inputs, and its input count restarts at the first input of a new generation.
+
+Delays
+------
+
+=================================  ========  ==================================================
+Delay                              Kind      Value
+=================================  ========  ==================================================
+sinc, droop, H1 to H(r + 1)        local     in ChainOffset(r)
+B clock offset                     local     ``phase_offset`` / 400 periods
+pair trim                          local     B's trim, 2^-24 periods
+H6                                 grid      15 ticks, with the record alignment in D0 = 12 + bank delay
+final filter                       grid      bank delay register (L - 1 ticks for a linear bank of L taps)
+channel group delay                grid      GROUP_DELAY, converted with the token's tick length
+=================================  ========  ==================================================
+
+A record of index i is made from the outputs of ticks up to 4 i + 3, and it represents the grid
+instant of its tag when the bank delay register holds the bank's group delay in ticks.
+
+Records and settling
+--------------------
+
+Every channel sample of one record carries the tag of the record's last tick. The framer takes the
+label, the index and the LOCKED, HOLDOVER, SLEWING and STEP flags from it. SETTLING is set on the
+records of a generation from its first record up to, and not including, the first record whose INVALID
+flag is clear.
