@@ -44,10 +44,13 @@ Pulse position
 The front end stamps each pulse with the modulator period counter and phase of its slot (``pulse_t``
 fields ``period`` and ``phase``: the values of ``mod_period_o`` and ``mod_phase_o`` in the cycle that
 begins at the slot edge). A stand-in pulse carries the period of its predecessor plus 1,024 x
-``pulse_period_ms`` and the same phase, which is its timestamp in periods. The measured position of a
-pulse is
+``pulse_period_ms`` and the same phase, which is its timestamp in periods. The slot edge comes on
+average half a cycle after the true rising edge, so the measured position of a pulse is taken half a
+cycle earlier:
 
-   t = period x 2^32 + phase x PhaseToFrac
+   t = (period x 2^32 + phase x PhaseToFrac - HalfCycleFrac) modulo 2^64
+
+with ``HalfCycleFrac`` = 5,368,709 (half of ``PhaseToFrac``, rounded down).
 
 Servo
 -----

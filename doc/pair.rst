@@ -25,26 +25,29 @@ NumChannels    128      1 to 128  channels C
 NumModulators  2        1 or 2    modulators per channel M, S = C x M streams
 =============  =======  ========  ========================================================
 
-===============  ===  ====================  ===========================================================
-Port             Dir  Type                  Use
-===============  ===  ====================  ===========================================================
-clk              in   logic                 clock
-rst_ni           in   logic                 synchronized reset, active low
-cfg_i            in   ``cfg_t``             only ``run`` is used
-cfg_gen_i[2]     in   ``cfg_t``             not used, the generation travels with the samples
-pair_cfg_i       in   ``pair_cfg_t``        crossfade length, disagreement limit and time
-converged_i      in   C bits                channel c converged (from the pair loop, tied low for now)
-in_valid_i       in   logic                 input sample valid
-in_i             in   ``grid_sample_t``     S streams per tick, channel order, A before B
-in_ready_o       out  logic                 input sample accepted
-health_stream_o  out  8 bits                stream whose modulator health is read
-health_i         in   4 bits                health of that stream one cycle later, lower is healthier
-out_valid_o      out  logic                 output sample valid
-out_o            out  ``channel_sample_t``  one sample per channel per tick, channel order
-out_ready_i      in   logic                 output sample accepted
-fallback_o       out  logic                 strobe per fallback on disagreement
-overrun_o        out  logic                 design-error strobe, never raised
-===============  ===  ====================  ===========================================================
+=================  ===  ====================  ===========================================================
+Port               Dir  Type                  Use
+=================  ===  ====================  ===========================================================
+clk                in   logic                 clock
+rst_ni             in   logic                 synchronized reset, active low
+cfg_i              in   ``cfg_t``             only ``run`` is used
+cfg_gen_i[2]       in   ``cfg_t``             not used, the generation travels with the samples
+pair_cfg_i         in   ``pair_cfg_t``        crossfade length, disagreement limit and time
+converged_i        in   C bits                channel c converged (from the pair loop, tied low for now)
+in_valid_i         in   logic                 input sample valid
+in_i               in   ``grid_sample_t``     S streams per tick, channel order, A before B
+in_ready_o         out  logic                 input sample accepted
+health_stream_o    out  8 bits                stream whose modulator health is read
+health_i           in   4 bits                health of that stream one cycle later, lower is healthier
+out_valid_o        out  logic                 output sample valid
+out_o              out  ``channel_sample_t``  one sample per channel per tick, channel order
+out_ready_i        in   logic                 output sample accepted
+fallback_o         out  logic                 strobe per fallback on disagreement
+trim_rd_en_i       in   logic                 the resampler reads the trim of a channel
+trim_rd_channel_i  in   7 bits                channel whose trim is read
+trim_o             out  28 bits signed        B's delay trim in 2^-24 periods, zero until the estimator exists
+overrun_o          out  logic                 design-error strobe, never raised
+=================  ===  ====================  ===========================================================
 
 Both streams follow the valid/ready rules of the block. The stream number of input sample n of a tick
 is n, so stream 2c is A and stream 2c + 1 is B of channel c. The output carries the channel number, the

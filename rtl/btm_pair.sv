@@ -7,7 +7,7 @@ module btm_pair
     input  logic                              clk,
     input  logic                              rst_ni,
     input  cfg_t                              cfg_i,
-    input  cfg_t                              cfg_gen_i      [2],
+    input  cfg_t                              cfg_gen_i        [2],
     input  pair_cfg_t                         pair_cfg_i,
     input  logic            [NumChannels-1:0] converged_i,
     input  logic                              in_valid_i,
@@ -19,6 +19,9 @@ module btm_pair
     output channel_sample_t                   out_o,
     input  logic                              out_ready_i,
     output logic                              fallback_o,
+    input  logic                              trim_rd_en_i,
+    input  logic            [   ChannelW-1:0] trim_rd_channel_i,
+    output logic signed     [      TrimW-1:0] trim_o,
     output logic                              overrun_o
 );
 
@@ -51,6 +54,11 @@ module btm_pair
   end
 
   assign start = cfg_i.run & ~run_q;
+
+  // no delay estimator yet, so every channel's trim reads zero
+  logic unused_trim_rd;
+  assign unused_trim_rd = ^{trim_rd_en_i, trim_rd_channel_i};
+  assign trim_o = '0;
 
   if (NumModulators == 1) begin : g_single
     logic active_q;

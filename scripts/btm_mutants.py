@@ -54,6 +54,11 @@ UNIT_FILES = {
     "framer": ["btm_framer"],
     "regs": ["btm_regs"],
     "timebase": ["btm_timebase", "btm_cycle_counter", "btm_pulse_"],
+    "servo": ["btm_servo"],
+    "token": ["btm_token_", "btm_ctx_fifo"],
+    "resampler": ["btm_resampler"],
+    "local": ["btm_local_cfg"],
+    "test": ["btm_test"],
 }
 
 

@@ -63,6 +63,9 @@ module tb_btm_pair;
       .out_o          (out_data),
       .out_ready_i    (out_ready),
       .fallback_o     (fallback),
+      .trim_rd_en_i   (1'b0),
+      .trim_rd_channel_i('0),
+      .trim_o         (),
       .overrun_o      (overrun)
   );
 
