@@ -99,6 +99,15 @@ a) modulo 2^56, b = 0 and the mode changes to track. If abs(e) <= STEP_THRESHOLD
 slewed: O = O_next - e x 2^8, limited to the 48-bit range. Otherwise the grid steps: O = 0, the context
 carries the step flag and the STEP interrupt is raised.
 
+**Late return.** The front end confirms a return by the next edge at the expected spacing. When that
+edge comes less than half a pulse period after the last stand-in, the stand-in already stood for its
+second, so the edge starts no interval: the front end reports it as a late return (no pulse, no label)
+and takes it as its anchor. In holdover the servo then takes e = t - theta (theta is the start of the
+current interval, set by that stand-in), sets theta = t, b = 0 and the mode to track, and leaves v and
+a. If abs(e) <= STEP_THRESHOLD x 2^16, O = O - e x 2^8, limited to the 48-bit range, so the grid keeps
+its course and slews from the next context on. Otherwise O = 0, the next context carries the step flag
+and the STEP interrupt is raised. No context is pushed for a late return.
+
 **Lock.** After each event the servo reports locked when the mode is track and abs(O) <= SLEW_LIMIT x
 2^8, and slewing when abs(O) > SLEW_LIMIT x 2^8. LOCK_LOST is raised when locked falls.
 
