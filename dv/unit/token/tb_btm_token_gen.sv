@@ -31,8 +31,8 @@ module tb_btm_token_gen;
   logic          rst_n = 1'b1;
   logic          ctx_valid = 1'b0;
   interval_ctx_t ctx_in = '0;
-  cfg_t          cfg_gen                [2];
-  bank_cfg_t     bank_cfg               [2];
+  cfg_t          cfg_gen                    [2];
+  bank_cfg_t     bank_cfg                   [2];
   logic          token_valid;
   grid_token_t   token;
   logic          token_ready = 1'b0;
@@ -50,17 +50,17 @@ module tb_btm_token_gen;
   int unsigned   gap_max = 12;
 
   // scenario and model
-  segment_t      segments               [$];
-  interval_ctx_t ctxs                   [$];
-  int unsigned   ctx_rate               [$];
-  int unsigned   ctx_delay              [$];
-  int unsigned   ctx_length             [$];
-  int            ctx_segment            [$];
-  expected_t     expected               [$];
-  int            push_at                [$];
-  int            token_end              [$];
-  int unsigned   bank_delay             [2];
-  int unsigned   bank_length            [2];
+  segment_t      segments                   [$];
+  interval_ctx_t ctxs                       [$];
+  int unsigned   ctx_rate                   [$];
+  int unsigned   ctx_delay                  [$];
+  int unsigned   ctx_length                 [$];
+  int            ctx_segment                [$];
+  expected_t     expected                   [$];
+  int            push_at                    [$];
+  int            token_end                  [$];
+  int unsigned   bank_delay                 [2];
+  int unsigned   bank_length                [2];
 
   // run state
   int            errors = 0;
@@ -74,7 +74,7 @@ module tb_btm_token_gen;
   bit            push_late = 1'b0;
   longint        late_since = -1;
   int unsigned   late_wait = 0;
-  longint        pushed_cycle           [$];
+  longint        pushed_cycle               [$];
   longint        accept_cycle = 0;
   bit            valid_seen = 1'b0;
   int unsigned   max_wait = 0;
@@ -86,6 +86,9 @@ module tb_btm_token_gen;
   int            stalls = 0;
   bit            in_reset = 1'b0;
   int            reset_after = -1;
+  bit            flood = 1'b0;
+  int            flood_limit = ContextDepth;
+  int            overruns = 0;
 
   always #1.2207 clk = ~clk;
 
@@ -347,7 +350,7 @@ module tb_btm_token_gen;
       segments.push_back('{1'b0, r, 1'b0, shortest, 80});
       slew_at = '{4, 44};
       slew_value = '{longint'(3_100_000_000), -longint'(2_700_000_000)};
-      step_at = '{62};
+      step_at = '{26, 100};
       holdover_from = 20;
       holdover_to = 23;
       label_jump_at = 30;
@@ -369,27 +372,29 @@ module tb_btm_token_gen;
       holdover_to = 104;
       label_jump_at = 120;
     end else if (name == "deep") begin
-      // largest bank delay at r = 2 with 1 ms pulses
+      // largest bank delay at r = 2 with 1 ms pulses, entered at an epoch with every context of
+      // the walk already held
       bank_delay[1] = MaxDelay;
+      segments.push_back('{1'b1, 2, 1'b0, 1, 60});
       segments.push_back('{1'b1, 2, 1'b1, 1, 160});
       segments.push_back('{1'b0, 2, 1'b1, 1, 90});
-      slew_at = '{30};
-      slew_value = '{longint'(2_000_000_000)};
-      step_at = '{100};
+      slew_at = '{30, 130};
+      slew_value = '{longint'(2_000_000_000), -longint'(2_400_000_000)};
+      step_at = '{150};
       label_jump_at = 60;
     end else if (name == "idle") begin
       // long stops before and after a short run
       segments.push_back('{1'b0, 0, 1'b0, 1, 300});
       segments.push_back('{1'b1, 2, 1'b1, 1, 100});
       segments.push_back('{1'b0, 2, 1'b0, 1, 300});
-      step_at = '{340};
+      step_at = '{380};
     end else if (name == "late") begin
       segments.push_back('{1'b1, 0, 1'b1, 1, 40});
       segments.push_back('{1'b1, 3, 1'b0, 2, 40});
       segments.push_back('{1'b0, 0, 1'b0, 1, 40});
       slew_at = '{8};
       slew_value = '{longint'(2_000_000_000)};
-      step_at = '{50};
+      step_at = '{65};
     end else if (name == "throughput") begin
       segments.push_back('{1'b1, 0, 1'b0, 1, 40});
       segments.push_back('{1'b1, 2, 1'b1, 1, 100});
@@ -400,6 +405,8 @@ module tb_btm_token_gen;
       slew_value = '{longint'(3_000_000_000)};
       // two steps one pointer wrap apart
       step_at = '{20, 276};
+    end else if (name == "overrun") begin
+      segments.push_back('{1'b1, 0, 1'b0, 1, 200});
     end else if (name == "reset") begin
       segments.push_back('{1'b1, variant == 0 ? 1 : 2, 1'b1, 1, 60});
       segments.push_back('{1'b1, 0, 1'b0, 1, 40});
@@ -473,7 +480,9 @@ module tb_btm_token_gen;
       j = pushed;
       while (first_open < ctxs.size() && accepted >= token_end[first_open]) first_open++;
       allowed = (j - first_open) < int'(OccupancyLimit) && (cycles - last_push_cycle) >= push_gap;
-      if (push_late) begin
+      if (flood) begin
+        allowed = (cycles - last_push_cycle) >= 2 && pushed < flood_limit;
+      end else if (push_late) begin
         if (accepted >= push_at[j]) begin
           if (late_since < 0) late_since = cycles;
           allowed &= (cycles - late_since) >= late_wait;
@@ -506,6 +515,7 @@ module tb_btm_token_gen;
   // token check, wait measurement and FIFO occupancy
   always @(posedge clk) begin
     cycles <= cycles + 1;
+    if (rst_n && overrun) overruns++;
     if (cycles > max_cycles) $fatal(1, "watchdog: %0d cycles", cycles);
     if (rst_n && !in_reset) begin
       if (32'(dut.count) > peak_count) peak_count = 32'(dut.count);
@@ -607,6 +617,12 @@ module tb_btm_token_gen;
       margin_min = 40;
       margin_max = 60;
     end
+    if (test_name == "deep") begin
+      ready_pct  = 25;
+      late_pct   = 0;
+      margin_min = 150;
+      margin_max = 250;
+    end
     if (test_name == "idle") begin
       gap_min  = 4;
       late_pct = 0;
@@ -620,7 +636,39 @@ module tb_btm_token_gen;
     in_reset = 1'b1;
     repeat (10) @(negedge clk);
 
-    if (test_name == "reset") begin
+    if (test_name == "overrun") begin
+      // a push into a full FIFO is a design error: strobed once, dropped, and the FIFO stays full;
+      // the two assertions that flag it are off for this part
+      build_scenario("overrun", 0);
+      clear_run();
+      flood = 1'b1;
+      ready_pct = 0;
+      rst_n = 1'b1;
+      in_reset = 1'b0;
+      while (pushed < ContextDepth) @(posedge clk);
+      repeat (20) @(posedge clk);
+      $assertoff;
+      flood_limit = ContextDepth + 1;
+      while (pushed <= ContextDepth) @(posedge clk);
+      repeat (20) @(posedge clk);
+      if (overruns != 1 || 32'(dut.count) != ContextDepth) begin
+        $error("overrun strobes %0d, FIFO count %0d after a push into a full FIFO", overruns,
+               dut.count);
+        errors++;
+      end
+      $display("overrun strobes %0d, FIFO count %0d", overruns, dut.count);
+      @(negedge clk);
+      in_reset = 1'b1;
+      rst_n = 1'b0;
+      repeat (5) @(negedge clk);
+      $asserton;
+      flood = 1'b0;
+      ready_pct = 60;
+      build_scenario("rate0", 1);
+      clear_run();
+      rst_n = 1'b1;
+      in_reset = 1'b0;
+    end else if (test_name == "reset") begin
       // first stream cut by a reset in mid-traffic, second stream from the first cycle after it
       build_scenario("reset", 0);
       reset_after = expected.size() / 2;
@@ -669,6 +717,11 @@ module tb_btm_token_gen;
     end
     if (test_name == "deep" && peak_count < 67) begin
       $error("deepest lead held only %0d contexts", peak_count);
+      errors++;
+    end
+    if (test_name == "deep" && max_restart_wait < 3 * 60) begin
+      $error("the epoch walk over the deepest lead was not exercised (%0d cycles)",
+             max_restart_wait);
       errors++;
     end
     if (test_name == "late" && late_pushes == 0) begin

@@ -4,7 +4,7 @@ TOKEN_SRC := rtl/btm_pkg.sv rtl/btm_ram_core.sv rtl/btm_ram_sp.sv rtl/btm_fir_cs
 	dv/checkers/btm_ctx_fifo_chk.sv dv/checkers/btm_token_gen_chk.sv \
 	dv/unit/token/tb_btm_token_gen.sv
 
-TOKEN_NAMES := rate0 rate1 rate2 rate3 rate4 epochs deep idle late throughput reset
+
 token_rate0_CYCLES := 200000
 token_rate1_CYCLES := 150000
 token_rate2_CYCLES := 100000
@@ -16,6 +16,7 @@ token_idle_CYCLES := 100000
 token_late_CYCLES := 300000
 token_throughput_CYCLES := 100000
 token_reset_CYCLES := 200000
+token_overrun_CYCLES := 200000
 
 define token_test
 TESTS += token_$(1)
@@ -36,3 +37,4 @@ $(eval $(call token_test,idle,18))
 $(eval $(call token_test,late,19))
 $(eval $(call token_test,throughput,20))
 $(eval $(call token_test,reset,21))
+$(eval $(call token_test,overrun,22))

@@ -1,0 +1,204 @@
+Grid token generator
+====================
+
+``btm_token_gen`` turns the interval contexts pushed by the servo into one grid token per tick, as
+defined in Grid time (sections Interval context and Grid tokens). The contexts wait in a FIFO of
+``ContextDepth`` = 128 entries (``btm_ctx_fifo``). Two pointers walk over them: the tick side holds
+the interval whose ticks are being made, and the projected side holds the interval in which the
+current tick's projected instant lies, together with the base offset ``bf`` of that instant. Each tick
+is issued from these registers into a seven-stage datapath (``btm_token_datapath``) that forms the
+position, the slewing flag and the rest of the token, and the last stage is the token register seen
+at the port.
+
+A context is written once and read at most twice, once by each side, so the walks never search the
+RAM. The tick side follows the FIFO head and pops each context when the last tick of its interval is
+issued. The projected side is never behind the tick side, because D0 is at least 12 ticks, so a popped
+context is never needed again.
+
+Ports
+-----
+
+================  ===  ====================  =======================================================
+Port              Dir  Type                  Use
+================  ===  ====================  =======================================================
+clk               in   logic                 clock
+rst_ni            in   logic                 synchronized reset, active low
+ctx_valid_i       in   logic                 one push per pulse event, no ready
+ctx_i             in   ``interval_ctx_t``    context of the interval the pulse starts
+cfg_gen_i[2]      in   ``cfg_t``             ``rate`` and ``bank`` per generation, read at the push
+bank_cfg_i[2]     in   ``bank_cfg_t``        ``delay`` and ``length`` per bank, read at the push
+token_valid_o     out  logic                 token valid
+token_o           out  ``grid_token_t``      token, held while valid and not ready
+token_ready_i     in   logic                 token taken by the resampler
+overrun_o         out  logic                 design-error strobe, a push into a full FIFO
+================  ===  ====================  =======================================================
+
+Context FIFO
+------------
+
+Each entry is the 274-bit context together with the rate of its generation and the delay and length
+of that generation's bank, 310 bits in all. These three are looked up in ``cfg_gen_i`` and
+``bank_cfg_i`` in the cycle of the push. A generation number is used again two applies later, and the
+host may reload a bank once it is no longer selected, while ticks of the old generation can still be
+up to 72 intervals behind the servo. Taking the settings with the context keeps them for as long as
+its ticks are made.
+
+The entries are held in one ``btm_ram_sp`` of 128 x 310 bits (five 128 x 64 macros on ASAP7). Its
+single port is shared in time:
+
+* a push takes the port in its own cycle, because the servo cannot wait;
+* one read is in flight at a time, requested by the tick side first and the projected side second;
+* read data arrive two cycles after the request (macro and output register) and are captured in the
+  third cycle, so each context load takes three cycles.
+
+The epoch flag of every entry is also kept in 128 flops, so the last tick of an interval can read the
+flag of the next context without a RAM access. The FIFO keeps 8-bit head and tail pointers, and a
+context x is held when (x - head) modulo 256 is below the count. A push into a full FIFO is dropped,
+strobes ``overrun_o`` for one cycle and fails an assertion.
+
+Tick side
+---------
+
+When the tick side has no interval, it loads the context at the head. A context with ``run`` clear
+(or with no ticks at its rate) is popped in the capture cycle, so while nothing runs every context is
+dropped three cycles after it arrives and the FIFO holds at most one. A running context sets the tick
+count 4N, the tag fields and the step span length, and the tick counter m starts at 0. The issue of
+tick 4N - 1 pops the context. Its ``last`` flag is the stored epoch flag of the next entry, which is
+always held by then because that tick projects into a later interval.
+
+Projected side
+--------------
+
+The projected side holds one context and ``bf`` in 31 bits with 16 fraction bits. While ``bf`` is at
+least ``base_ticks`` x 2^16 of the held context, it is reduced and the next context is loaded. The
+comparison uses only the 15 integer bits of ``bf``, and the read of the next context is requested in
+the same cycle, so each step of the walk takes three cycles. A tick is issued only when the reduction
+is complete. The issue then adds 2^(16 + r) to ``bf``, which is the next tick's offset.
+
+Within one generation the ticks of consecutive intervals cover exactly their base ticks, because the
+records per pulse are whole, so the first tick of an interval continues from the last tick of the
+interval before. The walk restarts at the tick interval with ``bf`` = D0 x 2^r only when the previous
+interval on the tick side did not run or had the other generation (an epoch, a stop and restart, or
+reset). At the deepest lead a restart walks 67 intervals.
+
+A step span starts at the first tick whose projected interval has the step flag. The projected
+pointer of that interval is kept, so later ticks that land in the same interval do not start it
+again, and the pointer is forgotten when that interval is popped. The span is counted in issued ticks
+across interval ends, stops and epochs, with L taken from the generation of the tick that starts it,
+and a later step interval starts a new span.
+
+Datapath
+--------
+
+Every stage advances together when the token register is empty or taken
+(``advance = !token_valid_o || token_ready_i``), so a stalled token stays stable and no stage
+overwrites another. The walker issues at most one tick per cycle, and only in a cycle that advances.
+
+=====  ==============================================================================================
+Stage  Work
+=====  ==============================================================================================
+1      ``bf`` x ``tick_length`` and the position at 2^32 as 31 carry-save rows, reduced to six. Slew
+       and slew rate x k of the projected side, and of the tick side with the slew limit x 2^8
+       folded in, each as 17 rows reduced to two.
+2      product rows reduced to two. Both slew sums, low 32 bits.
+3      product rows held. Both slew sums, high 18 bits.
+4      projected slew clamped at zero and shifted right by 8, merged with the product as a third row.
+       Sign of the tick-side sum gives ``slewing`` and ``locked``.
+5      carry out of bits 31:0
+6      bits 63:32 with that carry
+7      bits 95:64 with the next carry, token register
+=====  ==============================================================================================
+
+The slew of either side is formed as slew plus or minus k x slew rate, towards zero, so no absolute
+value is taken. A negated product row needs a +1, and the 14 of them are added as one constant row.
+The tick side subtracts the scaled limit plus one for a positive slew and adds the limit for a negative
+one, so the sign of the sum alone tells whether the tick is slewing. Every carry-propagate add spans
+at most 32 bits and the two multiplies are carry-save trees over two stages.
+
+Throughput and latency
+----------------------
+
+=======================================================  ===========================================
+Event                                                    Cycles
+=======================================================  ===========================================
+tick issue                                               1
+context load (tick side, or one step of the walk)        3
+issue to ``token_valid_o``                               7
+non-running context dropped                              3 each
+longest pause of the issue within a generation           7 (new tick interval and projected move)
+push of the last needed context to ``token_valid_o``     up to 14
+walk restart over W intervals to ``token_valid_o``       about 3 W + 14
+=======================================================  ===========================================
+
+Within a generation the walker issues one tick per cycle and pauses for at most seven cycles at an
+interval end, so it sustains far more than the one token per 16 cycles that the resampler can take at
+S = 1. A push that meets a read delays that read by one cycle. The longest time ``token_valid_o``
+stays low while every context the token needs is held is therefore 14 cycles within a generation and
+about 215 cycles after a restart at the deepest lead (W = 67). A restart comes only at an epoch or a
+start, where the resampler waits far longer for inputs of the new generation. The testbench measured
+11 and 200 cycles.
+
+Checkers
+--------
+
+``btm_ctx_fifo_chk`` asserts that no context is pushed into a full FIFO or popped from an empty one,
+that the count stays within 0 to 128 and equals tail minus head, that every read addresses a held
+context and returns two cycles later, and that ``overrun_o`` follows only a push into a full FIFO.
+``btm_token_gen_chk`` asserts that the token is stable while stalled, that ``overrun_o`` never rises,
+that exactly 4N ticks are issued for every interval (none beyond it, and the interval closes at 4N),
+that the output indices come in groups of four and restart at zero only after a full group, that the
+next context is held when a last tick is issued, and that the projected context is always held. Both
+are bound in every test.
+
+Tests
+-----
+
+The testbench ``dv/unit/token/tb_btm_token_gen.sv`` builds a stream of contexts as a servo would push
+them at 1 to 12 ms pulses: a tick length within +/-50 ppm with a small drift per pulse, positions
+advanced by base ticks x tick length with about 15 ns of jitter, slews of 2 to 3 x 10^9 (2^-40
+periods) decaying pulse by pulse at the slew rate, a step with a position jump, holdover flags, lock
+flags from the slew, labels counting up with one host-written jump, and one generation toggle and
+epoch flag per segment. An independent model of Grid time in wide ``logic`` arithmetic computes every
+token from the whole stream, and each token taken is compared field by field. Contexts are pushed at
+the time the model gives: before the first token that needs them by a random margin of tokens, or, for
+a share of them, only after every earlier token has been taken and the generator has waited 15 to 60
+cycles for them. The testbench fails a token that appears before its context was pushed. The
+resampler model takes tokens with random stalls, and the random initial state and random RAM contents
+of the project's test flags are used.
+
+The testbench also measures how long ``token_valid_o`` stays low once the token's contexts are held
+and the token before it has been taken, and fails a wait above 16 cycles within a generation. Bank 0
+is the 64-tap linear bank (delay 63 ticks) and bank 1 the 256-tap bank (delay 255 ticks) unless noted.
+
+==================  ======================================================  ======  =====  ====  ======
+Test                Content                                                 Tokens  Peak   Wait  Result
+==================  ======================================================  ======  =====  ====  ======
+token_rate0         r = 0 at 1 ms, bank change, 3 ms, stop, position wrap   2,720   19     11    pass
+token_rate1         r = 1 at 1 ms, bank change, 3 ms, stop                  1,360   37     11    pass
+token_rate2         r = 2 at 1 ms, bank change, 3 ms, stop                  680     51     11    pass
+token_rate3         r = 3 at 2 ms, bank change, 6 ms, stop                  680     51     11    pass
+token_rate4         r = 4 at 4 ms, bank change, 12 ms, stop                 680     51     11    pass
+token_epochs        rate changes 0, 2, 4, 1, 3 with bank changes, a stop    1,520   70     11    pass
+                    and a restart
+token_deep          r = 2 at 1 ms, epoch into delay 0xFFFFFF with every     880     118    7     pass
+                    context of the walk held (restart wait 200 cycles)
+token_idle          300 non-running contexts, a run, 300 more               400     73     11    pass
+token_late          every context pushed only after the generator waits     800     39     11    pass
+token_throughput    ready always high, two steps 256 contexts apart         3,600   79     11    pass
+token_reset         reset in mid-stream, push in the first cycle after it   880     71     11    pass
+token_overrun       push into a full FIFO (assertions off), then reset and  2,720   128    11    pass
+                    a full r = 0 stream
+==================  ======================================================  ======  =====  ====  ======
+
+Tokens counts the tokens compared (after the reset for ``token_reset`` and ``token_overrun``), Peak
+the largest FIFO count and Wait the longest time ``token_valid_o`` stayed low with the contexts held,
+outside restarts. Every rate test uses the shortest legal pulse period of its rate and a longer one,
+both banks, a positive and a negative slew, holdover, a label jump and two steps, and ends with a stop
+so that the last flag is set and the final ticks are checked. Peaks above the lead of Grid time come
+from the testbench pushing up to 250 tokens ahead in ``token_deep`` and filling the FIFO on purpose in
+``token_overrun``. While nothing runs, the FIFO held at most one context in every test. Each test is
+run as ``make test-token_NAME`` and takes under a second, and the cycle budgets are in
+``dv/unit/token/unit.mk``.
+
+Not run: synthesis and timing of the unit, coverage, and any test at the top level. The unit is not
+yet connected in ``btm_dfe``.
