@@ -61,7 +61,7 @@ Tick side
 
 When the tick side has no interval, it loads the context at the head. A context with ``run`` clear
 (or with no ticks at its rate) is popped in the capture cycle, so while nothing runs every context is
-dropped three cycles after it arrives and the FIFO holds at most one. A running context sets the tick
+dropped about three cycles after it arrives and the FIFO stays almost empty. A running context sets the tick
 count 4N, the tag fields and the step span length, and the tick counter m starts at 0. The issue of
 tick 4N - 1 pops the context. Its ``last`` flag is the stored epoch flag of the next entry, which is
 always held by then because that tick projects into a later interval.
@@ -175,9 +175,9 @@ Test                Content                                                 Toke
 ==================  ======================================================  ======  =====  ====  ======
 token_rate0         r = 0 at 1 ms, bank change, 3 ms, stop, position wrap   2,720   19     11    pass
 token_rate1         r = 1 at 1 ms, bank change, 3 ms, stop                  1,360   37     11    pass
-token_rate2         r = 2 at 1 ms, bank change, 3 ms, stop                  680     51     11    pass
+token_rate2         r = 2 at 1 ms, bank change, 3 ms, stop                  680     50     11    pass
 token_rate3         r = 3 at 2 ms, bank change, 6 ms, stop                  680     51     11    pass
-token_rate4         r = 4 at 4 ms, bank change, 12 ms, stop                 680     51     11    pass
+token_rate4         r = 4 at 4 ms, bank change, 12 ms, stop                 680     50     11    pass
 token_epochs        rate changes 0, 2, 4, 1, 3 with bank changes, a stop    1,520   70     11    pass
                     and a restart
 token_deep          r = 2 at 1 ms, epoch into delay 0xFFFFFF with every     880     118    7     pass
@@ -196,7 +196,8 @@ outside restarts. Every rate test uses the shortest legal pulse period of its ra
 both banks, a positive and a negative slew, holdover, a label jump and two steps, and ends with a stop
 so that the last flag is set and the final ticks are checked. Peaks above the lead of Grid time come
 from the testbench pushing up to 250 tokens ahead in ``token_deep`` and filling the FIFO on purpose in
-``token_overrun``. While nothing runs, the FIFO held at most one context in every test. Each test is
+``token_overrun``. Once the contexts pushed ahead of a stop had drained, the FIFO held at most two
+contexts for the rest of every stop, with pushes 3 to 12 cycles apart. Each test is
 run as ``make test-token_NAME`` and takes under a second, and the cycle budgets are in
 ``dv/unit/token/unit.mk``.
 

@@ -89,6 +89,7 @@ module btm_token_gen
   logic          [      PtrW-1:0] proj_ptr_q;
   logic          [      PtrW-1:0] proj_ptr_next;
   logic          [ FractionW-1:0] fraction_q;
+  logic          [    WholeW-1:0] fraction_whole;
   logic                           proj_capture;
   logic                           reduce;
   logic                           next_present;
@@ -137,7 +138,8 @@ module btm_token_gen
   assign next_slot = SlotW'(head + 1'b1);
 
   // context reads, one in flight, the tick side first
-  assign reduce = tick_valid_q & proj_valid_q & (fraction_q[FractionW-1:FracW] >= WholeW'(proj_q.base_ticks));
+  assign fraction_whole = fraction_q[FractionW-1:FracW];
+  assign reduce = tick_valid_q & proj_valid_q & (fraction_whole >= WholeW'(proj_q.base_ticks));
   assign proj_ptr_next = reduce ? proj_ptr_q + 1'b1 : proj_ptr_q;
   assign next_present = (proj_ptr_next - head) < count;
 
@@ -233,7 +235,7 @@ module btm_token_gen
       fraction_q <= read_start;
     end else if (reduce) begin
       proj_ptr_q <= proj_ptr_next;
-      fraction_q[FractionW-1:FracW] <= fraction_q[FractionW-1:FracW] - WholeW'(proj_q.base_ticks);
+      fraction_q[FractionW-1:FracW] <= fraction_whole - WholeW'(proj_q.base_ticks);
     end else if (issue) begin
       fraction_q <= fraction_q + (FractionW'(1) << (FracW + 32'(tick_q.rate)));
     end

@@ -22,7 +22,8 @@ module btm_ctx_fifo_chk
   assign read_offset = read_slot_i - head_i[SlotW-1:0];
 
   no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_ni) push_valid_i |-> 32'(count_i) < ContextDepth)
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    push_valid_i |-> 32'(count_i) < ContextDepth)
   else $error("context pushed into a full FIFO");
 
   no_underflow :

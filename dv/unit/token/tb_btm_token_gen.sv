@@ -570,28 +570,18 @@ module tb_btm_token_gen;
     end
   end
 
-  // idle stretches: once the last running interval is done, contexts are dropped as they arrive
-  longint idle_since = -1;
+  // idle stretches: once the last running interval is done and the contexts pushed ahead of it
+  // are drained, every further context must be dropped as it arrives
+  bit idle_drained = 1'b0;
   always @(posedge clk) begin
     if (rst_n && !in_reset && pushed > 0 && !ctxs[pushed-1].run &&
         accepted >= token_end[pushed-1]) begin
-      if (idle_since < 0) idle_since = cycles;
-      if (cycles - idle_since > 400 && 32'(dut.count) > idle_peak_count) begin
-        idle_peak_count = 32'(dut.count);
-      end
+      if (32'(dut.count) <= 1) idle_drained = 1'b1;
+      if (idle_drained && 32'(dut.count) > idle_peak_count) idle_peak_count = 32'(dut.count);
     end else begin
-      idle_since = -1;
+      idle_drained = 1'b0;
     end
   end
-
-  task automatic apply_reset(int cycles_low);
-    @(negedge clk);
-    in_reset = 1'b1;
-    rst_n = 1'b0;
-    repeat (cycles_low) @(negedge clk);
-    rst_n = 1'b1;
-    in_reset = 1'b0;
-  endtask
 
   task automatic run_to_end();
     longint quiet;

@@ -4,19 +4,18 @@ TOKEN_SRC := rtl/btm_pkg.sv rtl/btm_ram_core.sv rtl/btm_ram_sp.sv rtl/btm_fir_cs
 	dv/checkers/btm_ctx_fifo_chk.sv dv/checkers/btm_token_gen_chk.sv \
 	dv/unit/token/tb_btm_token_gen.sv
 
-
-token_rate0_CYCLES := 200000
-token_rate1_CYCLES := 150000
-token_rate2_CYCLES := 100000
-token_rate3_CYCLES := 100000
-token_rate4_CYCLES := 100000
-token_epochs_CYCLES := 200000
-token_deep_CYCLES := 150000
-token_idle_CYCLES := 100000
-token_late_CYCLES := 300000
-token_throughput_CYCLES := 100000
-token_reset_CYCLES := 200000
-token_overrun_CYCLES := 200000
+token_rate0_CYCLES := 20000
+token_rate1_CYCLES := 15000
+token_rate2_CYCLES := 12000
+token_rate3_CYCLES := 12000
+token_rate4_CYCLES := 12000
+token_epochs_CYCLES := 20000
+token_deep_CYCLES := 15000
+token_idle_CYCLES := 15000
+token_late_CYCLES := 20000
+token_throughput_CYCLES := 20000
+token_reset_CYCLES := 25000
+token_overrun_CYCLES := 20000
 
 define token_test
 TESTS += token_$(1)
