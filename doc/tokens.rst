@@ -61,10 +61,10 @@ Tick side
 
 When the tick side has no interval, it loads the context at the head. A context with ``run`` clear
 (or with no ticks at its rate) is popped in the capture cycle, so while nothing runs every context is
-dropped about three cycles after it arrives and the FIFO stays almost empty. A running context sets the tick
-count 4N, the tag fields and the step span length, and the tick counter m starts at 0. The issue of
-tick 4N - 1 pops the context. Its ``last`` flag is the stored epoch flag of the next entry, which is
-always held by then because that tick projects into a later interval.
+dropped about three cycles after it arrives and the FIFO stays almost empty. A running context sets
+the tick count 4N, the tag fields and the step span length, and the tick counter m starts at 0. The
+issue of tick 4N - 1 pops the context. Its ``last`` flag is the stored epoch flag of the next
+entry, which is always held by then because that tick projects into a later interval.
 
 Projected side
 --------------
@@ -111,9 +111,13 @@ Stage  Work
 
 The slew of either side is formed as slew plus or minus k x slew rate, towards zero, so no absolute
 value is taken. A negated product row needs a +1, and the 14 of them are added as one constant row.
-The tick side subtracts the scaled limit plus one for a positive slew and adds the limit for a negative
-one, so the sign of the sum alone tells whether the tick is slewing. Every carry-propagate add spans
-at most 32 bits and the two multiplies are carry-save trees over two stages.
+The tick side subtracts the scaled limit plus one for a positive slew and adds the limit for a
+negative one, so the sign of the sum alone tells whether the tick is slewing. Every carry-propagate
+add spans at most 32 bits and the two multiplies are carry-save trees over two stages.
+
+A generic Yosys synthesis of the unit without ABC gives about 3,000 flops and 26,000 two-input gates
+besides the five RAM macros. The unit has not been through the ASAP7 flow, so its timing is not
+known.
 
 Throughput and latency
 ----------------------
@@ -167,28 +171,31 @@ resampler model takes tokens with random stalls, and the random initial state an
 of the project's test flags are used.
 
 The testbench also measures how long ``token_valid_o`` stays low once the token's contexts are held
-and the token before it has been taken, and fails a wait above 16 cycles within a generation. Bank 0
-is the 64-tap linear bank (delay 63 ticks) and bank 1 the 256-tap bank (delay 255 ticks) unless noted.
+and the token before it has been taken, and fails a wait above 16 cycles within a generation. Bank
+0 is the 64-tap linear bank (delay 63 ticks) and bank 1 the 256-tap bank (delay 255 ticks) unless
+noted.
 
-==================  ======================================================  ======  =====  ====  ======
-Test                Content                                                 Tokens  Peak   Wait  Result
-==================  ======================================================  ======  =====  ====  ======
-token_rate0         r = 0 at 1 ms, bank change, 3 ms, stop, position wrap   2,720   19     11    pass
-token_rate1         r = 1 at 1 ms, bank change, 3 ms, stop                  1,360   37     11    pass
-token_rate2         r = 2 at 1 ms, bank change, 3 ms, stop                  680     50     11    pass
-token_rate3         r = 3 at 2 ms, bank change, 6 ms, stop                  680     51     11    pass
-token_rate4         r = 4 at 4 ms, bank change, 12 ms, stop                 680     50     11    pass
-token_epochs        rate changes 0, 2, 4, 1, 3 with bank changes, a stop    1,520   70     11    pass
-                    and a restart
-token_deep          r = 2 at 1 ms, epoch into delay 0xFFFFFF with every     880     118    7     pass
-                    context of the walk held (restart wait 200 cycles)
-token_idle          300 non-running contexts, a run, 300 more               400     73     11    pass
-token_late          every context pushed only after the generator waits     800     39     11    pass
-token_throughput    ready always high, two steps 256 contexts apart         3,600   79     11    pass
-token_reset         reset in mid-stream, push in the first cycle after it   880     71     11    pass
-token_overrun       push into a full FIFO (assertions off), then reset and  2,720   128    11    pass
-                    a full r = 0 stream
-==================  ======================================================  ======  =====  ====  ======
+================  ===================================================  ======  ====  ====  ======
+Test              Content                                              Tokens  Peak  Wait  Result
+================  ===================================================  ======  ====  ====  ======
+token_rate0       r = 0 at 1 ms, bank change, 3 ms, stop, position     2,720   19    11    pass
+                  wrap
+token_rate1       r = 1 at 1 ms, bank change, 3 ms, stop               1,360   37    11    pass
+token_rate2       r = 2 at 1 ms, bank change, 3 ms, stop               680     50    11    pass
+token_rate3       r = 3 at 2 ms, bank change, 6 ms, stop               680     51    11    pass
+token_rate4       r = 4 at 4 ms, bank change, 12 ms, stop              680     50    11    pass
+token_epochs      rate changes 0, 2, 4, 1, 3 with bank changes, a      1,520   70    11    pass
+                  stop and a restart
+token_deep        r = 2 at 1 ms, epoch into delay 0xFFFFFF with every  880     118   7     pass
+                  context of the walk held (restart wait 200 cycles)
+token_idle        300 non-running contexts, a run, 300 more            400     73    11    pass
+token_late        every context pushed only after the generator waits  800     39    11    pass
+token_throughput  ready always high, two steps 256 contexts apart      3,600   79    11    pass
+token_reset       reset in mid-stream, push in the first cycle after   880     71    11    pass
+                  it
+token_overrun     push into a full FIFO (assertions off), then reset   2,720   128   11    pass
+                  and a full r = 0 stream
+================  ===================================================  ======  ====  ====  ======
 
 Tokens counts the tokens compared (after the reset for ``token_reset`` and ``token_overrun``), Peak
 the largest FIFO count and Wait the longest time ``token_valid_o`` stayed low with the contexts held,
@@ -197,9 +204,9 @@ both banks, a positive and a negative slew, holdover, a label jump and two steps
 so that the last flag is set and the final ticks are checked. Peaks above the lead of Grid time come
 from the testbench pushing up to 250 tokens ahead in ``token_deep`` and filling the FIFO on purpose in
 ``token_overrun``. Once the contexts pushed ahead of a stop had drained, the FIFO held at most two
-contexts for the rest of every stop, with pushes 3 to 12 cycles apart. Each test is
-run as ``make test-token_NAME`` and takes under a second, and the cycle budgets are in
+contexts for the rest of every stop, with pushes 3 to 12 cycles apart. Each test is run as
+``make test-token_NAME`` and takes under a second, and the cycle budgets are in
 ``dv/unit/token/unit.mk``.
 
-Not run: synthesis and timing of the unit, coverage, and any test at the top level. The unit is not
-yet connected in ``btm_dfe``.
+Not run: the ASAP7 flow on the unit, coverage, and any test at the top level. The unit is not yet
+connected in ``btm_dfe``.
