@@ -195,6 +195,8 @@ token_reset       reset in mid-stream, push in the first cycle after   880     7
                   it
 token_overrun     push into a full FIFO (assertions off), then reset   2,720   128   11    pass
                   and a full r = 0 stream
+token_field       1 s pulses at r = 0 (16,000 ticks) and r = 4, slew   50,000  3     4     pass
+                  at the default rate, step, holdover
 ================  ===================================================  ======  ====  ====  ======
 
 Tokens counts the tokens compared (after the reset for ``token_reset`` and ``token_overrun``), Peak

@@ -405,6 +405,17 @@ module tb_btm_token_gen;
       slew_value = '{longint'(3_000_000_000)};
       // two steps one pointer wrap apart
       step_at = '{20, 276};
+    end else if (name == "field") begin
+      // 1 s pulses as in the field, the widest tick counts and offsets
+      segments.push_back('{1'b1, 0, 1'b1, 1000, 3});
+      segments.push_back('{1'b1, 4, 1'b0, 1000, 2});
+      segments.push_back('{1'b0, 0, 1'b0, 1000, 2});
+      slew_at = '{1};
+      slew_value = '{-longint'(90_000_000_000)};
+      step_at = '{2};
+      holdover_from = 4;
+      holdover_to = 4;
+      label_jump_at = 3;
     end else if (name == "overrun") begin
       segments.push_back('{1'b1, 0, 1'b0, 1, 200});
     end else if (name == "reset") begin

@@ -16,6 +16,7 @@ token_late_CYCLES := 20000
 token_throughput_CYCLES := 20000
 token_reset_CYCLES := 25000
 token_overrun_CYCLES := 20000
+token_field_CYCLES := 300000
 
 define token_test
 TESTS += token_$(1)
@@ -37,3 +38,4 @@ $(eval $(call token_test,late,19))
 $(eval $(call token_test,throughput,20))
 $(eval $(call token_test,reset,21))
 $(eval $(call token_test,overrun,22))
+$(eval $(call token_test,field,23))
