@@ -158,7 +158,7 @@ Tests
 -----
 
 The testbench ``dv/unit/token/tb_btm_token_gen.sv`` builds a stream of contexts as a servo would push
-them at 1 to 12 ms pulses: a tick length within +/-50 ppm with a small drift per pulse, positions
+them at 1 ms to 1 s pulses: a tick length within +/-50 ppm with a small drift per pulse, positions
 advanced by base ticks x tick length with about 15 ns of jitter, slews of 2 to 3 x 10^9 (2^-40
 periods) decaying pulse by pulse at the slew rate, a step with a position jump, holdover flags, lock
 flags from the slew, labels counting up with one host-written jump, and one generation toggle and
