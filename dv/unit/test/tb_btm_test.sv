@@ -191,6 +191,7 @@ module tb_btm_test;
   int unsigned events = 0;
   int unsigned resets = 0;
   int unsigned rounds = 6;
+  int unsigned dac_limits = 0;
   int unsigned select_in_flight = 0;
   int unsigned clear_in_flight = 0;
   int unsigned write_held = 0;
@@ -343,6 +344,9 @@ module tb_btm_test;
         m_dac_input = x;
         y = m_dac_bit ? (longint'(1) << 23) : -(longint'(1) << 23);
         m_v1 = sat(m_v1 + x - y, (longint'(1) << 27) - 1);
+        if (m_v2 + m_v1 - y >= (longint'(1) << 31) || m_v2 + m_v1 - y <= -(longint'(1) << 31)) begin
+          dac_limits++;
+        end
         m_v2 = sat(m_v2 + m_v1 - y, (longint'(1) << 31) - 1);
         m_dac_acc = m_dac_acc + 36'(m_freq);
       end else begin
@@ -676,12 +680,19 @@ module tb_btm_test;
   task automatic run_dac();
     measure_density(32'h0400_0000, 23'h40_0000, 4096);
     measure_density(32'h1000_0000, 23'h73_3333, 2048);
+    measure_density(32'h0123_4567, 23'h60_0000, 4096);
     reg_write(DacCtrl, 0);
     wait_words(2);
     reg_write(TestAmplitude, 23'h7F_FFFF);
-    reg_write(TestFreq, 32'h0010_0000);
+    // a quarter turn in 64 periods, then held at the peak: a constant input of 1 - 2^-23 of
+    // full scale drives the second integrator into its limit
+    reg_write(TestFreq, 32'h1000_0000);
     reg_write(DacCtrl, 1);
-    wait_words(20);
+    wait (m_dac_on && m_dac_acc == 36'h4_0000_0000);
+    step_cycle();
+    reg_write(TestFreq, 0);
+    wait_words(40);
+    if (dac_limits == 0) fail("second integrator limit not reached");
     reg_write(TestFreq, $urandom);
     reg_write(DacCtrl, 1);
     wait_words(3);
@@ -771,7 +782,6 @@ module tb_btm_test;
       wait_cycles($urandom % (40 * Period));
       start_reset(3 + $urandom % 5);
       // access in the first cycle after reset
-      step_cycle();
       reg_write(CountSelect, NumStreams - 1);
       reg_read(ClipCount);
       reg_read(CountStatus);
@@ -813,6 +823,7 @@ module tb_btm_test;
         "%s: %0d words, %0d pulses, %0d dac bits, %0d responses, %0d count selects, %0d events, %0d resets, %0d cycles",
         test, checked_words, checked_pulses, checked_dac_bits, checked_reads, checked_counts,
         events, resets, cycle);
+    $display("dac: second integrator limited in %0d periods", dac_limits);
     $display("collisions: %0d selects and %0d clears of a stream in flight, %0d visit writes held",
              select_in_flight, clear_in_flight, write_held);
     if (errors == 0) $display("TEST PASSED");

@@ -17,7 +17,7 @@ endef
 $(eval $(call test_unit_case,pulse,s6,-GNumChannels=3 -GNumModulators=2,pulse,1,1500000))
 $(eval $(call test_unit_case,step,s6,-GNumChannels=3 -GNumModulators=2,step,2,1100000))
 $(eval $(call test_unit_case,sine,s6,-GNumChannels=3 -GNumModulators=2,sine,3,1000000))
-$(eval $(call test_unit_case,dac,s6,-GNumChannels=3 -GNumModulators=2,dac,4,4000000))
+$(eval $(call test_unit_case,dac,s6,-GNumChannels=3 -GNumModulators=2,dac,4,6000000))
 $(eval $(call test_unit_case,count,s6,-GNumChannels=3 -GNumModulators=2,count,5,600000))
 $(eval $(call test_unit_case,regs,s6,-GNumChannels=3 -GNumModulators=2,regs,6,50000))
 $(eval $(call test_unit_case,reset,s6,-GNumChannels=3 -GNumModulators=2,reset,7,300000))
