@@ -68,14 +68,14 @@ Register map
 ========  ==================  ======  ===========  ========================================================================
 Offset    Name                Access  Reset        Fields
 ========  ==================  ======  ===========  ========================================================================
-0x200     TEST_CTRL           RW      0            1:0 MODE (0 pulse, 1 step, 2 sine), 4 ENABLE; every write restarts the sequence
+0x200     TEST_CTRL           RW      0            1:0 MODE (0 pulse, 1 step, 2 sine), 4 ENABLE, a write restarts the sequence
 0x204     TEST_AMPLITUDE      RW      0            22:0 amplitude A in sample LSBs
 0x208     TEST_PERIOD         RW      64           23:0 period P in words, 1 to 2^24 - 1
 0x20C     TEST_FREQ           RW      0x04000000   31:0 phase step F per word, f = F x 64,000 / 2^32 Hz (1 kHz)
 0x210     TEST_START          RO      0            27:0 word index of the first word of the sequence
 0x214     TEST_STATUS         RO      0            0 RESTART_PENDING, 1 DAC_RESTART_PENDING, 2 INJECTING, 3 DAC_RUNNING
 0x220+4m  TEST_MASK[m]        RW      0            31:0 streams 32m to 32m + 31 (m = 0 to 7), bits of streams S and above read 0
-0x240     DAC_CTRL            RW      0            0 ENABLE; every write restarts the DAC
+0x240     DAC_CTRL            RW      0            0 ENABLE, a write restarts the DAC
 0x250     COUNT_SELECT        RW      0            7:0 stream s, a write takes a snapshot of its counts
 0x254     COUNT_CLIP          RO      0            15:0 clip count of the snapshot
 0x258     COUNT_INSTABILITY   RO      0            15:0 instability count of the snapshot
@@ -91,9 +91,9 @@ TEST_PERIOD      the period is 0
 COUNT_SELECT     the stream is S or above
 ===============  =================================================
 
-The status bits read: RESTART_PENDING, a TEST_CTRL write waits for its sample cycle;
-DAC_RESTART_PENDING, a DAC_CTRL write waits for its word boundary; INJECTING, ``inject_enable_o``;
-DAC_RUNNING, the DAC produces a bitstream.
+RESTART_PENDING is set while a TEST_CTRL write waits for its sample cycle, and DAC_RESTART_PENDING
+while a DAC_CTRL write waits for its word boundary. INJECTING shows ``inject_enable_o``, and
+DAC_RUNNING is set while the DAC produces a bitstream.
 
 Injected test signals
 ---------------------
@@ -149,7 +149,7 @@ Sine
 
 with D[256] = E[256] = 0. Then, with all shifts on non-negative integers:
 
-#. q = phase bits 31:30, x = phase bits 29:0, and x' = 2^30 - x when q is odd, else x'= x (31 bits).
+#. q = phase bits 31:30, x = phase bits 29:0, and x' = 2^30 - x when q is odd, else x' = x (31 bits).
 #. i = x' >> 22 and t = x' bits 21:0.
 #. L = ((t >> 11) D[i] + (((t bits 10:0) D[i]) >> 11)) >> 11.
 #. u = (t >> 10)(4096 - (t >> 10)), and the curvature term K = (E[i] u) >> 28.
@@ -299,26 +299,28 @@ All tests pass with Verilator 5.052 and assertions on (``make test-test_NAME``).
 ===============  ======  ==============================================================================  =======
 Test             S       Stimulus                                                                        Cycles
 ===============  ======  ==============================================================================  =======
-test_pulse       6       pulse with P of 1 to 5, random masks, P and A changed without a restart          0.38 M
+test_pulse       6       pulse with P of 1 to 5, random masks, P and A changed without a restart         0.38 M
 test_step        6       step with P of 3, 1 and 4, full-scale A, restart, mode change, disable          0.22 M
 test_sine        6       four restarts at random F and A (one full scale), F changed in mid-sequence     0.31 M
 test_sine_s256   256     as test_sine with all 256 mask bits                                             0.31 M
-test_dac         6       tones at 1 kHz (A 0.5), 4 kHz (A 0.9) and 284 Hz off the DFT bins (A 0.75)       4.3 M
+test_dac         6       tones at 1 kHz (A 0.5), 4 kHz (A 0.9) and 284 Hz off the DFT bins (A 0.75)      4.5 M
                          with the density check, a full-scale sine held at its peak until v2 is
                          limited, restarts, disable
-test_count       6       random events on all and on two streams, selects, clears of one and of all     0.30 M
-                         streams, aimed at the stream in flight, saturation of both counts of one stream
+test_count       6       random events on all and on two streams, selects, clears of one and of all      0.30 M
+                         streams, aimed at the stream in flight, saturation of both counts of one
+                         stream
 test_count_s1    1       as test_count                                                                   0.30 M
 test_count_s256  256     200 rounds of test_count without the saturation                                 0.08 M
 test_regs        6       every address read, random writes with random strobes, refusals, strobe 0       0.001 M
-test_reset       6       four resets in mid-traffic with injection, DAC and events running, an access   0.04 M
-                         in the first cycle after each, counts read after every sweep
-test_reset_s1    1       as test_reset                                                                   0.04 M
+test_reset       6       four resets in mid-traffic with injection, DAC and events running, an           0.04 M
+                         access in the first cycle after each, counts read after every sweep
+test_reset_s1    1       as test_reset                                                                   0.03 M
 ===============  ======  ==============================================================================  =======
 
 The DAC tones matched the model's sine to within 2 x 10^-5, 1.1 x 10^-3 and 2.8 x 10^-4 of full scale in
 the DFT bin, and the ones density to within 1.2 x 10^-4. In test_count, 37 snapshots and 3 clears met a
-visit of the same stream in flight and 35 visit writes waited for the host (99, 26 and 58 at S = 1).
+visit of the same stream in flight and 35 visit writes waited for the host (145, 55 and 107 at S = 1,
+51, 0 and 77 at S = 256).
 ``make test-sine-table`` regenerates the table, compares it with the committed one and prints the purity
 figures above.
 
