@@ -267,6 +267,27 @@ A write to TEST_CTRL in a sample cycle                  The sample uses the old 
 A write to DAC_CTRL in a sample cycle                   The DAC takes it at the next word boundary after that cycle.
 ======================================================  =====================================================================
 
+Timing and storage
+------------------
+
+Every pipeline stage holds at most one carry-propagate add of up to 32 bits. The multiplies of the sine
+(19 x 11 twice, 12 x 13, 15 x 23, 23 x 14 and 23 x 13 bits) each take one stage, and the amplitude
+product is split into two halves of the magnitude so that no stage holds a 24 x 24 multiply. The DAC
+accumulator keeps a registered carry between its 32-bit and 4-bit parts. The sine is needed once per
+modulator period for the DAC (requested at phase 1) and once per word for the injection (phase 201 of
+period 16k - 2), so one pipeline serves both and the two requests never meet. The paths to watch are the
+selection of the visited stream's pending counts (a 256-to-1 multiplexer of 6 bits) into the RAM enable,
+and the table look-up into stage 2.
+
+=========================  ============================================  =====================
+Store                      Size at S = 256                               Implementation
+=========================  ============================================  =====================
+counts                     256 x 32 bits                                 ``btm_ram_sp``
+pending counts             256 x 2 x 3 bits                              flops
+mask                       3 x 256 bits (register, word copy, output)    flops
+sine table                 257 x 61 bits                                 constant logic
+=========================  ============================================  =====================
+
 Reset
 -----
 
