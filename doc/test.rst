@@ -108,8 +108,8 @@ interface completes word k in the slot of edge 16k + 15, so with small capture c
 first samples of word k during period 16k + 15. When ENABLE was clear in the sample cycle the three
 outputs are zero.
 
-Every write to TEST_CTRL restarts the sequence at the next sample cycle. That word becomes the origin
-k0, shown in TEST_START. With n = k - k0 the sequence state is
+Every accepted write to TEST_CTRL restarts the sequence at the next sample cycle. That word becomes the origin
+k0, shown in TEST_START, and the sequence state is
 
    c(k0) = 0, sign(k0) = +1, phase(k0) = 0
 
