@@ -1,0 +1,141 @@
+#!/usr/bin/env python3
+"""Resampler prototype: 16 taps x 512 phases, 24-bit coefficients with 22 fraction bits."""
+
+import argparse
+import zlib
+
+import numpy as np
+from scipy import signal
+
+TAPS = 16
+PHASES = 512
+SIZE = TAPS * PHASES
+FRAC_BITS = 22
+COEF_W = 24
+PASS_EDGE = 0.1125
+STOP_EDGE = 0.61
+STOP_WEIGHT = 1e5
+LAMBDA_BITS = 18
+
+
+def design():
+    # least squares over the 512x grid, symmetric about offset 0, so entry 0 and entry 8192 are zero
+    fs = PHASES
+    h = signal.firls(SIZE - 1, [0, PASS_EDGE, STOP_EDGE, fs / 2], [1, 1, 0, 0],
+                     weight=[1, STOP_WEIGHT], fs=fs)
+    h = np.concatenate(([0.0], h))
+    # unit gain at DC for every phase before rounding
+    sums = np.append(h, 0.0)[PHASES * np.arange(TAPS)[:, None] + np.arange(PHASES)].sum(axis=0)
+    return h / sums[np.arange(SIZE) % PHASES]
+
+
+def quantize(h):
+    one = 1 << FRAC_BITS
+    scaled = h * one
+    q = np.round(scaled).astype(np.int64)
+    residual = scaled - q
+    # every phase sums to exactly one; corrections go to the taps rounded furthest, mirrored
+    for p in range(PHASES // 2 + 1):
+        index = PHASES * np.arange(TAPS) + p
+        mirror = SIZE - index
+        short = one - q[index].sum()
+        if short == 0:
+            continue
+        if p == 0:
+            q[PHASES * (TAPS // 2)] += short
+            continue
+        step = int(np.sign(short))
+        count = abs(short) if p != PHASES // 2 else abs(short) // 2
+        order = np.argsort(-step * residual[index])
+        for t in order[:count]:
+            q[index[t]] += step
+            q[mirror[t]] += step
+    for p in range(PHASES):
+        assert q[PHASES * np.arange(TAPS) + p].sum() == one, p
+    assert np.all(q[1:] == q[1:][::-1]) and q[0] == 0
+    assert q.max() < (1 << (COEF_W - 1)) and q.min() >= -(1 << (COEF_W - 1))
+    return q
+
+
+def magnitude(h, n=1 << 21):
+    spectrum = np.abs(np.fft.rfft(h, n))
+    return np.arange(len(spectrum)) * PHASES / n, spectrum / spectrum[0]
+
+
+def tone_gain(c, frac, f):
+    offset = np.arange(TAPS) - 8 + frac
+    return np.abs(np.exp(-2j * np.pi * np.outer(f, offset)) @ c)
+
+
+def figures(h, q):
+    hq = q / float(1 << FRAC_BITS)
+    f, mag = magnitude(hq)
+    passband = mag[f <= PASS_EDGE]
+    images = np.zeros(len(f), bool)
+    for k in range(1, PHASES // 2):
+        images |= np.abs(f - k) <= PASS_EDGE
+    db = lambda x: 20 * np.log10(x)
+    print(f"passband ripple (prototype)    {db(passband.min()):+.6f} to {db(passband.max()):+.6f} dB")
+    print(f"stopband from {STOP_EDGE}            {db(mag[f >= STOP_EDGE].max()):.1f} dB")
+    print(f"images of the signal band      {db(mag[images].max()):.1f} dB")
+
+    # every phase against an ideal delay
+    tones = np.linspace(0, PASS_EDGE, 64)
+    padded = np.append(hq, 0.0)
+    worst_gain = 0.0
+    worst_phase = 0.0
+    for p in range(PHASES):
+        c = padded[PHASES * np.arange(TAPS) + p]
+        offset = np.arange(TAPS) - 8 + p / PHASES
+        response = np.exp(-2j * np.pi * np.outer(tones, offset)) @ c
+        worst_gain = max(worst_gain, np.abs(db(np.abs(response))).max())
+        worst_phase = max(worst_phase, np.abs(np.angle(response)).max())
+    print(f"phase gain error in band       {worst_gain * 1e3:.4f} mdB")
+    print(f"phase error in band            {worst_phase:.2e} rad")
+
+    # interpolation at mid phase against the band-limited design, before and after rounding
+    fine = signal.resample(np.concatenate((h, np.zeros(SIZE))), 2 * SIZE * 8)[: SIZE * 8 + 1]
+    exact_pad = np.append(h, 0.0)
+    coef = np.append(q, 0)
+    lam = 1 << (LAMBDA_BITS - 1)
+    linear_error = []
+    fixed_error = []
+    for p in range(PHASES):
+        index = PHASES * np.arange(TAPS) + p
+        exact = fine[8 * index + 4]
+        linear = (exact_pad[index] + exact_pad[index + 1]) / 2
+        fixed = 16 * coef[index] + np.floor((coef[index + 1] - coef[index]) * lam / 2**14)
+        fixed = fixed / float(1 << (FRAC_BITS + 4))
+        frac = (p + 0.5) / PHASES
+        linear_error.append(tone_gain(linear - exact, frac, tones))
+        fixed_error.append(tone_gain(fixed - exact, frac, tones))
+    linear_error = np.array(linear_error)
+    fixed_error = np.array(fixed_error)
+    print(f"interpolation error, mid phase peak {db(linear_error.max()):.1f} dBFS, "
+          f"{db(linear_error[:, tones <= 0.05].max()):.1f} dBFS up to 0.05")
+    print(f"with rounded coefficients      peak {db(fixed_error.max()):.1f} dBFS, "
+          f"rms {db(np.sqrt(np.mean(fixed_error**2))):.1f} dBFS")
+
+
+def crc(q):
+    words = (q & ((1 << COEF_W) - 1)).astype("<u4")
+    return zlib.crc32(words.tobytes()) & 0xFFFFFFFF
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", default="dv/tests/cases/btm_prototype.hex")
+    args = parser.parse_args()
+    h = design()
+    q = quantize(h)
+    with open(args.out, "w") as out:
+        out.write("// generated by scripts/btm_proto_gen.py\n")
+        for value in q:
+            out.write(f"{int(value) & 0xFFFFFF:06x}\n")
+    print(f"wrote {args.out}, {SIZE} coefficients, peak {q.max()} ({q.max() / 2**FRAC_BITS:.6f})")
+    print(f"crc-32 of the load (bits 31:24 zero) 0x{crc(q):08x}")
+    figures(h, q)
+
+
+if __name__ == "__main__":
+    main()
