@@ -148,7 +148,7 @@ module btm_resampler_mac
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      tap_valid_s3_q <= $signed({1'b0, tap_q[1]}) <= setup.last_tap;
+      tap_valid_s3_q <= $signed({1'b0, tap_q[1]}) <= $signed(setup.last_tap);
       odd_s3_q       <= index[0];
       end_s3_q       <= index == '1;
       lambda_q[2]    <= setup.lambda;
@@ -207,7 +207,7 @@ module btm_resampler_mac
       flags_q[6] <= flags_q[5];
     end
     for (int i = 7; i <= 8; i++) begin
-      if (valid_q[i-1]) begin
+      if (valid_q[i-2]) begin
         x_q[i] <= x_q[i-1];
         flags_q[i] <= flags_q[i-1];
       end

@@ -44,11 +44,11 @@ package btm_resampler_pkg;
 
   // per stream result of a check pass, read back by the datapath
   typedef struct packed {
-    logic [SlotW-1:0]        slot;
-    logic signed [SlotW-1:0] last_tap;
-    logic                    invalid;
-    logic [PhaseW-1:0]       phase;
-    logic [LambdaW-1:0]      lambda;
+    logic [SlotW-1:0]   slot;
+    logic [SlotW-1:0]   last_tap;
+    logic               invalid;
+    logic [PhaseW-1:0]  phase;
+    logic [LambdaW-1:0] lambda;
   } setup_t;
 
 endpackage

@@ -1,0 +1,226 @@
+module btm_resampler_chk
+  import btm_pkg::*;
+  import btm_resampler_pkg::*;
+#(
+    parameter int unsigned NumStreams  = 256,
+    parameter int unsigned StreamAddrW = 8,
+    parameter int unsigned FlightW     = 3
+) (
+    input logic                              clk,
+    input logic                              rst_ni,
+    input logic                              alive_i,
+    input logic                              in_valid_i,
+    input logic                              in_ready_o,
+    input stream_sample_t                    in_i,
+    input logic                              token_valid_i,
+    input logic                              token_ready_o,
+    input grid_token_t                       token_i,
+    input logic                              out_valid_o,
+    input logic                              out_ready_i,
+    input grid_sample_t                      out_o,
+    input logic                              out_generation_end_i,
+    input logic                              gen_done_o,
+    input logic                              overrun_o,
+    input logic                              start_i,
+    input logic                              pass_arrived_i,
+    input logic                              pass_incomplete_i,
+    input logic           [   StreamAddrW:0] pass_results_i,
+    input logic                              pass_buffer_i,
+    input logic           [             5:0] framer_free_records_i,
+    input logic                              result_valid_i,
+    input logic           [ StreamAddrW-1:0] result_stream_i,
+    input logic           [      CountW-1:0] result_count_i,
+    input logic           [      CountW-1:0] result_distance_i,
+    input logic                              count_write_i,
+    input logic           [ StreamAddrW-1:0] count_write_stream_i,
+    input logic           [      CountW-1:0] count_write_index_i,
+    input logic                              tap_read_i,
+    input logic           [ StreamAddrW-1:0] tap_stream_i,
+    input logic           [        TapW-1:0] tap_i,
+    input setup_t                            tap_setup_i,
+    input logic                              tap_buffer_i,
+    input logic           [HistoryBanks-1:0] bank_waiting_i,
+    input logic                              coef_write_i,
+    input logic                              coef_read_i,
+    input logic           [     FlightW-1:0] out_count_i,
+    input logic           [     FlightW-1:0] in_flight_i
+);
+
+  int unsigned expected_stream_q;
+  int unsigned bank_wait_q[HistoryBanks];
+  logic [CountW-1:0] newest[2][NumStreams];
+  logic [CountW-1:0] written[NumStreams][HistoryDepth];
+  logic done_due_q;
+
+  // handshakes
+  in_ready_alive :
+  assert property (@(posedge clk) disable iff (!rst_ni) in_ready_o == alive_i)
+  else $error("in_ready_o low outside reset");
+
+  in_spacing :
+  assert property (@(posedge clk) disable iff (!rst_ni) in_valid_i |=> !in_valid_i)
+  else $error("inputs in consecutive cycles, beyond the halfband's rate");
+
+  in_stream_range :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    in_valid_i |-> 32'(in_i.stream) < NumStreams)
+  else $error("input stream %0d out of range", in_i.stream);
+
+  token_stable :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    token_valid_i && !token_ready_o |=> token_valid_i && $stable(
+      token_i
+  ))
+  else $error("token changed or dropped while stalled");
+
+  out_stable :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+      out_o
+  ))
+  else $error("out_o changed or dropped while stalled");
+
+  out_known :
+  assert property (@(posedge clk) disable iff (!rst_ni) !$isunknown(
+      {out_valid_o, in_ready_o, token_ready_o, gen_done_o, overrun_o}
+  ))
+  else $error("control output unknown");
+
+  no_overrun :
+  assert property (@(posedge clk) disable iff (!rst_ni) !overrun_o)
+  else $error("queue overrun");
+
+  // outputs of a token in stream order
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expected_stream_q <= 0;
+    end else if (out_valid_o && out_ready_i) begin
+      expected_stream_q <= (expected_stream_q == NumStreams - 1) ? 0 : expected_stream_q + 1;
+    end
+  end
+
+  out_order :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    out_valid_o |-> 32'(out_o.stream) == expected_stream_q)
+  else $error("output stream %0d, expected %0d", out_o.stream, expected_stream_q);
+
+  // gen_done follows the last output of a token with last set
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) done_due_q <= 1'b0;
+    else done_due_q <= out_valid_o && out_ready_i && out_generation_end_i;
+  end
+
+  gen_done_exact :
+  assert property (@(posedge clk) disable iff (!rst_ni) gen_done_o == done_due_q)
+  else $error("gen_done_o does not follow the generation's last output");
+
+  // wait rule and pacing at the start of a token
+  start_all_checked :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    start_i |-> pass_arrived_i && 32'(pass_results_i) == NumStreams)
+  else $error("token started before every stream had input n + 8");
+
+  start_paced :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    start_i && pass_incomplete_i |-> framer_free_records_i >= 6'(PaceRecords))
+  else $error("incomplete token started with %0d free records", framer_free_records_i);
+
+  // every output has its queue entry reserved
+  out_reserved :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    32'(out_count_i) + 32'(in_flight_i) <= OutFifoDepth)
+  else $error("output queue over-reserved");
+
+  // a bank write waits at most two cycles for its bank
+  for (genvar b = 0; b < HistoryBanks; b++) begin : g_bank
+    always_ff @(posedge clk or negedge rst_ni) begin
+      if (!rst_ni) bank_wait_q[b] <= 0;
+      else if (bank_waiting_i[b]) bank_wait_q[b] <= bank_wait_q[b] + 1;
+      else bank_wait_q[b] <= 0;
+    end
+
+    bank_wait_bound :
+    assert property (@(posedge clk) disable iff (!rst_ni) bank_wait_q[b] <= 2)
+    else $error("bank %0d write waited %0d cycles", b, bank_wait_q[b]);
+  end
+
+  prototype_idle_on_write :
+  assert property (@(posedge clk) disable iff (!rst_ni) !(coef_write_i && coef_read_i))
+  else $error("prototype written while the datapath reads it");
+
+  // no history overrun: every tap read finds the input its check pass found
+  always_ff @(posedge clk) begin
+    if (rst_ni && result_valid_i) begin
+      newest[pass_buffer_i][result_stream_i] <= result_count_i - result_distance_i - 1'b1;
+    end
+    if (rst_ni && count_write_i) begin
+      written[count_write_stream_i][count_write_index_i[SlotW-1:0]] <= count_write_index_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic [ SlotW-1:0] slot;
+    logic [CountW-1:0] want;
+    if (rst_ni && tap_read_i && ($signed({1'b0, tap_i}) <= $signed(tap_setup_i.last_tap))) begin
+      slot = tap_setup_i.slot - SlotW'(tap_i);
+      want = newest[tap_buffer_i][tap_stream_i] - CountW'(tap_i);
+      // the pass compares indices modulo 2^(26 - r)
+      tap_held :
+      assert (written[tap_stream_i][slot][CountW-MaxRate-1:0] == want[CountW-MaxRate-1:0])
+      else
+        $error(
+            "stream %0d tap %0d: history slot holds input %0d, the window needs %0d",
+            tap_stream_i,
+            tap_i,
+            written[tap_stream_i][slot],
+            want
+        );
+    end
+  end
+
+endmodule
+
+bind btm_resampler btm_resampler_chk #(
+    .NumStreams (NumStreams),
+    .StreamAddrW(StreamAddrW),
+    .FlightW    (FlightW)
+) u_btm_resampler_chk (
+    .clk                  (clk),
+    .rst_ni               (rst_ni),
+    .alive_i              (alive_q),
+    .in_valid_i           (in_valid_i),
+    .in_ready_o           (in_ready_o),
+    .in_i                 (in_i),
+    .token_valid_i        (token_valid_i),
+    .token_ready_o        (token_ready_o),
+    .token_i              (token_i),
+    .out_valid_o          (out_valid_o),
+    .out_ready_i          (out_ready_i),
+    .out_o                (out_o),
+    .out_generation_end_i (out_head.generation_end),
+    .gen_done_o           (gen_done_o),
+    .overrun_o            (overrun_o),
+    .start_i              (start),
+    .pass_arrived_i       (pass_arrived_q),
+    .pass_incomplete_i    (pass_incomplete_q),
+    .pass_results_i       (pass_results_q),
+    .pass_buffer_i        (pass_buffer_q),
+    .framer_free_records_i(framer_free_records_i),
+    .result_valid_i       (u_position.valid_q[10]),
+    .result_stream_i      (u_position.ctrl_q[10].stream),
+    .result_count_i       (u_position.count_q[10]),
+    .result_distance_i    (u_position.distance_s11_q),
+    .count_write_i        (u_history.in_valid_s2_q),
+    .count_write_stream_i (u_history.in_s2_q.stream),
+    .count_write_index_i  (u_history.index),
+    .tap_read_i           (u_mac.valid_q[1]),
+    .tap_stream_i         (u_mac.ctrl_q[1].stream),
+    .tap_i                (u_mac.tap_q[1]),
+    .tap_setup_i          (u_mac.setup),
+    .tap_buffer_i         (setup_buffer_s2_q),
+    .bank_waiting_i       (u_history.fifo_valid & ~u_history.fifo_pop),
+    .coef_write_i         (coef_write),
+    .coef_read_i          (coef_read),
+    .out_count_i          (out_count),
+    .in_flight_i          (in_flight_q)
+);
