@@ -390,8 +390,7 @@ module tb_btm_resampler;
     for (int k = 0; k < count; k++) begin
       grid_token_t tk;
       for (int i = 0; i < step_at.size(); i++) if (step_at[i] == k) n += step_by[i];
-      tk.position = tbase + 64'($rtoi(n * 1024.0) * (longint'(1) << (28 + r)));
-      tk.position += 64'($urandom_range(1 << 20));
+      tk.position = tbase + 64'(longint'(n * (2.0 ** (38 + r))));
       tk.tick_length = TokenTickLenW'($rtoi(ratio * 64.0 * 1048576.0) * (longint'(1) << 12));
       tk.generation = generation;
       tk.last = last && (k == count - 1);
