@@ -1,0 +1,295 @@
+Resampler
+=========
+
+``btm_resampler`` moves every stream from the local 4 fs sample grid onto the GPS grid. For each grid
+token it evaluates all S = C x M streams at the token's local position, corrected by the channel's
+group delay and, for B, by the clock offset and the pair trim, with a 16-tap polyphase interpolator
+whose 512-phase prototype is interpolated linearly between adjacent phases. The arithmetic, the wait
+rule and the pacing rule are those of "Grid time" (section Resampler). This document describes the
+implementation and the readings of that section that the hardware needs.
+
+Work on a token is split in two passes that overlap between tokens. The check pass runs once per
+stream in consecutive cycles. It computes u_s, n, the phase p and the weight lambda, compares n with
+the stream's input count and writes a setup record per stream. When the check pass finds every window
+arrived, and the pacing rule allows, the token starts and the datapath runs the streams in order 0 to
+S - 1, one tap per cycle and 16 cycles per stream. Meanwhile the check pass of the next token writes
+the other of two setup buffers. Every stream therefore goes through one position pipeline and one
+multiply-accumulate datapath, and a token of S streams takes 16 S cycles plus the pipeline latency.
+
+Ports and parameters
+--------------------
+
+=============  =======  ==========  ==========================================
+Parameter      Default  Range       Meaning
+=============  =======  ==========  ==========================================
+NumChannels    128      1 to 128    channels C
+NumModulators  2        1 or 2      modulators M per channel, S = C x M
+=============  =======  ==========  ==========================================
+
+=====================  ====  ===================  ===========================================================
+Port                   Dir   Type                 Use
+=====================  ====  ===================  ===========================================================
+clk                    in    logic                clock
+rst_ni                 in    logic                synchronized reset, active low
+cfg_gen_i[2]           in    ``cfg_t``            ``rate`` and ``phase_offset`` of each generation
+in_valid_i             in    logic                H(r + 1) output offered
+in_i                   in    ``stream_sample_t``  4 fs sample of stream s = c x M + m, with its generation
+in_ready_o             out   logic                high except in reset and the cycle after it
+token_valid_i          in    logic                grid token offered
+token_i                in    ``grid_token_t``     position, tick length, generation, last and tag
+token_ready_o          out   logic                token taken when valid and ready
+gen_start_period_i[2]  in    32 bits              P0 of each generation, from the modulator interface
+gd_rd_en_o             out   logic                group delay read request
+gd_rd_channel_o        out   7 bits               channel of the request
+gd_rd_generation_o     out   logic                generation of the token being checked
+gd_rd_data_i           in    24 bits              group delay, two cycles after the request
+trim_rd_en_o           out   logic                trim read request
+trim_rd_channel_o      out   7 bits               channel of the request
+trim_i                 in    28 bits signed       B's trim in 2^-24 periods, two cycles after the request
+coef_write_valid_i     in    logic                coefficient write strobe
+coef_write_i           in    ``coef_write_t``     target 2 writes prototype entry ``addr`` (13 bits)
+framer_free_records_i  in    6 bits               free record slots in the framer FIFO
+out_valid_o            out   logic                output offered
+out_o                  out   ``grid_sample_t``    stream, sample, flags, generation and tag of the token
+out_ready_i            in    logic                output taken when valid and ready
+gen_done_o             out   logic                strobe, the last output of a token with ``last`` left
+overrun_o              out   logic                design-error strobe, a history write queue overflowed
+=====================  ====  ===================  ===========================================================
+
+Both streams and the token port follow the valid/ready rules of the block. ``gen_done_o`` is high in the
+cycle after the handshake of stream S - 1 of a token with ``last`` set. The unit does not use the
+group delay or trim data outside the two cycles after its own request.
+
+Readings of "Grid time"
+-----------------------
+
+The following points are not fixed by "Grid time" and are implemented as stated. They are also the
+rules of the testbench model.
+
+* n is taken modulo 2^(26 - r). Input counts are kept modulo 2^26 and compared with n modulo
+  2^(26 - r), the range that u_s gives, so a generation may run for any length of time. The test for
+  an index below 17 uses a count that saturates at 64.
+* An input is held when it is among the 31 newest inputs of its stream, judged with the count read by
+  the check pass. The 32nd slot is kept for the input that can arrive between the check and the read of
+  the window. A tap whose input is not held, or whose index is below 0, contributes zero and no flags.
+* A stream whose last input belongs to another generation than the token has a count of 0 for that
+  token. The count restarts at 0 when an input's generation differs from the stream's previous input.
+* P0 is read from ``gen_start_period_i`` at every check pass, so a pass repeated after the first inputs
+  of a generation uses the new value.
+
+Check pass
+----------
+
+A held token is checked as follows. A prologue of four cycles computes the per-token constants
+offset_A = position - Tbase (Tbase has the high word P0 + 1 - 512 x 2^r and the low word 2^31) and
+offset_B = offset_A - phase_offset x ``PhaseToFrac``. Then one stream is issued per cycle, channel by
+channel and A before B, and each issue reads the stream's input count, the channel's group delay (with
+the token's generation) and its trim. A cycle in which an input arrives gives the count port to the
+input, and the pass issues in the next cycle.
+
+=====  =====================================================================================
+Cycle  Step of the position pipeline
+=====  =====================================================================================
+0      issue: count, group delay and trim reads
+2      read data arrives, count set to 0 for another generation
+3      gd x tick length as three partial products (24 x 14, 24 x 13, 24 x 13)
+4      carry-save sum of the partial products
+5      low 32 bits of the product, registered carry
+6      high 32 bits
+7      Tgd = product >> (16 - r), carry-save sum of offset, Tgd and trim x 2^8 (B only)
+8      low 32 bits of u_s, registered carry
+9      high 32 bits of u_s
+10     n, p and lambda by shifts of 38 + r, 29 + r and 11 + r, distance d = count - 9 - n
+11     sign of d modulo 2^(26 - r), last valid tap, invalid and incomplete
+12     setup record written to the pass's buffer
+=====  =====================================================================================
+
+The setup record holds the history slot of input n + 8, the last tap whose input is held (taps 0 to
+last_tap are used, tap t reads input n + 8 - t), the invalid flag, p and lambda, 38 bits in all. The
+window has arrived when d >= 0. The invalid flag is set when d > 15 (the oldest input is not held) or
+the window is incomplete, that is an index is below 17.
+
+When every record has been written, the pass decides. If any stream has d < 0, the pass is repeated
+from the prologue. Otherwise the token starts as soon as the datapath has issued the last tap of the
+previous token, provided that no stream is incomplete or ``framer_free_records_i`` is at least 4 in
+that cycle. A token that the pacing rule holds back is checked again, so its counts are never older
+than one pass. A pass takes 4 + S + 13 cycles, plus one cycle per input that arrives during the issue.
+
+Datapath
+--------
+
+A started token is issued stream by stream. A stream starts only when the output queue has an entry
+reserved for it (queue entries plus streams in flight fewer than 4), and then its 16 taps issue in
+consecutive cycles. Tap 0 reads the stream's setup record.
+
+=====  ===========================================================================================
+Cycle  Step
+=====  ===========================================================================================
+0      issue (stream, tap), setup record read with tap 0
+2      history slot n + 8 - t and prototype entries 512 t + p and 512 t + p + 1 read
+4      RAM data, h1 - h0 (25 bits), unheld taps set to zero
+5      (h1 - h0) x lambda as two 25 x 9 products
+6      16 h0 + floor(product / 2^14) in carry-save form, with the carry of the dropped 14 columns
+7      28-bit interpolated coefficient c_t
+8      c_t x x as four partial products (14 x 12 bits)
+9      4:2 carry-save accumulation of the partial products with the 56-bit accumulator, flags ORed
+10     after tap 15: low 28 bits of acc + 2^25, registered carry
+11     high 28 bits, y = bits 55:26
+12     saturation to 24 bits (clip), output pushed into the queue at the end of the cycle
+=====  ===========================================================================================
+
+The accumulator stays in carry-save form over the 16 taps and is resolved once per output. The
+output carries the token's generation and tag, taken from one of two token registers by a token bit
+that travels with the stream, so the next token can start while the previous one's last outputs are
+in the pipeline. The first output of a token is offered about 30 cycles after its start, and the last
+16 S + 14 cycles after it when ``out_ready_i`` stays high.
+
+RAM organization
+----------------
+
+==================  ===================  ============================  ==============================
+Array               Organization         Wrapper                       At C = 128, M = 2
+==================  ===================  ============================  ==============================
+history             4 banks by index     ``btm_ram_sp``, S x 8 words   4 x ``fakeram7_2048x39``
+                    mod 4, 28 bits       each
+prototype           2 banks by index     ``btm_ram_sp``, 4,096 words   4 x ``fakeram7_2048x39``
+                    parity, 24 bits      each
+setup records       2 buffers, 38 bits   ``btm_ram_sp``, S words each  4 x ``fakeram7_256x34``
+input counts        S x 28 bits          ``btm_ram_1r1w`` in parts     2 x 256 x 14 flops
+                                         of at most 4,096 bits
+==================  ===================  ============================  ==============================
+
+A history word is the sample and its four flags. Input i of a stream goes to bank i mod 4, word
+stream x 8 + (i / 4) mod 8. The datapath reads taps in descending index order, so it visits the four
+banks in turn and reads each bank in 4 of every 16 cycles, at most twice in a row where two streams
+meet. Writes never collide with reads: an input's write waits in a queue of 4 entries per bank and is
+written in the first cycle in which the datapath does not read that bank. Inputs arrive at most one in
+two cycles (the halfband starts at most one job in two cycles), so a write waits at most 2 cycles and a
+queue holds at most 2 entries. The check pass reads a count at least 16 cycles before the datapath can
+read the inputs it counts, so every counted input is in its bank by then.
+
+The prototype banks hold entries 2k and 2k + 1 at word k, so entries i and i + 1 are read in one cycle
+from both banks, and entry 8,192 reads as zero. A coefficient write takes the port of its bank. The
+registers refuse prototype writes while RUN is active, and the checker fails if a write meets a read.
+
+The input counts keep for each stream the generation of its last input, a flag for a count of 64 or
+more, and the count modulo 2^26. A flop per stream, cleared by reset, marks streams that have had an
+input, so no RAM sweep is needed after reset. An input reads its count when it arrives and writes it
+two cycles later, and the two most recent writes are forwarded to an input of the same stream.
+
+Bounds
+------
+
+==================  ==============================================================================
+Signal              Longest low time
+==================  ==============================================================================
+in_ready_o          never low outside reset and the first cycle after it
+token_ready_o       from a token's handshake to its start: the wait for input n + 8 of every stream,
+                    the previous token's 16 S cycles and one pass (4 + 2 S + 13 cycles at most)
+==================  ==============================================================================
+
+A window must be read before its stream receives its second input after the check. Each stream
+receives one input per 4 fs tick (25,600 x 2^r cycles), and check and read lie at most 32 S + 40
+cycles (8,232 at S = 256) apart when the output is drained, so the bound holds with a margin of three
+times. A stall of ``out_ready_i`` that holds one token for more than a tick breaks it, and the checker
+reports the overwritten window.
+
+Throughput is one output per 16 cycles: 4,096 cycles for the 256 streams of a tick, 16 % of a tick at
+r = 0. The check pass of the next token (about 273 cycles) runs under the current token's datapath.
+
+Prototype
+---------
+
+``scripts/btm_proto_gen.py`` designs the prototype and writes ``dv/tests/cases/btm_prototype.hex``,
+which starts with one comment line (``$readmemh`` skips it) followed by 8,192 lines of six hex digits,
+entry k on line k + 2. The design is a least-squares lowpass of 8,191 taps on the 512-times grid,
+symmetric about offset 0 (so entries 0 and 8,192 are zero), with the pass band 0 to 0.1125 of the input
+rate and the stop band from 0.61, the image of 0.39, where H6 starts to attenuate. Each phase is
+normalized before rounding, and the rounding of each phase is corrected on its largest residuals so
+that the 16 coefficients of every phase sum to exactly 2^22, while the symmetry is kept.
+
+=============================================  ==================================
+Figure                                         Value
+=============================================  ==================================
+pass band ripple of the prototype              -0.26 to +0.25 mdB
+stop band from 0.61                            -144.8 dB
+images of the signal band (k +/- 0.1125)       -147.1 dB
+gain of every phase, 0 to 0.1125               within 0.28 mdB
+phase of every phase, 0 to 0.1125              within 6.1e-7 rad
+linear interpolation, mid phase, peak          -132.4 dBFS at 0.1125, -146.4 dBFS up to 0.05
+rounded coefficients and the 2^-26 floor       peak -124.1 dBFS, rms -133.9 dBFS
+peak coefficient                               2,625,302 (0.6259) at offset 0
+CRC-32 of the load                             0xBB66134F
+=============================================  ==================================
+
+The load is 8,192 COEF_DATA writes in index order with the coefficient in bits 23:0 and bits 31:24
+zero. The CRC covers the words as written, so a host that sign-extends the coefficients into bits
+31:24 gets another CRC. The interpolation error at mid phase is the (pi f / 512)^2 / 2 limit of
+linear interpolation between 512 phases, so it stays below -135 dBFS only up to about 0.08 of the
+input rate. The last row compares the fixed-point coefficients with the unrounded design; the
+precision model uses the same rounded coefficients, so it counts as a response error, not as noise.
+
+Verification
+------------
+
+The testbench ``dv/unit/resampler/tb_btm_resampler.sv`` loads the prototype file through the
+coefficient port, feeds inputs in bursts of one input per stream at most one every two cycles, and
+generates tokens from a ratio, a start position and optional steps. It models the group delay and trim
+registers with their two-cycle latency and drives random output stalls and a random
+``framer_free_records_i``. Every output is compared bit for bit with a model of "Grid time" written in
+the testbench, using the readings above. Because the count seen by the check pass lies between the
+counts at the token's handshake and at its first output, the model accepts an output that matches any
+count in that range. The model also checks stream order, the tag and generation of every output, that
+input n + 8 of every stream had arrived before the token's first output, and ``gen_done_o``.
+
+The bound checker ``btm_resampler_chk`` asserts the handshake rules, ``in_ready_o`` high outside
+reset, inputs at most one in two cycles, no overrun, outputs in stream order, ``gen_done_o`` exactly
+after the last output of a token with ``last``, that a token starts only after all S records arrived
+(the wait rule) and, when incomplete, only with at least 4 free records, the output queue reservation,
+a bank write wait of at most 2 cycles, no prototype write during a read, and for every tap read that
+the history slot still holds the input the check pass counted (no overrun of a window still needed).
+
+=====================  =====  =========================================================  =============
+Test                   C, M   Content                                                    Outputs
+=====================  =====  =========================================================  =============
+resampler_ratio        2, 2   ratio 1 + 50 ppm, then 1 - 50 ppm in a second generation,  2,400
+                              random inputs, phases starting near the wrap, so outputs
+                              consume 0, 1 and 2 inputs (2, 2,071 and 4 times)
+resampler_steps        2, 2   tones, a forward step of 5.3 inputs, a step back of 3.7    1,040
+                              (within the history) and one of 25.2 (beyond it)
+resampler_delays       2, 2   r = 1, group delays 0, 0x07FFFF and random, B phase        800
+                              offset 399, trims up to +/-2^26
+resampler_generation   2, 2   three generations (r = 0, 2, 1) with re-base, phase        1,480
+                              offsets and group delays per generation, catch-up from
+                              n = -12 and -20 paced by the framer, two ``last`` tokens
+resampler_backpressure 2, 2   as ratio with tones, out_ready_i high 30 %, pacing         2,400
+resampler_reset        2, 2   reset in mid-traffic, then a fresh start                   668
+resampler_c3m1         3, 1   as generation with one modulator per channel               1,110
+=====================  =====  =========================================================  =============
+
+The tests are the make targets ``test-resampler_<name>``, for example
+``make BUILD=build-resampler test-resampler_ratio``. All seven pass, each in under two seconds once
+built. Two deliberate faults, applied to a copy, make resampler_ratio fail: dropping the carry of the
+14 dropped columns in the coefficient interpolation, and using one tap fewer than the last held tap.
+The first was missed while the test tokens had only 10 fraction bits of position, which is why the
+tokens now carry full resolution. The tests run at C = 2 and 3 only; the full size was synthesized but not simulated.
+
+Trial synthesis
+---------------
+
+``syn/unit_run.sh btm_resampler "NumChannels 128 NumModulators 2" full``, with the resampler files
+added to the file list, gives:
+
+====================  ===============================================
+Figure                Value
+====================  ===============================================
+standard cells        74,243
+flops                 11,778 (7,168 of them hold the input counts)
+macros                8 x ``fakeram7_2048x39``, 4 x ``fakeram7_256x34``
+area                  38,484 um^2, of which about 28,300 um^2 macros
+setup slack (SS)      945 ps, worst path 1,487 ps against 2,441 ps
+hold slack (FF)       1 ps
+====================  ===============================================
+
+The worst path runs from the held token's tick length through the 24 x 14 partial product of gd x tick
+length. No path fails, so no stage was added.
