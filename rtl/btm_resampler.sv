@@ -64,7 +64,8 @@ module btm_resampler
   // held token
   logic                             token_valid_q;
   grid_token_t                      token_q;
-  cfg_t                             token_cfg;
+  logic          [       RateW-1:0] token_cfg_rate;
+  logic          [      PhaseW-1:0] token_phase_offset;
   logic          [       RateW-1:0] token_rate;
 
   // check pass
@@ -98,7 +99,6 @@ module btm_resampler
   logic                             result_incomplete;
 
   // count port
-  logic                             count_valid;
   count_t                           count_data;
 
   // issue
@@ -123,7 +123,10 @@ module btm_resampler
   logic          [       BankW-1:0] hist_bank;
   logic          [   HistAddrW-1:0] hist_addr;
   entry_t                           hist_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // read by the bound checker
   logic                             coef_read;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                             coef_write;
   logic                             mac_valid;
   logic          [ StreamAddrW-1:0] mac_stream;
@@ -137,6 +140,8 @@ module btm_resampler
   logic          [     FlightW-1:0] out_count;
   logic                             out_overrun;
   logic                             hist_overrun;
+  logic                             out_full;
+  logic                             unused_observed;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) alive_q <= 1'b0;
@@ -163,14 +168,15 @@ module btm_resampler
     if (token_valid_i && token_ready_o) token_q <= token_i;
   end
 
-  assign token_cfg       = cfg_gen_i[token_q.generation];
-  assign token_rate      = (token_cfg.rate > RateW'(MaxRate)) ? RateW'(MaxRate) : token_cfg.rate;
+  assign token_cfg_rate     = cfg_gen_i[token_q.generation].rate;
+  assign token_phase_offset = cfg_gen_i[token_q.generation].phase_offset;
+  assign token_rate         = (token_cfg_rate > RateW'(MaxRate)) ? RateW'(MaxRate) : token_cfg_rate;
 
   // check pass: prologue of per-token constants, one stream per cycle, drain, decision
-  assign pass_count_req  = (pass_q == PassIssue);
-  assign pass_issue_last = pass_grant && (pass_stream_q == StreamAddrW'(NumStreams - 1));
-  assign pace_ok         = !pass_incomplete_q || (framer_free_records_i >= 6'(PaceRecords));
-  assign start           = (pass_q == PassDone) && pass_arrived_q && !issue_active_q && pace_ok;
+  assign pass_count_req     = (pass_q == PassIssue);
+  assign pass_issue_last    = pass_grant && (pass_stream_q == StreamAddrW'(NumStreams - 1));
+  assign pace_ok            = !pass_incomplete_q || (framer_free_records_i >= 6'(PaceRecords));
+  assign start              = (pass_q == PassDone) && pass_arrived_q && !issue_active_q && pace_ok;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -207,7 +213,7 @@ module btm_resampler
       unique case (prologue_q)
         3'd0: begin
           pass_rate_q <= token_rate;
-          pass_offset_q <= 32'(token_cfg.phase_offset) * PhaseToFrac;
+          pass_offset_q <= 32'(token_phase_offset) * PhaseToFrac;
           pass_base_hi_q  <= gen_start_period_i[token_q.generation] + 32'd1 - (32'd512 << token_rate);
           pass_position_q <= token_q.position;
         end
@@ -271,7 +277,6 @@ module btm_resampler
       .count_req_i   (pass_count_req),
       .count_stream_i(pass_stream_q),
       .count_grant_o (pass_grant),
-      .count_valid_o (count_valid),
       .count_o       (count_data),
       .read_en_i     (hist_read),
       .read_bank_i   (hist_bank),
@@ -417,12 +422,13 @@ module btm_resampler
       .pop_i    (out_ready_i),
       .data_o   (out_head),
       .valid_o  (out_valid_o),
-      .full_o   (),
+      .full_o   (out_full),
       .count_o  (out_count),
       .overrun_o(out_overrun)
   );
 
   assign out_o = out_head.sample;
+  assign unused_observed = out_full;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -18,7 +18,6 @@ module btm_resampler_history
     input  logic                             count_req_i,
     input  logic           [StreamAddrW-1:0] count_stream_i,
     output logic                             count_grant_o,
-    output logic                             count_valid_o,
     output count_t                           count_o,
     input  logic                             read_en_i,
     input  logic           [      BankW-1:0] read_bank_i,
@@ -61,7 +60,6 @@ module btm_resampler_history
   logic        [          StreamAddrW-1:0] count_rd_addr;
   count_t                                  count_rd_data;
   logic                                    grant_s1_q;
-  logic                                    grant_s2_q;
   logic                                    grant_known_s1_q;
   logic                                    grant_known_s2_q;
 
@@ -75,6 +73,9 @@ module btm_resampler_history
   logic        [         HistoryBanks-1:0] fifo_valid;
   logic        [         HistoryBanks-1:0] fifo_pop;
   logic        [         HistoryBanks-1:0] fifo_overrun;
+  logic        [         HistoryBanks-1:0] fifo_full;
+  logic        [                      2:0] fifo_count       [HistoryBanks];
+  logic                                    unused_observed;
   hist_write_t                             fifo_head        [HistoryBanks];
   entry_t                                  bank_rdata       [HistoryBanks];
   logic        [                BankW-1:0] read_bank_s1_q;
@@ -113,7 +114,6 @@ module btm_resampler_history
       in_valid_s1_q    <= 1'b0;
       in_valid_s2_q    <= 1'b0;
       grant_s1_q       <= 1'b0;
-      grant_s2_q       <= 1'b0;
       write_valid_s3_q <= 1'b0;
       known_q          <= '0;
       recent_valid_q   <= '{default: 1'b0};
@@ -121,7 +121,6 @@ module btm_resampler_history
       in_valid_s1_q    <= in_valid_i;
       in_valid_s2_q    <= in_valid_s1_q;
       grant_s1_q       <= count_grant_o;
-      grant_s2_q       <= grant_s1_q;
       write_valid_s3_q <= in_valid_s2_q;
       if (in_valid_s2_q) known_q[in_s2_q.stream] <= 1'b1;
       recent_valid_q[0] <= in_valid_s2_q;
@@ -174,7 +173,6 @@ module btm_resampler_history
     next_count.mature     = (!restart && previous.mature) || (index >= CountW'(MatureCount - 1));
   end
 
-  assign count_valid_o = grant_s2_q;
   always_comb begin
     count_o = count_rd_data;
     if (!grant_known_s2_q) count_o = '0;
@@ -199,8 +197,8 @@ module btm_resampler_history
         .pop_i    (fifo_pop[b]),
         .data_o   (fifo_head[b]),
         .valid_o  (fifo_valid[b]),
-        .full_o   (),
-        .count_o  (),
+        .full_o   (fifo_full[b]),
+        .count_o  (fifo_count[b]),
         .overrun_o(fifo_overrun[b])
     );
 
@@ -223,6 +221,9 @@ module btm_resampler_history
   end
 
   assign read_data_o = bank_rdata[read_bank_s2_q];
-  assign overrun_o   = |fifo_overrun;
+  assign overrun_o = |fifo_overrun;
+
+  // queue levels are watched by the bound checker
+  assign unused_observed = ^{fifo_full, fifo_count[0], fifo_count[1], fifo_count[2], fifo_count[3]};
 
 endmodule

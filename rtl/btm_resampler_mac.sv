@@ -54,7 +54,7 @@ module btm_resampler_mac
   logic          [          TapW-1:0] tap_q            [     2];
   logic          [         SlotW-1:0] slot;
   logic          [    ProtoAddrW-1:0] index;
-  logic          [  ProtoBankAddrW:0] index_next;
+  logic          [ProtoBankAddrW-1:0] index_next;
   logic                               tap_valid_s3_q;
   logic                               tap_valid_s4_q;
   logic                               odd_s3_q;
@@ -137,8 +137,8 @@ module btm_resampler_mac
   always_comb begin
     slot        = setup.slot - SlotW'(tap_q[1]);
     index       = {tap_q[1], setup.phase};
-    index_next  = {1'b0, index[ProtoAddrW-1:1]} + 1'b1;
-    even_addr   = index[0] ? index_next[ProtoBankAddrW-1:0] : index[ProtoAddrW-1:1];
+    index_next  = index[ProtoAddrW-1:1] + 1'b1;
+    even_addr   = index[0] ? index_next : index[ProtoAddrW-1:1];
     odd_addr    = index[ProtoAddrW-1:1];
     hist_read_o = valid_q[1];
     hist_bank_o = slot[BankW-1:0];
@@ -226,23 +226,19 @@ module btm_resampler_mac
   // c = 16 h0 + floor(product / 2^14), the dropped low columns give one carry
   always_ff @(posedge clk) begin
     logic [SumW-1:0] a, b, c;
-    logic [14:0] low;
     if (valid_q[5]) begin
-      a   = SumW'(h0_q[6]) << 4;
-      b   = SumW'(part_hi_s6_q >>> 5);
-      c   = SumW'(part_lo_s6_q >>> 14);
-      low = {1'b0, part_lo_s6_q[13:0]} + {1'b0, part_hi_s6_q[4:0], 9'd0};
+      a = SumW'(h0_q[6]) << 4;
+      b = SumW'(part_hi_s6_q >>> 5);
+      c = SumW'(part_lo_s6_q >>> 14);
       coef_sum_s7_q   <= a ^ b ^ c;
       coef_carry_s7_q <= ((a & b) | (a & c) | (b & c)) << 1;
-      coef_cy_s7_q    <= low[14];
+      coef_cy_s7_q    <= 1'(({1'b0, part_lo_s6_q[13:0]} + {1'b0, part_hi_s6_q[4:0], 9'd0}) >> 14);
     end
   end
 
   always_ff @(posedge clk) begin
-    logic [SumW-1:0] total;
     if (valid_q[6]) begin
-      total = coef_sum_s7_q + coef_carry_s7_q + SumW'(coef_cy_s7_q);
-      coef_s8_q <= InterpW'(total);
+      coef_s8_q <= InterpW'(coef_sum_s7_q + coef_carry_s7_q + SumW'(coef_cy_s7_q));
     end
   end
 

@@ -34,52 +34,51 @@ module btm_resampler_position
     logic                   modulator_b;
   } ctrl_t;
 
-  logic        [      Stages-1:0] valid_q;
-  ctrl_t                          ctrl_q                [Stages];
+  logic        [        Stages-1:0] valid_q;
+  ctrl_t                            ctrl_q                [Stages];
 
-  logic        [ GroupDelayW-1:0] gd_s3_q;
+  logic        [   GroupDelayW-1:0] gd_s3_q;
 
   // partial products of gd x tick length
-  logic        [GroupDelayW+13:0] product_lo_s4_q;
-  logic        [GroupDelayW+12:0] product_mid_s4_q;
-  logic        [GroupDelayW+12:0] product_hi_s4_q;
+  logic        [  GroupDelayW+13:0] product_lo_s4_q;
+  logic        [  GroupDelayW+12:0] product_mid_s4_q;
+  logic        [  GroupDelayW+12:0] product_hi_s4_q;
 
   // product resolved in two halves
-  logic        [        PosW-1:0] product_sum_s5_q;
-  logic        [        PosW-1:0] product_carry_s5_q;
-  logic        [        LowW-1:0] product_low_s6_q;
-  logic                           product_cy_s6_q;
-  logic        [       HighW-1:0] product_sum_hi_s6_q;
-  logic        [       HighW-1:0] product_carry_hi_s6_q;
-  logic        [        PosW-1:0] product_s7_q;
+  logic        [          PosW-1:0] product_sum_s5_q;
+  logic        [          PosW-1:0] product_carry_s5_q;
+  logic        [          LowW-1:0] product_low_s6_q;
+  logic                             product_cy_s6_q;
+  logic        [         HighW-1:0] product_sum_hi_s6_q;
+  logic        [         HighW-1:0] product_carry_hi_s6_q;
+  logic        [          PosW-1:0] product_s7_q;
 
   // u = offset + Tgd + trim term
-  logic        [        PosW-1:0] u_sum_s8_q;
-  logic        [        PosW-1:0] u_carry_s8_q;
-  logic        [        LowW-1:0] u_low_s9_q;
-  logic                           u_cy_s9_q;
-  logic        [       HighW-1:0] u_sum_hi_s9_q;
-  logic        [       HighW-1:0] u_carry_hi_s9_q;
-  logic        [        PosW-1:0] u_s10_q;
+  logic        [          PosW-1:0] u_sum_s8_q;
+  logic        [          PosW-1:0] u_carry_s8_q;
+  logic        [          LowW-1:0] u_low_s9_q;
+  logic                             u_cy_s9_q;
+  logic        [         HighW-1:0] u_sum_hi_s9_q;
+  logic        [         HighW-1:0] u_carry_hi_s9_q;
+  logic        [          PosW-1:0] u_s10_q;
 
   // window offset
-  logic        [      CountW-1:0] distance_s11_q;
-  logic        [       SlotW-1:0] slot_s11_q;
-  logic        [      PhaseW-1:0] phase_s11_q;
-  logic        [     LambdaW-1:0] lambda_s11_q;
+  logic        [        CountW-1:0] distance_s11_q;
+  logic        [         SlotW-1:0] slot_s11_q;
+  logic        [        PhaseW-1:0] phase_s11_q;
+  logic        [       LambdaW-1:0] lambda_s11_q;
 
   // counts and trims travel beside the arithmetic
-  logic        [      CountW-1:0] count_q               [Stages];
-  logic                           mature_q              [Stages];
-  logic signed [       TrimW-1:0] trim_q                [Stages];
+  logic        [        CountW-1:0] count_q               [Stages];
+  logic                             mature_q              [Stages];
+  logic signed [         TrimW-1:0] trim_q                [Stages];
 
-  logic        [        PosW-1:0] tgd;
-  logic        [        PosW-1:0] trim_term;
-  logic        [        PosW-1:0] offset;
-  logic        [        PosW-1:0] u_shifted_n;
-  logic        [        PosW-1:0] u_shifted_phase;
-  logic        [      CountW-1:0] n_index;
-  logic        [          LowW:0] low_sum;
+  logic        [          PosW-1:0] tgd;
+  logic        [          PosW-1:0] trim_term;
+  logic        [          PosW-1:0] offset;
+  logic        [LambdaW+PhaseW-1:0] u_shifted_phase;
+  logic        [        CountW-1:0] n_index;
+  logic        [            LowW:0] low_sum;
 
   // pipeline control
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -187,9 +186,8 @@ module btm_resampler_position
 
   // n, phase and lambda; distance = count - 9 - n is the age of the window's newest input
   always_comb begin
-    u_shifted_n     = u_s10_q >> (NShift + 32'(rate_i));
-    u_shifted_phase = u_s10_q >> (11 + 32'(rate_i));
-    n_index         = u_shifted_n[CountW-1:0];
+    u_shifted_phase = (LambdaW + PhaseW)'(u_s10_q >> (11 + 32'(rate_i)));
+    n_index         = CountW'(u_s10_q >> (NShift + 32'(rate_i)));
   end
 
   always_ff @(posedge clk) begin
