@@ -277,19 +277,19 @@ tokens now carry full resolution. The tests run at C = 2 and 3 only; the full si
 Trial synthesis
 ---------------
 
-``syn/unit_run.sh btm_resampler "NumChannels 128 NumModulators 2" full``, with the resampler files
-added to the file list, gives:
+``syn/unit_run.sh btm_resampler "NumChannels 128 NumModulators 2" full`` gives:
 
 ====================  ===============================================
 Figure                Value
 ====================  ===============================================
-standard cells        74,243
+standard cells        73,859
 flops                 11,778 (7,168 of them hold the input counts)
 macros                8 x ``fakeram7_2048x39``, 4 x ``fakeram7_256x34``
-area                  38,484 um^2, of which about 28,300 um^2 macros
-setup slack (SS)      945 ps, worst path 1,487 ps against 2,441 ps
+area                  38,455 um^2, of which about 28,300 um^2 macros
+setup slack (SS)      957 ps, worst path 1,475 ps against 2,441 ps
 hold slack (FF)       1 ps
 ====================  ===============================================
 
 The worst path runs from the held token's tick length through the 24 x 14 partial product of gd x tick
-length. No path fails, so no stage was added.
+length. No path fails, so no stage was added. The resampler is not yet in ``rtl/btm_dfe.f``, so the run
+used a copy of the tree with the five resampler files appended to the list.
