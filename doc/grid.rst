@@ -260,7 +260,10 @@ token's generation and tag.
 The resampler starts a token when every stream has received input n + 8 of the token's generation. A
 token whose window is incomplete for any stream (an index below 17) is started only while the framer
 reports at least 4 free record slots, which paces the catch-up ticks after an epoch. Each stream's
-history holds its last 32 inputs, and its input count restarts at the first input of a new generation.
+history holds its last 32 inputs. Its input count restarts at its first input of a new generation start:
+an input whose generation differs from the stream's last input, or the first input of generation g after
+``gen_start_period_i[g]`` has changed, which happens when a stop and a start bring the same generation
+bit back.
 
 Delays
 ------
