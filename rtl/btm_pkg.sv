@@ -334,6 +334,7 @@ package btm_pkg;
   localparam logic [AddrW-1:0] RegGlitchCount = 12'h060;
   localparam logic [AddrW-1:0] RegMissedCount = 12'h064;
   localparam logic [AddrW-1:0] RegTimeStatus = 12'h068;
+  localparam logic [AddrW-1:0] RegLocalStart = 12'h06c;
   localparam logic [AddrW-1:0] RegPhaseError = 12'h070;
   localparam logic [AddrW-1:0] RegFreqError = 12'h074;
   localparam logic [AddrW-1:0] RegDrift = 12'h078;

@@ -28,10 +28,18 @@ module btm_regs #(
     input logic tracking_i,
     input logic holdover_enter_i,
 
+    input btm_pkg::servo_status_t servo_status_i,
+    input logic step_i,
+    input logic lock_lost_i,
+    input logic [31:0] local_start_i,
+    input logic local_run_i,
+
     output logic [31:0] window_o,
     output logic [ 7:0] miss_limit_o,
     output logic        next_label_valid_o,
     output logic [31:0] next_label_o,
+
+    output btm_pkg::servo_cfg_t servo_cfg_o,
 
     output btm_pkg::cfg_t cfg_o,
     output btm_pkg::cfg_t cfg_gen_o[2],
@@ -55,6 +63,7 @@ module btm_regs #(
 
     input  logic        group_delay_rd_en_i,
     input  logic [ 6:0] group_delay_rd_channel_i,
+    input  logic        group_delay_rd_generation_i,
     output logic [23:0] group_delay_rd_data_o
 );
 
@@ -64,7 +73,7 @@ module btm_regs #(
   localparam logic [8:0] LastPhase = 9'd399;
   localparam logic [9:0] LongestPulsePeriod = 10'd1000;
 
-  typedef enum logic [5:0] {
+  typedef enum logic [6:0] {
     IdxNone,
     IdxId,
     IdxBuild,
@@ -92,6 +101,11 @@ module btm_regs #(
     IdxGlitchCount,
     IdxMissedCount,
     IdxTimeStatus,
+    IdxLocalStart,
+    IdxPhaseError,
+    IdxFreqError,
+    IdxDrift,
+    IdxSlewRemaining,
     IdxCapture,
     IdxInstRunLimit,
     IdxInstDensityWindow,
@@ -119,6 +133,18 @@ module btm_regs #(
     IdxConfigErrorCount,
     IdxRecordCount,
     IdxCounterClear,
+    IdxGainTrackPhase,
+    IdxGainTrackFreq,
+    IdxGainTrackDrift,
+    IdxGainAcqPhase,
+    IdxGainAcqFreq,
+    IdxGainAcqDrift,
+    IdxSettleLimit,
+    IdxSettleCount,
+    IdxStepThreshold,
+    IdxSlewRate,
+    IdxSlewLimit,
+    IdxBiasLimit,
     IdxGroupDelay
   } reg_index_e;
 
@@ -156,6 +182,11 @@ module btm_regs #(
       RegGlitchCount:       return IdxGlitchCount;
       RegMissedCount:       return IdxMissedCount;
       RegTimeStatus:        return IdxTimeStatus;
+      RegLocalStart:        return IdxLocalStart;
+      RegPhaseError:        return IdxPhaseError;
+      RegFreqError:         return IdxFreqError;
+      RegDrift:             return IdxDrift;
+      RegSlewRemaining:     return IdxSlewRemaining;
       RegCapture:           return IdxCapture;
       RegInstRunLimit:      return IdxInstRunLimit;
       RegInstDensityWindow: return IdxInstDensityWindow;
@@ -183,6 +214,18 @@ module btm_regs #(
       RegConfigErrorCount:  return IdxConfigErrorCount;
       RegRecordCount:       return IdxRecordCount;
       RegCounterClear:      return IdxCounterClear;
+      RegGainTrackPhase:    return IdxGainTrackPhase;
+      RegGainTrackFreq:     return IdxGainTrackFreq;
+      RegGainTrackDrift:    return IdxGainTrackDrift;
+      RegGainAcqPhase:      return IdxGainAcqPhase;
+      RegGainAcqFreq:       return IdxGainAcqFreq;
+      RegGainAcqDrift:      return IdxGainAcqDrift;
+      RegSettleLimit:       return IdxSettleLimit;
+      RegSettleCount:       return IdxSettleCount;
+      RegStepThreshold:     return IdxStepThreshold;
+      RegSlewRate:          return IdxSlewRate;
+      RegSlewLimit:         return IdxSlewLimit;
+      RegBiasLimit:         return IdxBiasLimit;
       default:              return IdxNone;
     endcase
   endfunction
@@ -190,7 +233,8 @@ module btm_regs #(
   function automatic logic read_only(input reg_index_e index);
     case (index)
       IdxId, IdxBuild, IdxActive0, IdxActive1, IdxStatus, IdxCycleLo, IdxCycleHi, IdxTimestampLo,
-      IdxTimestampHi, IdxLastLabel, IdxGlitchCount, IdxMissedCount, IdxTimeStatus,
+      IdxTimestampHi, IdxLastLabel, IdxGlitchCount, IdxMissedCount, IdxTimeStatus, IdxLocalStart,
+      IdxPhaseError, IdxFreqError, IdxDrift, IdxSlewRemaining,
       IdxInstabilityCount, IdxInstabilityLast, IdxCoefAddr, IdxCoefCrcActual, IdxGapCount,
       IdxConfigErrorCount, IdxRecordCount:
       return 1'b1;
@@ -291,45 +335,47 @@ module btm_regs #(
 
   // half a period after each edge, so pad and clock-to-output delays of a few ns still land in the right period
   localparam logic [PhaseW-1:0] DefaultCapture = PhaseW'(100);
-  inst_cfg_t                    inst_q;
-  pair_cfg_t                    pair_q;
-  logic      [     StreamW-1:0] reset_stream_q;
-  logic                         reset_pulse_valid_q;
-  logic      [            31:0] cycle_hi_q;
-  logic      [      CycleW-1:0] timestamp_q;
-  logic      [      LabelW-1:0] last_label_q;
-  logic      [     StreamW-1:0] instability_last_q;
+  inst_cfg_t                     inst_q;
+  pair_cfg_t                     pair_q;
+  logic       [     StreamW-1:0] reset_stream_q;
+  logic                          reset_pulse_valid_q;
+  logic       [            31:0] cycle_hi_q;
+  logic       [      CycleW-1:0] timestamp_q;
+  logic       [      LabelW-1:0] last_label_q;
+  logic       [     StreamW-1:0] instability_last_q;
+
+  servo_cfg_t                    servo_q;
 
   // submodule outputs
-  logic                         armed;
-  logic                         apply_done;
-  logic                         apply_refused;
-  logic      [             4:0] apply_reasons;
-  logic                         in_transition;
-  bank_cfg_t                    bank_cfg            [2];
-  logic      [             1:0] coef_select;
-  logic      [            13:0] coef_addr;
-  logic      [            31:0] coef_crc;
-  logic      [            31:0] coef_crc_actual;
-  logic      [             2:0] coef_valid;
-  logic      [             1:0] bank_valid_next;
-  logic      [             2:0] coef_protected;
-  logic                         crc_error;
-  logic      [    IrqCount-1:0] irq_status;
-  logic      [    IrqCount-1:0] irq_enable;
-  logic      [OverrunCount-1:0] error_info;
-  logic      [            31:0] glitch_count;
-  logic      [            31:0] missed_count;
-  logic      [            31:0] instability_count;
-  logic      [            31:0] gap_count;
-  logic      [            31:0] config_error_count;
-  logic      [            31:0] record_count;
+  logic                          armed;
+  logic                          apply_done;
+  logic                          apply_refused;
+  logic       [             4:0] apply_reasons;
+  logic                          in_transition;
+  bank_cfg_t                     bank_cfg            [2];
+  logic       [             1:0] coef_select;
+  logic       [            13:0] coef_addr;
+  logic       [            31:0] coef_crc;
+  logic       [            31:0] coef_crc_actual;
+  logic       [             2:0] coef_valid;
+  logic       [             1:0] bank_valid_next;
+  logic       [             2:0] coef_protected;
+  logic                          crc_error;
+  logic       [    IrqCount-1:0] irq_status;
+  logic       [    IrqCount-1:0] irq_enable;
+  logic       [OverrunCount-1:0] error_info;
+  logic       [            31:0] glitch_count;
+  logic       [            31:0] missed_count;
+  logic       [            31:0] instability_count;
+  logic       [            31:0] gap_count;
+  logic       [            31:0] config_error_count;
+  logic       [            31:0] record_count;
 
   // register words as read
-  logic      [            31:0] word_build;
-  logic      [            31:0] word_active0;
-  logic      [            31:0] word_active1;
-  logic      [            31:0] word_status;
+  logic       [            31:0] word_build;
+  logic       [            31:0] word_active0;
+  logic       [            31:0] word_active1;
+  logic       [            31:0] word_status;
 
   assign word_build = {7'd0, 9'(MaxTaps), 6'd0, 2'(NumModulators), 8'(NumChannels)};
   assign word_active0 = {
@@ -358,59 +404,87 @@ module btm_regs #(
   };
 
 
+  logic [31:0] word_time_status;
+
+  assign word_time_status = {
+    26'd0,
+    servo_status_i.mode,
+    servo_status_i.slewing,
+    servo_status_i.locked,
+    holdover_i,
+    tracking_i
+  };
+
   logic [31:0] register_word[IdxGroupDelay+1];
 
   always_comb begin
     for (int index = 0; index <= IdxGroupDelay; index++) register_word[index] = '0;
-    register_word[IdxId]                = BlockId;
-    register_word[IdxBuild]             = word_build;
-    register_word[IdxCtrl]              = {31'd0, armed};
-    register_word[IdxApplyLabel]        = apply_label_q;
-    register_word[IdxShRun]             = {31'd0, shadow_run_q};
-    register_word[IdxShRate]            = {29'd0, shadow_rate_q};
-    register_word[IdxShBank]            = {31'd0, shadow_bank_q};
-    register_word[IdxShPhase]           = {23'd0, shadow_phase_q};
-    register_word[IdxShPulsePeriod]     = {22'd0, shadow_pulse_period_q};
-    register_word[IdxActive0]           = word_active0;
-    register_word[IdxActive1]           = word_active1;
-    register_word[IdxStatus]            = word_status;
-    register_word[IdxIrqStatus]         = 32'(irq_status);
-    register_word[IdxIrqEnable]         = 32'(irq_enable);
-    register_word[IdxErrorInfo]         = 32'(error_info);
-    register_word[IdxCycleLo]           = cycle_i[31:0];
-    register_word[IdxCycleHi]           = cycle_hi_q;
-    register_word[IdxTimestampLo]       = timestamp_q[31:0];
-    register_word[IdxTimestampHi]       = timestamp_q[63:32];
-    register_word[IdxLastLabel]         = last_label_q;
-    register_word[IdxNextLabel]         = next_label_q;
-    register_word[IdxWindow]            = window_q;
-    register_word[IdxMissLimit]         = {24'd0, miss_limit_q};
-    register_word[IdxGlitchCount]       = glitch_count;
-    register_word[IdxMissedCount]       = missed_count;
-    register_word[IdxTimeStatus]        = {30'd0, holdover_i, tracking_i};
-    register_word[IdxCapture]           = {7'd0, capture_q.capture_b, 7'd0, capture_q.capture_a};
-    register_word[IdxInstRunLimit]      = {16'd0, inst_q.run_limit};
+    register_word[IdxId] = BlockId;
+    register_word[IdxBuild] = word_build;
+    register_word[IdxCtrl] = {31'd0, armed};
+    register_word[IdxApplyLabel] = apply_label_q;
+    register_word[IdxShRun] = {31'd0, shadow_run_q};
+    register_word[IdxShRate] = {29'd0, shadow_rate_q};
+    register_word[IdxShBank] = {31'd0, shadow_bank_q};
+    register_word[IdxShPhase] = {23'd0, shadow_phase_q};
+    register_word[IdxShPulsePeriod] = {22'd0, shadow_pulse_period_q};
+    register_word[IdxActive0] = word_active0;
+    register_word[IdxActive1] = word_active1;
+    register_word[IdxStatus] = word_status;
+    register_word[IdxIrqStatus] = 32'(irq_status);
+    register_word[IdxIrqEnable] = 32'(irq_enable);
+    register_word[IdxErrorInfo] = 32'(error_info);
+    register_word[IdxCycleLo] = cycle_i[31:0];
+    register_word[IdxCycleHi] = cycle_hi_q;
+    register_word[IdxTimestampLo] = timestamp_q[31:0];
+    register_word[IdxTimestampHi] = timestamp_q[63:32];
+    register_word[IdxLastLabel] = last_label_q;
+    register_word[IdxNextLabel] = next_label_q;
+    register_word[IdxWindow] = window_q;
+    register_word[IdxMissLimit] = {24'd0, miss_limit_q};
+    register_word[IdxGlitchCount] = glitch_count;
+    register_word[IdxMissedCount] = missed_count;
+    register_word[IdxTimeStatus] = word_time_status;
+    register_word[IdxLocalStart] = local_start_i;
+    register_word[IdxPhaseError] = servo_status_i.phase_error;
+    register_word[IdxFreqError] = servo_status_i.freq_error;
+    register_word[IdxDrift] = servo_status_i.drift;
+    register_word[IdxSlewRemaining] = servo_status_i.slew_remaining;
+    register_word[IdxCapture] = {7'd0, capture_q.capture_b, 7'd0, capture_q.capture_a};
+    register_word[IdxInstRunLimit] = {16'd0, inst_q.run_limit};
     register_word[IdxInstDensityWindow] = {24'd0, inst_q.density_window};
     register_word[IdxInstDensityLimits] = {4'd0, inst_q.density_high, 4'd0, inst_q.density_low};
-    register_word[IdxResetWidth]        = {16'd0, inst_q.reset_width};
-    register_word[IdxBlanking]          = {16'd0, inst_q.blanking};
-    register_word[IdxResetCtrl]         = {31'd0, inst_q.auto_reset};
-    register_word[IdxInstabilityCount]  = instability_count;
-    register_word[IdxInstabilityLast]   = {24'd0, instability_last_q};
-    register_word[IdxPairCrossfade]     = {16'd0, pair_q.crossfade_length};
+    register_word[IdxResetWidth] = {16'd0, inst_q.reset_width};
+    register_word[IdxBlanking] = {16'd0, inst_q.blanking};
+    register_word[IdxResetCtrl] = {31'd0, inst_q.auto_reset};
+    register_word[IdxInstabilityCount] = instability_count;
+    register_word[IdxInstabilityLast] = {24'd0, instability_last_q};
+    register_word[IdxPairCrossfade] = {16'd0, pair_q.crossfade_length};
     register_word[IdxPairDisagreeLimit] = {8'd0, pair_q.disagree_limit};
-    register_word[IdxPairDisagreeTime]  = {16'd0, pair_q.disagree_time};
-    register_word[IdxBank0Cfg]          = {15'd0, bank_cfg[0].mode, 7'd0, bank_cfg[0].length};
-    register_word[IdxBank0Delay]        = {8'd0, bank_cfg[0].delay};
-    register_word[IdxBank1Cfg]          = {15'd0, bank_cfg[1].mode, 7'd0, bank_cfg[1].length};
-    register_word[IdxBank1Delay]        = {8'd0, bank_cfg[1].delay};
-    register_word[IdxCoefSelect]        = {30'd0, coef_select};
-    register_word[IdxCoefAddr]          = {18'd0, coef_addr};
-    register_word[IdxCoefCrc]           = coef_crc;
-    register_word[IdxCoefCrcActual]     = coef_crc_actual;
-    register_word[IdxGapCount]          = gap_count;
-    register_word[IdxConfigErrorCount]  = config_error_count;
-    register_word[IdxRecordCount]       = record_count;
+    register_word[IdxPairDisagreeTime] = {16'd0, pair_q.disagree_time};
+    register_word[IdxBank0Cfg] = {15'd0, bank_cfg[0].mode, 7'd0, bank_cfg[0].length};
+    register_word[IdxBank0Delay] = {8'd0, bank_cfg[0].delay};
+    register_word[IdxBank1Cfg] = {15'd0, bank_cfg[1].mode, 7'd0, bank_cfg[1].length};
+    register_word[IdxBank1Delay] = {8'd0, bank_cfg[1].delay};
+    register_word[IdxCoefSelect] = {30'd0, coef_select};
+    register_word[IdxCoefAddr] = {18'd0, coef_addr};
+    register_word[IdxCoefCrc] = coef_crc;
+    register_word[IdxCoefCrcActual] = coef_crc_actual;
+    register_word[IdxGapCount] = gap_count;
+    register_word[IdxConfigErrorCount] = config_error_count;
+    register_word[IdxRecordCount] = record_count;
+    register_word[IdxGainTrackPhase] = 32'(servo_q.track_phase);
+    register_word[IdxGainTrackFreq] = 32'(servo_q.track_freq);
+    register_word[IdxGainTrackDrift] = 32'(servo_q.track_drift);
+    register_word[IdxGainAcqPhase] = 32'(servo_q.acq_phase);
+    register_word[IdxGainAcqFreq] = 32'(servo_q.acq_freq);
+    register_word[IdxGainAcqDrift] = 32'(servo_q.acq_drift);
+    register_word[IdxSettleLimit] = servo_q.settle_limit;
+    register_word[IdxSettleCount] = {24'd0, servo_q.settle_count};
+    register_word[IdxStepThreshold] = servo_q.step_threshold;
+    register_word[IdxSlewRate] = servo_q.slew_rate;
+    register_word[IdxSlewLimit] = {10'd0, servo_q.slew_limit};
+    register_word[IdxBiasLimit] = servo_q.bias_limit;
   end
 
   assign read_data = register_word[read_index];
@@ -432,6 +506,7 @@ module btm_regs #(
   logic      [      PhaseW-1:0] merged_capture_a;
   logic      [      PhaseW-1:0] merged_capture_b;
   logic      [             7:0] merged_density_window;
+  logic      [  SlewLimitW-1:0] merged_slew_limit;
   logic      [             1:0] merged_coef_select;
   logic                         cmd_bank;
   bank_cfg_t                    merged_bank_cfg;
@@ -450,6 +525,7 @@ module btm_regs #(
   ));
   assign merged_density_window = 8'(merge(32'(inst_q.density_window), cmd_wdata, byte_mask));
   assign merged_coef_select = 2'(merge(32'(coef_select), cmd_wdata, byte_mask));
+  assign merged_slew_limit = SlewLimitW'(merge(32'(servo_q.slew_limit), cmd_wdata, byte_mask));
 
   assign cmd_bank = (cmd_index_q == IdxBank1Cfg) || (cmd_index_q == IdxBank1Delay);
 
@@ -493,6 +569,13 @@ module btm_regs #(
   logic req_coef_check;
   logic req_counter_clear;
   logic req_group_delay;
+  logic [5:0] req_gain;
+  logic req_settle_limit;
+  logic req_settle_count;
+  logic req_step_threshold;
+  logic req_slew_rate;
+  logic req_slew_limit;
+  logic req_bias_limit;
 
   assign req_ctrl = is_write(cmd_index_q, IdxCtrl, write_req);
   assign req_apply_label = is_write(cmd_index_q, IdxApplyLabel, write_req);
@@ -528,6 +611,18 @@ module btm_regs #(
   assign req_coef_check = is_write(cmd_index_q, IdxCoefCheck, write_req & written_bytes[0]);
   assign req_counter_clear = is_write(cmd_index_q, IdxCounterClear, write_req);
   assign req_group_delay = is_write(cmd_index_q, IdxGroupDelay, write_req);
+  assign req_gain[0] = is_write(cmd_index_q, IdxGainTrackPhase, write_req);
+  assign req_gain[1] = is_write(cmd_index_q, IdxGainTrackFreq, write_req);
+  assign req_gain[2] = is_write(cmd_index_q, IdxGainTrackDrift, write_req);
+  assign req_gain[3] = is_write(cmd_index_q, IdxGainAcqPhase, write_req);
+  assign req_gain[4] = is_write(cmd_index_q, IdxGainAcqFreq, write_req);
+  assign req_gain[5] = is_write(cmd_index_q, IdxGainAcqDrift, write_req);
+  assign req_settle_limit = is_write(cmd_index_q, IdxSettleLimit, write_req);
+  assign req_settle_count = is_write(cmd_index_q, IdxSettleCount, write_req);
+  assign req_step_threshold = is_write(cmd_index_q, IdxStepThreshold, write_req);
+  assign req_slew_rate = is_write(cmd_index_q, IdxSlewRate, write_req);
+  assign req_slew_limit = is_write(cmd_index_q, IdxSlewLimit, write_req);
+  assign req_bias_limit = is_write(cmd_index_q, IdxBiasLimit, write_req);
 
   // refused writes held here; the coefficient port refuses its own
   logic phase_refuse;
@@ -536,6 +631,7 @@ module btm_regs #(
   logic density_window_refuse;
   logic reset_pulse_refuse;
   logic group_delay_refuse;
+  logic slew_limit_refuse;
 
   assign phase_refuse = merged_shadow_phase > LastPhase;
   assign pulse_period_refuse = (merged_shadow_pulse_period == '0) ||
@@ -544,14 +640,19 @@ module btm_regs #(
                           (merged_capture_b > LastPhase);
   assign density_window_refuse = merged_density_window == '0;
   assign reset_pulse_refuse = 32'(cmd_wdata[StreamW-1:0]) >= NumStreams;
-  assign group_delay_refuse = cmd_strb[2:0] != 3'b111;
+  assign slew_limit_refuse = merged_slew_limit > MaxSlewLimit;
+
+  // old-generation ticks read the previous group delays until the transition ends
+  assign group_delay_refuse = (cmd_strb[2:0] != 3'b111) ||
+                              (cmd_wdata[GroupDelayW-1:0] > MaxGroupDelay) || in_transition;
 
   assign local_refuse = (req_shadow_phase & phase_refuse) |
                         (req_shadow_pulse_period & pulse_period_refuse) |
                         (req_capture & capture_refuse) |
                         (req_density_window & density_window_refuse) |
                         (req_reset_pulse & reset_pulse_refuse) |
-                        (req_group_delay & group_delay_refuse);
+                        (req_group_delay & group_delay_refuse) |
+                        (req_slew_limit & slew_limit_refuse);
 
   assign write_error = (cmd_index_q == IdxNone) | read_only(
       cmd_index_q
@@ -619,6 +720,7 @@ module btm_regs #(
       .framer_generation_i  (framer_generation_i),
       .record_i             (record_i),
       .gap_i                (gap_i),
+      .local_run_i          (local_run_i),
       .pulse_valid_i        (pulse_valid_i),
       .pulse_label_i        (pulse_i.label),
       .armed_o              (armed),
@@ -651,6 +753,7 @@ module btm_regs #(
       .bank_delay_req_i  (req_bank_delay),
       .refuse_o          (coef_refuse),
       .run_i             (cfg_o.run),
+      .local_run_i       (local_run_i),
       .bank_i            (cfg_o.bank),
       .previous_bank_i   (cfg_gen_o[~cfg_o.generation].bank),
       .transition_i      (in_transition),
@@ -679,6 +782,7 @@ module btm_regs #(
       .rst_ni              (rst_ni),
       .init_busy_o         (group_delay_init),
       .apply_i             (apply_done),
+      .generation_i        (cfg_o.generation),
       .host_read_req_i     (ram_read_req),
       .host_read_channel_i (ram_read_channel),
       .host_read_grant_o   (ram_read_grant),
@@ -688,6 +792,7 @@ module btm_regs #(
       .host_write_data_i   (cmd_wdata[GroupDelayW-1:0]),
       .rd_en_i             (group_delay_rd_en_i),
       .rd_channel_i        (group_delay_rd_channel_i),
+      .rd_generation_i     (group_delay_rd_generation_i),
       .rd_data_o           (group_delay_rd_data_o)
   );
 
@@ -702,6 +807,8 @@ module btm_regs #(
       .glitch_i(glitch_i),
       .missed_i(missed_i),
       .holdover_enter_i(holdover_enter_i),
+      .step_i(step_i),
+      .lock_lost_i(lock_lost_i),
       .instability_i(instability_i),
       .pair_fallback_i(pair_fallback_i),
       .gap_i(gap_i),
@@ -772,6 +879,41 @@ module btm_regs #(
       instability_last_q <= instability_stream_i;
     end
   end
+
+  // servo settings
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      servo_q <= servo_cfg_t'{
+          track_phase: DefaultTrackPhase,
+          track_freq: DefaultTrackFreq,
+          track_drift: DefaultTrackDrift,
+          acq_phase: DefaultAcqPhase,
+          acq_freq: DefaultAcqFreq,
+          acq_drift: DefaultAcqDrift,
+          settle_limit: DefaultSettleLimit,
+          settle_count: DefaultSettleCount,
+          step_threshold: DefaultStepThreshold,
+          slew_rate: DefaultSlewRate,
+          slew_limit: DefaultSlewLimit,
+          bias_limit: DefaultBiasLimit
+      };
+    end else if (write_done) begin
+      if (req_gain[0]) servo_q.track_phase <= servo_gain_t'(merged[21:0]);
+      if (req_gain[1]) servo_q.track_freq <= servo_gain_t'(merged[21:0]);
+      if (req_gain[2]) servo_q.track_drift <= servo_gain_t'(merged[21:0]);
+      if (req_gain[3]) servo_q.acq_phase <= servo_gain_t'(merged[21:0]);
+      if (req_gain[4]) servo_q.acq_freq <= servo_gain_t'(merged[21:0]);
+      if (req_gain[5]) servo_q.acq_drift <= servo_gain_t'(merged[21:0]);
+      if (req_settle_limit) servo_q.settle_limit <= merged;
+      if (req_settle_count) servo_q.settle_count <= merged[7:0];
+      if (req_step_threshold) servo_q.step_threshold <= merged;
+      if (req_slew_rate) servo_q.slew_rate <= merged;
+      if (req_slew_limit && !slew_limit_refuse) servo_q.slew_limit <= merged_slew_limit;
+      if (req_bias_limit) servo_q.bias_limit <= merged;
+    end
+  end
+
+  assign servo_cfg_o = servo_q;
 
   // modulator interface and combiner settings
   always_ff @(posedge clk or negedge rst_ni) begin

@@ -21,6 +21,7 @@ module btm_regs_coef #(
 
     // active configuration for protection
     input logic run_i,
+    input logic local_run_i,
     input logic bank_i,
     input logic previous_bank_i,
     input logic transition_i,
@@ -74,7 +75,7 @@ module btm_regs_coef #(
       protected_o[bank] = (run_i & (bank_i == 1'(bank))) |
                           (transition_i & (previous_bank_i == 1'(bank)));
     end
-    protected_o[CoefTargetPrototype] = run_i;
+    protected_o[CoefTargetPrototype] = run_i | local_run_i;
   end
 
   // words in the selected load
@@ -198,7 +199,7 @@ module btm_regs_coef #(
       coef_write_q <= '0;
     end else if (do_data) begin
       coef_write_q.target <= select_q;
-      coef_write_q.addr   <= addr_q[btm_pkg::CoefPortAddrW-1:0];
+      coef_write_q.addr   <= addr_q[CoefPortAddrW-1:0];
       coef_write_q.data   <= data_word_i[CoefW-1:0];
     end
   end

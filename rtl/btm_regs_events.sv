@@ -9,6 +9,8 @@ module btm_regs_events (
     input logic                             glitch_i,
     input logic                             missed_i,
     input logic                             holdover_enter_i,
+    input logic                             step_i,
+    input logic                             lock_lost_i,
     input logic                             instability_i,
     input logic                             pair_fallback_i,
     input logic                             gap_i,
@@ -51,10 +53,12 @@ module btm_regs_events (
     irq_events[IrqGlitch]        = glitch_i;
     irq_events[IrqMissedPulse]   = missed_i;
     irq_events[IrqHoldover]      = holdover_enter_i;
+    irq_events[IrqStep]          = step_i;
     irq_events[IrqInstability]   = instability_i;
     irq_events[IrqPairFallback]  = pair_fallback_i;
     irq_events[IrqGap]           = gap_i;
     irq_events[IrqInternalError] = |overrun_i;
+    irq_events[IrqLockLost]      = lock_lost_i;
   end
 
   // an event in the cycle of a write-one-to-clear keeps its bit set

@@ -6,6 +6,7 @@ module btm_regs_group_delay #(
     input  logic rst_ni,
     output logic init_busy_o,
     input  logic apply_i,
+    input  logic generation_i,
 
     // host side, shadow copy
     input  logic                            host_read_req_i,
@@ -19,16 +20,20 @@ module btm_regs_group_delay #(
     // engine side, active copy, latency 2
     input  logic                            rd_en_i,
     input  logic [   btm_pkg::ChannelW-1:0] rd_channel_i,
+    input  logic                            rd_generation_i,
     output logic [btm_pkg::GroupDelayW-1:0] rd_data_o
 );
 
   import btm_pkg::*;
 
   // each channel's active value sits in half owner[c]. A host write goes to the other half and
-  // marks the channel dirty; an apply flips owner of every dirty channel in one cycle. Only half 0
-  // is cleared after reset, because half 1 of a channel is never read before it is written.
+  // marks the channel dirty; an apply flips owner of every dirty channel in one cycle. The value
+  // active before the apply stays in the other half for the old generation's reads (changed[c])
+  // until the channel is written again. Only half 0 is cleared after reset, because half 1 of a
+  // channel is never read before it is written.
   logic [ NumChannels-1:0] owner_q;
   logic [ NumChannels-1:0] dirty_q;
+  logic [ NumChannels-1:0] changed_q;
   logic [ NumChannels-1:0] write_onehot;
   logic [ NumChannels-1:0] dirty_written;
   logic                    init_q;
@@ -63,7 +68,8 @@ module btm_regs_group_delay #(
   logic unused_channel_bits;
   assign unused_channel_bits = ^{host_read_channel_i, host_write_channel_i, rd_channel_i};
 
-  assign engine_half = owner_q[engine_addr];
+  assign engine_half = owner_q[engine_addr] ^
+                       (changed_q[engine_addr] & (rd_generation_i != generation_i));
   assign host_read_half = owner_q[host_read_addr] ^ dirty_q[host_read_addr];
   assign host_write_half = ~owner_q[host_write_addr];
 
@@ -94,11 +100,13 @@ module btm_regs_group_delay #(
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      owner_q <= '0;
-      dirty_q <= '0;
+      owner_q   <= '0;
+      dirty_q   <= '0;
+      changed_q <= '0;
     end else if (apply_i || host_write_i) begin
-      owner_q <= apply_i ? (owner_q ^ dirty_written) : owner_q;
-      dirty_q <= apply_i ? '0 : dirty_written;
+      owner_q   <= apply_i ? (owner_q ^ dirty_written) : owner_q;
+      dirty_q   <= apply_i ? '0 : dirty_written;
+      changed_q <= apply_i ? dirty_written : (changed_q & ~write_onehot);
     end
   end
 

@@ -9,6 +9,8 @@ module btm_regs_chk
     input cfg_t                       cfg_gen_o               [2],
     input logic                       epoch_o,
     input logic                       framer_generation_i,
+    input logic                       local_run_i,
+    input servo_cfg_t                 servo_cfg_o,
     input logic                       coef_write_valid_o,
     input coef_write_t                coef_write_o,
     input logic                       next_label_valid_o,
@@ -45,7 +47,7 @@ module btm_regs_chk
       protection_seen[bank] = (cfg_o.run & (cfg_o.bank == 1'(bank))) |
                               (in_transition & (previous_bank == 1'(bank)));
     end
-    protection_seen[2] = cfg_o.run;
+    protection_seen[2] = cfg_o.run | local_run_i;
   end
 
   assign whole_mask = 5'((1 << cfg_o.rate) - 1);
@@ -65,7 +67,10 @@ module btm_regs_chk
   assert property (@(posedge clk) disable iff (!rst_ni) transition_seen |-> in_transition);
 
   a_transition_needs_run :
-  assert property (@(posedge clk) disable iff (!rst_ni) in_transition |-> cfg_o.run);
+  assert property (@(posedge clk) disable iff (!rst_ni) in_transition |-> cfg_o.run || local_run_i);
+
+  a_stop_tail_is_transition :
+  assert property (@(posedge clk) disable iff (!rst_ni) !cfg_o.run && local_run_i |-> in_transition);
 
   // configuration
   a_active_is_own_generation :
@@ -149,8 +154,8 @@ module btm_regs_chk
   a_irq_reset :
   assert property (@(posedge clk) !rst_ni |-> !irq_o);
 
-  a_step_unused :
-  assert property (@(posedge clk) disable iff (!rst_ni) !irq_status[IrqStep]);
+  a_slew_limit_legal :
+  assert property (@(posedge clk) disable iff (!rst_ni) servo_cfg_o.slew_limit <= MaxSlewLimit);
 
   // engine reads stay inside the table
   a_group_delay_channel :
@@ -168,6 +173,8 @@ bind btm_regs btm_regs_chk #(
     .cfg_gen_o               (cfg_gen_o),
     .epoch_o                 (epoch_o),
     .framer_generation_i     (framer_generation_i),
+    .local_run_i             (local_run_i),
+    .servo_cfg_o             (servo_cfg_o),
     .coef_write_valid_o      (coef_write_valid_o),
     .coef_write_o            (coef_write_o),
     .next_label_valid_o      (next_label_valid_o),

@@ -18,12 +18,14 @@ module btm_regs_fv_chk
     input pulse_t                        pulse_i,
     input logic                          framer_generation_i,
     input cfg_t                          cfg_o,
-    input cfg_t                          cfg_gen_o               [2],
+    input cfg_t                          cfg_gen_o                  [2],
     input logic                          epoch_o,
     input logic                          coef_write_valid_o,
     input coef_write_t                   coef_write_o,
     input logic                          group_delay_rd_en_i,
     input logic        [            6:0] group_delay_rd_channel_i,
+    input logic                          group_delay_rd_generation_i,
+    input logic                          local_run_i,
     input logic        [GroupDelayW-1:0] group_delay_rd_data_o
 );
 
@@ -62,6 +64,7 @@ module btm_regs_fv_chk
   logic [             1:0] maybe_valid_q;
   logic [ GroupDelayW-1:0] delay_shadow_q  [NumChannels];
   logic [ GroupDelayW-1:0] delay_active_q  [NumChannels];
+  logic [ GroupDelayW-1:0] delay_previous_q[NumChannels];
 
   logic                    shadow_run;
   logic [       RateW-1:0] shadow_rate;
@@ -160,7 +163,7 @@ module btm_regs_fv_chk
       protection[bank] = (cfg_o.run && cfg_o.bank == 1'(bank)) ||
           (in_flight && cfg_old.bank == 1'(bank));
     end
-    protection[2] = cfg_o.run;
+    protection[2] = cfg_o.run || local_run_i;
   end
 
   logic              apply_match_q;
@@ -213,17 +216,25 @@ module btm_regs_fv_chk
   logic [GroupDelayW-1:0] delay_expect_s1_q;
   logic [GroupDelayW-1:0] delay_expect_s2_q;
   logic [GroupDelayW-1:0] delay_active_now;
+  logic [GroupDelayW-1:0] delay_previous_now;
+  logic [GroupDelayW-1:0] delay_written_active;
   logic                   host_delay_read_q;
   logic [GroupDelayW-1:0] host_delay_expect_q;
 
+  // the old generation reads the value active before the last apply, until the channel is
+  // written again
   assign delay_active_now = epoch_o ? delay_shadow_q[IndexW'(group_delay_rd_channel_i)] :
       delay_active_q[IndexW'(group_delay_rd_channel_i)];
+  assign delay_previous_now = epoch_o ? delay_active_q[IndexW'(group_delay_rd_channel_i)] :
+      delay_previous_q[IndexW'(group_delay_rd_channel_i)];
+  assign delay_written_active = epoch_o ? delay_shadow_q[delay_index] : delay_active_q[delay_index];
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int c = 0; c < NumChannels; c++) begin
-        delay_shadow_q[c] <= '0;
-        delay_active_q[c] <= '0;
+        delay_shadow_q[c]   <= '0;
+        delay_active_q[c]   <= '0;
+        delay_previous_q[c] <= '0;
       end
       host_delay_read_q <= 1'b0;
       delay_read_s1_q   <= 1'b0;
@@ -231,14 +242,19 @@ module btm_regs_fv_chk
     end else begin
       delay_read_s1_q <= group_delay_rd_en_i;
       delay_read_s2_q <= delay_read_s1_q;
-      if (epoch_o) delay_active_q <= delay_shadow_q;
+      if (epoch_o) begin
+        delay_active_q   <= delay_shadow_q;
+        delay_previous_q <= delay_active_q;
+      end
+      if (write_done && delay_addr) delay_previous_q[delay_index] <= delay_written_active;
       if (write_done && delay_addr) delay_shadow_q[delay_index] <= pwdata_i[GroupDelayW-1:0];
       if (psel_i && !penable_i) host_delay_read_q <= !pwrite_i && delay_addr;
     end
   end
 
   always_ff @(posedge clk) begin
-    delay_expect_s1_q <= delay_active_now;
+    delay_expect_s1_q <= (group_delay_rd_generation_i == cfg_o.generation) ? delay_active_now :
+        delay_previous_now;
     delay_expect_s2_q <= delay_expect_s1_q;
     if (psel_i && !penable_i) host_delay_expect_q <= delay_shadow_q[delay_index];
   end
@@ -278,26 +294,28 @@ endmodule
 bind btm_regs btm_regs_fv_chk #(
     .NumChannels(NumChannels)
 ) u_regs_fv_chk (
-    .clk                     (clk),
-    .rst_ni                  (rst_ni),
-    .paddr_i                 (paddr_i),
-    .psel_i                  (psel_i),
-    .penable_i               (penable_i),
-    .pwrite_i                (pwrite_i),
-    .pwdata_i                (pwdata_i),
-    .pstrb_i                 (pstrb_i),
-    .pready_o                (pready_o),
-    .prdata_o                (prdata_o),
-    .pslverr_o               (pslverr_o),
-    .pulse_valid_i           (pulse_valid_i),
-    .pulse_i                 (pulse_i),
-    .framer_generation_i     (framer_generation_i),
-    .cfg_o                   (cfg_o),
-    .cfg_gen_o               (cfg_gen_o),
-    .epoch_o                 (epoch_o),
-    .coef_write_valid_o      (coef_write_valid_o),
-    .coef_write_o            (coef_write_o),
-    .group_delay_rd_en_i     (group_delay_rd_en_i),
-    .group_delay_rd_channel_i(group_delay_rd_channel_i),
-    .group_delay_rd_data_o   (group_delay_rd_data_o)
+    .clk                        (clk),
+    .rst_ni                     (rst_ni),
+    .paddr_i                    (paddr_i),
+    .psel_i                     (psel_i),
+    .penable_i                  (penable_i),
+    .pwrite_i                   (pwrite_i),
+    .pwdata_i                   (pwdata_i),
+    .pstrb_i                    (pstrb_i),
+    .pready_o                   (pready_o),
+    .prdata_o                   (prdata_o),
+    .pslverr_o                  (pslverr_o),
+    .pulse_valid_i              (pulse_valid_i),
+    .pulse_i                    (pulse_i),
+    .framer_generation_i        (framer_generation_i),
+    .cfg_o                      (cfg_o),
+    .cfg_gen_o                  (cfg_gen_o),
+    .epoch_o                    (epoch_o),
+    .coef_write_valid_o         (coef_write_valid_o),
+    .coef_write_o               (coef_write_o),
+    .group_delay_rd_en_i        (group_delay_rd_en_i),
+    .group_delay_rd_channel_i   (group_delay_rd_channel_i),
+    .group_delay_rd_generation_i(group_delay_rd_generation_i),
+    .local_run_i                (local_run_i),
+    .group_delay_rd_data_o      (group_delay_rd_data_o)
 );

@@ -13,6 +13,7 @@ module tb_btm_regs;
   localparam int unsigned StatusTransition = 1;
   localparam int unsigned StatusValid = 2;
   localparam int unsigned StatusProtected = 5;
+  localparam int unsigned StatusPrototypeProtected = 7;
   localparam int unsigned StatusGroupDelayInit = 8;
   localparam int unsigned StatusReasons = 16;
 
@@ -70,7 +71,14 @@ module tb_btm_regs;
   logic [OverrunCount-1:0] overrun;
   logic group_delay_rd_en;
   logic [6:0] group_delay_rd_channel;
+  logic group_delay_rd_generation;
   logic [23:0] group_delay_rd_data;
+  servo_status_t servo_status;
+  logic step;
+  logic lock_lost;
+  logic [31:0] local_start;
+  logic local_run;
+  servo_cfg_t servo_cfg;
 
   always #1.2207 clk = ~clk;
 
@@ -79,52 +87,59 @@ module tb_btm_regs;
       .NumModulators(NumModulators),
       .MaxTaps      (MaxTaps)
   ) u_dut (
-      .clk                     (clk),
-      .rst_ni                  (rst_ni),
-      .paddr_i                 (paddr),
-      .psel_i                  (psel),
-      .penable_i               (penable),
-      .pwrite_i                (pwrite),
-      .pwdata_i                (pwdata),
-      .pstrb_i                 (pstrb),
-      .pprot_i                 (pprot),
-      .pready_o                (pready),
-      .prdata_o                (prdata),
-      .pslverr_o               (pslverr),
-      .irq_o                   (irq),
-      .cycle_i                 (cycle),
-      .pulse_valid_i           (pulse_valid),
-      .pulse_i                 (pulse),
-      .glitch_i                (glitch),
-      .missed_i                (missed),
-      .holdover_i              (holdover),
-      .tracking_i              (tracking),
-      .holdover_enter_i        (holdover_enter),
-      .window_o                (window),
-      .miss_limit_o            (miss_limit),
-      .next_label_valid_o      (next_label_valid),
-      .next_label_o            (next_label),
-      .cfg_o                   (cfg),
-      .cfg_gen_o               (cfg_gen),
-      .epoch_o                 (epoch),
-      .bank_cfg_o              (bank_cfg),
-      .capture_cfg_o           (capture_cfg),
-      .inst_cfg_o              (inst_cfg),
-      .pair_cfg_o              (pair_cfg),
-      .reset_pulse_valid_o     (reset_pulse_valid),
-      .reset_pulse_stream_o    (reset_pulse_stream),
-      .coef_write_valid_o      (coef_write_valid),
-      .coef_write_o            (coef_write),
-      .instability_i           (instability),
-      .instability_stream_i    (instability_stream),
-      .pair_fallback_i         (pair_fallback),
-      .gap_i                   (gap),
-      .record_i                (record),
-      .framer_generation_i     (framer_generation),
-      .overrun_i               (overrun),
-      .group_delay_rd_en_i     (group_delay_rd_en),
-      .group_delay_rd_channel_i(group_delay_rd_channel),
-      .group_delay_rd_data_o   (group_delay_rd_data)
+      .clk                        (clk),
+      .rst_ni                     (rst_ni),
+      .paddr_i                    (paddr),
+      .psel_i                     (psel),
+      .penable_i                  (penable),
+      .pwrite_i                   (pwrite),
+      .pwdata_i                   (pwdata),
+      .pstrb_i                    (pstrb),
+      .pprot_i                    (pprot),
+      .pready_o                   (pready),
+      .prdata_o                   (prdata),
+      .pslverr_o                  (pslverr),
+      .irq_o                      (irq),
+      .cycle_i                    (cycle),
+      .pulse_valid_i              (pulse_valid),
+      .pulse_i                    (pulse),
+      .glitch_i                   (glitch),
+      .missed_i                   (missed),
+      .holdover_i                 (holdover),
+      .tracking_i                 (tracking),
+      .holdover_enter_i           (holdover_enter),
+      .servo_status_i             (servo_status),
+      .step_i                     (step),
+      .lock_lost_i                (lock_lost),
+      .local_start_i              (local_start),
+      .local_run_i                (local_run),
+      .window_o                   (window),
+      .miss_limit_o               (miss_limit),
+      .next_label_valid_o         (next_label_valid),
+      .next_label_o               (next_label),
+      .servo_cfg_o                (servo_cfg),
+      .cfg_o                      (cfg),
+      .cfg_gen_o                  (cfg_gen),
+      .epoch_o                    (epoch),
+      .bank_cfg_o                 (bank_cfg),
+      .capture_cfg_o              (capture_cfg),
+      .inst_cfg_o                 (inst_cfg),
+      .pair_cfg_o                 (pair_cfg),
+      .reset_pulse_valid_o        (reset_pulse_valid),
+      .reset_pulse_stream_o       (reset_pulse_stream),
+      .coef_write_valid_o         (coef_write_valid),
+      .coef_write_o               (coef_write),
+      .instability_i              (instability),
+      .instability_stream_i       (instability_stream),
+      .pair_fallback_i            (pair_fallback),
+      .gap_i                      (gap),
+      .record_i                   (record),
+      .framer_generation_i        (framer_generation),
+      .overrun_i                  (overrun),
+      .group_delay_rd_en_i        (group_delay_rd_en),
+      .group_delay_rd_channel_i   (group_delay_rd_channel),
+      .group_delay_rd_generation_i(group_delay_rd_generation),
+      .group_delay_rd_data_o      (group_delay_rd_data)
   );
 
   int errors = 0;
@@ -290,7 +305,7 @@ module tb_btm_regs;
 
   typedef struct packed {
     logic [1:0]  target;
-    logic [7:0]  addr;
+    logic [12:0] addr;
     logic [23:0] data;
   } coef_seen_t;
 
@@ -356,6 +371,24 @@ module tb_btm_regs;
       r.mask = 32'h00ff_ffff;
       return r;
     end
+    // servo settings: gains are shift in 21:16 and mantissa in 15:0
+    case (word)
+      RegGainTrackPhase: return '{1, 0, 1, 32'h3f_ffff, (18 << 16) | 28836};
+      RegGainTrackFreq: return '{1, 0, 1, 32'h3f_ffff, (37 << 16) | 51957};
+      RegGainTrackDrift: return '{1, 0, 1, 32'h3f_ffff, (42 << 16) | 45740};
+      RegGainAcqPhase: return '{1, 0, 1, 32'h3f_ffff, (16 << 16) | 32768};
+      RegGainAcqFreq: return '{1, 0, 1, 32'h3f_ffff, (32 << 16) | 32768};
+      RegGainAcqDrift: return '{1, 0, 1, 32'h3f_ffff, (35 << 16) | 32768};
+      RegSettleLimit: return '{1, 0, 1, 32'hffff_ffff, 87_960_930};
+      RegSettleCount: return '{1, 0, 1, 32'hff, 16};
+      RegStepThreshold: return '{1, 0, 1, 32'hffff_ffff, 671_089};
+      RegSlewRate: return '{1, 0, 1, 32'hffff_ffff, 7_036_874};
+      RegSlewLimit: return '{1, 0, 1, 32'h3f_ffff, 3_518_437};
+      RegBiasLimit: return '{1, 0, 1, 32'hffff_ffff, 6_596_820};
+      RegLocalStart, RegPhaseError, RegFreqError, RegDrift, RegSlewRemaining:
+      return '{1, 1, 0, 0, 0};
+      default: ;
+    endcase
     case (word)
       RegId: r = '{1, 1, 0, 0, 32'h4254_4d01};
       RegBuild: r = '{1, 1, 0, 0, (MaxTaps << 16) | (NumModulators << 8) | NumChannels};
@@ -370,7 +403,7 @@ module tb_btm_regs;
       RegActive1: r = '{1, 1, 0, 0, 200};
       RegStatus: r = '{1, 1, 0, 0, 0};
       RegIrqStatus: r = '{1, 0, 0, 0, 0};
-      RegIrqEnable: r = '{1, 0, 1, 32'hfff, 0};
+      RegIrqEnable: r = '{1, 0, 1, 32'h1fff, 0};
       RegErrorInfo: r = '{1, 0, 0, 0, 0};
       RegCycleLo: r = '{1, 1, 0, 0, 0};
       RegCycleHi: r = '{1, 1, 0, 0, 0};
@@ -424,8 +457,9 @@ module tb_btm_regs;
       RegCapture: return value[8:0] > 399 || value[24:16] > 399;
       RegInstDensityWindow: return value[7:0] == 0;
       RegBank0Cfg, RegBank1Cfg: return value[0] || value[8:0] < 64 || value[8:0] > MaxTaps;
+      RegSlewLimit: return value[21:0] > 3_518_437;
       default: begin
-        if (word >= RegGroupDelayBase) return strb[2:0] != 3'b111;
+        if (word >= RegGroupDelayBase) return strb[2:0] != 3'b111 || value[23:0] > 24'h07_ffff;
         return 1'b0;
       end
     endcase
@@ -459,9 +493,13 @@ module tb_btm_regs;
     overrun           = '0;
     gd_manual_en      = 1'b0;
     framer_generation = 1'b0;
+    step              = 1'b0;
+    lock_lost         = 1'b0;
+    local_run         = 1'b0;
     for (int c = 0; c < NumChannels; c++) begin
-      gd_shadow[c] = '0;
-      gd_active[c] = '0;
+      gd_shadow[c]   = '0;
+      gd_active[c]   = '0;
+      gd_previous[c] = '0;
     end
     repeat (3) @(negedge clk);
     rst_ni = 1'b1;
@@ -537,7 +575,7 @@ module tb_btm_regs;
     idle(1);
     check(coef_seen.size() == first + words.size(), "coefficient writes seen");
     for (int i = 0; i < words.size() && first + i < coef_seen.size(); i++) begin
-      check(coef_seen[first+i] == {target, 8'(i), words[i][23:0]}, $sformatf(
+      check(coef_seen[first+i] == {target, 13'(i), words[i][23:0]}, $sformatf(
             "coefficient write %0d: %h", i, coef_seen[first+i]));
     end
     rd_expect(RegCoefAddr, words.size(), "after load");
@@ -661,6 +699,7 @@ module tb_btm_regs;
 
   logic [23:0] gd_shadow[NumChannels];
   logic [23:0] gd_active[NumChannels];
+  logic [23:0] gd_previous[NumChannels];
   logic [23:0] gd_expected_s1;
   logic [23:0] gd_expected_s2;
   logic gd_valid_s1 = 1'b0;
@@ -668,12 +707,21 @@ module tb_btm_regs;
   bit gd_random_reads = 1'b0;
   int gd_engine_reads = 0;
 
+  int gd_other_reads = 0;
+  int gd_other_differs = 0;
+
+  // the apply is seen through epoch_o, high in the first cycle of the new configuration; a read
+  // of the other generation returns the value active before the last apply, or the active value
+  // once the channel has been written since
   always @(posedge clk) begin
     if (!rst_ni) begin
       gd_valid_s1 <= 1'b0;
       gd_valid_s2 <= 1'b0;
     end else begin
-      if (epoch) gd_active = gd_shadow;
+      if (epoch) begin
+        gd_previous = gd_active;
+        gd_active   = gd_shadow;
+      end
       if (gd_valid_s2) begin
         check(group_delay_rd_data == gd_expected_s2, $sformatf(
               "group delay engine read %06h, expected %06h", group_delay_rd_data, gd_expected_s2));
@@ -682,22 +730,41 @@ module tb_btm_regs;
       gd_valid_s2 = gd_valid_s1;
       gd_expected_s2 = gd_expected_s1;
       gd_valid_s1 = group_delay_rd_en;
-      gd_expected_s1 = gd_active[group_delay_rd_channel];
+      if (group_delay_rd_generation == cfg.generation) begin
+        gd_expected_s1 = gd_active[group_delay_rd_channel];
+      end else begin
+        gd_expected_s1 = gd_previous[group_delay_rd_channel];
+        if (group_delay_rd_en) begin
+          gd_other_reads++;
+          if (gd_previous[group_delay_rd_channel] != gd_active[group_delay_rd_channel]) begin
+            gd_other_differs++;
+          end
+        end
+      end
+      if (psel && penable && pready && pwrite && !pslverr &&
+          paddr >= RegGroupDelayBase && paddr < RegGroupDelayBase + 12'(4 * NumChannels)) begin
+        gd_shadow[paddr[8:2]]   = pwdata[23:0];
+        gd_previous[paddr[8:2]] = gd_active[paddr[8:2]];
+      end
     end
   end
 
   logic gd_manual_en = 1'b0;
   logic [6:0] gd_manual_channel = '0;
+  logic gd_manual_generation = 1'b0;
   logic gd_random_en = 1'b0;
   logic [6:0] gd_random_channel = '0;
+  logic gd_random_generation = 1'b0;
 
   always @(posedge clk) begin
-    gd_random_en      <= 1'($urandom);
-    gd_random_channel <= 7'($urandom_range(0, NumChannels - 1));
+    gd_random_en         <= 1'($urandom);
+    gd_random_channel    <= 7'($urandom_range(0, NumChannels - 1));
+    gd_random_generation <= 1'($urandom);
   end
 
   assign group_delay_rd_en = gd_random_reads ? gd_random_en : gd_manual_en;
   assign group_delay_rd_channel = gd_random_reads ? gd_random_channel : gd_manual_channel;
+  assign group_delay_rd_generation = gd_random_reads ? gd_random_generation : gd_manual_generation;
 
   task automatic gd_write(input int unsigned channel, input logic [23:0] value);
     wr(RegGroupDelayBase + 12'(4 * channel), {8'($urandom), value});
@@ -880,6 +947,7 @@ module tb_btm_regs;
     wr(RegCtrl, 32'h1);
     send_pulse(32'd10);
     gd_write(0, 24'h00_0001);
+    gd_manual_generation = cfg.generation;
     fork
       apb(1'b0, RegGroupDelayBase + 12'd8, '0, '0, data, error, waits, aborted);
       begin
@@ -981,8 +1049,22 @@ module tb_btm_regs;
     rd_expect(RegBank0Cfg, 64, "bank 0 kept");
     rd_expect(RegBank1Cfg, 32'(MaxTaps) | 32'h1_0000, "bank 1 written");
     wr_refused(RegGroupDelayBase, 32'h00ff_ffff, 4'b0011);
-    wr(RegGroupDelayBase, 32'hff12_3456, 4'b0111);
-    rd_expect(RegGroupDelayBase, 32'h0012_3456, "group delay");
+    wr_refused(RegGroupDelayBase, 32'h0008_0000);
+    wr_refused(RegGroupDelayBase, 32'h00ff_ffff);
+    wr(RegGroupDelayBase, 32'hff07_3456, 4'b0111);
+    rd_expect(RegGroupDelayBase, 32'h0007_3456, "group delay");
+    wr(RegGroupDelayBase, 32'h0007_ffff);
+    rd_expect(RegGroupDelayBase, 32'h0007_ffff, "largest group delay");
+
+    // servo settings
+    wr_refused(RegSlewLimit, 32'd3_518_438);
+    wr_refused(RegSlewLimit, 32'h003f_ffff);
+    wr_refused(RegSlewLimit, 32'h0036_0000, 4'b0100);
+    rd_expect(RegSlewLimit, 3_518_437, "slew limit kept");
+    wr(RegSlewLimit, 32'hffc0_0000);
+    rd_expect(RegSlewLimit, 0, "slew limit above its field");
+    wr(RegSlewLimit, 32'd3_518_437);
+    check(servo_cfg.slew_limit == 22'd3_518_437, "servo_cfg_o slew limit");
 
     // coefficient port
     wr_refused(RegCoefData, 32'h1);
@@ -1098,8 +1180,9 @@ module tb_btm_regs;
     wait_group_delay_init();
     model_cfg_reset();
     for (int c = 0; c < NumChannels; c++) begin
-      gd_shadow[c] = '0;
-      gd_active[c] = '0;
+      gd_shadow[c]   = '0;
+      gd_active[c]   = '0;
+      gd_previous[c] = '0;
     end
     gd_random_reads = 1'b1;
 
@@ -1141,8 +1224,8 @@ module tb_btm_regs;
     // start with bank 0, then the transition refuses another apply
     load_bank(1'b0, 1'b0, 64);
     load_bank(1'b1, 1'b1, MaxTaps);
-    gd_write(0, 24'h10_0000);
-    gd_write(NumChannels - 1, 24'h20_0000);
+    gd_write(0, 24'h01_0000);
+    gd_write(NumChannels - 1, 24'h02_0000);
     write_shadow(1'b1, 3'd1, 1'b0, 9'd100, 10'd10);
     apply_at(32'd80, 1'b1);
     model_apply(1'b1, 3'd1, 1'b0, 9'd100, 10'd10, 32'd80);
@@ -1162,7 +1245,7 @@ module tb_btm_regs;
           "transition over: bank 0 and prototype protected");
 
     // change to bank 1: both banks protected until the framer follows
-    gd_write(0, 24'h30_0000);
+    gd_write(0, 24'h03_0000);
     apply_at(32'd100, 1'b1);
     model_apply(1'b1, 3'd0, 1'b1, 9'd100, 10'd10, 32'd100);
     check_cfg("bank change");
@@ -1223,8 +1306,8 @@ module tb_btm_regs;
     // a group delay write with the apply is part of it
     wr(RegApplyLabel, 32'd150);
     wr(RegCtrl, 32'h1);
-    gd_shadow[1] = 24'h44_4444;
-    wr_with_pulse(RegGroupDelayBase + 12'd4, 32'h0044_4444, 32'd150);
+    gd_shadow[1] = 24'h04_4444;
+    wr_with_pulse(RegGroupDelayBase + 12'd4, 32'h0004_4444, 32'd150);
     idle(2);
     model_apply(1'b1, 3'd0, 1'b1, 9'd44, 10'd10, 32'd150);
     check_cfg("group delay write with the apply");
@@ -1275,7 +1358,7 @@ module tb_btm_regs;
     logic [31:0] data;
     logic [31:0] status;
     wait_group_delay_init();
-    wr(RegIrqEnable, 32'hfff);
+    wr(RegIrqEnable, 32'h1fff);
 
     // every source sets its bit and the line follows
     glitch = 1'b1;
@@ -1292,8 +1375,12 @@ module tb_btm_regs;
         pair_fallback      = 1'b1;
         gap                = 1'b1;
         record             = 1'b1;
-        overrun            = 7'b100_0001;
+        step               = 1'b1;
+        lock_lost          = 1'b1;
+        overrun            = 9'b1_0000_0001;
         idle(1);
+        step           = 1'b0;
+        lock_lost      = 1'b0;
         missed         = 1'b0;
         holdover_enter = 1'b0;
         instability    = 1'b0;
@@ -1304,8 +1391,8 @@ module tb_btm_regs;
       end
       send_pulse(32'h55);
     join
-    rd_expect(RegIrqStatus, 32'h0000_0f71, "every source");
-    rd_expect(RegErrorInfo, 32'h0000_0041, "sticky overrun bits");
+    rd_expect(RegIrqStatus, 32'h0000_1ff1, "every source");
+    rd_expect(RegErrorInfo, 32'h0000_0101, "sticky overrun bits");
     rd_expect(RegInstabilityLast, NumStreams - 1, "instability stream");
     rd_expect(RegLastLabel, 32'h55, "last label");
     rd_expect(RegGlitchCount, 1, "glitches");
@@ -1316,11 +1403,34 @@ module tb_btm_regs;
 
     // write one to clear, with a new event in the same cycle keeping its bit
     wr(RegIrqStatus, 32'h0000_0001, 4'b0010);
-    rd_expect(RegIrqStatus, 32'h0000_0f71, "clear needs its byte strobe");
+    rd_expect(RegIrqStatus, 32'h0000_1ff1, "clear needs its byte strobe");
     wr(RegErrorInfo, 32'h1);
-    rd_expect(RegErrorInfo, 32'h0000_0040, "overrun bit cleared");
+    rd_expect(RegErrorInfo, 32'h0000_0100, "overrun bit cleared");
+    wr(RegErrorInfo, 32'h100, 4'b0001);
+    rd_expect(RegErrorInfo, 32'h0000_0100, "bit 8 needs byte lane 1");
+    wr(RegErrorInfo, 32'h100);
+    rd_expect(RegErrorInfo, 32'h0, "bit 8 cleared");
+    wr(RegIrqStatus, 32'h1080);
+    rd_expect(RegIrqStatus, 32'h0000_0f71, "STEP and LOCK_LOST cleared");
+
+    // each new source alone, with the line
+    wr(RegIrqStatus, 32'h1fff);
+    wr(RegIrqEnable, 32'h1000);
+    step = 1'b1;
+    idle(1);
+    step = 1'b0;
+    idle(2);
+    check(!irq, "STEP masked");
+    rd_expect(RegIrqStatus, 32'h0000_0080, "STEP alone");
+    lock_lost = 1'b1;
+    idle(1);
+    lock_lost = 1'b0;
+    idle(1);
+    check(irq, "LOCK_LOST raises the line");
+    rd_expect(RegIrqStatus, 32'h0000_1080, "LOCK_LOST alone");
+    wr(RegIrqEnable, 32'h1fff);
     fork
-      wr(RegIrqStatus, 32'hfff);
+      wr(RegIrqStatus, 32'h1fff);
       begin
         idle(1);
         glitch = 1'b1;
@@ -1329,7 +1439,17 @@ module tb_btm_regs;
       end
     join
     rd_expect(RegIrqStatus, 32'h0000_0010, "event kept through the clear");
-    wr(RegIrqStatus, 32'hfff);
+    fork
+      wr(RegIrqStatus, 32'h1fff);
+      begin
+        idle(1);
+        lock_lost = 1'b1;
+        idle(1);
+        lock_lost = 1'b0;
+      end
+    join
+    rd_expect(RegIrqStatus, 32'h0000_1000, "LOCK_LOST kept through the clear");
+    wr(RegIrqStatus, 32'h1fff);
     idle(1);
     check(!irq, "irq_o after clear");
 
@@ -1400,6 +1520,10 @@ module tb_btm_regs;
     tracking = 1'b1;
     holdover = 1'b1;
     rd_expect(RegTimeStatus, 32'h3, "time status");
+    servo_status.mode   = ServoHoldover;
+    servo_status.locked = 1'b1;
+    rd_expect(RegTimeStatus, 32'h37, "time status with the servo");
+    servo_status = '0;
     framer_generation = 1'b1;
     rd(RegStatus, status);
     check(status[9], "framer generation in STATUS");
@@ -1432,7 +1556,7 @@ module tb_btm_regs;
     check_reset_values();
 
     // during a waited group delay read, with the engine on the same half
-    wr(RegGroupDelayBase, 32'h0012_0000);
+    wr(RegGroupDelayBase, 32'h0002_0000);
     fork
       apb(1'b0, RegGroupDelayBase + 12'd4, '0, '0, data, error, waits, aborted);
       begin
@@ -1474,6 +1598,252 @@ module tb_btm_regs;
     abort_on_reset = 1'b0;
   endtask
 
+
+  // servo settings and readouts
+  task automatic test_servo();
+    logic [31:0] data;
+    logic [11:0] settings[12];
+    int refused_count = 0;
+    wait_group_delay_init();
+    settings = '{
+        RegGainTrackPhase,
+        RegGainTrackFreq,
+        RegGainTrackDrift,
+        RegGainAcqPhase,
+        RegGainAcqFreq,
+        RegGainAcqDrift,
+        RegSettleLimit,
+        RegSettleCount,
+        RegStepThreshold,
+        RegSlewRate,
+        RegSlewLimit,
+        RegBiasLimit
+    };
+
+    // defaults on the port, as given in ns and ns/s by the register map
+    check(
+        servo_cfg.track_phase == {6'd18, 16'd28836} &&
+          servo_cfg.track_freq == {6'd37, 16'd51957} &&
+          servo_cfg.track_drift == {6'd42, 16'd45740} &&
+          servo_cfg.acq_phase == {6'd16, 16'd32768} &&
+          servo_cfg.acq_freq == {6'd32, 16'd32768} &&
+          servo_cfg.acq_drift == {6'd35, 16'd32768},
+        "servo gains after reset");
+    check(
+        servo_cfg.settle_limit == 32'd87_960_930 && servo_cfg.settle_count == 8'd16 &&
+          servo_cfg.step_threshold == 32'd671_089 && servo_cfg.slew_rate == 32'd7_036_874 &&
+          servo_cfg.slew_limit == 22'd3_518_437 && servo_cfg.bias_limit == 32'd6_596_820,
+        "servo limits after reset");
+
+    // every register reaches its field of the port in the cycle after the access
+    repeat (200) begin
+      int unsigned pick;
+      logic [31:0] value;
+      logic [31:0] expected;
+      logic [3:0] strb;
+      logic [31:0] mask;
+      reg_info_t r;
+      bit error;
+      bit refused;
+      pick  = $urandom_range(0, 11);
+      value = $urandom;
+      strb  = ($urandom_range(0, 1) == 0) ? 4'hf : 4'($urandom);
+      r     = info(settings[pick]);
+      rd(settings[pick], data);
+      mask = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+      expected = ((data & ~mask) | (value & mask)) & r.mask;
+      refused = (strb != 0) && refused_value(settings[pick], expected, strb);
+      write_status(settings[pick], value, strb, error);
+      check(error == refused, $sformatf("servo write %03h error %0d", settings[pick], error));
+      if (refused) refused_count++;
+      if (refused || strb == 0) expected = data;
+      case (settings[pick])
+        RegGainTrackPhase: check(32'(servo_cfg.track_phase) == expected, "track phase gain");
+        RegGainTrackFreq: check(32'(servo_cfg.track_freq) == expected, "track frequency gain");
+        RegGainTrackDrift: check(32'(servo_cfg.track_drift) == expected, "track drift gain");
+        RegGainAcqPhase: check(32'(servo_cfg.acq_phase) == expected, "acquire phase gain");
+        RegGainAcqFreq: check(32'(servo_cfg.acq_freq) == expected, "acquire frequency gain");
+        RegGainAcqDrift: check(32'(servo_cfg.acq_drift) == expected, "acquire drift gain");
+        RegSettleLimit: check(servo_cfg.settle_limit == expected, "settle limit");
+        RegSettleCount: check(32'(servo_cfg.settle_count) == expected, "settle count");
+        RegStepThreshold: check(servo_cfg.step_threshold == expected, "step threshold");
+        RegSlewRate: check(servo_cfg.slew_rate == expected, "slew rate");
+        RegSlewLimit: check(32'(servo_cfg.slew_limit) == expected, "slew limit");
+        default: check(servo_cfg.bias_limit == expected, "bias limit");
+      endcase
+      rd_expect(settings[pick], expected, "servo register");
+    end
+
+    check(refused_count > 0, "random servo writes include refused slew limits");
+
+    // a slew limit just above and at the largest value
+    wr_refused(RegSlewLimit, 32'd3_518_438);
+    wr(RegSlewLimit, 32'd3_518_437);
+    check(servo_cfg.slew_limit == 22'd3_518_437, "largest slew limit");
+
+    // readouts follow the servo's status in the cycle they are read
+    repeat (50) begin
+      servo_status.phase_error    = $urandom;
+      servo_status.freq_error     = $urandom;
+      servo_status.drift          = $urandom;
+      servo_status.slew_remaining = $urandom;
+      servo_status.mode           = servo_mode_e'($urandom_range(0, 3));
+      servo_status.locked         = 1'($urandom);
+      servo_status.slewing        = 1'($urandom);
+      tracking                    = 1'($urandom);
+      holdover                    = 1'($urandom);
+      local_start                 = $urandom;
+      rd_expect(RegPhaseError, servo_status.phase_error, "PHASE_ERROR");
+      rd_expect(RegFreqError, servo_status.freq_error, "FREQ_ERROR");
+      rd_expect(RegDrift, servo_status.drift, "DRIFT");
+      rd_expect(RegSlewRemaining, servo_status.slew_remaining, "SLEW_REMAINING");
+      rd_expect(RegLocalStart, local_start, "LOCAL_START");
+      rd_expect(RegTimeStatus, {
+                26'd0,
+                2'(servo_status.mode),
+                servo_status.slewing,
+                servo_status.locked,
+                holdover,
+                tracking
+                }, "TIME_STATUS");
+    end
+    wr_refused(RegPhaseError, 32'h1);
+    wr_refused(RegLocalStart, 32'h1);
+    wr_refused(RegSlewRemaining, 32'h1);
+    servo_status = '0;
+    tracking     = 1'b0;
+    holdover     = 1'b0;
+    local_start  = '0;
+  endtask
+
+  // engine reads of both generations around applies, writes and refusals
+  task automatic test_group_delay();
+    logic [31:0] status;
+    wait_group_delay_init();
+    gd_random_reads = 1'b1;
+
+    // first apply while stopped: the old generation reads the cleared table
+    for (int c = 0; c < NumChannels; c++) gd_write(c, 24'h01_0000 + 24'(c));
+    write_shadow(1'b0, 3'd0, 1'b0, 9'd200, 10'd1000);
+    apply_at(32'd20, 1'b1);
+    idle(20);
+
+    // change the odd channels only: the even ones read the same in both generations
+    for (int c = 1; c < NumChannels; c += 2) gd_write(c, 24'h02_0000 + 24'(c));
+    apply_at(32'd30, 1'b1);
+    idle(20);
+
+    // a write after the apply: both generations read the active value of that channel
+    gd_write(0, 24'h03_0000);
+    idle(10);
+    gd_write(0, 24'h07_ffff);
+    idle(10);
+
+    // largest value and refusals
+    wr_refused(RegGroupDelayBase + 12'(4 * (NumChannels - 1)), 32'h0008_0000);
+    rd_expect(RegGroupDelayBase + 12'(4 * (NumChannels - 1)), 32'(gd_shadow[NumChannels-1]),
+              "refused value kept");
+
+    // start: the transition refuses writes until the framer follows
+    load_bank(1'b0, 1'b0, 64);
+    for (int c = 0; c < NumChannels; c++) gd_write(c, 24'h04_0000 + 24'(c));
+    write_shadow(1'b1, 3'd0, 1'b0, 9'd200, 10'd1000);
+    apply_at(32'd40, 1'b1);
+    local_run = 1'b1;
+    rd(RegStatus, status);
+    check(status[StatusTransition], "transition after the start");
+    wr_refused(RegGroupDelayBase, 32'h0000_0005);
+    rd_expect(RegGroupDelayBase, 32'h0004_0000, "write in transition refused");
+    idle(20);
+    framer_follow();
+    gd_write(0, 24'h05_0000);
+    idle(10);
+
+    // a running change of channel 1, and the old generation still reading during the transition
+    gd_write(1, 24'h06_0001);
+    apply_at(32'd50, 1'b1);
+    wr_refused(RegGroupDelayBase + 12'd4, 32'h0000_0007);
+    idle(30);
+    framer_follow();
+
+    // stop: the old generation runs on while the local stages run
+    write_shadow(1'b0, 3'd0, 1'b0, 9'd200, 10'd1000);
+    gd_write(1, 24'h06_1111);
+    apply_at(32'd60, 1'b1);
+    rd(RegStatus, status);
+    check(
+        status[StatusTransition] && status[StatusPrototypeProtected] &&
+          status[StatusProtected+:2] == 2'b01,
+        $sformatf("stop tail status %08h", status));
+    wr_refused(RegGroupDelayBase + 12'd4, 32'h0000_0008);
+    apply_at(32'd61, 1'b0, ReasonTransition);
+    idle(20);
+    local_run = 1'b0;
+    idle(1);
+    rd(RegStatus, status);
+    check(!status[StatusTransition] && status[StatusProtected+:3] == 3'b000, $sformatf(
+          "after the stop tail, status %08h", status));
+    gd_write(1, 24'h00_0009);
+    idle(20);
+
+    gd_random_reads = 1'b0;
+    gd_manual_en = 1'b0;
+    idle(4);
+    $display(
+        "group delay: %0d engine reads, %0d of the other generation, %0d with a previous value",
+        gd_engine_reads, gd_other_reads, gd_other_differs);
+    check(gd_other_reads > 100 && gd_other_differs > 20, "other generation reads covered");
+  endtask
+
+  // the prototype stays protected while the local stages run after a stop
+  task automatic test_prototype();
+    logic [31:0] words  [$];
+    logic [31:0] status;
+    wait_group_delay_init();
+
+    // prototype load through the whole 13-bit index
+    random_words(words, 8192);
+    load(2'd2, words, 1'b1, 1'b1);
+    check(coef_seen[coef_seen.size()-1].addr == 13'd8191, "last prototype index");
+
+    // RUN active
+    load_bank(1'b1, 1'b1, 64);
+    write_shadow(1'b1, 3'd0, 1'b1, 9'd200, 10'd1000);
+    apply_at(32'd10, 1'b1);
+    local_run = 1'b1;
+    framer_follow();
+    rd(RegStatus, status);
+    check(status[StatusPrototypeProtected], "prototype protected while running");
+    wr_refused(RegCoefSelect, 32'd2);
+
+    // stop: still protected until the local stages halt
+    write_shadow(1'b0, 3'd0, 1'b1, 9'd200, 10'd1000);
+    apply_at(32'd11, 1'b1);
+    rd(RegStatus, status);
+    check(status[StatusPrototypeProtected] && status[StatusTransition], $sformatf(
+          "prototype protected in the stop tail, status %08h", status));
+    wr_refused(RegCoefSelect, 32'd2);
+    wr_refused(RegCoefData, 32'h1);
+    wr_refused(RegCoefCheck, 32'h1);
+    local_run = 1'b0;
+    idle(1);
+    rd(RegStatus, status);
+    check(!status[StatusPrototypeProtected], "prototype free after the stop tail");
+    wr(RegCoefSelect, 32'd2);
+    wr(RegCoefData, 32'h1);
+
+    // a selected prototype load is refused once the local stages run without RUN
+    local_run = 1'b1;
+    idle(1);
+    wr_refused(RegCoefData, 32'h2);
+    wr_refused(RegCoefCheck, 32'h1);
+    rd_expect(RegCoefAddr, 1, "prototype load held");
+    local_run = 1'b0;
+    idle(1);
+    wr(RegCoefData, 32'h2);
+    rd_expect(RegCoefAddr, 2, "prototype load continues");
+  endtask
+
   initial begin
     rst_ni             = 1'b0;
     psel               = 1'b0;
@@ -1499,6 +1869,11 @@ module tb_btm_regs;
     record             = 1'b0;
     framer_generation  = 1'b0;
     overrun            = '0;
+    servo_status       = '0;
+    step               = 1'b0;
+    lock_lost          = 1'b0;
+    local_start        = '0;
+    local_run          = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "reset_values";
     void'($value$plusargs("cycles=%d", watchdog_cycles));
     void'($urandom(32'd1));
@@ -1513,6 +1888,9 @@ module tb_btm_regs;
       "apply": test_apply();
       "irq": test_irq();
       "reset_traffic": test_reset_traffic();
+      "servo": test_servo();
+      "group_delay": test_group_delay();
+      "prototype": test_prototype();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     idle(4);

@@ -8,13 +8,17 @@ regs_coef_CYCLES := 40000
 regs_apply_CYCLES := 3000
 regs_irq_CYCLES := 1000
 regs_reset_traffic_CYCLES := 13000
+regs_servo_CYCLES := 8000
+regs_group_delay_CYCLES := 8000
+regs_prototype_CYCLES := 60000
 
 REGS_SRC := rtl/btm_pkg.sv rtl/btm_ram_core.sv rtl/btm_ram_1r1w.sv rtl/btm_regs_crc.sv \
 	rtl/btm_regs_apb.sv rtl/btm_regs_counter.sv rtl/btm_regs_events.sv rtl/btm_regs_apply.sv \
 	rtl/btm_regs_coef.sv rtl/btm_regs_group_delay.sv rtl/btm_regs.sv \
 	dv/checkers/btm_apb_chk.sv dv/checkers/btm_regs_chk.sv dv/unit/regs/tb_btm_regs.sv
 
-REGS_TESTS := reset_values apb_protocol apb_random pslverr coef apply irq reset_traffic
+REGS_TESTS := reset_values apb_protocol apb_random pslverr coef apply irq reset_traffic servo \
+	group_delay prototype
 
 define regs_test
 TESTS += regs_$(1)
@@ -35,5 +39,5 @@ regs_small_$(1)_BUILD := regs_c3
 regs_small_$(1)_PARAMS := -GNumChannels=3 -GNumModulators=1 -GMaxTaps=64
 regs_small_$(1)_ARGS := +test=$(1) +cycles=$$(regs_$(1)_CYCLES)
 endef
-$(foreach t,reset_values apb_random pslverr apply,$(eval $(call regs_small_test,$(t))))
+$(foreach t,reset_values apb_random pslverr apply group_delay,$(eval $(call regs_small_test,$(t))))
 
