@@ -1,14 +1,16 @@
 #ifndef BTM_REGS_H
 #define BTM_REGS_H
 
+#include <stdint.h>
+
 /*
  * Applying a configuration
  *   Write the SH_* registers and GROUP_DELAY[c], write the label of the target pulse to
  *   APPLY_LABEL, then set BTM_CTRL_APPLY_ARM. At the pulse with that label the whole shadow set
  *   becomes active at once and APPLY_DONE is raised, or the apply is refused, CONFIG_ERROR is
  *   raised and BTM_STATUS_REFUSED_* tell why. A pulse past the label also refuses. Either way the
- *   arm is cleared. After a start or a bank change, wait until BTM_STATUS_TRANSITION is clear
- *   before the next apply or a load of the previous bank.
+ *   arm is cleared. After a start, a bank change or a stop, wait until BTM_STATUS_TRANSITION
+ *   is clear before the next apply, a GROUP_DELAY write or a load of the previous bank.
  *
  * Loading coefficients
  *   For a bank write BANKn_CFG first. Write COEF_SELECT, then every coefficient to COEF_DATA with
@@ -45,6 +47,11 @@
 #define BTM_REG_GLITCH_COUNT         0x060u
 #define BTM_REG_MISSED_COUNT         0x064u
 #define BTM_REG_TIME_STATUS          0x068u
+#define BTM_REG_LOCAL_START          0x06Cu
+#define BTM_REG_PHASE_ERROR          0x070u
+#define BTM_REG_FREQ_ERROR           0x074u
+#define BTM_REG_DRIFT                0x078u
+#define BTM_REG_SLEW_REMAINING       0x07Cu
 #define BTM_REG_CAPTURE              0x080u
 #define BTM_REG_INST_RUN_LIMIT       0x084u
 #define BTM_REG_INST_DENSITY_WINDOW  0x088u
@@ -74,6 +81,18 @@
 #define BTM_REG_CONFIG_ERROR_COUNT   0x144u
 #define BTM_REG_RECORD_COUNT         0x148u
 #define BTM_REG_COUNTER_CLEAR        0x14Cu
+#define BTM_REG_GAIN_TRACK_PHASE     0x180u
+#define BTM_REG_GAIN_TRACK_FREQ      0x184u
+#define BTM_REG_GAIN_TRACK_DRIFT     0x188u
+#define BTM_REG_GAIN_ACQ_PHASE       0x18Cu
+#define BTM_REG_GAIN_ACQ_FREQ        0x190u
+#define BTM_REG_GAIN_ACQ_DRIFT       0x194u
+#define BTM_REG_SETTLE_LIMIT         0x198u
+#define BTM_REG_SETTLE_COUNT         0x19Cu
+#define BTM_REG_STEP_THRESHOLD       0x1A0u
+#define BTM_REG_SLEW_RATE            0x1A4u
+#define BTM_REG_SLEW_LIMIT           0x1A8u
+#define BTM_REG_BIAS_LIMIT           0x1ACu
 #define BTM_REG_GROUP_DELAY(c)       (0x400u + 4u * (c))
 
 #define BTM_ID_VALUE                 0x42544D01u
@@ -141,7 +160,8 @@
 #define BTM_IRQ_PAIR_FALLBACK        (1u << 9)
 #define BTM_IRQ_GAP                  (1u << 10)
 #define BTM_IRQ_INTERNAL_ERROR       (1u << 11)
-#define BTM_IRQ_ALL                  0x00000FFFu
+#define BTM_IRQ_LOCK_LOST            (1u << 12)
+#define BTM_IRQ_ALL                  0x00001FFFu
 
 /* ERROR_INFO, one sticky bit per unit */
 #define BTM_ERROR_MODIF              (1u << 0)
@@ -151,12 +171,64 @@
 #define BTM_ERROR_PAIR               (1u << 4)
 #define BTM_ERROR_FINAL              (1u << 5)
 #define BTM_ERROR_FRAMER             (1u << 6)
+#define BTM_ERROR_RESAMPLER          (1u << 7)
+#define BTM_ERROR_TOKEN              (1u << 8)
+#define BTM_ERROR_ALL                0x000001FFu
 
 /* TIME_STATUS */
 #define BTM_TIME_TRACKING            (1u << 0)
 #define BTM_TIME_HOLDOVER            (1u << 1)
 #define BTM_TIME_LOCKED              (1u << 2)
 #define BTM_TIME_SLEWING             (1u << 3)
+#define BTM_TIME_MODE_SHIFT          4
+#define BTM_TIME_MODE_MASK           0x00000030u
+#define BTM_TIME_MODE_IDLE           0u
+#define BTM_TIME_MODE_ACQUIRE        1u
+#define BTM_TIME_MODE_TRACK          2u
+#define BTM_TIME_MODE_HOLDOVER       3u
+
+/*
+ * Servo readouts, signed two's complement, saturated by the servo. A modulator period is
+ * 976.5625 ns and a base tick 62.5 us.
+ *   PHASE_ERROR     2^-24 periods (about 58.2 fs)
+ *   FREQ_ERROR      tick length minus 64 periods, 2^-36 periods per base tick, so the
+ *                   oscillator's relative error is FREQ_ERROR x 2^-42
+ *   DRIFT           2^-48 periods per base tick, per pulse interval
+ *   SLEW_REMAINING  2^-24 periods
+ */
+#define BTM_PHASE_ERROR_FRACTION_BITS     24
+#define BTM_FREQ_ERROR_RELATIVE_BITS      42
+#define BTM_DRIFT_FRACTION_BITS           48
+#define BTM_SLEW_REMAINING_FRACTION_BITS  24
+
+/* servo settings: a gain is mantissa x 2^-shift */
+#define BTM_GAIN_MANTISSA_SHIFT      0
+#define BTM_GAIN_MANTISSA_MASK       0x0000FFFFu
+#define BTM_GAIN_SHIFT_SHIFT         16
+#define BTM_GAIN_SHIFT_MASK          0x003F0000u
+#define BTM_GAIN(mantissa, shift)    (((uint32_t)(shift) << 16) | (uint32_t)(mantissa))
+#define BTM_SETTLE_COUNT_MASK        0x000000FFu
+#define BTM_SLEW_LIMIT_MASK          0x003FFFFFu
+#define BTM_SLEW_LIMIT_MAX           3518437u
+#define BTM_SETTLE_LIMIT_FRACTION_BITS   32
+#define BTM_STEP_THRESHOLD_FRACTION_BITS 16
+#define BTM_SLEW_RATE_FRACTION_BITS      40
+#define BTM_SLEW_LIMIT_FRACTION_BITS     32
+#define BTM_BIAS_LIMIT_FRACTION_BITS     32
+
+/* servo defaults, for 1 s pulses */
+#define BTM_DEFAULT_GAIN_TRACK_PHASE BTM_GAIN(28836u, 18u)
+#define BTM_DEFAULT_GAIN_TRACK_FREQ  BTM_GAIN(51957u, 37u)
+#define BTM_DEFAULT_GAIN_TRACK_DRIFT BTM_GAIN(45740u, 42u)
+#define BTM_DEFAULT_GAIN_ACQ_PHASE   BTM_GAIN(32768u, 16u)
+#define BTM_DEFAULT_GAIN_ACQ_FREQ    BTM_GAIN(32768u, 32u)
+#define BTM_DEFAULT_GAIN_ACQ_DRIFT   BTM_GAIN(32768u, 35u)
+#define BTM_DEFAULT_SETTLE_LIMIT     87960930u /* 20 ns */
+#define BTM_DEFAULT_SETTLE_COUNT     16u
+#define BTM_DEFAULT_STEP_THRESHOLD   671089u   /* 10 us */
+#define BTM_DEFAULT_SLEW_RATE        7036874u  /* 100 ns/s */
+#define BTM_DEFAULT_SLEW_LIMIT       3518437u  /* 0.8 ns */
+#define BTM_DEFAULT_BIAS_LIMIT       6596820u  /* 1.5 ns */
 
 /* CAPTURE */
 #define BTM_CAPTURE_A_SHIFT          0
@@ -198,12 +270,14 @@
 #define BTM_COEF_ADDR_MASK           0x00003FFFu
 #define BTM_COEF_CHECK_GO            (1u << 0)
 #define BTM_PROTOTYPE_WORDS          8192u
+#define BTM_COEF_PORT_ADDR_BITS      13
 
 /* COUNTER_CLEAR */
 #define BTM_COUNTER_CLEAR_ALL        (1u << 0)
 
 /* GROUP_DELAY[c] */
 #define BTM_GROUP_DELAY_MASK         0x00FFFFFFu
+#define BTM_GROUP_DELAY_MAX          0x0007FFFFu
 #define BTM_GROUP_DELAY_FRACTION_BITS 16
 
 #endif

@@ -33,6 +33,13 @@ module btm_regs_fv
     input logic [OverrunCount-1:0] overrun,
     input logic                    group_delay_rd_en,
     input logic [             6:0] group_delay_rd_channel,
+    input logic                    group_delay_rd_generation,
+
+    input servo_status_t        servo_status,
+    input logic                 step,
+    input logic                 lock_lost,
+    input logic          [31:0] local_start,
+    input logic                 local_run,
 
     // framer model: a record starts, with the generation of its first sample
     input logic framer_start,
@@ -62,58 +69,66 @@ module btm_regs_fv
   coef_write_t                    coef_write;
   logic                           framer_generation_q;
   logic         [GroupDelayW-1:0] group_delay_rd_data;
+  servo_cfg_t                     servo_cfg;
 
   btm_regs #(
       .NumChannels  (NumChannels),
       .NumModulators(NumModulators),
       .MaxTaps      (MaxTaps)
   ) u_dut (
-      .clk                     (clk),
-      .rst_ni                  (rst_ni),
-      .paddr_i                 (paddr),
-      .psel_i                  (psel),
-      .penable_i               (penable),
-      .pwrite_i                (pwrite),
-      .pwdata_i                (pwdata),
-      .pstrb_i                 (pstrb),
-      .pprot_i                 (pprot),
-      .pready_o                (pready),
-      .prdata_o                (prdata),
-      .pslverr_o               (pslverr),
-      .irq_o                   (irq),
-      .cycle_i                 (cycle),
-      .pulse_valid_i           (pulse_valid),
-      .pulse_i                 (pulse),
-      .glitch_i                (glitch),
-      .missed_i                (missed),
-      .holdover_i              (holdover),
-      .tracking_i              (tracking),
-      .holdover_enter_i        (holdover_enter),
-      .window_o                (window),
-      .miss_limit_o            (miss_limit),
-      .next_label_valid_o      (next_label_valid),
-      .next_label_o            (next_label),
-      .cfg_o                   (cfg),
-      .cfg_gen_o               (cfg_gen),
-      .epoch_o                 (epoch),
-      .bank_cfg_o              (bank_cfg),
-      .capture_cfg_o           (capture_cfg),
-      .inst_cfg_o              (inst_cfg),
-      .pair_cfg_o              (pair_cfg),
-      .reset_pulse_valid_o     (reset_pulse_valid),
-      .reset_pulse_stream_o    (reset_pulse_stream),
-      .coef_write_valid_o      (coef_write_valid),
-      .coef_write_o            (coef_write),
-      .instability_i           (instability),
-      .instability_stream_i    (instability_stream),
-      .pair_fallback_i         (pair_fallback),
-      .gap_i                   (gap),
-      .record_i                (record),
-      .framer_generation_i     (framer_generation_q),
-      .overrun_i               (overrun),
-      .group_delay_rd_en_i     (group_delay_rd_en),
-      .group_delay_rd_channel_i(group_delay_rd_channel),
-      .group_delay_rd_data_o   (group_delay_rd_data)
+      .clk                        (clk),
+      .rst_ni                     (rst_ni),
+      .paddr_i                    (paddr),
+      .psel_i                     (psel),
+      .penable_i                  (penable),
+      .pwrite_i                   (pwrite),
+      .pwdata_i                   (pwdata),
+      .pstrb_i                    (pstrb),
+      .pprot_i                    (pprot),
+      .pready_o                   (pready),
+      .prdata_o                   (prdata),
+      .pslverr_o                  (pslverr),
+      .irq_o                      (irq),
+      .cycle_i                    (cycle),
+      .pulse_valid_i              (pulse_valid),
+      .pulse_i                    (pulse),
+      .glitch_i                   (glitch),
+      .missed_i                   (missed),
+      .holdover_i                 (holdover),
+      .tracking_i                 (tracking),
+      .holdover_enter_i           (holdover_enter),
+      .servo_status_i             (servo_status),
+      .step_i                     (step),
+      .lock_lost_i                (lock_lost),
+      .local_start_i              (local_start),
+      .local_run_i                (local_run),
+      .window_o                   (window),
+      .miss_limit_o               (miss_limit),
+      .next_label_valid_o         (next_label_valid),
+      .next_label_o               (next_label),
+      .servo_cfg_o                (servo_cfg),
+      .cfg_o                      (cfg),
+      .cfg_gen_o                  (cfg_gen),
+      .epoch_o                    (epoch),
+      .bank_cfg_o                 (bank_cfg),
+      .capture_cfg_o              (capture_cfg),
+      .inst_cfg_o                 (inst_cfg),
+      .pair_cfg_o                 (pair_cfg),
+      .reset_pulse_valid_o        (reset_pulse_valid),
+      .reset_pulse_stream_o       (reset_pulse_stream),
+      .coef_write_valid_o         (coef_write_valid),
+      .coef_write_o               (coef_write),
+      .instability_i              (instability),
+      .instability_stream_i       (instability_stream),
+      .pair_fallback_i            (pair_fallback),
+      .gap_i                      (gap),
+      .record_i                   (record),
+      .framer_generation_i        (framer_generation_q),
+      .overrun_i                  (overrun),
+      .group_delay_rd_en_i        (group_delay_rd_en),
+      .group_delay_rd_channel_i   (group_delay_rd_channel),
+      .group_delay_rd_generation_i(group_delay_rd_generation),
+      .group_delay_rd_data_o      (group_delay_rd_data)
   );
 
   function automatic logic [31:0] merge_bytes(input logic [31:0] stored, input logic [31:0] data,
@@ -197,6 +212,7 @@ module btm_regs_fv
   logic [             1:0] bank_maybe_valid_q;
   logic [ GroupDelayW-1:0] delay_shadow_q     [NumChannels];
   logic [ GroupDelayW-1:0] delay_active_q     [NumChannels];
+  logic [ GroupDelayW-1:0] delay_previous_q   [NumChannels];
 
   logic                    shadow_run;
   logic [       RateW-1:0] shadow_rate;
@@ -209,6 +225,7 @@ module btm_regs_fv
   logic [             1:0] bank_maybe_valid;
   logic [ GroupDelayW-1:0] delay_shadow       [NumChannels];
   logic [ GroupDelayW-1:0] delay_active       [NumChannels];
+  logic [ GroupDelayW-1:0] delay_previous     [NumChannels];
   logic [            31:0] merged;
 
   always_comb begin
@@ -333,13 +350,18 @@ module btm_regs_fv
       protection[bank] = (cfg.run && cfg.bank == 1'(bank)) ||
           (in_flight && cfg_old.bank == 1'(bank));
     end
-    protection[2] = cfg.run;
+    protection[2] = cfg.run || local_run;
   end
 
-  // group delays as the engines must see them
+  // group delays as the engines must see them: the old generation reads the value active
+  // before the last apply until the channel is written again
   always_comb begin
-    delay_active = delay_active_q;
-    if (epoch) delay_active = delay_shadow_q;
+    delay_active   = delay_active_q;
+    delay_previous = delay_previous_q;
+    if (epoch) begin
+      delay_active   = delay_shadow_q;
+      delay_previous = delay_active_q;
+    end
   end
 
   logic                   delay_read_s1_q;
@@ -362,6 +384,7 @@ module btm_regs_fv
       bank_maybe_valid_q <= '0;
       delay_shadow_q     <= '{default: '0};
       delay_active_q     <= '{default: '0};
+      delay_previous_q   <= '{default: '0};
       in_flight_q        <= 1'b0;
       apply_match_q      <= 1'b0;
       apply_late_q       <= 1'b0;
@@ -382,22 +405,28 @@ module btm_regs_fv
       bank_maybe_valid_q <= bank_maybe_valid;
       delay_shadow_q     <= delay_shadow;
       delay_active_q     <= delay_active;
-      in_flight_q        <= in_flight;
-      apply_match_q      <= apply_match;
-      apply_late_q       <= apply_late;
-      refuse_rules_q     <= refuse_rules;
-      protection_q       <= protection;
-      delay_read_s1_q    <= group_delay_rd_en;
-      delay_read_s2_q    <= delay_read_s1_q;
+      delay_previous_q   <= delay_previous;
+      if (write_done && group_delay_addr) begin
+        delay_previous_q[group_delay_index] <= delay_active[group_delay_index];
+      end
+      in_flight_q     <= in_flight;
+      apply_match_q   <= apply_match;
+      apply_late_q    <= apply_late;
+      refuse_rules_q  <= refuse_rules;
+      protection_q    <= protection;
+      delay_read_s1_q <= group_delay_rd_en;
+      delay_read_s2_q <= delay_read_s1_q;
       if (psel && !penable) host_delay_read_q <= !pwrite && group_delay_addr;
     end
   end
 
   always_ff @(posedge clk) begin
-    cfg_q             <= cfg;
-    cfg_gen_q         <= cfg_gen;
-    pulse_label_q     <= pulse.label;
-    delay_expect_s1_q <= delay_active[GroupDelayIndexW'(group_delay_rd_channel)];
+    cfg_q <= cfg;
+    cfg_gen_q <= cfg_gen;
+    pulse_label_q <= pulse.label;
+    delay_expect_s1_q <= (group_delay_rd_generation == cfg.generation) ?
+        delay_active[GroupDelayIndexW'(group_delay_rd_channel)] :
+        delay_previous[GroupDelayIndexW'(group_delay_rd_channel)];
     delay_expect_s2_q <= delay_expect_s1_q;
     if (psel && !penable) host_delay_expect_q <= delay_shadow_q[group_delay_index];
   end
@@ -465,5 +494,11 @@ module btm_regs_fv
 
   cover_delay_applied :
   cover property (@(posedge clk) rst_ni && delay_read_s2_q && group_delay_rd_data != '0);
+
+  cover_delay_previous :
+  cover property (@(posedge clk) past_ok && group_delay_rd_en &&
+      group_delay_rd_generation != cfg.generation &&
+      delay_previous[GroupDelayIndexW'(group_delay_rd_channel)] !=
+      delay_active[GroupDelayIndexW'(group_delay_rd_channel)]);
 
 endmodule
