@@ -6,7 +6,7 @@ module btm_framer
     input  logic                   clk,
     input  logic                   rst_ni,
     input  cfg_t                   cfg_i,
-    input  cfg_t                   cfg_gen_i   [2],
+    input  cfg_t                   cfg_gen_i     [2],
     input  logic                   in_valid_i,
     input  channel_sample_t        in_i,
     output logic                   in_ready_o,
@@ -18,6 +18,7 @@ module btm_framer
     output logic                   gap_o,
     output logic                   record_o,
     output logic                   generation_o,
+    output logic            [ 5:0] free_records_o,
     output logic                   overrun_o
 );
 
@@ -28,8 +29,6 @@ module btm_framer
   localparam int unsigned ChannelAddrW = (NumChannels > 1) ? $clog2(NumChannels) : 1;
   localparam int unsigned WritePorts = 4;
   localparam int unsigned GapW = 16;
-  localparam int unsigned SettleW = 8;
-  localparam int unsigned RecordsW = 12;
   localparam logic [ChannelAddrW-1:0] LastChannel = ChannelAddrW'(NumChannels - 1);
   localparam logic [RingAddrW-1:0] SampleOffset = RingAddrW'(HeaderBeats + StatusBeats);
   localparam logic [RingAddrW-1:0] StatusOffset = RingAddrW'(HeaderBeats);
@@ -55,20 +54,6 @@ module btm_framer
     logic gap;
   } record_flags_t;
 
-  // records flagged settling after an epoch: the chain refill in records per rate,
-  // plus half the longest final filter, because the bank length is not visible here
-  function automatic logic [SettleW-1:0] settle_records(input logic [RateW-1:0] rate);
-    logic [SettleW-1:0] chain;
-    unique case (rate)
-      3'd0: chain = SettleW'(17);
-      3'd1: chain = SettleW'(17);
-      3'd2: chain = SettleW'(17);
-      3'd3: chain = SettleW'(17);
-      default: chain = SettleW'(17);
-    endcase
-    return chain + SettleW'(MaxTapsLimit / 2);
-  endfunction
-
   logic                             active_q;
   logic                             run_q;
   logic                             running;
@@ -81,7 +66,8 @@ module btm_framer
   logic                             last_generation_q;
   logic          [      LabelW-1:0] label_q;
   logic          [      IndexW-1:0] index_q;
-  logic          [     SettleW-1:0] settle_q;
+  logic                             settle_q;
+  logic                             settle_open_q;
   logic          [        GapW-1:0] gap_count_q;
   record_flags_t                    flags_q;
   logic          [       RateW-1:0] rate_q;
@@ -89,7 +75,6 @@ module btm_framer
   logic          [   RingAddrW-1:0] base_q;
   logic          [            63:0] status_word_q;
   logic          [            31:0] sample_low_q;
-  logic          [    RecordsW-1:0] last_index_q      [         2];
 
   // pending beat writes and the publish that follows them
   logic                             pend_valid_q      [WritePorts];
@@ -119,12 +104,9 @@ module btm_framer
   logic                             keep;
 
   // record start
-  logic                             epoch;
+  logic                             new_generation;
   logic                             start_generation;
-  logic                             wrap;
-  logic          [      LabelW-1:0] start_label;
-  logic          [      IndexW-1:0] start_index;
-  logic          [     SettleW-1:0] settle_load;
+  logic                             settle_open;
   record_flags_t                    start_flags;
 
   // beats of the current sample
@@ -133,6 +115,8 @@ module btm_framer
   logic                             cur_generation;
   logic          [      LabelW-1:0] cur_label;
   logic          [      IndexW-1:0] cur_index;
+  logic                             cur_settle_open;
+  logic                             record_invalid;
   logic          [   RingAddrW-1:0] cur_base;
   logic          [             7:0] status_byte;
   logic          [            63:0] status_word;
@@ -141,9 +125,9 @@ module btm_framer
 
   assign running = cfg_i.run;
 
-  // channel numbers are counted here, and the tag's own label and index are not used yet
+  // channel numbers are counted here
   logic unused_fields;
-  assign unused_fields = ^{cfg_i, in_i.channel, in_i.tag.label, in_i.tag.index, in_i.tag.epoch};
+  assign unused_fields = ^{cfg_i, in_i.channel, cfg_gen_i[0], cfg_gen_i[1]};
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -152,19 +136,6 @@ module btm_framer
     end else begin
       active_q <= 1'b1;
       run_q    <= running;
-    end
-  end
-
-  // records per pulse of each generation, less one
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      last_index_q[0] <= '0;
-      last_index_q[1] <= '0;
-    end else begin
-      for (int g = 0; g < 2; g++) begin
-        last_index_q[g] <= (RecordsW'({cfg_gen_i[g].pulse_period_ms, 2'b00}) >> cfg_gen_i[g].rate) -
-            1'b1;
-      end
     end
   end
 
@@ -196,20 +167,16 @@ module btm_framer
   assign start = take & is_first;
   assign keep = take & (is_first ? fifo_fits : ~dropping_q);
 
-  // time tag and flags of a record at its first sample
+  // flags of a record at its first sample, settling is decided at its last
   assign start_generation = in_i.generation;
-  assign epoch = first_q | (start_generation != last_generation_q);
-  assign wrap = (index_q >= IndexW'(last_index_q[start_generation]));
-  assign start_label = epoch ? cfg_gen_i[start_generation].epoch_label :
-      wrap ? label_q + 1'b1 : label_q;
-  assign start_index = (epoch | wrap) ? '0 : index_q + 1'b1;
-  assign settle_load = epoch ? settle_records(cfg_gen_i[start_generation].rate) : settle_q;
+  assign new_generation = first_q | (start_generation != last_generation_q);
+  assign settle_open = new_generation | settle_q;
 
   always_comb begin
     start_flags          = '0;
     start_flags.gap      = (gap_count_q != '0);
-    start_flags.settling = (settle_load != '0);
-    start_flags.epoch    = epoch;
+    start_flags.settling = 1'b0;
+    start_flags.epoch    = in_i.tag.epoch;
     start_flags.locked   = in_i.tag.locked;
     start_flags.holdover = in_i.tag.holdover;
     start_flags.slewing  = in_i.tag.slewing;
@@ -228,7 +195,8 @@ module btm_framer
       last_generation_q <= 1'b0;
       label_q           <= '0;
       index_q           <= '0;
-      settle_q          <= '0;
+      settle_q          <= 1'b0;
+      settle_open_q     <= 1'b0;
       gap_count_q       <= '0;
       generation_q      <= 1'b0;
       gap_o             <= 1'b0;
@@ -245,27 +213,28 @@ module btm_framer
           first_q           <= 1'b0;
           last_generation_q <= start_generation;
           generation_q      <= start_generation;
-          label_q           <= start_label;
-          index_q           <= start_index;
-          settle_q          <= (settle_load != '0) ? settle_load - 1'b1 : '0;
+          label_q           <= in_i.tag.label;
+          index_q           <= in_i.tag.index;
+          settle_open_q     <= settle_open;
           if (!fifo_fits) begin
             gap_count_q <= (gap_count_q == '1) ? gap_count_q : gap_count_q + 1'b1;
             gap_o       <= 1'b1;
           end
         end
         if (is_last && keep) gap_count_q <= '0;
+        if (is_last) settle_q <= cur_settle_open & record_invalid;
       end
     end
   end
 
-  // header fields of the record in progress
+  // header fields of the record in progress, invalid also for dropped records
   always_ff @(posedge clk) begin
     if (start) begin
       flags_q         <= start_flags;
       flags_q.invalid <= in_i.flags.invalid;
       rate_q          <= cfg_gen_i[start_generation].rate;
       base_q          <= fifo_base;
-    end else if (keep) begin
+    end else if (take) begin
       flags_q.invalid <= flags_q.invalid | in_i.flags.invalid;
     end
     if (keep) begin
@@ -278,8 +247,10 @@ module btm_framer
   assign cur_flags = is_first ? start_flags : flags_q;
   assign cur_rate = is_first ? cfg_gen_i[start_generation].rate : rate_q;
   assign cur_generation = is_first ? start_generation : generation_q;
-  assign cur_label = is_first ? start_label : label_q;
-  assign cur_index = is_first ? start_index : index_q;
+  assign cur_label = is_first ? in_i.tag.label : label_q;
+  assign cur_index = is_first ? in_i.tag.index : index_q;
+  assign cur_settle_open = is_first ? settle_open : settle_open_q;
+  assign record_invalid = cur_flags.invalid | in_i.flags.invalid;
   assign cur_base = is_first ? fifo_base : base_q;
 
   assign status_byte = {1'b0, in_i.pair, in_i.flags};
@@ -293,7 +264,8 @@ module btm_framer
   always_comb begin
     record_flags_t flags;
     flags = cur_flags;
-    flags.invalid = cur_flags.invalid | in_i.flags.invalid;
+    flags.invalid = record_invalid;
+    flags.settling = cur_settle_open & record_invalid;
     header_beat = {
       RecordFormat, 8'(NumChannels), cur_rate, cur_generation, 12'h000, gap_count_q, 8'h00, flags
     };
@@ -362,23 +334,24 @@ module btm_framer
       .NumChannels(NumChannels),
       .WritePorts (WritePorts)
   ) u_fifo (
-      .clk          (clk),
-      .rst_ni       (rst_ni),
-      .reserve_i    (reserve),
-      .release_i    (release_record),
-      .publish_i    (publish),
-      .fits_o       (fifo_fits),
-      .base_o       (fifo_base),
-      .write_valid_i(pend_valid_q),
-      .write_addr_i (pend_addr_q),
-      .write_data_i (pend_data_q),
-      .write_grant_o(grant),
-      .tdata_o      (tdata_o),
-      .tkeep_o      (tkeep_o),
-      .tlast_o      (tlast_o),
-      .tvalid_o     (tvalid_o),
-      .tready_i     (tready_i),
-      .overrun_o    (fifo_overrun)
+      .clk           (clk),
+      .rst_ni        (rst_ni),
+      .reserve_i     (reserve),
+      .release_i     (release_record),
+      .publish_i     (publish),
+      .fits_o        (fifo_fits),
+      .base_o        (fifo_base),
+      .write_valid_i (pend_valid_q),
+      .write_addr_i  (pend_addr_q),
+      .write_data_i  (pend_data_q),
+      .write_grant_o (grant),
+      .tdata_o       (tdata_o),
+      .tkeep_o       (tkeep_o),
+      .tlast_o       (tlast_o),
+      .tvalid_o      (tvalid_o),
+      .tready_i      (tready_i),
+      .free_records_o(free_records_o),
+      .overrun_o     (fifo_overrun)
   );
 
 endmodule

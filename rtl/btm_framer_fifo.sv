@@ -15,15 +15,16 @@ module btm_framer_fifo
     input  logic                  publish_i,
     output logic                  fits_o,
     output logic [ RingAddrW-1:0] base_o,
-    input  logic                  write_valid_i[WritePorts],
-    input  logic [ RingAddrW-1:0] write_addr_i [WritePorts],
-    input  logic [          63:0] write_data_i [WritePorts],
+    input  logic                  write_valid_i [WritePorts],
+    input  logic [ RingAddrW-1:0] write_addr_i  [WritePorts],
+    input  logic [          63:0] write_data_i  [WritePorts],
     output logic [WritePorts-1:0] write_grant_o,
     output logic [          63:0] tdata_o,
     output logic [           7:0] tkeep_o,
     output logic                  tlast_o,
     output logic                  tvalid_o,
     input  logic                  tready_i,
+    output logic [           5:0] free_records_o,
     output logic                  overrun_o
 );
 
@@ -39,6 +40,8 @@ module btm_framer_fifo
   localparam logic [RingCountW-1:0] FitLimit = RingCountW'(RingBeats - Beats);
   localparam logic [BeatW-1:0] LastBeat = BeatW'(Beats - 1);
   localparam logic [7:0] KeepLast = (NumChannels % 2 == 1) ? 8'h0f : 8'hff;
+  localparam int unsigned FreeW = 6;
+  localparam logic [FreeW-1:0] AllFree = FreeW'(RecordsInFifo);
 
   typedef struct packed {
     logic [63:0] data;
@@ -51,6 +54,8 @@ module btm_framer_fifo
   logic      [RingCountW-1:0] reserved_add;
   logic      [RingCountW-1:0] reserved_sub;
   logic      [ RingAddrW-1:0] base_q;
+  logic      [     FreeW-1:0] free_q;
+  logic                       free_add;
 
   // read side
   logic                       read;
@@ -96,8 +101,21 @@ module btm_framer_fifo
   assign read = (published_q != '0) & credit_ok;
   assign read_last = (read_beat_q == LastBeat);
 
-  assign reserved_add = reserve_i ? RecordBeats : '0;
-  assign reserved_sub = (release_i ? RecordBeats : '0) + RingCountW'(read);
+  // a record holds its slot from its reservation until its last beat is read
+  assign free_add = release_i | (read & read_last);
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= AllFree;
+    end else if (free_add != reserve_i) begin
+      free_q <= reserve_i ? free_q - 1'b1 : free_q + 1'b1;
+    end
+  end
+
+  assign free_records_o = free_q;
+
+  assign reserved_add   = reserve_i ? RecordBeats : '0;
+  assign reserved_sub   = (release_i ? RecordBeats : '0) + RingCountW'(read);
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -27,6 +27,7 @@ module btm_framer_chk
     input logic            [   RingAddrW-1:0] write_addr_i,
     input logic                               gap_o,
     input logic                               record_o,
+    input logic            [             5:0] free_records_o,
     input logic                               overrun_o
 );
 
@@ -44,6 +45,17 @@ module btm_framer_chk
   int unsigned ready_low_q;
 
   assign take = in_valid_i & in_ready_o & run_i;
+
+  // tag of the record in progress, from its first sample
+  tick_tag_t first_tag_q;
+
+  always_ff @(posedge clk) begin
+    if (take && (channel_i == '0)) first_tag_q <= in_i.tag;
+  end
+
+  // slots held by records, from the beat count: a partly read record still holds its slot
+  int unsigned held;
+  assign held = RecordsInFifo - 32'(free_records_o);
 
   // shadow of every beat: written since its slot was reserved, and published but not read
   always_comb begin
@@ -95,7 +107,25 @@ module btm_framer_chk
   assert property (@(posedge clk) disable iff (!rst_ni) ready_low_q <= ReadyLowBound)
   else $error("input ready low for %0d cycles", ready_low_q);
 
+  same_tag_in_record :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    (take && (channel_i != '0)) |-> (in_i.tag == first_tag_q))
+  else $error("channel %0d carries a tag other than channel 0", channel_i);
+
   // record FIFO
+  free_records_in_range :
+  assert property (@(posedge clk) disable iff (!rst_ni) 32'(free_records_o) <= RecordsInFifo)
+  else $error("free_records_o is %0d", free_records_o);
+
+  free_records_match :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    (32'(reserved_i) <= held * Beats) && (32'(reserved_i) + Beats > held * Beats))
+  else $error("free_records_o %0d with %0d beats reserved", free_records_o, reserved_i);
+
+  fits_when_free :
+  assert property (@(posedge clk) disable iff (!rst_ni) fits_i == (free_records_o != '0))
+  else $error("fits %0d with %0d records free", fits_i, free_records_o);
+
   no_overflow :
   assert property (@(posedge clk) disable iff (!rst_ni)
     32'(reserved_i) <= RingBeats && published_i <= reserved_i)
@@ -159,26 +189,27 @@ bind btm_framer btm_framer_chk #(
     .RingAddrW   (RingAddrW),
     .RingCountW  ($clog2(RingBeats + 1))
 ) u_btm_framer_chk (
-    .clk         (clk),
-    .rst_ni      (rst_ni),
-    .run_i       (cfg_i.run),
-    .in_valid_i  (in_valid_i),
-    .in_ready_o  (in_ready_o),
-    .in_i        (in_i),
-    .channel_i   (channel_q),
-    .start_i     (start),
-    .fits_i      (fifo_fits),
-    .reserve_i   (reserve),
-    .release_i   (release_record),
-    .publish_i   (publish),
-    .base_i      (u_fifo.base_q),
-    .reserved_i  (u_fifo.reserved_q),
-    .published_i (u_fifo.published_q),
-    .read_i      (u_fifo.read),
-    .read_addr_i (u_fifo.read_addr_q),
-    .write_i     (u_fifo.write),
-    .write_addr_i(u_fifo.write_addr),
-    .gap_o       (gap_o),
-    .record_o    (record_o),
-    .overrun_o   (overrun_o)
+    .clk           (clk),
+    .rst_ni        (rst_ni),
+    .run_i         (cfg_i.run),
+    .in_valid_i    (in_valid_i),
+    .in_ready_o    (in_ready_o),
+    .in_i          (in_i),
+    .channel_i     (channel_q),
+    .start_i       (start),
+    .fits_i        (fifo_fits),
+    .reserve_i     (reserve),
+    .release_i     (release_record),
+    .publish_i     (publish),
+    .base_i        (u_fifo.base_q),
+    .reserved_i    (u_fifo.reserved_q),
+    .published_i   (u_fifo.published_q),
+    .read_i        (u_fifo.read),
+    .read_addr_i   (u_fifo.read_addr_q),
+    .write_i       (u_fifo.write),
+    .write_addr_i  (u_fifo.write_addr),
+    .gap_o         (gap_o),
+    .record_o      (record_o),
+    .free_records_o(free_records_o),
+    .overrun_o     (overrun_o)
 );

@@ -22,7 +22,7 @@ module btm_framer_fv
   localparam int unsigned ReadyLowBound = 12;
   localparam logic [CountW-1:0] DropAbove = CountW'((RecordsInFifo - 1) * Beats);
 
-  cfg_t        cfg_gen    [2];
+  cfg_t        cfg_gen      [2];
   logic        in_ready;
   logic [63:0] tdata;
   logic [ 7:0] tkeep;
@@ -31,6 +31,7 @@ module btm_framer_fv
   logic        gap;
   logic        record;
   logic        generation;
+  logic [ 5:0] free_records;
   logic        overrun;
 
   assign cfg_gen[0] = cfg_gen0;
@@ -39,22 +40,23 @@ module btm_framer_fv
   btm_framer #(
       .NumChannels(NumChannels)
   ) u_dut (
-      .clk         (clk),
-      .rst_ni      (rst_ni),
-      .cfg_i       (cfg),
-      .cfg_gen_i   (cfg_gen),
-      .in_valid_i  (in_valid),
-      .in_i        (in_sample),
-      .in_ready_o  (in_ready),
-      .tdata_o     (tdata),
-      .tkeep_o     (tkeep),
-      .tlast_o     (tlast),
-      .tvalid_o    (tvalid),
-      .tready_i    (tready),
-      .gap_o       (gap),
-      .record_o    (record),
-      .generation_o(generation),
-      .overrun_o   (overrun)
+      .clk           (clk),
+      .rst_ni        (rst_ni),
+      .cfg_i         (cfg),
+      .cfg_gen_i     (cfg_gen),
+      .in_valid_i    (in_valid),
+      .in_i          (in_sample),
+      .in_ready_o    (in_ready),
+      .tdata_o       (tdata),
+      .tkeep_o       (tkeep),
+      .tlast_o       (tlast),
+      .tvalid_o      (tvalid),
+      .tready_i      (tready),
+      .gap_o         (gap),
+      .record_o      (record),
+      .generation_o  (generation),
+      .free_records_o(free_records),
+      .overrun_o     (overrun)
   );
 
   // reset in the first cycle, free afterwards

@@ -16,9 +16,7 @@ package btm_framer_model_pkg;
     int channels;
     bit first;
     bit last_generation;
-    int label;
-    int index;
-    int settle;
+    bit settle;
     int gap_count;
 
     // header of the record in progress
@@ -27,7 +25,7 @@ package btm_framer_model_pkg;
     int cur_label;
     int cur_index;
     bit cur_epoch;
-    bit cur_settling;
+    bit cur_settle_open;
     tick_tag_t cur_tag;
     channel_sample_t samples[$];
 
@@ -39,19 +37,9 @@ package btm_framer_model_pkg;
     function void reset();
       first = 1;
       last_generation = 0;
-      label = 0;
-      index = 0;
       settle = 0;
       gap_count = 0;
       samples.delete();
-    endfunction
-
-    static function int settle_records(input int rate);
-      return 17 + 128;
-    endfunction
-
-    static function int records_per_pulse(input cfg_t cfg);
-      return (int'(cfg.pulse_period_ms) * 4) >> cfg.rate;
     endfunction
 
     function int beats();
@@ -60,30 +48,28 @@ package btm_framer_model_pkg;
 
     // first sample of a record, whether it is kept or dropped
     function void start(input channel_sample_t s, input cfg_t gen_cfg[2]);
-      bit   epoch;
-      cfg_t cfg;
-      cfg   = gen_cfg[s.generation];
-      epoch = first || (s.generation != last_generation);
-      if (epoch) begin
-        index  = 0;
-        label  = int'(cfg.epoch_label);
-        settle = settle_records(cfg.rate);
-      end else if (index >= records_per_pulse(cfg) - 1) begin
-        index = 0;
-        label = label + 1;
-      end else begin
-        index = index + 1;
-      end
-      cur_settling = (settle > 0) || s.tag.settling;
-      if (settle > 0) settle--;
+      cur_settle_open = first || (s.generation != last_generation) || settle;
       first = 0;
       last_generation = s.generation;
       cur_generation = s.generation;
-      cur_rate = int'(cfg.rate);
-      cur_label = label;
-      cur_index = index;
-      cur_epoch = epoch;
+      cur_rate = int'(gen_cfg[s.generation].rate);
+      cur_label = int'(s.tag.label);
+      cur_index = int'(s.tag.index);
+      cur_epoch = s.tag.epoch;
       cur_tag = s.tag;
+      samples.delete();
+    endfunction
+
+    function bit record_invalid();
+      bit invalid;
+      invalid = 0;
+      foreach (samples[c]) invalid |= samples[c].flags.invalid;
+      return invalid;
+    endfunction
+
+    // a dropped record ends the settling of its generation like a kept one
+    function void end_dropped();
+      settle = cur_settle_open && record_invalid();
       samples.delete();
     endfunction
 
@@ -107,11 +93,11 @@ package btm_framer_model_pkg;
       bit invalid;
       int status_beats;
       status_beats = (channels + 7) / 8;
-      invalid = 0;
-      foreach (samples[c]) invalid |= samples[c].flags.invalid;
+      invalid = record_invalid();
+      settle = cur_settle_open && invalid;
       flags = '0;
       flags[0] = (gap_count != 0);
-      flags[1] = cur_settling;
+      flags[1] = settle;
       flags[2] = cur_epoch;
       flags[3] = cur_tag.locked;
       flags[4] = cur_tag.holdover;

@@ -24,6 +24,7 @@ module tb_btm_framer;
   logic                   gap;
   logic                   record;
   logic                   generation_out;
+  logic            [ 5:0] free_records;
   logic                   overrun;
 
   int unsigned            seed = 1;
@@ -56,28 +57,41 @@ module tb_btm_framer;
   int                     gap_flags_seen = 0;
   int                     max_gap_seen = 0;
   int                     abandoned = 0;
+  int                     settling_seen = 0;
+  int                     invalid_settled_seen = 0;
+  int                     free_checks = 0;
+  int                     free_low = 32;
+
+  // tags as the grid would send them: label and index within the pulse interval
+  int unsigned            tag_label = 0;
+  int unsigned            tag_index = 0;
+  int unsigned            tag_records = 8;
+  bit                     tag_epoch = 1'b0;
+  int unsigned            settle_left = 0;
+  int unsigned            burst_left = 0;
 
   always #1.2207 clk = ~clk;
 
   btm_framer #(
       .NumChannels(NumChannels)
   ) dut (
-      .clk         (clk),
-      .rst_ni      (rst_n),
-      .cfg_i       (cfg),
-      .cfg_gen_i   (cfg_gen),
-      .in_valid_i  (in_valid),
-      .in_i        (in_data),
-      .in_ready_o  (in_ready),
-      .tdata_o     (tdata),
-      .tkeep_o     (tkeep),
-      .tlast_o     (tlast),
-      .tvalid_o    (tvalid),
-      .tready_i    (tready),
-      .gap_o       (gap),
-      .record_o    (record),
-      .generation_o(generation_out),
-      .overrun_o   (overrun)
+      .clk           (clk),
+      .rst_ni        (rst_n),
+      .cfg_i         (cfg),
+      .cfg_gen_i     (cfg_gen),
+      .in_valid_i    (in_valid),
+      .in_i          (in_data),
+      .in_ready_o    (in_ready),
+      .tdata_o       (tdata),
+      .tkeep_o       (tkeep),
+      .tlast_o       (tlast),
+      .tvalid_o      (tvalid),
+      .tready_i      (tready),
+      .gap_o         (gap),
+      .record_o      (record),
+      .generation_o  (generation_out),
+      .free_records_o(free_records),
+      .overrun_o     (overrun)
   );
 
   always @(posedge clk) begin
@@ -123,6 +137,8 @@ module tb_btm_framer;
       end
     end
     if (received[0][2]) epochs_seen++;
+    if (received[0][1]) settling_seen++;
+    if (received[0][7] && !received[0][1]) invalid_settled_seen++;
     if (received[0][0]) begin
       gap_flags_seen++;
       $display("gap of %0d before label %0d index %0d generation %0d flags %b", received[0][31:16],
@@ -151,6 +167,10 @@ module tb_btm_framer;
           gaps_seen++;
           model.dropped();
           rec_state = 3;
+          if (rec_complete) begin
+            model.end_dropped();
+            rec_state = 0;
+          end
           if (start_outstanding <= int'(RingBeats - Beats)) begin
             error($sformatf("record dropped with %0d beats outstanding", start_outstanding));
           end
@@ -168,6 +188,24 @@ module tb_btm_framer;
         end
       end else if (gap) begin
         error("gap strobe without a record start");
+      end
+
+      // slots held, within the read-ahead of the stream side
+      if ((rec_state != 1) && !(run_seen && !cfg.run)) begin
+        int outstanding;
+        int low;
+        int high;
+        int held;
+        outstanding = kept_beats - sent_beats;
+        low = (outstanding > int'(ReadAhead)) ? (outstanding - int'(ReadAhead) + Beats - 1) / Beats : 0;
+        high = (outstanding + Beats - 1) / Beats;
+        held = RecordsInFifo - int'(free_records);
+        if (held < low || held > high) begin
+          error($sformatf("free_records_o %0d with %0d beats outstanding", free_records, outstanding
+                ));
+        end
+        free_checks++;
+        if (free_records < free_low) free_low = free_records;
       end
 
       // run falling abandons the record in progress
@@ -199,6 +237,7 @@ module tb_btm_framer;
             records_done++;
             rec_state = 0;
           end else if (rec_state == 3) begin
+            model.end_dropped();
             rec_state = 0;
           end
         end
@@ -231,21 +270,37 @@ module tb_btm_framer;
 
   task automatic send_record(input int upto);
     tick_tag_t tag;
+    bit settling_record;
+    int unsigned bad_channel;
     tag = '0;
-    tag.label = $urandom;
-    tag.index = $urandom;
+    tag.label = tag_label;
+    tag.index = tag_index;
+    tag.epoch = tag_epoch;
     tag.locked = $urandom_range(1);
     tag.holdover = ($urandom_range(99) < 20);
     tag.slewing = ($urandom_range(99) < 20);
     tag.step = ($urandom_range(99) < 10);
-    tag.settling = ($urandom_range(99) < 5);
+    tag_epoch = 1'b0;
+    if (tag_index + 1 >= tag_records) begin
+      tag_index = 0;
+      tag_label++;
+    end else begin
+      tag_index++;
+    end
+    // the first records of a generation are invalid on some channel, later ones rarely
+    // after settling, runs of invalid records must not set the flag again
+    if ((settle_left == 0) && (burst_left == 0) && ($urandom_range(99) < 3)) burst_left = 3;
+    settling_record = (settle_left != 0) || (burst_left != 0);
+    if (settle_left != 0) settle_left--;
+    else if (burst_left != 0) burst_left--;
+    bad_channel = $urandom_range(upto - 1);
     for (int c = 0; c < upto; c++) begin
       channel_sample_t s;
       s = '0;
       s.channel = ChannelW'(c);
       s.sample = sample_t'($urandom);
       s.flags = sample_flags_t'($urandom_range(15));
-      s.flags.invalid = ($urandom_range(999) < 2);
+      s.flags.invalid = ($urandom_range(999) < 2) || (settling_record && (c == bad_channel));
       s.pair = pair_status_t'($urandom_range(7));
       s.generation = generation;
       s.tag = tag;
@@ -269,9 +324,18 @@ module tb_btm_framer;
     cfg_gen[~generation] = next;
     cfg = next;
     generation = ~generation;
+    tag_label = label;
+    tag_index = 0;
+    tag_records = (period_ms * 4) >> rate;
+    tag_epoch = 1'b1;
+    settle_left = $urandom_range(6);
   endtask
 
   task automatic set_run(input bit value);
+    if (value && !cfg.run) begin
+      settle_left = $urandom_range(6);
+      tag_epoch   = 1'b1;
+    end
     cfg.run = value;
     cfg_gen[0].run = value;
     cfg_gen[1].run = value;
@@ -394,6 +458,11 @@ module tb_btm_framer;
       error($sformatf("gaps %0d, gap flags %0d, epochs %0d", gaps_seen, gap_flags_seen, epochs_seen
             ));
     end
+    if (settling_seen < 3 || free_low != 0) begin
+      error($sformatf("settling records %0d, fewest free records %0d", settling_seen, free_low));
+    end
+    $display("%0d settling records, %0d invalid records after settling, %0d free_records_o checks",
+             settling_seen, invalid_settled_seen, free_checks);
     $display("checked %0d records, %0d dropped, %0d with the gap flag, %0d epochs, %0d cycles",
              records_checked, gaps_seen, gap_flags_seen, epochs_seen, cycles);
     if (errors == 0) $display("TEST PASSED");
