@@ -22,6 +22,27 @@ module btm_droop_chk
 
   localparam int unsigned SweepBound = NumStreams + 2;
 
+  // per stream since the clear: parity of the input count, generation of the last input
+  logic pair_second_q[NumStreams];
+  logic last_generation_q[NumStreams];
+  logic seen_q[NumStreams];
+  logic generation_mid_pair;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < NumStreams; s++) seen_q[s] <= 1'b0;
+    end else if (clear_q) begin
+      for (int s = 0; s < NumStreams; s++) seen_q[s] <= 1'b0;
+    end else if (in_process) begin
+      seen_q[in_i.stream]            <= 1'b1;
+      pair_second_q[in_i.stream]     <= seen_q[in_i.stream] ? !pair_second_q[in_i.stream] : 1'b1;
+      last_generation_q[in_i.stream] <= in_i.generation;
+    end
+  end
+
+  assign generation_mid_pair = in_process && seen_q[in_i.stream] && pair_second_q[in_i.stream] &&
+      (in_i.generation != last_generation_q[in_i.stream]);
+
   int unsigned clear_cycles_q;
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -52,6 +73,11 @@ module btm_droop_chk
   out_stream_range :
   assert property (@(posedge clk) disable iff (!rst_ni) out_valid_o |-> out_o.stream < NumStreams)
   else $error("output for stream %0d beyond NumStreams", out_o.stream);
+
+  // the count from the clear pairs words (2i, 2i + 1) only while generations start on even words
+  generation_on_pair_start :
+  assert property (@(posedge clk) disable iff (!rst_ni) !generation_mid_pair)
+  else $error("stream %0d changes generation on the second input of a pair", in_i.stream);
 
   // reset and clear
   ready_low_in_reset :

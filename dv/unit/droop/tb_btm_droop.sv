@@ -39,7 +39,8 @@ module tb_btm_droop;
   bit driver_on = 1'b0;
   int unsigned inputs_left = 0;
   int unsigned next_stream = 0;
-  bit generation = 1'b0;
+  bit stream_generation[MaxStreams];
+  int unsigned generation_changes = 0;
   int pattern_pos[MaxStreams];
   int pattern_sign[MaxStreams];
 
@@ -212,8 +213,12 @@ module tb_btm_droop;
     end
     in.flags = NoFlags;
     for (int f = 0; f < $bits(sample_flags_t); f++) in.flags[f] = ($urandom_range(999) < 5);
-    if ($urandom_range(999) == 0) generation = ~generation;
-    in.generation = generation;
+    // a generation starts at an even word index, so only on the first input of a pair
+    if ((input_count[s] % 2 == 0) && ($urandom_range(499) == 0)) begin
+      stream_generation[s] = ~stream_generation[s];
+      generation_changes++;
+    end
+    in.generation = stream_generation[s];
     return in;
   endfunction
 
@@ -357,11 +362,13 @@ module tb_btm_droop;
 
     $display("processed %0d, discarded %0d, received %0d, clipped %0d, resets %0d", processed,
              discarded, received, clipped, resets);
+    $display("generation changes %0d", generation_changes);
     $display("differences from the exactly rounded result: %0d of %0d outputs, largest %0d LSB",
              deviations, outputs, max_deviation);
     $display("output error power %.4f LSB^2, exact rounding %.4f LSB^2", error_power / outputs,
              rounding_power / outputs);
-    if (errors == 0 && received > 0 && clipped > 0 && max_deviation <= 1 && expected_q.size() == 0)
+    if (errors == 0 && received > 0 && clipped > 0 && max_deviation <= 1 && expected_q.size() == 0 &&
+        generation_changes > 0)
       $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
