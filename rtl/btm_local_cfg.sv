@@ -33,6 +33,9 @@ module btm_local_cfg
   logic pending;
   logic switch_now;
 
+  logic unused_period;
+  assign unused_period = ^mod_period_i[31:SwitchPeriodW];
+
   assign boundary = (mod_period_i[SwitchPeriodW-1:0] == '0) && (mod_phase_i == '0);
   assign done_seen = done_q || gen_done_i;
   assign pending = (cfg_i.generation != cfg_local_q.generation) && (!cfg_local_q.run || done_seen);

@@ -26,6 +26,7 @@ module btm_modif
     output logic         [            7:0] instability_stream_o,
     input  logic         [            7:0] health_stream_i,
     output logic         [            3:0] health_o,
+    output logic         [           31:0] gen_start_period_o  [2],
     output logic                           overrun_o
 );
 
@@ -77,7 +78,7 @@ module btm_modif
             clear_index_q <= clear_index_q + 1'b1;
           end else if (clocks_seen) begin
             state_q      <= cfg_i.run ? StateRun : StateIdle;
-            start_word_q <= mod_period_i[31:4] + 1'b1;
+            start_word_q <= {mod_period_i[31:10] + 1'b1, 6'd0};
           end
         end
         StateIdle: begin
@@ -105,6 +106,7 @@ module btm_modif
   logic mark_enable;
 
   assign start_word_now = (mod_period_i[31:4] == start_word_q);
+
   assign mark_enable = run && (marking_q || start_word_now);
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -159,6 +161,9 @@ module btm_modif
   logic [NumModulators-1:0] held_generation;
   logic [              7:0] held_word        [NumModulators];
   logic [NumModulators-1:0] group_overrun;
+  logic [NumModulators-1:0] first_valid;
+  logic [             27:0] first_word       [NumModulators];
+  logic [NumModulators-1:0] first_generation;
   logic [        WordW-1:0] bank_data        [            2];
   logic [NumModulators-1:0] bank_read;
   logic                     consume;
@@ -208,29 +213,51 @@ module btm_modif
         .NumModulators(NumModulators),
         .Group        (g)
     ) u_buffer (
-        .clk              (clk),
-        .rst_ni           (rst_ni),
-        .run_i            (run),
-        .start_word_i     (start_word_q),
-        .generation_i     (cfg_i.generation),
-        .slot_valid_i     (slot_valid),
-        .slot_label_i     (slot_label),
-        .slot_fill_i      (slot_fill),
-        .slot_bits_i      (slot_bits),
-        .slot_fill_bits_i (slot_fill_bits),
-        .rd_en_i          (bank_read[g]),
-        .rd_entry_i       (issue_entry),
-        .rd_data_o        (bank_data[g]),
-        .held_o           (held[g]),
-        .held_generation_o(held_generation[g]),
-        .held_word_o      (held_word[g]),
-        .consume_i        (consume),
-        .read_active_i    (read_active),
-        .read_stream_i    (read_stream),
-        .read_issue_i     (issue_valid),
-        .overrun_o        (group_overrun[g])
+        .clk               (clk),
+        .rst_ni            (rst_ni),
+        .run_i             (run),
+        .start_word_i      (start_word_q),
+        .generation_i      (cfg_i.generation),
+        .slot_valid_i      (slot_valid),
+        .slot_label_i      (slot_label),
+        .slot_fill_i       (slot_fill),
+        .slot_bits_i       (slot_bits),
+        .slot_fill_bits_i  (slot_fill_bits),
+        .rd_en_i           (bank_read[g]),
+        .rd_entry_i        (issue_entry),
+        .rd_data_o         (bank_data[g]),
+        .held_o            (held[g]),
+        .held_generation_o (held_generation[g]),
+        .held_word_o       (held_word[g]),
+        .consume_i         (consume),
+        .read_active_i     (read_active),
+        .read_stream_i     (read_stream),
+        .read_issue_i      (issue_valid),
+        .first_valid_o     (first_valid[g]),
+        .first_word_o      (first_word[g]),
+        .first_generation_o(first_generation[g]),
+        .overrun_o         (group_overrun[g])
     );
   end
+
+  // start period of each generation, from group A because B starts on the same word
+  logic [31:0] gen_start_period_q[2];
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_start_period_q[0] <= '0;
+      gen_start_period_q[1] <= '0;
+    end else if (first_valid[0]) begin
+      gen_start_period_q[first_generation[0]] <= {first_word[0], 4'd0};
+    end
+  end
+
+  assign gen_start_period_o = gen_start_period_q;
+
+  // group B reports the same first words, which the checker compares through the rounds
+  logic unused_first_b;
+  assign unused_first_b = ^{first_valid[NumModulators-1], first_word[NumModulators-1],
+                            first_generation[NumModulators-1]};
 
   // without group B its clock still runs and its inputs are ignored
   if (NumModulators == 1) begin : gen_no_b

@@ -29,6 +29,10 @@ module btm_modif_buffer
     input  logic                   read_active_i,
     input  logic [    StreamW-1:0] read_stream_i,
     input  logic                   read_issue_i,
+    // first word of a generation
+    output logic                   first_valid_o,
+    output logic [           27:0] first_word_o,
+    output logic                   first_generation_o,
     output logic                   overrun_o
 );
 
@@ -94,6 +98,25 @@ module btm_modif_buffer
       if (complete_new || complete_fill) begin
         word_generation_q <= generation_q;
         word_number_q     <= complete_fill ? word_new[7:0] - 1'b1 : word_new[7:0];
+      end
+    end
+  end
+
+  // a generation begins with the word whose bit 0 slot first sees it, or with the start word
+  logic first_word;
+
+  assign first_word = slot_valid_i && word_begins && (start_now || (generation_i != generation_q));
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_valid_o      <= 1'b0;
+      first_word_o       <= '0;
+      first_generation_o <= 1'b0;
+    end else begin
+      first_valid_o <= first_word;
+      if (first_word) begin
+        first_word_o       <= word_new;
+        first_generation_o <= generation_i;
       end
     end
   end

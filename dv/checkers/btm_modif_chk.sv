@@ -28,6 +28,11 @@ module btm_modif_chk
     input logic                       serial_held_all,
     input logic      [           7:0] held_word_a,
     input logic      [           7:0] held_word_b,
+    input logic                       held_generation_a,
+    input logic                       held_generation_b,
+    input logic                       run,
+    input logic      [          27:0] start_word_q,
+    input logic      [          31:0] gen_start_period_o  [2],
     // detector state RAM
     input logic                       detect_issue,
     input logic                       detect_write,
@@ -160,6 +165,52 @@ module btm_modif_chk
   assert property (@(posedge clk) disable iff (!rst_ni)
     (serial_push && (serial_fill_q == 3'd4)) |-> serial_pop);
 
+  // a generation starts on the same word in both groups
+  round_generation_agrees :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    serial_start |-> (held_generation_a == held_generation_b));
+
+  start_word_aligned :
+  assert property (@(posedge clk) disable iff (!rst_ni) run |-> (start_word_q[5:0] == '0));
+
+  // rounds of one run carry consecutive word numbers from the start word, so the count of a
+  // stream's words since the clear has the parity of the word index
+  logic       round_seen_q;
+  logic [7:0] round_word_q;
+  logic       round_generation_q;
+  logic       round_first;
+  logic       round_new_generation;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      round_seen_q       <= 1'b0;
+      round_word_q       <= '0;
+      round_generation_q <= 1'b0;
+    end else if (!run) begin
+      round_seen_q <= 1'b0;
+    end else if (serial_start) begin
+      round_seen_q       <= 1'b1;
+      round_word_q       <= held_word_a;
+      round_generation_q <= held_generation_a;
+    end
+  end
+
+  assign round_first = !round_seen_q;
+  assign round_new_generation = round_first || (held_generation_a != round_generation_q);
+
+  first_round_is_start_word :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    (serial_start && round_first) |-> (held_word_a == start_word_q[7:0]));
+
+  rounds_consecutive :
+  assert property (@(posedge clk) disable iff (!rst_ni || expect_overrun)
+    (serial_start && !round_first) |-> (held_word_a == round_word_q + 8'd1));
+
+  start_period_of_generation :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    (serial_start && round_new_generation) |->
+      (gen_start_period_o[held_generation_a][11:0] == {held_word_a, 4'd0}));
+
   // the detector's single-port state RAM never sees a read and a write together
   state_ram_one_access :
   assert property (@(posedge clk) disable iff (!rst_ni)
@@ -194,6 +245,11 @@ bind btm_modif btm_modif_chk #(
     .serial_held_all     (&held),
     .held_word_a         (held_word[0]),
     .held_word_b         (held_word[NumModulators-1]),
+    .held_generation_a   (held_generation[0]),
+    .held_generation_b   (held_generation[NumModulators-1]),
+    .run                 (run),
+    .start_word_q        (start_word_q),
+    .gen_start_period_o  (gen_start_period_o),
     .detect_issue        (u_detect.issue_valid_i),
     .detect_write        (u_detect.p5_valid_q && u_detect.run_i),
     .detect_clear        (u_detect.clear_i)

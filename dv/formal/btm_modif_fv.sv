@@ -109,6 +109,11 @@ module btm_modif_fv
   logic      [StreamW-1:0] request_stream;
   logic      [HealthW-1:0] health;
 
+  // first words of a generation are not part of these proofs
+  logic      [        1:0] first_valid;
+  logic      [       27:0] first_word         [2];
+  logic      [        1:0] first_generation;
+
   for (genvar g = 0; g < 2; g++) begin : g_group
     assign bank_read[g] = issue_valid && (issue_group == 1'(g));
 
@@ -117,27 +122,30 @@ module btm_modif_fv
         .NumModulators(NumModulators),
         .Group        (g)
     ) u_buffer (
-        .clk              (clk),
-        .rst_ni           (rst_ni),
-        .run_i            (1'b1),
-        .start_word_i     (StartWord),
-        .generation_i     (1'b0),
-        .slot_valid_i     (slot[g]),
-        .slot_label_i     (slot_label[g]),
-        .slot_fill_i      (1'b0),
-        .slot_bits_i      (slot_bits[g]),
-        .slot_fill_bits_i ('0),
-        .rd_en_i          (bank_read[g]),
-        .rd_entry_i       (issue_entry),
-        .rd_data_o        (bank_data[g]),
-        .held_o           (held[g]),
-        .held_generation_o(held_generation[g]),
-        .held_word_o      (held_word[g]),
-        .consume_i        (consume),
-        .read_active_i    (read_active),
-        .read_stream_i    (read_stream),
-        .read_issue_i     (issue_valid),
-        .overrun_o        (group_overrun[g])
+        .clk               (clk),
+        .rst_ni            (rst_ni),
+        .run_i             (1'b1),
+        .start_word_i      (StartWord),
+        .generation_i      (1'b0),
+        .slot_valid_i      (slot[g]),
+        .slot_label_i      (slot_label[g]),
+        .slot_fill_i       (1'b0),
+        .slot_bits_i       (slot_bits[g]),
+        .slot_fill_bits_i  ('0),
+        .rd_en_i           (bank_read[g]),
+        .rd_entry_i        (issue_entry),
+        .rd_data_o         (bank_data[g]),
+        .held_o            (held[g]),
+        .held_generation_o (held_generation[g]),
+        .held_word_o       (held_word[g]),
+        .consume_i         (consume),
+        .read_active_i     (read_active),
+        .read_stream_i     (read_stream),
+        .read_issue_i      (issue_valid),
+        .first_valid_o     (first_valid[g]),
+        .first_word_o      (first_word[g]),
+        .first_generation_o(first_generation[g]),
+        .overrun_o         (group_overrun[g])
     );
   end
 

@@ -56,6 +56,7 @@ module tb_btm_modif;
   logic         [            7:0] health_stream = '0;
   logic         [            3:0] health;
   logic                           overrun;
+  logic         [           31:0] gen_start_period   [2];
 
   assign mod_phase  = PhaseW'(phase_of(cyc));
   assign mod_period = period_of(cyc);
@@ -85,6 +86,7 @@ module tb_btm_modif;
       .instability_stream_o(instability_stream),
       .health_stream_i     (health_stream),
       .health_o            (health),
+      .gen_start_period_o  (gen_start_period),
       .overrun_o           (overrun)
   );
 
@@ -295,6 +297,11 @@ module tb_btm_modif;
   int unsigned exp_stream = 0;
   bit expecting = 1'b0;
   int rounds_done = 0;
+  bit round_generation_seen = 1'b0;
+  bit round_generation = 1'b0;
+  int generation_starts = 0;
+  int skips_ahead = 0;
+  int start_residue = -1;
   int words_checked = 0;
   int runs_started = 0;
 
@@ -633,6 +640,21 @@ module tb_btm_modif;
                  ));
           end
           cover_generation_words[word.generation]++;
+          if ((exp_stream == 0) && (!round_generation_seen || (generation != round_generation))) begin
+            if (gen_start_period[generation] != 32'(16 * exp_word)) begin
+              fail($sformatf(
+                   "start period of generation %0d is %h, expected %h",
+                   generation,
+                   gen_start_period[generation],
+                   32'(16 * exp_word)
+                   ));
+            end
+            generation_starts++;
+          end
+          if (exp_stream == 0) begin
+            round_generation_seen = 1'b1;
+            round_generation = generation;
+          end
           if (word.unstable != flag) begin
             fail($sformatf(
                  "stream %0d word %0d unstable %0d expected %0d",
@@ -671,11 +693,12 @@ module tb_btm_modif;
           clear_model();
           if (clear_index < NumStreams - 1) clear_index++;
           else if (clock_a_seen && clock_b_seen) begin
-            start_word = period / 16 + 1;
+            start_word = ((period / 1024 + 1) * 64) % (1 << 28);
             if (cfg.run) begin
               dut_state = DutRun;
               marking = 1'b0;
               exp_word = start_word;
+              round_generation_seen = 1'b0;
               exp_stream = 0;
               expecting = 1'b1;
               runs_started++;
@@ -744,15 +767,37 @@ module tb_btm_modif;
     repeat (n) @(negedge clk);
   endtask
 
-  task automatic set_generation(input bit value);
+  // the local switch changes the generation only at period boundaries that start a word (one in
+  // 1,024 periods at the top level), visible from the cycle after phase 0
+  task automatic set_generation(input bit value, input int unsigned periods = 16);
     @(negedge clk);
+    while (!(((period_of(cyc) % periods) == 0) && (phase_of(cyc) == 1))) @(negedge clk);
     cfg.generation = value;
     gen_cycle.push_back(cyc);
     gen_value.push_back(value);
   endtask
 
+  // While the interface is idle or in reset the time base is moved ahead to a few periods before
+  // a multiple of 1,024, which stands for an idle time of up to a millisecond. The step is a
+  // multiple of 4 periods, so no edge number looks like a skipped edge.
+  task automatic skip_to_start();
+    longint unsigned now_period;
+    longint unsigned boundary;
+    longint unsigned target;
+    now_period = longint'(period_of(cyc));
+    boundary   = (now_period / 1024 + 1) * 1024;
+    if (boundary < now_period + 12) boundary += 1024;
+    while ((start_residue >= 0) && (((boundary / 16) % 256) != longint'(start_residue))) begin
+      boundary += 1024;
+    end
+    target = boundary - 8 + (now_period % 4);
+    period_base = period_base + 32'(target - now_period);
+    skips_ahead++;
+  endtask
+
   task automatic set_run(input bit value);
     @(negedge clk);
+    if (value && !cfg.run && (dut_state == DutIdle)) skip_to_start();
     if (value) begin
       capture_used[0] = capture_cfg.capture_a;
       capture_used[1] = capture_cfg.capture_b;
@@ -766,6 +811,11 @@ module tb_btm_modif;
     runs_before = runs_started;
     set_run(1'b1);
     while (runs_started == runs_before) @(negedge clk);
+  endtask
+
+  // the start word is the next multiple of 64 after the sweep, up to 1,024 periods away
+  task automatic wait_start_near();
+    while (period_of(cyc) / 16 + 1 < start_word) @(negedge clk);
   endtask
 
   task automatic host_pulse(input int unsigned s);
@@ -840,17 +890,20 @@ module tb_btm_modif;
         capture_cfg.capture_a = 9'(pairs[p]);
         capture_cfg.capture_b = 9'(pairs[p+1]);
         cycles(3 * Period);
+        if (p % 4 == 2) set_generation(!cfg.generation);
+        start_run();
+        wait_start_near();
         fork
-          run_rounds(2);
+          wait_rounds(3);
           begin
-            cycles(rand_range(100, 3 * CyclesPerWord));
+            cycles(rand_range(100, 2 * CyclesPerWord));
             set_generation(!cfg.generation);
-            // an epoch between the bit 0 slots of A and B splits the generations of one round
-            wait_a_rise_label(0);
-            cycles(capture_used[0] + 3);
+            cycles(rand_range(1, CyclesPerWord));
             set_generation(!cfg.generation);
           end
         join
+        set_run(1'b0);
+        cycles(3 * Period);
       end
     end
     if (runs_started < 3 * pairs.size() / 2) fail("runs missing");
@@ -894,6 +947,56 @@ module tb_btm_modif;
            skips_at_first_bit
            ));
     end
+  endtask
+
+  // first word of a generation against the switch period: every capture cycle and offset by the
+  // slot rule of the unit document, then switches at multiples of 1,024 periods in simulation
+  task automatic test_switch();
+    int unsigned combos;
+    int unsigned tuples [$];
+    combos = 0;
+    for (int unsigned o = 0; o < Period; o++) begin
+      for (int unsigned c = 0; c < Period; c++) begin
+        for (int unsigned skip = 0; skip < 4; skip++) begin
+          longint switch_cycle;
+          longint slot_first;
+          longint slot_before;
+          int unsigned m;
+          m = 64;
+          // the switch is seen from the cycle after phase 0 of period 16 m
+          switch_cycle = longint'(16 * m) * Period + 1;
+          // bit 0 of word m and of word m - 1, from their own edge or from the next one after a skip
+          slot_first = longint'(16 * m) * Period + o + c + 3 + ((skip % 2) ? Period : 0);
+          slot_before = longint'(16 * (m - 1)) * Period + o + c + 3 + ((skip / 2) ? Period : 0);
+          if ((slot_first < switch_cycle) || (slot_before >= switch_cycle)) begin
+            fail($sformatf(
+                 "offset %0d capture %0d skip %0d: first word is not word %0d", o, c, skip, m));
+          end
+          combos++;
+        end
+      end
+    end
+    $display("first word of a generation checked for %0d offset, capture and skip cases", combos);
+
+    tuples = '{0, 399, 399, 399, 0, 0, 17, 250, 200};
+    for (int t = 0; t < tuples.size(); t += 3) begin
+      capture_cfg.capture_a = 9'(tuples[t]);
+      capture_cfg.capture_b = 9'(tuples[t+1]);
+      cfg.phase_offset = 9'(tuples[t+2]);
+      cycles(3 * Period);
+      start_run();
+      wait_start_near();
+      set_generation(!cfg.generation, 1024);
+      wait_rounds(3);
+      if (t == 0) begin
+        // the next switch point, 64 words on
+        set_generation(!cfg.generation, 1024);
+        wait_rounds(3);
+      end
+      set_run(1'b0);
+      cycles(3 * Period);
+    end
+    if (generation_starts < 4) fail($sformatf("%0d generation starts checked", generation_starts));
   endtask
 
   // streams of the unstable test, spread over the channels
@@ -1045,6 +1148,22 @@ module tb_btm_modif;
       stop_run();
     end
 
+    // health decay: a detection, then the word whose number is a multiple of 256
+    start_residue = 192;
+    start_run();
+    start_residue = -1;
+    unstable_value[s_run] = 1'b1;
+    unstable_recovers[s_run] = 1'b0;
+    unstable_active[s_run] = 1'b1;
+    begin
+      int detections;
+      detections = cover_run_detect;
+      while (cover_run_detect == detections) @(negedge clk);
+    end
+    unstable_active[s_run] = 1'b0;
+    wait_word(start_word + 66);
+    stop_run();
+
     if (cover_run_detect == 0 || cover_run_at_limit == 0) fail("run length limit not covered");
     if (cover_low_detect == 0 || cover_low_at_limit == 0) fail("density low limit not covered");
     if (cover_high_detect == 0 || cover_high_at_limit == 0) fail("density high limit not covered");
@@ -1112,6 +1231,7 @@ module tb_btm_modif;
       // asynchronous assertion in mid-cycle, synchronous release
       #(0.3ns);
       rst_n = 1'b0;
+      skip_to_start();
       cycles(rand_range(2, 40));
       // one release lands late in the last period of a word, before either clock has risen
       if (i == 1) begin
@@ -1191,11 +1311,13 @@ module tb_btm_modif;
       "backpressure": test_backpressure();
       "overrun": test_overrun();
       "reset": test_reset();
+      "switch": test_switch();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if ((words_checked == 0) && !expect_overrun) fail("no words checked");
     $display("%s: %0d words in %0d rounds, %0d runs, %0d skips, %0d health reads, %0d cycles",
              test_name, words_checked, rounds_done, runs_started, skips, health_checks, cyc);
+    $display("%0d generation starts checked, %0d idle skips", generation_starts, skips_ahead);
     $display("smallest holding slack %0d cycles, ready-low bound %0d cycles", hold_slack,
              StallBound);
     $display("detections: run %0d, low %0d, high %0d, auto pulses %0d, host pulses %0d, decays %0d",
