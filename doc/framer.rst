@@ -27,7 +27,7 @@ Port          Dir  Type                  Use
 clk           in   logic                 clock
 rst_ni        in   logic                 synchronized reset, active low
 cfg_i         in   ``cfg_t``             only ``run`` is used
-cfg_gen_i[2]  in   ``cfg_t``             ``rate``, ``pulse_period_ms`` and ``epoch_label`` per generation
+cfg_gen_i[2]  in   ``cfg_t``             ``rate`` per generation, for the header
 in_valid_i    in   logic                 input sample valid
 in_i          in   ``channel_sample_t``  one sample per channel per output instant, channel order
 in_ready_o    out  logic                 input sample accepted
@@ -39,6 +39,7 @@ tready_i      in   logic                 AXI4-Stream ready
 gap_o         out  logic                 strobe per record dropped
 record_o      out  logic                 strobe per record published in the FIFO
 generation_o  out  logic                 generation of the last record started, dropped ones included
+free_records  out  6 bits                ``free_records_o``, record slots free now, registered
 overrun_o     out  logic                 design-error strobe, never raised
 ============  ===  ====================  ===================================================================
 
@@ -57,15 +58,16 @@ last channel, a status beat after every eighth channel and after the last channe
 after the last channel. The upper half of the last sample beat and the status bytes beyond channel
 C - 1 are zero. Every beat is written once, whole.
 
-Beat 0 carries the record flags and the gap count. GAP, SETTLING, EPOCH, LOCKED, HOLDOVER, SLEWING and
-STEP are fixed at the first sample. INVALID is the OR of the INVALID status flags of all C samples.
+Beat 0 carries the record flags and the gap count. GAP, EPOCH, LOCKED, HOLDOVER, SLEWING and STEP are
+fixed at the first sample. INVALID is the OR of the INVALID status flags of all C samples, and SETTLING
+is decided with it at the last sample.
 
 ============  =========================================================================================
 Record flag   Source
 ============  =========================================================================================
 GAP           the gap count is not zero
-SETTLING      the settling count (below) is not zero at the record start, or the tag's ``settling``
-EPOCH         the record starts an epoch (below)
+SETTLING      the record belongs to the settling span of its generation (below)
+EPOCH         ``tag.epoch`` of channel 0
 LOCKED        ``tag.locked`` of channel 0
 HOLDOVER      ``tag.holdover`` of channel 0
 SLEWING       ``tag.slewing`` of channel 0
@@ -73,48 +75,32 @@ STEP          ``tag.step`` of channel 0
 INVALID       OR of ``flags.invalid`` over the channels
 ============  =========================================================================================
 
-Every channel of one output instant carries the same tag, which the time base fills in. Until it does,
-the tag fields are zero and so are these flags.
-
 Time tags
 ---------
 
-Until the grid tokens carry the label and index, the framer counts them from the epoch. A record starts
-an epoch if it is the first record after reset, the first after ``cfg_i.run`` rises, or its first
-sample has a generation g different from that of the previous record started. An epoch record gets
-index 0, the label ``cfg_gen_i[g].epoch_label`` and the EPOCH flag. Every other record gets the index of
-the previous record plus one, except that after index N - 1 it gets index 0 and the previous label plus
-one. N is the number of records per pulse interval of generation g, (4 x ``pulse_period_ms``) >> rate,
-computed with a shift.
-
-The tag advances for every record started, dropped ones included, so the index of a record always
-tells its place in the pulse interval. When the epoch record itself is dropped, the next record written
-has the new generation bit and the GAP flag but no EPOCH flag.
+Every channel sample of one record carries the same tag, the tag of the record's last tick, which the
+resampler takes from the grid token and the later stages pass on (the checker asserts that channels 1
+to C - 1 carry the tag of channel 0). The framer copies ``tag.label`` and ``tag.index`` (the record's
+index within its pulse interval) of channel 0 into beat 1 and takes the flags above from it. It does
+not count records itself, so a dropped record leaves a gap in the indices of the records written and
+the GAP flag of the next one tells how many are missing.
 
 Settling
 --------
 
-At an epoch the settling count is loaded with SettleChain(r) + 128 records, and it drops by one at
-every record start after the flag has been taken. The first term covers the refill of the windows from
-the sinc to H6, and 128 is half the longest final filter (256 taps at 2 fs). The framer does not see the
-bank length, so the longest filter is assumed. The lead of the resampler will be added to the table
-once the time base exists.
+A generation starts settling with its first record, which is the first record after reset, the first
+after ``cfg_i.run`` rises, or a record whose generation differs from that of the previous record
+started. Settling ends at the first record of the generation whose INVALID flag is clear. That record
+and every later record of the generation have SETTLING clear, and every record before it has SETTLING
+set, whatever the flags of the records after it. Dropped records take part in this rule like records
+that are written, so when the first valid record is dropped the next record written already has
+SETTLING clear. A record abandoned by a stop decides nothing, because the next record after a start
+opens a new span.
 
-=====  ===================  ================================  ====================  ============
-r      Interval T           Sinc, droop, H1..H(r+1) span      Resampler and H6      SettleChain
-=====  ===================  ================================  ====================  ============
-0      0.25 ms              1.12 ms = 4.48 T                  11.25 T               17
-1      0.5 ms               2.25 ms = 4.49 T                  11.25 T               17
-2      1 ms                 4.50 ms = 4.50 T                  11.25 T               17
-3      2 ms                 9.00 ms = 4.50 T                  11.25 T               17
-4      4 ms                 18.00 ms = 4.50 T                 11.25 T               17
-=====  ===================  ================================  ====================  ============
-
-A span is (taps - 1) input intervals, from the budget lengths: sinc 76 modulator periods, droop 32 taps
-at 64 kHz, H1 to H5 19 taps at their input rate, resampler 16 taps and H6 31 taps at 4 fs, and the final
-filter L taps at 2 fs. The whole chain spans at most 15.75 T + (L - 1) T / 2, which rounds up to 16 +
-L / 2 records, and one record more covers the resampler's fractional start. If a stage length changes,
-the table changes with it.
+Settling is a status bit of one record (``settle_q``) and needs no table. The resampler marks its
+outputs invalid while their windows reach before the start of the generation (``PreSpan``) and the
+later stages pass the flag on, so the span covers the refill of every stage and the resampler's lead
+at every rate and bank length.
 
 Gap counting
 ------------
@@ -141,6 +127,13 @@ the RAM, and ``published`` the beats of published records not yet read.
   ``record_o`` strobes one cycle later.
 * The read side reads one beat per cycle while ``published`` is not zero, and each read takes one beat
   from both counts.
+
+``free_records_o`` is the number of records that would fit now: RecordsInFifo minus the records that
+hold a slot, which are the reserved record being written and every published record whose last beat
+has not yet been read into the output buffer. It is a register that decrements at a reservation and
+increments when a stop releases a reservation or the last beat of a record is read, so it changes at
+most by one per cycle and follows those events by one cycle. A record fits at its first sample exactly
+when ``free_records_o`` is not zero. The resampler starts a catch-up tick only while it is at least 4.
 
 Reads have priority over writes. The pending beat writes (one sample beat, one status beat, beats 0
 and 1) wait in registers, and in every cycle the first of them, in that order, whose bank is not being
@@ -174,8 +167,8 @@ not received its last sample is abandoned: its reservation is returned, it is ne
 taken, are still sent whole. The first record after ``cfg_i.run`` rises starts an epoch. The FIFO RAM
 needs no clearing sweep, because the stream side reads only published beats.
 
-A reset empties the FIFO and the output buffer, abandons a record on the stream, and clears the gap
-count and the tag state. ``tvalid_o`` and ``tlast_o`` are low in reset, and ``in_ready_o`` is low in
+A reset empties the FIFO and the output buffer, abandons a record on the stream, sets
+``free_records_o`` to 32, and clears the gap count and the settling state. ``tvalid_o`` and ``tlast_o`` are low in reset, and ``in_ready_o`` is low in
 reset and in the first cycle after it.
 
 ``overrun_o`` strobes if a pending write is overwritten, a record is reserved without room or the output
@@ -184,28 +177,36 @@ buffer overflows. These are design errors and the checker fails on any of them.
 Tests
 -----
 
-The testbench ``dv/unit/framer/tb_btm_framer.sv`` sends records with random gaps between samples and
-random flags and tags, drains the stream with random backpressure, and compares every record
-bit-exactly with a model written from the interface document and this one
-(``btm_framer_model_pkg``). It uses ``gap_o`` to learn which records were dropped and checks every
-decision against its own count of beats written and sent: a dropped record must have found more than
-31 x R beats outstanding, and a kept record at most 31 x R + 4. The checkers ``btm_framer_chk``
-(input order, ready-low bound, FIFO counts, a shadow of every beat that fails on a publish before all
-beats are written and on a read of an unpublished beat) and ``btm_axis_chk`` (stability while stalled,
-TLAST at beat R - 1 of every record, no gap inside a record while the sink takes beats, TKEEP, quiet
-in reset) are bound in every test.
+The testbench ``dv/unit/framer/tb_btm_framer.sv`` sends records with random gaps between samples,
+random flags and tags that count label and index as the grid does (N records a label, the epoch flag
+on the first record after an apply or a start), drains the stream with random backpressure, and
+compares every record bit-exactly with a model written from the interface document and this one
+(``btm_framer_model_pkg``). The first zero to six records of every generation have an invalid sample
+on one channel, and later runs of three invalid records check that settling does not reopen. It uses
+``gap_o`` to learn which records were dropped and checks every decision against its own count of beats
+written and sent: a dropped record must have found more than 31 x R beats outstanding, and a kept record
+at most 31 x R + 4. In every cycle it checks that the slots held (32 - ``free_records_o``) lie between
+the records outstanding with and without the four beats that the read side may hold ahead. The
+checkers ``btm_framer_chk`` (input order, one tag per record, ready-low bound, FIFO counts,
+``free_records_o`` against the reserved beats and the fit decision, a shadow of every beat that fails
+on a publish before all beats are written and on a read of an unpublished beat) and ``btm_axis_chk``
+(stability while stalled, TLAST at beat R - 1 of every record, no gap inside a record while the sink
+takes beats, TKEEP, quiet in reset) are bound in every test.
 
-===========  ===  ===============================================  =======  =======  ======  ======
-Test         C    Content                                          Records  Dropped  Cycles  Result
-===========  ===  ===============================================  =======  =======  ======  ======
-framer_c1    1    65,540 records lost in a row (count saturates)   674      65,714   70,285  pass
-framer_c2    2    random gaps between samples                      655      158      5,361   pass
-framer_c7    7    odd C with the short last beat                   758      55       12,976  pass
-framer_c8    8    back-to-back samples                             744      69       11,771  pass
-framer_c128  128  default size (82 beats)                          357      48       68,351  pass
-===========  ===  ===============================================  =======  =======  ======  ======
+===========  ===  ==============================================  =======  =======  ========  ======  ======
+Test         C    Content                                         Records  Dropped  Settling  Cycles  Result
+===========  ===  ==============================================  =======  =======  ========  ======  ======
+framer_c1    1    65,540 records lost in a row (count saturates)  670      65,718   9         70,273  pass
+framer_c2    2    random gaps between samples                     678      135      22        5,451   pass
+framer_c7    7    odd C with the short last beat                  757      56       31        13,037  pass
+framer_c8    8    back-to-back samples                            741      72       13        11,747  pass
+framer_c128  128  default size (82 beats)                         357      48       25        68,372  pass
+===========  ===  ==============================================  =======  =======  ========  ======  ======
 
-The Records column counts the records checked on the stream. Every test streams records under random
+The Records column counts the records checked on the stream, and Settling those among them with the
+SETTLING flag. Each test runs as ``make test-framer_c1`` and so on, and the two runs with the proof's
+properties bound as ``make test-framer_fv_c1`` and ``make test-framer_fv_c7``. The SymbiYosys proof
+(``make formal``, tasks record, flow and reach) passes with ``free_records_o`` on the harness. Every test streams records under random
 backpressure past the end of settling, fills the FIFO with the stream stalled and applies a new
 configuration while it is full, runs six further epochs with one to twelve records per pulse and bursts
 of backpressure, stops in the middle of a record while whole records wait in the FIFO and fills it

@@ -29,7 +29,7 @@ clk                       in   1      clock
 rst_ni                    in   1      reset, active low, released synchronously
 mod_phase_i               in   9      modulator phase from the time base, 0 to 399, +1 per cycle
 mod_period_i              in   32     modulator period counter, +1 when the phase wraps to 0
-cfg_i                     in   cfg_t  active configuration (run, phase_offset, generation are used)
+cfg_i                     in   cfg_t  local configuration ``cfg_local`` (run, phase_offset, generation)
 capture_cfg_i             in   18     capture cycles of groups A and B
 inst_cfg_i                in   81     instability detection and reset pulse settings
 reset_pulse_valid_i       in   1      host request for a reset pulse (strobe)
@@ -46,8 +46,13 @@ instability_o             out  1      strobe, one per detection
 instability_stream_o      out  8      stream of the detection
 health_stream_i           in   8      health read address
 health_o                  out  4      health figure of the stream addressed in the previous cycle
+gen_start_period_o[2]     out  2x32   start period P0_g = 16 x W0 of generation g, registered
 overrun_o                 out  1      strobe, a holding entry was overwritten before it was read
 ========================  ===  =====  ====================================================================
+
+``cfg_i`` is the local configuration from ``btm_local_cfg`` (see `Local configuration switch`_),
+which the sinc, the droop and H1 to H5 also use. It changes only at the start of a cycle that follows
+phase 0 of a period that is a multiple of 1,024.
 
 Modulator clocks
 ----------------
@@ -127,8 +132,34 @@ generation  0       ``cfg_i.generation`` in the slot that wrote bit 0 of the wor
 ==========  ======  ==================================================================
 
 The generation of a word is taken in the slot that provides its bit 0, so a new generation begins
-with the first word whose packing starts after the epoch. A and B words of the same round can carry
-different generations when the epoch falls between their first slots.
+with the first word whose bit 0 slot comes after the switch.
+
+First word of a generation
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+When the generation changes at phase 0 of period 16m (the local switch, where m is a multiple of 64),
+the new value is seen from cycle P(16m) + 1. The first word of the new generation is W0 = m in both
+groups, for every capture cycle and phase offset, because:
+
+* the slot of bit 0 of word m is at P(16m) + o + c + 3, with o = 0 for A and o up to 399 for B, or
+  400 cycles later when B skips edge 16m and the slot of edge 16m + 1 writes bit 0. It therefore lies
+  between P(16m) + 3 and P(16m) + 1,201, after the switch;
+* the slot of bit 0 of word m - 1 is at most P(16m - 16) + 1,201 = P(16m) - 5,199, before the switch;
+* when B skips edge 16m - 1, the slot of edge 16m completes word m - 1 and starts word m, so it also
+  takes the new generation.
+
+The same argument holds for a change at the start of any word, so the testbench also changes the
+generation at other word boundaries. Both groups start the generation on the same word, and so every
+round carries one generation (asserted as ``round_generation_agrees``). The test ``switch`` evaluates
+these slot positions for every offset and capture cycle from 0 to 399, with and without a skip on
+either word (640,000 cases), and then runs switches at multiples of 1,024 periods.
+
+The interface reports the start of each generation on ``gen_start_period_o[g]`` = 16 x W0, from group A
+(B starts on the same word). The value is written in the cycle after the slot of bit 0 of the first word
+of generation g, about 16 periods before that word reaches the sinc, and holds until generation g
+starts again. The phase offset of a new generation takes effect at the falling edge of B that follows
+the switch, so bit 0 of W0 of B can still be sampled at the old offset. That bit lies inside the
+settling span of the new generation (the first 17 outputs of H(r + 1) are incomplete).
 
 Holding buffer and rounds
 -------------------------
@@ -266,9 +297,15 @@ Run control and reset
 After reset, and whenever ``cfg_i.run`` is found high while idle, the detector state RAM is cleared by
 an address sweep of S cycles, health figures and marks are cleared, and no word is produced. After
 reset the sweep also waits until both clocks have risen once. In the last sweep cycle the start word
-K = (``mod_period_i`` div 16) + 1 is taken and, if ``cfg_i.run`` is still high, the interface runs.
-Each group starts packing with the slot that writes bit 0 of word K, so both groups start on their own
-word boundary with the same word number.
+K = ((``mod_period_i`` div 1,024) + 1) x 64 is taken, the first multiple of 64 after the current word,
+and, if ``cfg_i.run`` is still high, the interface runs. Each group starts packing with the slot that
+writes bit 0 of word K, so both groups start on their own word boundary with the same word number, and
+``gen_start_period_o`` of the running generation becomes 16 K. Because RUN rises at a switch point,
+which is phase 0 of a multiple of 1,024 periods, packing starts 1,024 periods (1 ms) after it.
+
+From K on, the words of a run are numbered without a gap, so the count of a stream's words since the
+sweep has the parity of the word index, and the droop pairs words (2i, 2i + 1) (asserted as
+``first_round_is_start_word``, ``rounds_consecutive`` and ``start_word_aligned``).
 
 When ``cfg_i.run`` falls, packing stops, the round in progress is abandoned and words still in the
 detector pipeline are dropped with their state updates, strobes and pulse requests. Words already in
@@ -296,6 +333,53 @@ pending requests, marks  3 x 256 bits            flops
 Every array over 4,096 bits is a single-port RAM. The holding banks are one per group, so the copy of
 one group and the reads of the other never share a bank.
 
+Local configuration switch
+--------------------------
+
+``btm_local_cfg`` holds ``cfg_local``, the configuration of the stages in local time (this interface,
+the sinc, the droop and H1 to H5). It follows the active configuration of the registers only where
+the resampler no longer needs inputs of the old one, and only at a switch point, so that every
+generation starts its words on a multiple of 64.
+
+================  ===  =======  ==================================================================
+Port              Dir  Type     Description
+================  ===  =======  ==================================================================
+clk               in   1        clock
+rst_ni            in   1        reset, active low, released synchronously
+cfg_i             in   cfg_t    active configuration from ``btm_regs``
+mod_period_i      in   32       modulator period counter from the time base
+mod_phase_i       in   9        modulator phase from the time base
+gen_done_i        in   1        strobe, the resampler has finished the token with ``last`` set of
+                                generation ``cfg_local_o.generation``
+cfg_local_o       out  cfg_t    local configuration, registered
+local_run_o       out  1        ``cfg_local_o.run``
+================  ===  =======  ==================================================================
+
+A switch point is a cycle in which ``mod_period_i`` is a multiple of 1,024 and ``mod_phase_i`` is 0.
+At the first switch point at which
+
+* ``cfg_i.generation`` differs from ``cfg_local_o.generation``, and
+* ``cfg_local_o.run`` is clear, or ``gen_done_i`` has been seen since the last switch (a strobe in the
+  switch point itself counts),
+
+``cfg_local_o`` takes ``cfg_i`` at the end of that cycle. The new value is visible from the next cycle,
+and the latched ``gen_done_i`` is cleared with the switch. A strobe can arrive any time before the
+switch point and is held for it. A start (RUN rising in the local configuration) needs no strobe
+because the old configuration has no ticks left. After reset ``cfg_local_o`` is the reset value of the
+active configuration (run clear, rate 0, bank 0, phase offset 200, pulse period 1,000 ms, label 0,
+generation 0) and no strobe is held.
+
+Note that the switch waits for the generation bit to differ. Two applies that take effect before the
+local stages have switched would bring the bit back, and the second one would never reach them, so the
+registers must not apply again before the local switch has followed.
+
+The checker ``btm_local_cfg_chk`` asserts the reset value, that ``cfg_local_o`` takes ``cfg_i`` at
+every switch point where the rule allows it and is stable in every other cycle, and that
+``local_run_o`` follows it. The testbench ``dv/unit/local`` compares ``cfg_local_o`` in every cycle
+with a model of the rule. It covers a start, strobes long before the switch point, in the switch
+point itself and one cycle after it, a stop and a restart, a reset with a strobe held, and twelve
+random applies with and without strobes.
+
 Verification
 ------------
 
@@ -303,8 +387,10 @@ The bound checkers ``btm_modif_chk`` and ``btm_modif_buffer_chk`` assert the clo
 the rise of A at phase 0 and of B at its sampled offset, that ``mod_rst_o`` changes only at its visit,
 the valid/ready rules of the word stream, the round start and issue rules, the output queue credits,
 one access per cycle on the state RAM, that no holding entry is overwritten or read twice, that
-``overrun_o`` is raised exactly for such overwrites, that no slot arrives during a copy, and that
-packed edge numbers step by one or two. The overrun test disables only the assertions that forbid an
+``overrun_o`` is raised exactly for such overwrites, that no slot arrives during a copy, that
+packed edge numbers step by one or two, that both words of a round carry the same generation, that the
+start word is a multiple of 64 and the rounds of a run carry consecutive word numbers from it, and that
+``gen_start_period_o`` holds the first word of a generation when its round starts. The overrun test disables only the assertions that forbid an
 overwrite and ``overrun_o``.
 
 The testbench ``tb_btm_modif`` contains a modulator model per stream that records every launched bit
@@ -312,31 +398,42 @@ by edge number, a model of the pulse sweep, a bit-serial model of the detector a
 and a model of the run control, all written from this document. It checks every word (stream order,
 bits, generation, unstable flag), every instability strobe, ``mod_rst_o`` in every cycle and
 ``health_o`` whenever no word is in flight, and it measures the smallest distance between the read of
-a holding entry and the copy that overwrites it. Every test starts from random RAM and flop contents
-and has a cycle watchdog.
+a holding entry and the copy that overwrites it. It also checks ``gen_start_period_o`` at the first round
+of every run and of every generation. The generation changes only at the start of a word, as the local
+switch makes it (one in 1,024 periods at the top level). While the interface is idle or in reset, the
+testbench moves the time base ahead to a few periods before a multiple of 1,024 (by a multiple of four
+periods, so no edge looks skipped), which stands for up to a millisecond of idle time and keeps a start
+from waiting 1,024 periods. Every test starts from random RAM and flop contents and has a cycle
+watchdog.
 
 =============  ==============================================================================
 Test           Stimulus
 =============  ==============================================================================
 capture        capture cycle pairs (A, B) of (0, 0), (399, 399), (0, 399), (399, 0), (1, 398),
                (2, 3), (200, 100) and (17, 250) at offsets 0, 200 and 399 (the first four pairs
-               and (3, 200) at C = 128), a restart for each, epochs in mid-run, one between the
-               bit 0 slots of A and B
+               and (3, 200) at C = 128), a restart for each, two generation changes in mid-run at
+               word boundaries, some together with the start
 offset         24 offset changes in mid-run, increases and decreases, skips of bit 15 and bit 0
 unstable       runs of 40, 41 and 42 bits against a limit of 40, windows of 31, 32, 96 and 97
                ones against 32 and 96, stuck modulators with and without automatic reset, host
                pulses (one starting in the last period of a word, short ones ending before the
                start word), a width cleared between request and visit, a width of 0, health
-               decay
+               decay at a word number that is a multiple of 256
 backpressure   a stall of T cycles at the start of every round at offset 399 and capture cycles
                0 and 399, a skip of the last edge of a word, then random stalls
 overrun        stalls beyond T, ``overrun_o`` expected
 reset          four resets in mid-traffic with pulses and detections in progress, one released
                late in the last period of a word, requests in the first cycle after reset
+switch         the first-word argument above for all 640,000 cases, then capture pairs and
+               offsets (A, B, offset) of (0, 399, 399), (399, 0, 0) and (17, 250, 200) with a
+               switch at a multiple of 1,024 periods at the start word, and one 64 words later
 =============  ==============================================================================
 
 Each test runs at C = 1, 3 and 128 with M = 2 and at C = 2 with M = 1, except backpressure (C = 3,
-128 and 2 with M = 1) and overrun (C = 128, and 2 with M = 1). All 21 runs in ``dv/unit/modif/unit.mk``
-pass, the longest in about 1.2 million cycles. With a stall of T cycles in every round, the smallest
+128 and 2 with M = 1) and overrun (C = 128, and 2 with M = 1). All 25 runs in ``dv/unit/modif/unit.mk``
+pass (``make test-modif_<test>_<build>``, for example ``make test-modif_switch_c3``), the longest
+(unstable) in about 1.6 million cycles. The local switch has its own two runs,
+``make test-local_cfg_switch`` and ``make test-local_cfg_random``, which pass in about 12 and 13
+million cycles. With a stall of T cycles in every round, the smallest
 distance between the read of a holding entry and its overwrite was 104 cycles at C = 3 and 105 cycles
 at C = 128, M = 2. Without stalls it was 5,091 cycles at C = 128.

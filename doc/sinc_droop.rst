@@ -16,15 +16,16 @@ truncated columns and their carry compensation in Figures 4-16 to 4-18).
 Ports
 -----
 
-Both units take ``clk`` and ``rst_ni`` and have one parameter, ``NumStreams`` (S, 1 to 256). Only
-``cfg_i.run`` is used from the configuration.
+Both units take ``clk`` and ``rst_ni`` and have one parameter, ``NumStreams`` (S, 1 to 256). Their
+``cfg_i`` is the local configuration ``cfg_local`` of the modulator interface document (Local
+configuration switch), and only its ``run`` bit is used.
 
 .. table:: ``btm_sinc``
 
    ====================  ===  ==================  ====================================================
    Port                  Dir  Type                Description
    ====================  ===  ==================  ====================================================
-   cfg_i                 in   cfg_t               active configuration, ``run`` only
+   cfg_i                 in   cfg_t               local configuration, ``run`` only
    word_valid_i          in   1                   word offered
    word_i                in   mod_word_t          stream, 16 bits (bit 0 earliest), unstable, generation
    word_ready_o          out  1                   word accepted when valid and ready
@@ -42,7 +43,7 @@ Both units take ``clk`` and ``rst_ni`` and have one parameter, ``NumStreams`` (S
    ====================  ===  ==================  ====================================================
    Port                  Dir  Type                Description
    ====================  ===  ==================  ====================================================
-   cfg_i                 in   cfg_t               active configuration, ``run`` only
+   cfg_i                 in   cfg_t               local configuration, ``run`` only
    in_valid_i            in   1                   sample offered
    in_i                  in   stream_sample_t     64 kHz sample
    in_ready_o            out  1                   sample accepted when valid and ready
@@ -113,6 +114,25 @@ The filter has 32 symmetric taps h(k) = h(31-k) = ``DroopCoef[k]`` / 2^24 for k 
 x(m) = 0 before it. An output is produced on every second input, the inputs m = 1, 3, 5 and so on, and
 output i is computed from the window w(k) = x(2i+1-k), k = 0 to 31. Its centre lies 15.5 input samples
 before its newest input.
+
+Decimation phase
+^^^^^^^^^^^^^^^^
+
+The droop must pair the sinc outputs of words (2i, 2i + 1) by their absolute word index, so that every
+generation, which starts at a word index that is a multiple of 64, starts on the first input of a pair.
+The unit counts inputs from its own clear, and this count has the parity of the word index because:
+
+* the clear runs when RUN rises, and the modulator interface starts packing at a word index that is a
+  multiple of 64, after its own sweep, so input 0 after the clear is an even word;
+* every word of a run reaches the sinc and the droop in order, and no engine loses or repeats one, so
+  input m after the clear is word K + m;
+* a generation change while running does not clear the state, and the new generation starts at an
+  index that is a multiple of 64, which is even.
+
+The sample stream carries no word index, so the droop cannot compare its phase with one. Its checker
+asserts instead that a stream's generation changes only on the first input of a pair counted from the
+clear (``generation_on_pair_start``). The modulator interface checker covers the rest: the start word is
+a multiple of 64 and the rounds of a run carry consecutive word numbers.
 
 Every step is in two's complement:
 
@@ -212,5 +232,18 @@ written from this document (the sinc model is the direct 76-tap convolution of t
 builds the rows and the constant itself). They run S = 1, 5 and 256 with random words and samples,
 streams in order and in random order (so same-stream hazards occur), random valid gaps and output
 backpressure, full-scale runs that clip, random RAM contents at time zero, a stop and restart of run, and
-two resets in mid traffic. The bound checkers assert payload stability under backpressure, stream range,
-ready low in reset and during the clear, the clear length, one RAM access per cycle, and the queue credit.
+two resets in mid traffic. Each stream's generation changes at random, only on an even input count
+since the clear, as the local switch makes it. The bound checkers assert payload stability under
+backpressure, stream range, ready low in reset and during the clear, the clear length, one RAM access per
+cycle, the queue credit, and that a stream's generation changes only on the first input of a pair.
+
+===========  ===  =======================================  ======================
+Test         S    Inputs per phase                         Result
+===========  ===  =======================================  ======================
+droop_s1     1    3,000                                    pass
+droop_s5     5    6,000                                    pass
+droop_s256   256  30,000, output ready 80 %                pass
+===========  ===  =======================================  ======================
+
+They run as ``make test-droop_s1``, ``make test-droop_s5`` and ``make test-droop_s256``. The sinc tests
+were not changed or rerun with this change.
