@@ -197,14 +197,14 @@ package btm_pkg;
   } servo_status_t;
 
   // servo register defaults, for 1 s pulses
-  localparam servo_gain_t DefaultTrackPhase = '{shift: 6'd18, mantissa: 16'd28836};
-  localparam servo_gain_t DefaultTrackFreq = '{shift: 6'd37, mantissa: 16'd51957};
-  localparam servo_gain_t DefaultTrackDrift = '{shift: 6'd42, mantissa: 16'd45740};
-  localparam servo_gain_t DefaultAcqPhase = '{shift: 6'd16, mantissa: 16'd32768};
-  localparam servo_gain_t DefaultAcqFreq = '{shift: 6'd32, mantissa: 16'd32768};
-  localparam servo_gain_t DefaultAcqDrift = '{shift: 6'd35, mantissa: 16'd32768};
-  localparam logic [31:0] DefaultSettleLimit = 32'd87_960_930;
-  localparam logic [7:0] DefaultSettleCount = 8'd16;
+  localparam servo_gain_t DefaultTrackPhase = '{shift: 6'd19, mantissa: 16'd47186};
+  localparam servo_gain_t DefaultTrackFreq = '{shift: 6'd38, mantissa: 16'd64425};
+  localparam servo_gain_t DefaultTrackDrift = '{shift: 6'd42, mantissa: 16'd34360};
+  localparam servo_gain_t DefaultAcqPhase = '{shift: 6'd17, mantissa: 16'd39322};
+  localparam servo_gain_t DefaultAcqFreq = '{shift: 6'd34, mantissa: 16'd48318};
+  localparam servo_gain_t DefaultAcqDrift = '{shift: 6'd38, mantissa: 16'd57982};
+  localparam logic [31:0] DefaultSettleLimit = 32'd263_882_791;
+  localparam logic [7:0] DefaultSettleCount = 8'd32;
   localparam logic [31:0] DefaultStepThreshold = 32'd671_089;
   localparam logic [SlewRateW-1:0] DefaultSlewRate = 32'd7_036_874;
   localparam logic [SlewLimitW-1:0] DefaultSlewLimit = 22'd3_518_437;

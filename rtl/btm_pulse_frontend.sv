@@ -5,8 +5,12 @@ module btm_pulse_frontend
     input  logic              rst_ni,
     input  logic              timepulse_i,
     input  logic [CycleW-1:0] cycle_i,
+    input  logic [      31:0] mod_period_i,
+    input  logic [PhaseW-1:0] mod_phase_i,
     output logic              edge_valid_o,
     output logic [CycleW-1:0] edge_stamp_o,
+    output logic [      31:0] edge_period_o,
+    output logic [PhaseW-1:0] edge_phase_o,
     output logic              edge_next_o
 );
 
@@ -14,6 +18,10 @@ module btm_pulse_frontend
   logic timepulse_level_q;
   logic timepulse_rise;
   logic [CycleW-1:0] cycle_prev_q;
+  logic [31:0] period_prev_q;
+  logic [PhaseW-1:0] phase_prev_q;
+  logic [31:0] edge_period_q;
+  logic [PhaseW-1:0] edge_phase_q;
   logic edge_valid_q;
   logic [CycleW-1:0] edge_stamp_q;
 
@@ -44,9 +52,13 @@ module btm_pulse_frontend
   // is the timestamp and no subtraction is needed.
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      cycle_prev_q <= '0;
+      cycle_prev_q  <= '0;
+      period_prev_q <= '0;
+      phase_prev_q  <= '0;
     end else begin
-      cycle_prev_q <= cycle_i;
+      cycle_prev_q  <= cycle_i;
+      period_prev_q <= mod_period_i;
+      phase_prev_q  <= mod_phase_i;
     end
   end
 
@@ -60,14 +72,20 @@ module btm_pulse_frontend
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      edge_stamp_q <= '0;
+      edge_stamp_q  <= '0;
+      edge_period_q <= '0;
+      edge_phase_q  <= '0;
     end else if (timepulse_rise) begin
-      edge_stamp_q <= cycle_prev_q;
+      edge_stamp_q  <= cycle_prev_q;
+      edge_period_q <= period_prev_q;
+      edge_phase_q  <= phase_prev_q;
     end
   end
 
-  assign edge_valid_o = edge_valid_q;
-  assign edge_stamp_o = edge_stamp_q;
-  assign edge_next_o  = timepulse_rise;
+  assign edge_valid_o  = edge_valid_q;
+  assign edge_stamp_o  = edge_stamp_q;
+  assign edge_period_o = edge_period_q;
+  assign edge_phase_o  = edge_phase_q;
+  assign edge_next_o   = timepulse_rise;
 
 endmodule

@@ -5,12 +5,17 @@ module btm_pulse_tracker
     input  logic              rst_ni,
     input  logic              edge_valid_i,
     input  logic [CycleW-1:0] edge_stamp_i,
+    input  logic [      31:0] edge_period_i,
+    input  logic [PhaseW-1:0] edge_phase_i,
     input  logic              edge_next_i,
     input  logic [      31:0] period_i,
+    input  logic [      31:0] periods_i,
     input  logic [      31:0] window_i,
     input  logic [       7:0] miss_limit_i,
     output logic              event_valid_o,
     output logic [CycleW-1:0] event_stamp_o,
+    output logic [      31:0] event_period_o,
+    output logic [PhaseW-1:0] event_phase_o,
     output logic              event_predicted_o,
     output logic              glitch_o,
     output logic              missed_o,
@@ -71,6 +76,15 @@ module btm_pulse_tracker
   logic event_valid_q;
   logic [CycleW-1:0] edge_stamp_q;
   logic [CycleW-1:0] event_stamp;
+  logic [31:0] periods_q;
+  logic [31:0] edge_period_q;
+  logic [PhaseW-1:0] edge_phase_q;
+  logic [31:0] anchor_period_q;
+  logic [PhaseW-1:0] anchor_phase_q;
+  logic [31:0] predicted_period_q;
+  logic [PhaseW-1:0] predicted_phase_q;
+  logic [31:0] event_period;
+  logic [PhaseW-1:0] event_phase;
   logic event_predicted_q;
   logic glitch_q;
   logic missed_q;
@@ -277,7 +291,36 @@ module btm_pulse_tracker
     end
   end
 
-  assign event_stamp = event_predicted_q ? predicted_q : edge_stamp_q;
+  assign event_stamp  = event_predicted_q ? predicted_q : edge_stamp_q;
+  assign event_period = event_predicted_q ? predicted_period_q : edge_period_q;
+  assign event_phase  = event_predicted_q ? predicted_phase_q : edge_phase_q;
+
+  // slot in modulator periods, a stand-in keeps the phase of its predecessor
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      periods_q <= '0;
+      edge_period_q <= '0;
+      edge_phase_q <= '0;
+      predicted_period_q <= '0;
+      predicted_phase_q <= '0;
+    end else begin
+      periods_q <= periods_i;
+      edge_period_q <= edge_period_i;
+      edge_phase_q <= edge_phase_i;
+      predicted_period_q <= anchor_period_q + periods_q;
+      predicted_phase_q <= anchor_phase_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      anchor_period_q <= '0;
+      anchor_phase_q  <= '0;
+    end else if (event_valid_q) begin
+      anchor_period_q <= event_period;
+      anchor_phase_q  <= event_phase;
+    end
+  end
 
   // anchor, one cycle after the decision
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -290,6 +333,8 @@ module btm_pulse_tracker
 
   assign event_valid_o = event_valid_q;
   assign event_stamp_o = event_stamp;
+  assign event_period_o = event_period;
+  assign event_phase_o = event_phase;
   assign event_predicted_o = event_predicted_q;
   assign glitch_o = glitch_q;
   assign missed_o = missed_q;

@@ -4,43 +4,57 @@ module btm_timebase
     // counter value at reset, nonzero only in unit tests of the half wrap
     parameter logic [CycleW-1:0] CycleStart = '0
 ) (
-    input  logic                clk,
-    input  logic                rst_ni,
-    input  logic                timepulse_i,
-    input  cfg_t                cfg_i,
-    input  logic   [      31:0] window_i,
-    input  logic   [       7:0] miss_limit_i,
-    input  logic                next_label_valid_i,
-    input  logic   [LabelW-1:0] next_label_i,
-    output logic   [CycleW-1:0] cycle_o,
-    output logic   [PhaseW-1:0] mod_phase_o,
-    output logic   [      31:0] mod_period_o,
-    output logic                pulse_valid_o,
-    output pulse_t              pulse_o,
-    output logic                glitch_o,
-    output logic                missed_o,
-    output logic                holdover_o,
-    output logic                tracking_o,
-    output logic                holdover_enter_o
+    input  logic                       clk,
+    input  logic                       rst_ni,
+    input  logic                       timepulse_i,
+    input  cfg_t                       cfg_i,
+    input  logic          [      31:0] window_i,
+    input  logic          [       7:0] miss_limit_i,
+    input  logic                       next_label_valid_i,
+    input  logic          [LabelW-1:0] next_label_i,
+    input  logic                       epoch_i,
+    input  servo_cfg_t                 servo_cfg_i,
+    output logic          [CycleW-1:0] cycle_o,
+    output logic          [PhaseW-1:0] mod_phase_o,
+    output logic          [      31:0] mod_period_o,
+    output logic                       pulse_valid_o,
+    output pulse_t                     pulse_o,
+    output logic                       glitch_o,
+    output logic                       missed_o,
+    output logic                       holdover_o,
+    output logic                       tracking_o,
+    output logic                       holdover_enter_o,
+    output logic                       ctx_valid_o,
+    output interval_ctx_t              ctx_o,
+    output servo_status_t              servo_status_o,
+    output logic                       lock_lost_o,
+    output logic                       step_o
 );
 
   localparam int unsigned PeriodX25W = PulsePeriodW + 5;
   localparam int unsigned MsShift = 14;
+  localparam int unsigned PeriodsPerMsShift = 10;
   localparam logic [PulsePeriodW-1:0] ShortestPeriodMs = PulsePeriodW'(1);
 
   logic [CycleW-1:0] cycle;
   logic edge_valid;
   logic [CycleW-1:0] edge_stamp;
+  logic [31:0] edge_period;
+  logic [PhaseW-1:0] edge_phase;
   logic edge_next;
 
   logic [PulsePeriodW-1:0] period_ms_q;
   logic [PeriodX25W-1:0] period_x24_q;
   logic [PulsePeriodW-1:0] period_x1_q;
   logic [PeriodX25W-1:0] period_x25_q;
+  logic [PulsePeriodW-1:0] period_x1_late_q;
   logic [31:0] period_cycles;
+  logic [31:0] period_periods;
 
   logic event_valid;
   logic [CycleW-1:0] event_stamp;
+  logic [31:0] event_period;
+  logic [PhaseW-1:0] event_phase;
   logic event_predicted;
   logic event_glitch;
   logic event_missed;
@@ -52,7 +66,6 @@ module btm_timebase
   logic [LabelW-1:0] label_written_q;
   logic [LabelW-1:0] label_last_q;
   logic [LabelW-1:0] label_next;
-  logic cfg_unused;
 
   btm_cycle_counter #(
       .StartValue(CycleStart)
@@ -65,46 +78,55 @@ module btm_timebase
   );
 
   btm_pulse_frontend u_frontend (
-      .clk         (clk),
-      .rst_ni      (rst_ni),
-      .timepulse_i (timepulse_i),
-      .cycle_i     (cycle),
-      .edge_valid_o(edge_valid),
-      .edge_stamp_o(edge_stamp),
-      .edge_next_o (edge_next)
+      .clk          (clk),
+      .rst_ni       (rst_ni),
+      .timepulse_i  (timepulse_i),
+      .cycle_i      (cycle),
+      .mod_period_i (mod_period_o),
+      .mod_phase_i  (mod_phase_o),
+      .edge_valid_o (edge_valid),
+      .edge_stamp_o (edge_stamp),
+      .edge_period_o(edge_period),
+      .edge_phase_o (edge_phase),
+      .edge_next_o  (edge_next)
   );
-
-  // only the pulse period is used here
-  assign cfg_unused = ^cfg_i;
 
   // nominal period, 409,600 cycles per ms is 25 x 2^14
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      period_ms_q  <= ShortestPeriodMs;
+      period_ms_q <= ShortestPeriodMs;
       period_x24_q <= '0;
-      period_x1_q  <= '0;
+      period_x1_q <= '0;
       period_x25_q <= '0;
+      period_x1_late_q <= '0;
     end else begin
-      period_ms_q  <= (cfg_i.pulse_period_ms == '0) ? ShortestPeriodMs : cfg_i.pulse_period_ms;
+      period_ms_q <= (cfg_i.pulse_period_ms == '0) ? ShortestPeriodMs : cfg_i.pulse_period_ms;
       period_x24_q <= (PeriodX25W'(period_ms_q) << 4) + (PeriodX25W'(period_ms_q) << 3);
-      period_x1_q  <= period_ms_q;
+      period_x1_q <= period_ms_q;
       period_x25_q <= period_x24_q + PeriodX25W'(period_x1_q);
+      period_x1_late_q <= period_x1_q;
     end
   end
 
-  assign period_cycles = 32'(period_x25_q) << MsShift;
+  assign period_cycles  = 32'(period_x25_q) << MsShift;
+  assign period_periods = 32'(period_x1_late_q) << PeriodsPerMsShift;
 
   btm_pulse_tracker u_tracker (
       .clk              (clk),
       .rst_ni           (rst_ni),
       .edge_valid_i     (edge_valid),
       .edge_stamp_i     (edge_stamp),
+      .edge_period_i    (edge_period),
+      .edge_phase_i     (edge_phase),
       .edge_next_i      (edge_next),
       .period_i         (period_cycles),
+      .periods_i        (period_periods),
       .window_i         (window_i),
       .miss_limit_i     (miss_limit_i),
       .event_valid_o    (event_valid),
       .event_stamp_o    (event_stamp),
+      .event_period_o   (event_period),
+      .event_phase_o    (event_phase),
       .event_predicted_o(event_predicted),
       .glitch_o         (event_glitch),
       .missed_o         (event_missed),
@@ -157,10 +179,29 @@ module btm_timebase
     end else if (event_valid) begin
       pulse_o.label <= label_next;
       pulse_o.timestamp <= event_stamp;
+      pulse_o.period <= event_period;
+      pulse_o.phase <= event_phase;
       pulse_o.predicted <= event_predicted;
     end
   end
 
   assign cycle_o = cycle;
+
+  // servo, fed with the registered pulse so that an apply at this pulse is seen with it
+  btm_servo u_servo (
+      .clk             (clk),
+      .rst_ni          (rst_ni),
+      .pulse_valid_i   (pulse_valid_o),
+      .pulse_i         (pulse_o),
+      .holdover_enter_i(holdover_enter_o),
+      .cfg_i           (cfg_i),
+      .epoch_i         (epoch_i),
+      .servo_cfg_i     (servo_cfg_i),
+      .ctx_valid_o     (ctx_valid_o),
+      .ctx_o           (ctx_o),
+      .status_o        (servo_status_o),
+      .lock_lost_o     (lock_lost_o),
+      .step_o          (step_o)
+  );
 
 endmodule

@@ -13,6 +13,8 @@ module tb_btm_timebase #(
   typedef struct {
     bit valid;
     longint unsigned stamp;
+    int unsigned period;
+    int unsigned phase;
     bit predicted;
     int unsigned label;
     bit glitch;
@@ -35,6 +37,8 @@ module tb_btm_timebase #(
     int unsigned miss_limit;
     model_state_e state;
     longint unsigned anchor;
+    int unsigned anchor_period;
+    int unsigned anchor_phase;
     longint unsigned close_end;
     longint unsigned candidate;
     bit candidate_valid;
@@ -77,6 +81,10 @@ module tb_btm_timebase #(
       if (accept) begin
         result.valid = 1;
         result.stamp = stamp;
+        result.period = 32'((stamp - CycleStart) / 400);
+        result.phase = int'((stamp - CycleStart) % 400);
+        anchor_period = result.period;
+        anchor_phase = result.phase;
         close_end = (state == ModelTrack) ? anchor + high() : stamp;
         anchor = stamp;
         misses = 0;
@@ -97,6 +105,9 @@ module tb_btm_timebase #(
           result.predicted = 1;
           result.missed = 1;
           result.stamp = anchor;
+          anchor_period = anchor_period + 1024 * int'(period / CyclesPerMsTb);
+          result.period = anchor_period;
+          result.phase = anchor_phase;
           if (misses < 255) misses++;
           if (state == ModelTrack && misses >= limit) begin
             state = ModelHoldover;
@@ -130,6 +141,12 @@ module tb_btm_timebase #(
   logic holdover;
   logic tracking;
   logic holdover_enter;
+  servo_cfg_t servo_cfg = '0;
+  logic ctx_valid;
+  interval_ctx_t ctx;
+  servo_status_t servo_status;
+  logic lock_lost;
+  logic step;
 
   always #1.221 clk = ~clk;
 
@@ -153,7 +170,14 @@ module tb_btm_timebase #(
       .missed_o          (missed),
       .holdover_o        (holdover),
       .tracking_o        (tracking),
-      .holdover_enter_o  (holdover_enter)
+      .holdover_enter_o  (holdover_enter),
+      .epoch_i           (1'b0),
+      .servo_cfg_i       (servo_cfg),
+      .ctx_valid_o       (ctx_valid),
+      .ctx_o             (ctx),
+      .servo_status_o    (servo_status),
+      .lock_lost_o       (lock_lost),
+      .step_o            (step)
   );
 
   // bench state
@@ -289,7 +313,8 @@ module tb_btm_timebase #(
         if (cycle !== CycleStart || mod_phase !== '0 || mod_period !== '0)
           fail("counters not at their reset values during reset");
         if (pulse_valid !== 1'b0 || glitch !== 1'b0 || missed !== 1'b0 ||
-            holdover_enter !== 1'b0 || tracking !== 1'b0 || holdover !== 1'b0 || pulse !== '0)
+            holdover_enter !== 1'b0 || tracking !== 1'b0 || holdover !== 1'b0 || pulse !== '0 ||
+            ctx_valid !== 1'b0 || lock_lost !== 1'b0 || step !== 1'b0)
           fail("outputs not at their reset values during reset");
         cycle_prev = cycle;
       end else begin
@@ -325,13 +350,18 @@ module tb_btm_timebase #(
                e.holdover
                ));
         if (pulse_valid === 1'b1 && e.valid &&
-            (pulse.timestamp !== e.stamp || pulse.predicted !== e.predicted || pulse.label !== e.label))
+            (pulse.timestamp !== e.stamp || pulse.predicted !== e.predicted || pulse.label !== e.label ||
+             pulse.period !== e.period || pulse.phase !== PhaseW'(e.phase)))
           fail($sformatf(
-               "pulse stamp %h predicted %b label %h, expected %h %b %h",
+               "pulse stamp %h period %0d phase %0d predicted %b label %h, expected %h %0d %0d %b %h",
                pulse.timestamp,
+               pulse.period,
+               pulse.phase,
                pulse.predicted,
                pulse.label,
                e.stamp,
+               e.period,
+               e.phase,
                e.predicted,
                e.label
                ));

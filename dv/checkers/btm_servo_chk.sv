@@ -1,0 +1,130 @@
+module btm_servo_chk
+  import btm_pkg::*;
+(
+    input logic          clk,
+    input logic          rst_ni,
+    input logic          pulse_valid_i,
+    input logic          holdover_enter_i,
+    input pulse_t        pulse_i,
+    input logic          ctx_valid_o,
+    input interval_ctx_t ctx_o,
+    input servo_status_t status_o,
+    input logic          lock_lost_o,
+    input logic          step_o,
+    input logic          inbox_valid_i,
+    input logic          take_i
+);
+
+  localparam int unsigned CountW = 8;
+  localparam int unsigned LatencyW = 12;
+  localparam logic [LatencyW-1:0] PushBound = LatencyW'(2000);
+
+  logic [CountW-1:0] owed_q;
+  logic [LatencyW-1:0] age_q;
+  logic locked_q;
+  servo_mode_e mode_q;
+
+  // events owed a context, and the age of the oldest
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+    end else begin
+      owed_q <= owed_q + CountW'(pulse_valid_i) - CountW'(ctx_valid_o);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_q <= '0;
+    end else if (ctx_valid_o || (owed_q == '0)) begin
+      age_q <= '0;
+    end else if (!(&age_q)) begin
+      age_q <= age_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      locked_q <= 1'b0;
+      mode_q   <= ServoIdle;
+    end else if (ctx_valid_o) begin
+      locked_q <= ctx_o.locked;
+      mode_q   <= status_o.mode;
+    end
+  end
+
+  // strobes
+  pulse_not_adjacent :
+  assert property (@(posedge clk) disable iff (!rst_ni) pulse_valid_i |=> !pulse_valid_i);
+
+  enter_with_stand_in :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    holdover_enter_i |-> (pulse_valid_i && pulse_i.predicted));
+
+  ctx_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_ni) ctx_valid_o |=> !ctx_valid_o);
+
+  lock_lost_with_ctx :
+  assert property (@(posedge clk) disable iff (!rst_ni) lock_lost_o |-> (ctx_valid_o && locked_q && !ctx_o.locked));
+
+  step_with_ctx :
+  assert property (@(posedge clk) disable iff (!rst_ni) step_o == (ctx_valid_o && ctx_o.step));
+
+  // one context per event, in time
+  no_context_without_event :
+  assert property (@(posedge clk) disable iff (!rst_ni) ctx_valid_o |-> (owed_q != '0));
+
+  inbox_never_overruns :
+  assert property (@(posedge clk) disable iff (!rst_ni) (pulse_valid_i && inbox_valid_i) |-> take_i);
+
+  push_in_time :
+  assert property (@(posedge clk) disable iff (!rst_ni) age_q < PushBound);
+
+  at_most_two_owed :
+  assert property (@(posedge clk) disable iff (!rst_ni) owed_q <= CountW'(2));
+
+  // context flags and modes
+  locked_means_track :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    ctx_valid_o |-> (ctx_o.locked == ((status_o.mode == ServoTrack) && !status_o.slewing)));
+
+  holdover_flag :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    ctx_valid_o |-> (ctx_o.holdover == (status_o.mode == ServoHoldover)));
+
+  step_only_on_return :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    (ctx_valid_o && ctx_o.step) |-> ((mode_q == ServoHoldover) && (status_o.mode == ServoTrack)));
+
+  never_back_to_idle :
+  assert property (@(posedge clk) disable iff (!rst_ni) ctx_valid_o |-> (status_o.mode != ServoIdle));
+
+  holdover_from_stand_in :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    (ctx_valid_o && (status_o.mode == ServoHoldover) && (mode_q != ServoHoldover)) |->
+      (mode_q != ServoIdle));
+
+  leaves_holdover_to_track :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    (ctx_valid_o && (mode_q == ServoHoldover)) |->
+      (status_o.mode inside {ServoHoldover, ServoTrack}));
+
+  slewing_is_unlocked :
+  assert property (@(posedge clk) disable iff (!rst_ni) status_o.slewing |-> !status_o.locked);
+
+endmodule
+
+bind btm_servo btm_servo_chk u_servo_chk (
+    .clk             (clk),
+    .rst_ni          (rst_ni),
+    .pulse_valid_i   (pulse_valid_i),
+    .holdover_enter_i(holdover_enter_i),
+    .pulse_i         (pulse_i),
+    .ctx_valid_o     (ctx_valid_o),
+    .ctx_o           (ctx_o),
+    .status_o        (status_o),
+    .lock_lost_o     (lock_lost_o),
+    .step_o          (step_o),
+    .inbox_valid_i   (inbox_valid_q),
+    .take_i          (event_take)
+);

@@ -1,0 +1,219 @@
+package btm_servo_ref_pkg;
+  import btm_pkg::*;
+
+  typedef logic signed [127:0] wide_t;
+
+  localparam wide_t Two16 = 128'sd1 << 16;
+  localparam wide_t Two32 = 128'sd1 << 32;
+  localparam wide_t Two43 = 128'sd1 << 43;
+  localparam wide_t Two47 = 128'sd1 << 47;
+  localparam wide_t Two48 = 128'sd1 << 48;
+  localparam wide_t Two56 = 128'sd1 << 56;
+  localparam wide_t Two63 = 128'sd1 << 63;
+  localparam wide_t Two64 = 128'sd1 << 64;
+  localparam wide_t Two31 = 128'sd1 << 31;
+
+  // floor division by a power of two, and wraps, written without shifts of signed values
+  function automatic wide_t floor_div(wide_t value, int unsigned bits);
+    wide_t d;
+    wide_t q;
+    d = 128'sd1 <<< bits;
+    q = value / d;
+    if ((value % d) != 0 && value < 0) q = q - 1;
+    return q;
+  endfunction
+
+  function automatic wide_t wrap_unsigned(wide_t value, wide_t modulus);
+    wide_t r;
+    r = value % modulus;
+    if (r < 0) r = r + modulus;
+    return r;
+  endfunction
+
+  function automatic wide_t wrap_signed(wide_t value, wide_t modulus);
+    wide_t r;
+    r = wrap_unsigned(value, modulus);
+    if (r >= modulus / 2) r = r - modulus;
+    return r;
+  endfunction
+
+  function automatic wide_t absolute(wide_t value);
+    return (value < 0) ? -value : value;
+  endfunction
+
+  function automatic wide_t limit(wide_t value, wide_t low, wide_t high);
+    if (value < low) return low;
+    if (value > high) return high;
+    return value;
+  endfunction
+
+  function automatic logic [31:0] sat32(wide_t value);
+    return 32'(limit(value, -Two31, Two31 - 1));
+  endfunction
+
+  function automatic wide_t slew_at(wide_t slew, wide_t ticks, wide_t rate);
+    wide_t m;
+    m = absolute(slew) - ticks * rate;
+    if (m < 0) m = 0;
+    return (slew < 0) ? -m : m;
+  endfunction
+
+  function automatic wide_t gain_apply(wide_t es, servo_gain_t gain, int unsigned extra);
+    return floor_div(es * wide_t'(gain.mantissa) * (128'sd1 <<< extra), gain.shift);
+  endfunction
+
+  // grid position of base offset kf (16 fraction bits) in the interval of a context
+  function automatic wide_t grid_position(interval_ctx_t ctx, wide_t kf);
+    wide_t pos;
+    pos = wide_t'(ctx.position) + floor_div(kf * wide_t'(ctx.tick_length), 32) +
+        floor_div(slew_at(wide_t'(ctx.slew), floor_div(kf, 16), wide_t'(ctx.slew_rate)), 8);
+    return wrap_unsigned(pos, Two64);
+  endfunction
+
+  class servo_ref;
+    servo_mode_e mode;
+    int unsigned settle;
+    wide_t theta;
+    wide_t v;
+    wide_t a;
+    wide_t slew;
+    wide_t bias;
+    wide_t ticks_prev;
+    wide_t rate_prev;
+    bit locked;
+    servo_status_t status;
+    bit lock_lost;
+    bit step;
+    wide_t last_error;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      mode = ServoIdle;
+      settle = 0;
+      theta = 0;
+      v = 0;
+      a = 0;
+      slew = 0;
+      bias = 0;
+      ticks_prev = 0;
+      rate_prev = 0;
+      locked = 0;
+      status = '0;
+      lock_lost = 0;
+      step = 0;
+      last_error = 0;
+    endfunction
+
+    function interval_ctx_t process(pulse_t pulse, bit enter, cfg_t cfg, bit epoch, servo_cfg_t sc);
+      interval_ctx_t ctx;
+      wide_t t, vm, theta_p, slew_next, e, es, mean;
+      bit tracking;
+      servo_gain_t gp, gf, gd;
+      bit slewing;
+      bit locked_before;
+      bit accepted;
+
+      t = wide_t'(pulse.period) * Two32 + wide_t'(pulse.phase) * wide_t'(PhaseToFrac);
+      step = 0;
+      accepted = 0;
+
+      if (mode == ServoIdle) begin
+        theta = t;
+        v = 64 * Two48;
+        a = 0;
+        slew = 0;
+        bias = 0;
+        settle = 0;
+        mode = ServoAcquire;
+      end else begin
+        vm = v + floor_div(a, 1);
+        theta_p = wrap_unsigned(theta + floor_div(ticks_prev * vm, 16), Two64);
+        slew_next = slew_at(slew, ticks_prev, rate_prev);
+        e = wrap_signed(t - theta_p, Two64);
+        es = limit(e, -Two43, Two43 - 1);
+        if (pulse.predicted) begin
+          theta = theta_p;
+          v = wrap_unsigned(v + a, Two56);
+          slew = slew_next;
+          if (mode == ServoAcquire) settle = 0;
+          if (enter) mode = ServoHoldover;
+        end else if (mode == ServoHoldover) begin
+          accepted = 1;
+          last_error = e;
+          theta = t;
+          v = wrap_unsigned(v + a, Two56);
+          bias = 0;
+          mode = ServoTrack;
+          if (absolute(e) <= wide_t'(sc.step_threshold) * Two16) begin
+            slew = limit(slew_next - e * 256, -Two47, Two47 - 1);
+          end else begin
+            slew = 0;
+            step = 1;
+          end
+        end else begin
+          accepted = 1;
+          last_error = e;
+          tracking = (mode == ServoTrack);
+          gp = tracking ? sc.track_phase : sc.acq_phase;
+          gf = tracking ? sc.track_freq : sc.acq_freq;
+          gd = tracking ? sc.track_drift : sc.acq_drift;
+          theta = wrap_unsigned(theta_p + gain_apply(es, gp, 0), Two64);
+          v = wrap_unsigned(v + a + gain_apply(es, gf, 16), Two56);
+          a = wrap_signed(a + gain_apply(es, gd, 16), Two48);
+          slew = slew_next;
+          if (!tracking) begin
+            if (absolute(e) <= wide_t'(sc.settle_limit)) settle++;
+            else settle = 0;
+            if (settle >= ((sc.settle_count == 0) ? 1 : sc.settle_count)) begin
+              mode = ServoTrack;
+              bias = 0;
+            end
+          end else begin
+            bias = wrap_signed(bias + floor_div(es - bias, 10), Two48);
+            if (absolute(bias) > wide_t'(sc.bias_limit)) begin
+              mode   = ServoAcquire;
+              settle = 0;
+            end
+          end
+        end
+      end
+
+      mean = wrap_unsigned(v + floor_div(a, 1), Two56);
+      slewing = absolute(slew) > wide_t'(sc.slew_limit) * 256;
+      locked_before = locked;
+      locked = (mode == ServoTrack) && !slewing;
+      lock_lost = locked_before && !locked;
+
+      ctx = '0;
+      ctx.position = 64'(theta);
+      ctx.tick_length = 56'(mean);
+      ctx.slew = 48'(slew);
+      ctx.slew_rate = sc.slew_rate;
+      ctx.slew_limit = sc.slew_limit;
+      ctx.base_ticks = BaseTicksW'(16 * cfg.pulse_period_ms);
+      ctx.label = pulse.label;
+      ctx.generation = cfg.generation;
+      ctx.run = cfg.run;
+      ctx.epoch = epoch;
+      ctx.locked = locked;
+      ctx.holdover = (mode == ServoHoldover);
+      ctx.step = step;
+
+      ticks_prev = wide_t'(ctx.base_ticks);
+      rate_prev = wide_t'(sc.slew_rate);
+
+      status.mode = mode;
+      status.locked = locked;
+      status.slewing = slewing;
+      if (accepted) status.phase_error = sat32(floor_div(last_error, 8));
+      status.freq_error = sat32(floor_div(v - 64 * Two48, 12));
+      status.drift = sat32(a);
+      status.slew_remaining = sat32(floor_div(slew, 16));
+      return ctx;
+    endfunction
+  endclass
+
+endpackage
