@@ -5,10 +5,11 @@ Time base front end
 modulator phase and period counters that the modulator interface uses for its clocks and capture points,
 and the timepulse front end. The front end timestamps each rising edge of ``timepulse_i`` in cycles,
 judges it against the predicted instant of the next pulse, stands in a predicted pulse when the real one
-is missing, and labels every pulse it emits. The servo (loop, slew, step, interval contexts and grid
-tokens) is not built yet. Rules it must follow are given at the end of this document.
+is missing, and labels every pulse it emits. The servo takes every emitted pulse, runs the third-order
+loop of the Grid time specification and pushes one interval context per pulse. The grid token generator
+is not built yet.
 
-The unit is split into four modules:
+The unit is split into six modules:
 
 =======================  ===================================================================
 Module                   Contents
@@ -17,6 +18,8 @@ Module                   Contents
 ``btm_cycle_counter``    64-bit cycle counter, modulator phase and period counters
 ``btm_pulse_frontend``   timepulse synchronizer, rising edge detect, timestamp
 ``btm_pulse_tracker``    prediction, acceptance window, stand-ins, holdover and return
+``btm_servo``            per-pulse loop, slew and step, lock, interval contexts, readouts
+``btm_servo_alu``        limb-serial adder and shift-add multiplier of the servo
 =======================  ===================================================================
 
 Ports
@@ -43,9 +46,23 @@ Port                     Dir  Width    Description
 ``holdover_o``           out  1        level, the front end is in holdover
 ``tracking_o``           out  1        level, the front end is tracking
 ``holdover_enter_o``     out  1        strobe, holdover was entered
+``epoch_i``              in   1        high in the cycle after the ``pulse_valid_o`` at which an apply
+                                       took effect
+``servo_cfg_i``          in   servo_   servo registers (gains, settle, step, slew and bias settings)
+                              cfg_t
+``ctx_valid_o``          out  1        strobe, one interval context per pulse, no ready
+``ctx_o``                out  interval context of the last pulse, held between strobes
+                              _ctx_t
+``servo_status_o``       out  servo_   mode, lock, slewing and the four readouts
+                              status_t
+``lock_lost_o``          out  1        strobe with ``ctx_valid_o``, lock fell
+``step_o``               out  1        strobe with ``ctx_valid_o``, the grid stepped
 =======================  ===  =======  ===================================================================
 
-``pulse_o`` changes only with ``pulse_valid_o`` and holds the last pulse in between. The parameter
+``pulse_o`` changes only with ``pulse_valid_o`` and holds the last pulse in between. Its ``period`` and
+``phase`` are the values of ``mod_period_o`` and ``mod_phase_o`` in the cycle that begins at the slot
+edge, captured together with the timestamp. A stand-in carries the period of its predecessor plus
+1,024 x ``pulse_period_ms`` and the same phase. The parameter
 ``CycleStart`` (64 bits, default 0) sets the counter value at reset. It exists for the unit test of the
 half wrap and must stay 0 in the product.
 
@@ -186,11 +203,60 @@ The servo will take the pulse event stream, push the interval contexts and gener
 after the label stage, and supply the prediction spacing to the tracker's ``period_i`` port in place of
 the nominal multiply.
 
-Rules for the servo (not built yet)
------------------------------------
+Servo
+-----
 
-These rules were settled in the design review. None of them is implemented, and the defaults below are
-for the servo's own registers.
+``btm_servo`` implements the Servo and Interval context sections of the Grid time specification, which
+define every value bit-exactly. It takes ``pulse_valid_o``, ``pulse_o`` and ``holdover_enter_o`` of the
+output registers, so it sees each pulse in the same cycle as the registers.
+
+Sequencing
+^^^^^^^^^^
+
+A pulse strobe loads a one-entry inbox. ``cfg_i`` and ``epoch_i`` are taken into the inbox in the next
+cycle, after an apply at this pulse has taken effect, and the servo registers ``servo_cfg_i`` are
+sampled when the servo starts the event, two cycles after the strobe. The inbox exists because in
+holdover a stand-in and the confirming return can arrive a few cycles apart. Two later events cannot
+follow, because the next stand-in is at least P - W away.
+
+The event runs as a fixed sequence of steps on one datapath (``btm_servo_alu``). Every value is held in
+96-bit operands, and each addition is done in three 32-bit limbs, one a cycle, with a registered carry.
+A multiply adds one shifted multiplicand per multiplier bit with the same adder (9 bits for the phase
+fraction, 16 for a gain mantissa, 14 for the base tick count). Shifts, limits and sign handling are
+multiplexers in front of the adder. The steps for an accepted pulse in track are the slot position
+t, the error e and its magnitude, the three gain products and the updates of theta, v and a, the bias
+filter and its limit, the interval-mean tick length, the slew magnitude and the lock decision, which
+pushes the context. The prediction for the next event (theta_p and O_next from P and R of the context
+just pushed) and the frequency readout follow the push, so the next event starts from ready values.
+
+=================  ========  ==================================================================
+Mode               Entered   Action on the next event
+=================  ========  ==================================================================
+idle               reset     an accepted pulse sets theta = t and the nominal tick, goes to acquire
+acquire            idle      acquisition gains, settle count, track after the settle count
+track              acquire   tracking gains, bias filter, acquire when abs(b) > BIAS_LIMIT
+holdover           stand-in  free run, an accepted pulse is the return (slew or step), then track
+=================  ========  ==================================================================
+
+Where the specification leaves the order open, the servo reads it as follows: the bias filter runs
+only when the mode before the pulse was track, the settle count switches to track when it reaches
+max(SETTLE_COUNT, 1) or more, and a stand-in in idle (which the front end never emits) starts
+acquisition like a pulse.
+
+Latency
+^^^^^^^
+
+The context of an accepted pulse in track is pushed 304 cycles after ``pulse_valid_o`` (measured),
+against the specification's bound of 2,000. The prediction for the next event is ready about 140 cycles
+later. Events closer than about 450 cycles wait in the inbox, and a second event pushes its context
+within 800 cycles of its own strobe.
+
+The status readouts change with the context (``phase_error`` only for an accepted pulse after the first,
+``freq_error`` a few cycles later). ``mode``, ``locked`` and ``slewing`` in ``servo_status_o`` change in the
+cycle of ``ctx_valid_o``.
+
+Design rules
+^^^^^^^^^^^^
 
 **Return after a long holdover.** After a long holdover the returning pulses can lie far outside any
 window around the free-running prediction. The front end therefore sends a pulse of any phase to
@@ -198,29 +264,39 @@ confirmation by spacing, as described under Pulse tracking. Once it is confirmed
 confirmed phase error with the step threshold and either slews at the bounded rate or takes a flagged
 step.
 
-**Drift onset and tracking bias.** The tracking gains must be balanced against a stated onset of the
-0.01 ppm/s drift, entered with a bounded jerk. A third-order loop of natural frequency w0 follows a
-constant jerk j (seconds per second cubed) with an error of j / w0^3, which must stay within the 1 ns
-drift-tracking budget. The loop noise budget of 4.4 ns rms against 15 ns rms of jitter at 1 s pulses
-allows a noise bandwidth of about 0.043 Hz (w0 about 0.055 rad/s in the standard third-order loop, whose noise bandwidth is 0.78 w0). At
-that bandwidth the drift rate must take at least 17 h to build up from zero to 0.01 ppm/s. The servo
-bench uses a linear onset over 24 h, which leaves 0.70 ns. Lock must also be cleared, and the loop must
-go back to its wide acquisition gains, when a filtered phase error shows a tracking bias. The filter is
-first order with a weight of 2^-10 per pulse, and the bias limit defaults to 1.5 ns, about 4.5 times
-the filtered jitter.
+**Drift onset and tracking bias.** A third-order loop follows a constant jerk j with an error of
+j / gamma, where gamma is the per-pulse drift gain (w0^3 in the standard form). The servo bench drives a
+linear onset of the 0.01 ppm/s drift over 24 h. Lock is cleared, and the loop goes back to the
+acquisition gains, when the bias filter (first order, weight 2^-10 per pulse) exceeds the bias limit,
+1.5 ns by default, about 4.5 times the filtered jitter.
 
-**Slew limit.** Lock is reported and the slewing flag is cleared only when the remaining slew is below
+**Slew limit.** Lock is reported and the slewing flag is cleared only when the remaining slew is within
 the slew limit. The limit must fit in what the 20 ns budget leaves after the fixed bounds (3.75 ns) and
-3.5 sigma of loop noise (15.4 ns), which is 0.85 ns. The slew limit therefore defaults to 0.8 ns (rounded
-down in the servo's fixed-point format) and must not be set above 0.8 ns. This replaces the earlier default of 20 ns.
+3.5 sigma of loop noise (15.4 ns), which is 0.85 ns. It defaults to 0.8 ns and must not be set above it.
 
-===================  ==========================  ===================================================
-Setting              Default                     Rule
-===================  ==========================  ===================================================
-slew limit           0.8 ns                      at most 0.8 ns
-tracking bias limit  1.5 ns                      filtered phase error, weight 2^-10 per pulse
-drift onset          24 h (bench stimulus)       at least 17 h at a noise bandwidth of 0.043 Hz
-===================  ==========================  ===================================================
+**Gains at 1 s pulses.** The tracking defaults place w0 at 0.05 rad per pulse with alpha = 1.8 w0,
+beta = 1.5 w0^2 and gamma = w0^3. The standard form at 0.055 rad per pulse measured 4.5 ns rms of loop
+noise against the 4.4 ns budget. At 0.05 the 24 h onset leaves 0.93 ns. The acquisition defaults use
+w0 = 0.15 in the standard form with a settle limit of 60 ns and a settle count of 32. Wider acquisition
+(0.25 with 16 pulses) handed a drift estimate to the tracking loop whose transient tripped the bias
+rule several times an hour.
+
+===================  ===============================  ==============================================
+Setting              Default                          Rule
+===================  ===============================  ==============================================
+tracking gains       w0 = 0.05 (1.8, 1.5, 1)          loop noise at most 4.4 ns rms at 1 s pulses
+acquisition gains    w0 = 0.15 (2, 2, 1)              lock in tens to about 150 pulses at 1 s
+settle limit, count  60 ns, 32                        four times the jitter, so lock is reached
+slew limit           0.8 ns                           at most 0.8 ns
+tracking bias limit  1.5 ns                           filtered phase error, weight 2^-10 per pulse
+drift onset          24 h (bench stimulus)            at least 17 h at the tracking gains
+===================  ===============================  ==============================================
+
+**Holdover at a positive offset.** The tracker spaces its stand-ins by the nominal period. After about
+5 s of holdover at +50 ppm the true pulses lie more than W after the stand-ins, so the confirming pulse
+arrives after the stand-in of its own second. The servo then sees one interval too many and steps back
+by about one pulse period. This is an open problem: the tracker should space stand-ins by the servo's
+estimate, and the servo bench does not yet run holdovers at positive offsets.
 
 Verification
 ------------
@@ -228,13 +304,14 @@ Verification
 The unit testbench ``tb_btm_timebase`` drives the timepulse at random sub-cycle offsets (1 ps
 resolution, clock period 2.442 ns) and computes each expected timestamp from the time at which it drives
 the edge. A slot model in absolute 64-bit time, written from this document, predicts every strobe, level,
-timestamp and label cycle by cycle. Each test also checks its own scenario directly (which edges were
+timestamp, slot period and phase, and label cycle by cycle. Each test also checks its own scenario directly (which edges were
 accepted or rejected, where the stand-ins fell, the labels). The bound checker ``btm_timebase_chk``
 asserts that the counter steps by one, that the phase stays in range and the period steps on its wrap,
 that every strobe lasts one cycle, that ``missed_o`` equals a predicted pulse, that the states are
 exclusive and holdover starts only with ``holdover_enter_o``, that glitches occur only while tracking,
 that an accepted pulse appears at timestamp + 4, that timestamps increase, that an accepted pulse lies in
-the window of its predecessor, and that a stand-in lies exactly P after its predecessor.
+the window of its predecessor, and that a stand-in lies exactly P after its predecessor. The servo sits
+in these builds with its checker and all-zero registers.
 
 All tests run with Verilator 5.052 with assertions on, at 1 ms pulses.
 
@@ -261,6 +338,56 @@ timebase_wrap       counter started 3,000 cycles below 2^32, stamp 2^32 - 1, sta
 
 Every test passes. The bench simulates about 0.4 M cycles per second, so the longest test takes
 about 15 s of processor time.
+
+Servo testbench
+^^^^^^^^^^^^^^^
+
+``tb_btm_servo`` feeds ``btm_servo`` directly with pulse events at 1 s pulses and jumps simulated time
+between pulses. A double-precision oscillator model (offset, drift from the start or a linear onset, a
+drift that stops, a phase jump) and a GPS model with 15 ns rms Gaussian jitter give each pulse's instant,
+which is quantized to the slot as the front end does. A pulse-level copy of the front-end rules makes
+the stand-ins (anchor + P, holdover entry at the miss limit, return confirmed by spacing). Every context
+and the status are compared bit-exactly with a reference of the Grid time arithmetic written in the
+testbench on 128-bit integers, and ``btm_servo_chk`` checks the strobes, one context per event, the
+2,000-cycle push bound and the mode transitions. For every locked interval the grid position of every
+500th base tick is converted to GPS time with the true oscillator and compared with the true grid.
+
+===================  ====================================================================  =========
+Test                 Scenario                                                              Cycles
+===================  ====================================================================  =========
+servo_noise          -50, 0 and +50 ppm, 0.01 ppm/s from the start, 4 h each, seeds 11-13  30 M
+servo_dropouts       -50 and 0 ppm, two missed pulses and a 30 s holdover each hour, 4 h   20 M
+servo_return         holdover returns 9.9 us and 10.1 us off (slew and step, threshold     1.1 M
+                     10 us), slew rate, lock only within the slew limit
+servo_drift_stop     drift stops during a 600 s holdover, return stepped (R2, at servo     1.2 M
+                     level, not through the front end)
+servo_onset          linear drift onset over 24 h at +30 ppm, 100,000 pulses (R3)          70 M
+===================  ====================================================================  =========
+
+Results (``make test-servo_noise``, first 1 h and full 4 h runs), grid error in ns over every
+locked interval, sigma about the mean, the mean containing the 1.2 ns quantization bias of the slot
+and the 0.8 ns mean of the in-interval drift curvature:
+
+==============  ============  =====  =====  ======  ======  ==================  =====================
+Run             Lock (pulse)  Mean   Sigma  Peak    Budget  Peak from lock+300  Outcome
+==============  ============  =====  =====  ======  ======  ==================  =====================
+-50 ppm, 1 h    136           2.46   4.12   16.80   4.4/18.5  16.80             meets
+0 ppm, 1 h      58            1.77   5.47   29.54   4.4/18.5  14.91             miss (lock transient)
++50 ppm, 1 h    138           1.93   4.78   22.30   4.4/18.5  17.56             miss
+-50 ppm, 4 h    136           2.36   4.16   21.83   4.4/18.5  21.83             miss (peak)
+0 ppm, 4 h      58            1.88   4.68   29.54   4.4/18.5  22.37             miss, left window
++50 ppm, 4 h    138           2.02   4.59   22.30   4.4/18.5  19.77             miss, left window
+==============  ============  =====  =====  ======  ======  ==================  =====================
+
+The contexts agree bit-exactly with the reference in every run, and the longest push took 304 cycles.
+The loop noise is at or just over the 4.4 ns budget, and the peak misses the 18.5 ns share in most runs.
+The 4 h runs at 0 and +50 ppm drift past 100 ppm, where pulses leave the 100 us window, so they also
+contain lock losses that the specification's envelope does not cover, and ``servo_noise`` and
+``servo_dropouts`` are listed as known failures. ``servo_dropouts`` also shows steps after its
+holdovers, which are not yet explained. ``servo_return`` and ``servo_drift_stop`` pass. ``servo_onset``
+(R3) had not finished when this table was written. The glitch case and R2 through ``btm_timebase`` with
+the real front end at 1 kHz pulses are not built.
+
 
 A trial synthesis of the unit alone (Yosys with the flow's speed script for ABC, ASAP7 RVT cells at the
 slow corner, timed by OpenSTA with ideal clock and no wires) gives 4,943 cells, of which 991 are flops,
