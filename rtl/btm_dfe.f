@@ -1,6 +1,7 @@
 rtl/btm_pkg.sv
 rtl/btm_coef_pkg.sv
 rtl/btm_hb_pkg.sv
+rtl/btm_resampler_pkg.sv
 rtl/btm_cycle_counter.sv
 rtl/btm_dfe.sv
 rtl/btm_droop.sv
@@ -44,4 +45,20 @@ rtl/btm_regs_group_delay.sv
 rtl/btm_reset_sync.sv
 rtl/btm_sinc.sv
 rtl/btm_sync.sv
+rtl/btm_servo_alu.sv
+rtl/btm_servo.sv
 rtl/btm_timebase.sv
+rtl/btm_ctx_fifo.sv
+rtl/btm_token_slew.sv
+rtl/btm_token_datapath.sv
+rtl/btm_token_gen.sv
+rtl/btm_local_cfg.sv
+rtl/btm_resampler_position.sv
+rtl/btm_resampler_history.sv
+rtl/btm_resampler_mac.sv
+rtl/btm_resampler.sv
+rtl/btm_test_sine_table.sv
+rtl/btm_test_sine.sv
+rtl/btm_test_signal.sv
+rtl/btm_test_count.sv
+rtl/btm_test.sv

@@ -63,6 +63,20 @@ module btm_dfe
   logic timebase_regs_holdover;
   logic timebase_regs_tracking;
   logic timebase_regs_holdover_enter;
+  logic timebase_token_ctx_valid;
+  interval_ctx_t timebase_token_ctx;
+  servo_status_t timebase_regs_servo_status;
+  logic timebase_regs_lock_lost;
+  logic timebase_regs_step;
+
+  // grid tokens and local configuration
+  logic token_resampler_valid;
+  grid_token_t token_resampler_token;
+  logic resampler_token_ready;
+  logic resampler_local_gen_done;
+  cfg_t local_cfg;
+  logic local_regs_run;
+  logic [31:0] modif_resampler_gen_start[2];
 
   // registers
   logic [31:0] regs_timebase_window;
@@ -78,9 +92,26 @@ module btm_dfe
   pair_cfg_t regs_pair_cfg;
   logic regs_modif_reset_pulse_valid;
   logic [StreamW-1:0] regs_modif_reset_pulse_stream;
-  logic regs_fir_coef_write_valid;
-  coef_write_t regs_fir_coef_write;
+  logic regs_coef_write_valid;
+  coef_write_t regs_coef_write;
   logic [GroupDelayW-1:0] regs_group_delay_rd_data;
+  servo_cfg_t regs_timebase_servo_cfg;
+  logic resampler_regs_gd_rd_en;
+  logic [ChannelW-1:0] resampler_regs_gd_rd_channel;
+  logic resampler_regs_gd_rd_generation;
+  logic resampler_pair_trim_rd_en;
+  logic [ChannelW-1:0] resampler_pair_trim_rd_channel;
+  logic signed [TrimW-1:0] pair_resampler_trim;
+  logic [5:0] framer_resampler_free_records;
+
+  // test unit
+  logic regs_test_req;
+  logic [31:0] test_regs_rdata;
+  logic test_regs_error;
+  logic test_sinc_inject_enable;
+  logic [255:0] test_sinc_inject_mask;
+  sample_t test_sinc_inject_sample;
+  logic hb_test_clip_valid;
 
   // data path
   logic modif_sinc_valid;
@@ -99,12 +130,12 @@ module btm_dfe
   stream_sample_t droop_hb_sample;
   logic hb_droop_ready;
 
-  logic hb_local_valid;
-  stream_sample_t hb_local_sample;
-  logic hb_local_ready;
-  logic hb_grid_in_valid;
-  grid_sample_t hb_grid_in_sample;
-  logic hb_grid_in_ready;
+  logic hb_resampler_valid;
+  stream_sample_t hb_resampler_sample;
+  logic resampler_hb_ready;
+  logic resampler_hb_valid;
+  grid_sample_t resampler_hb_sample;
+  logic hb_resampler_ready;
 
   logic hb_pair_valid;
   grid_sample_t hb_pair_sample;
@@ -140,6 +171,8 @@ module btm_dfe
       .miss_limit_i      (regs_timebase_miss_limit),
       .next_label_valid_i(regs_timebase_next_label_valid),
       .next_label_i      (regs_timebase_next_label),
+      .epoch_i           (regs_epoch),
+      .servo_cfg_i       (regs_timebase_servo_cfg),
       .cycle_o           (timebase_regs_cycle),
       .mod_phase_o       (timebase_modif_phase),
       .mod_period_o      (timebase_modif_period),
@@ -149,7 +182,36 @@ module btm_dfe
       .missed_o          (timebase_regs_missed),
       .holdover_o        (timebase_regs_holdover),
       .tracking_o        (timebase_regs_tracking),
-      .holdover_enter_o  (timebase_regs_holdover_enter)
+      .holdover_enter_o  (timebase_regs_holdover_enter),
+      .ctx_valid_o       (timebase_token_ctx_valid),
+      .ctx_o             (timebase_token_ctx),
+      .servo_status_o    (timebase_regs_servo_status),
+      .lock_lost_o       (timebase_regs_lock_lost),
+      .step_o            (timebase_regs_step)
+  );
+
+  btm_token_gen u_token_gen (
+      .clk          (clk),
+      .rst_ni       (rst_sync_n),
+      .ctx_valid_i  (timebase_token_ctx_valid),
+      .ctx_i        (timebase_token_ctx),
+      .cfg_gen_i    (regs_cfg_gen),
+      .bank_cfg_i   (regs_bank_cfg),
+      .token_valid_o(token_resampler_valid),
+      .token_o      (token_resampler_token),
+      .token_ready_i(resampler_token_ready),
+      .overrun_o    (unit_regs_overrun[OverrunToken])
+  );
+
+  btm_local_cfg u_local_cfg (
+      .clk         (clk),
+      .rst_ni      (rst_sync_n),
+      .cfg_i       (regs_cfg),
+      .mod_period_i(timebase_modif_period),
+      .mod_phase_i (timebase_modif_phase),
+      .gen_done_i  (resampler_local_gen_done),
+      .cfg_local_o (local_cfg),
+      .local_run_o (local_regs_run)
   );
 
   btm_regs #(
@@ -157,52 +219,62 @@ module btm_dfe
       .NumModulators(NumModulators),
       .MaxTaps      (MaxTaps)
   ) u_regs (
-      .clk                     (clk),
-      .rst_ni                  (rst_sync_n),
-      .paddr_i                 (paddr),
-      .psel_i                  (psel),
-      .penable_i               (penable),
-      .pwrite_i                (pwrite),
-      .pwdata_i                (pwdata),
-      .pstrb_i                 (pstrb),
-      .pprot_i                 (pprot),
-      .pready_o                (pready),
-      .prdata_o                (prdata),
-      .pslverr_o               (pslverr),
-      .irq_o                   (irq_o),
-      .cycle_i                 (timebase_regs_cycle),
-      .pulse_valid_i           (timebase_regs_pulse_valid),
-      .pulse_i                 (timebase_regs_pulse),
-      .glitch_i                (timebase_regs_glitch),
-      .missed_i                (timebase_regs_missed),
-      .holdover_i              (timebase_regs_holdover),
-      .tracking_i              (timebase_regs_tracking),
-      .holdover_enter_i        (timebase_regs_holdover_enter),
-      .window_o                (regs_timebase_window),
-      .miss_limit_o            (regs_timebase_miss_limit),
-      .next_label_valid_o      (regs_timebase_next_label_valid),
-      .next_label_o            (regs_timebase_next_label),
-      .cfg_o                   (regs_cfg),
-      .cfg_gen_o               (regs_cfg_gen),
-      .epoch_o                 (regs_epoch),
-      .bank_cfg_o              (regs_bank_cfg),
-      .capture_cfg_o           (regs_modif_capture_cfg),
-      .inst_cfg_o              (regs_modif_inst_cfg),
-      .pair_cfg_o              (regs_pair_cfg),
-      .reset_pulse_valid_o     (regs_modif_reset_pulse_valid),
-      .reset_pulse_stream_o    (regs_modif_reset_pulse_stream),
-      .coef_write_valid_o      (regs_fir_coef_write_valid),
-      .coef_write_o            (regs_fir_coef_write),
-      .instability_i           (modif_regs_instability),
-      .instability_stream_i    (modif_regs_instability_stream),
-      .pair_fallback_i         (pair_regs_fallback),
-      .gap_i                   (framer_regs_gap),
-      .record_i                (framer_regs_record),
-      .framer_generation_i     (framer_regs_generation),
-      .overrun_i               (unit_regs_overrun),
-      .group_delay_rd_en_i     (1'b0),
-      .group_delay_rd_channel_i('0),
-      .group_delay_rd_data_o   (regs_group_delay_rd_data)
+      .clk                        (clk),
+      .rst_ni                     (rst_sync_n),
+      .paddr_i                    (paddr),
+      .psel_i                     (psel),
+      .penable_i                  (penable),
+      .pwrite_i                   (pwrite),
+      .pwdata_i                   (pwdata),
+      .pstrb_i                    (pstrb),
+      .pprot_i                    (pprot),
+      .pready_o                   (pready),
+      .prdata_o                   (prdata),
+      .pslverr_o                  (pslverr),
+      .irq_o                      (irq_o),
+      .cycle_i                    (timebase_regs_cycle),
+      .pulse_valid_i              (timebase_regs_pulse_valid),
+      .pulse_i                    (timebase_regs_pulse),
+      .glitch_i                   (timebase_regs_glitch),
+      .missed_i                   (timebase_regs_missed),
+      .holdover_i                 (timebase_regs_holdover),
+      .tracking_i                 (timebase_regs_tracking),
+      .holdover_enter_i           (timebase_regs_holdover_enter),
+      .window_o                   (regs_timebase_window),
+      .miss_limit_o               (regs_timebase_miss_limit),
+      .next_label_valid_o         (regs_timebase_next_label_valid),
+      .next_label_o               (regs_timebase_next_label),
+      .cfg_o                      (regs_cfg),
+      .cfg_gen_o                  (regs_cfg_gen),
+      .epoch_o                    (regs_epoch),
+      .bank_cfg_o                 (regs_bank_cfg),
+      .capture_cfg_o              (regs_modif_capture_cfg),
+      .inst_cfg_o                 (regs_modif_inst_cfg),
+      .pair_cfg_o                 (regs_pair_cfg),
+      .reset_pulse_valid_o        (regs_modif_reset_pulse_valid),
+      .reset_pulse_stream_o       (regs_modif_reset_pulse_stream),
+      .coef_write_valid_o         (regs_coef_write_valid),
+      .coef_write_o               (regs_coef_write),
+      .instability_i              (modif_regs_instability),
+      .instability_stream_i       (modif_regs_instability_stream),
+      .pair_fallback_i            (pair_regs_fallback),
+      .gap_i                      (framer_regs_gap),
+      .record_i                   (framer_regs_record),
+      .framer_generation_i        (framer_regs_generation),
+      .overrun_i                  (unit_regs_overrun),
+      .group_delay_rd_en_i        (resampler_regs_gd_rd_en),
+      .group_delay_rd_channel_i   (resampler_regs_gd_rd_channel),
+      .group_delay_rd_generation_i(resampler_regs_gd_rd_generation),
+      .group_delay_rd_data_o      (regs_group_delay_rd_data),
+      .servo_cfg_o                (regs_timebase_servo_cfg),
+      .servo_status_i             (timebase_regs_servo_status),
+      .lock_lost_i                (timebase_regs_lock_lost),
+      .step_i                     (timebase_regs_step),
+      .local_run_i                (local_regs_run),
+      .local_start_i              (modif_resampler_gen_start[local_cfg.generation]),
+      .test_req_o                 (regs_test_req),
+      .test_rdata_i               (test_regs_rdata),
+      .test_error_i               (test_regs_error)
   );
 
   btm_modif #(
@@ -213,7 +285,7 @@ module btm_dfe
       .rst_ni              (rst_sync_n),
       .mod_phase_i         (timebase_modif_phase),
       .mod_period_i        (timebase_modif_period),
-      .cfg_i               (regs_cfg),
+      .cfg_i               (local_cfg),
       .capture_cfg_i       (regs_modif_capture_cfg),
       .inst_cfg_i          (regs_modif_inst_cfg),
       .reset_pulse_valid_i (regs_modif_reset_pulse_valid),
@@ -230,6 +302,7 @@ module btm_dfe
       .instability_stream_o(modif_regs_instability_stream),
       .health_stream_i     (pair_modif_health_stream),
       .health_o            (modif_pair_health),
+      .gen_start_period_o  (modif_resampler_gen_start),
       .overrun_o           (unit_regs_overrun[OverrunModif])
   );
 
@@ -239,16 +312,16 @@ module btm_dfe
   ) u_sinc (
       .clk            (clk),
       .rst_ni         (rst_sync_n),
-      .cfg_i          (regs_cfg),
+      .cfg_i          (local_cfg),
       .word_valid_i   (modif_sinc_valid),
       .word_i         (modif_sinc_word),
       .word_ready_o   (sinc_modif_ready),
       .sample_valid_o (sinc_droop_valid),
       .sample_o       (sinc_droop_sample),
       .sample_ready_i (droop_sinc_ready),
-      .inject_enable_i(1'b0),
-      .inject_mask_i  ('0),
-      .inject_sample_i('0),
+      .inject_enable_i(test_sinc_inject_enable),
+      .inject_mask_i  (test_sinc_inject_mask),
+      .inject_sample_i(test_sinc_inject_sample),
       .overrun_o      (unit_regs_overrun[OverrunSinc])
   );
 
@@ -257,7 +330,7 @@ module btm_dfe
   ) u_droop (
       .clk        (clk),
       .rst_ni     (rst_sync_n),
-      .cfg_i      (regs_cfg),
+      .cfg_i      (local_cfg),
       .in_valid_i (sinc_droop_valid),
       .in_i       (sinc_droop_sample),
       .in_ready_o (droop_sinc_ready),
@@ -272,54 +345,77 @@ module btm_dfe
   ) u_halfband (
       .clk          (clk),
       .rst_ni       (rst_sync_n),
-      .cfg_i        (regs_cfg),
+      .cfg_i        (local_cfg),
       .cfg_gen_i    (regs_cfg_gen),
       .droop_valid_i(droop_hb_valid),
       .droop_i      (droop_hb_sample),
       .droop_ready_o(hb_droop_ready),
-      .local_valid_o(hb_local_valid),
-      .local_o      (hb_local_sample),
-      .local_ready_i(hb_local_ready),
-      .grid_valid_i (hb_grid_in_valid),
-      .grid_i       (hb_grid_in_sample),
-      .grid_ready_o (hb_grid_in_ready),
+      .local_valid_o(hb_resampler_valid),
+      .local_o      (hb_resampler_sample),
+      .local_ready_i(resampler_hb_ready),
+      .grid_valid_i (resampler_hb_valid),
+      .grid_i       (resampler_hb_sample),
+      .grid_ready_o (hb_resampler_ready),
       .grid_valid_o (hb_pair_valid),
       .grid_o       (hb_pair_sample),
       .grid_ready_i (pair_hb_ready),
       .overrun_o    (unit_regs_overrun[OverrunHalfband])
   );
 
-  // no resampler yet: H(r+1) outputs go straight back in as H6 jobs, untagged
-  assign hb_grid_in_valid = hb_local_valid;
-  assign hb_local_ready   = hb_grid_in_ready;
-  always_comb begin
-    hb_grid_in_sample = '0;
-    hb_grid_in_sample.stream = hb_local_sample.stream;
-    hb_grid_in_sample.sample = hb_local_sample.sample;
-    hb_grid_in_sample.flags = hb_local_sample.flags;
-    hb_grid_in_sample.generation = hb_local_sample.generation;
-  end
+  btm_resampler #(
+      .NumChannels  (NumChannels),
+      .NumModulators(NumModulators)
+  ) u_resampler (
+      .clk                  (clk),
+      .rst_ni               (rst_sync_n),
+      .cfg_gen_i            (regs_cfg_gen),
+      .in_valid_i           (hb_resampler_valid),
+      .in_i                 (hb_resampler_sample),
+      .in_ready_o           (resampler_hb_ready),
+      .token_valid_i        (token_resampler_valid),
+      .token_i              (token_resampler_token),
+      .token_ready_o        (resampler_token_ready),
+      .gen_start_period_i   (modif_resampler_gen_start),
+      .gd_rd_en_o           (resampler_regs_gd_rd_en),
+      .gd_rd_channel_o      (resampler_regs_gd_rd_channel),
+      .gd_rd_generation_o   (resampler_regs_gd_rd_generation),
+      .gd_rd_data_i         (regs_group_delay_rd_data),
+      .trim_rd_en_o         (resampler_pair_trim_rd_en),
+      .trim_rd_channel_o    (resampler_pair_trim_rd_channel),
+      .trim_i               (pair_resampler_trim),
+      .coef_write_valid_i   (regs_coef_write_valid),
+      .coef_write_i         (regs_coef_write),
+      .framer_free_records_i(framer_resampler_free_records),
+      .out_valid_o          (resampler_hb_valid),
+      .out_o                (resampler_hb_sample),
+      .out_ready_i          (hb_resampler_ready),
+      .gen_done_o           (resampler_local_gen_done),
+      .overrun_o            (unit_regs_overrun[OverrunResampler])
+  );
 
   btm_pair #(
       .NumChannels  (NumChannels),
       .NumModulators(NumModulators)
   ) u_pair (
-      .clk            (clk),
-      .rst_ni         (rst_sync_n),
-      .cfg_i          (regs_cfg),
-      .cfg_gen_i      (regs_cfg_gen),
-      .pair_cfg_i     (regs_pair_cfg),
-      .converged_i    ('0),
-      .in_valid_i     (hb_pair_valid),
-      .in_i           (hb_pair_sample),
-      .in_ready_o     (pair_hb_ready),
-      .health_stream_o(pair_modif_health_stream),
-      .health_i       (modif_pair_health),
-      .out_valid_o    (pair_fir_valid),
-      .out_o          (pair_fir_sample),
-      .out_ready_i    (fir_pair_ready),
-      .fallback_o     (pair_regs_fallback),
-      .overrun_o      (unit_regs_overrun[OverrunPair])
+      .clk              (clk),
+      .rst_ni           (rst_sync_n),
+      .cfg_i            (regs_cfg),
+      .cfg_gen_i        (regs_cfg_gen),
+      .pair_cfg_i       (regs_pair_cfg),
+      .converged_i      ('0),
+      .in_valid_i       (hb_pair_valid),
+      .in_i             (hb_pair_sample),
+      .in_ready_o       (pair_hb_ready),
+      .health_stream_o  (pair_modif_health_stream),
+      .health_i         (modif_pair_health),
+      .out_valid_o      (pair_fir_valid),
+      .out_o            (pair_fir_sample),
+      .out_ready_i      (fir_pair_ready),
+      .fallback_o       (pair_regs_fallback),
+      .trim_rd_en_i     (resampler_pair_trim_rd_en),
+      .trim_rd_channel_i(resampler_pair_trim_rd_channel),
+      .trim_o           (pair_resampler_trim),
+      .overrun_o        (unit_regs_overrun[OverrunPair])
   );
 
   btm_final_fir #(
@@ -331,8 +427,8 @@ module btm_dfe
       .cfg_i             (regs_cfg),
       .cfg_gen_i         (regs_cfg_gen),
       .bank_cfg_i        (regs_bank_cfg),
-      .coef_write_valid_i(regs_fir_coef_write_valid),
-      .coef_write_i      (regs_fir_coef_write),
+      .coef_write_valid_i(regs_coef_write_valid),
+      .coef_write_i      (regs_coef_write),
       .in_valid_i        (pair_fir_valid),
       .in_i              (pair_fir_sample),
       .in_ready_o        (fir_pair_ready),
@@ -345,25 +441,51 @@ module btm_dfe
   btm_framer #(
       .NumChannels(NumChannels)
   ) u_framer (
-      .clk         (clk),
-      .rst_ni      (rst_sync_n),
-      .cfg_i       (regs_cfg),
-      .cfg_gen_i   (regs_cfg_gen),
-      .in_valid_i  (fir_framer_valid),
-      .in_i        (fir_framer_sample),
-      .in_ready_o  (framer_fir_ready),
-      .tdata_o     (tdata),
-      .tkeep_o     (tkeep),
-      .tlast_o     (tlast),
-      .tvalid_o    (tvalid),
-      .tready_i    (tready),
-      .gap_o       (framer_regs_gap),
-      .record_o    (framer_regs_record),
-      .generation_o(framer_regs_generation),
-      .overrun_o   (unit_regs_overrun[OverrunFramer])
+      .clk           (clk),
+      .rst_ni        (rst_sync_n),
+      .cfg_i         (regs_cfg),
+      .cfg_gen_i     (regs_cfg_gen),
+      .in_valid_i    (fir_framer_valid),
+      .in_i          (fir_framer_sample),
+      .in_ready_o    (framer_fir_ready),
+      .tdata_o       (tdata),
+      .tkeep_o       (tkeep),
+      .tlast_o       (tlast),
+      .tvalid_o      (tvalid),
+      .tready_i      (tready),
+      .gap_o         (framer_regs_gap),
+      .record_o      (framer_regs_record),
+      .generation_o  (framer_regs_generation),
+      .free_records_o(framer_resampler_free_records),
+      .overrun_o     (unit_regs_overrun[OverrunFramer])
   );
 
-  // the test unit will drive the test dac
-  assign test_dac_o = 1'b0;
+  // clipped samples per stream, counted at the H6 output
+  assign hb_test_clip_valid = hb_pair_valid & pair_hb_ready & hb_pair_sample.flags.clip;
+
+  btm_test #(
+      .NumChannels  (NumChannels),
+      .NumModulators(NumModulators)
+  ) u_test (
+      .clk                 (clk),
+      .rst_ni              (rst_sync_n),
+      .mod_period_i        (timebase_modif_period),
+      .mod_phase_i         (timebase_modif_phase),
+      .req_i               (regs_test_req),
+      .write_i             (pwrite),
+      .addr_i              (paddr[7:2]),
+      .wdata_i             (pwdata),
+      .strb_i              (pstrb),
+      .rdata_o             (test_regs_rdata),
+      .error_o             (test_regs_error),
+      .inject_enable_o     (test_sinc_inject_enable),
+      .inject_mask_o       (test_sinc_inject_mask),
+      .inject_sample_o     (test_sinc_inject_sample),
+      .test_dac_o          (test_dac_o),
+      .clip_valid_i        (hb_test_clip_valid),
+      .clip_stream_i       (hb_pair_sample.stream),
+      .instability_i       (modif_regs_instability),
+      .instability_stream_i(modif_regs_instability_stream)
+  );
 
 endmodule

@@ -118,7 +118,6 @@ package btm_pkg;
 
   // grid time: positions in local modulator periods, the base tick is 62.5 us (16 kHz)
   localparam int unsigned GridPosW = 64;
-  localparam int unsigned GridPosFracW = 32;
   localparam int unsigned TickLenW = 56;
   localparam int unsigned TickLenFracW = 48;
   localparam int unsigned TokenTickLenW = 40;
@@ -379,6 +378,7 @@ package btm_pkg;
   localparam logic [AddrW-1:0] RegSlewRate = 12'h1a4;
   localparam logic [AddrW-1:0] RegSlewLimit = 12'h1a8;
   localparam logic [AddrW-1:0] RegBiasLimit = 12'h1ac;
+  localparam logic [AddrW-1:0] RegTestBase = 12'h200;
   localparam logic [AddrW-1:0] RegGroupDelayBase = 12'h400;
 
   localparam logic [31:0] BlockId = 32'h4254_4d01;

@@ -64,7 +64,11 @@ module btm_regs #(
     input  logic        group_delay_rd_en_i,
     input  logic [ 6:0] group_delay_rd_channel_i,
     input  logic        group_delay_rd_generation_i,
-    output logic [23:0] group_delay_rd_data_o
+    output logic [23:0] group_delay_rd_data_o,
+
+    output logic        test_req_o,
+    input  logic [31:0] test_rdata_i,
+    input  logic        test_error_i
 );
 
   import btm_pkg::*;
@@ -145,7 +149,8 @@ module btm_regs #(
     IdxSlewRate,
     IdxSlewLimit,
     IdxBiasLimit,
-    IdxGroupDelay
+    IdxGroupDelay,
+    IdxTest
   } reg_index_e;
 
   // byte address bits 1:0 are ignored
@@ -155,6 +160,7 @@ module btm_regs #(
     if (word[AddrW-1:9] == RegGroupDelayBase[AddrW-1:9]) begin
       return (32'(word[8:2]) < NumChannels) ? IdxGroupDelay : IdxNone;
     end
+    if (word[AddrW-1:8] == RegTestBase[AddrW-1:8]) return IdxTest;
     case (word)
       RegId:                return IdxId;
       RegBuild:             return IdxBuild;
@@ -289,7 +295,11 @@ module btm_regs #(
       .ram_read_req_o  (ram_read_req),
       .ram_read_grant_i(ram_read_grant),
       .ram_read_data_i (ram_read_data),
-      .ram_write_busy_i(group_delay_init)
+      .ram_write_busy_i(group_delay_init),
+      .ext_i           (read_index == IdxTest),
+      .ext_req_o       (test_req_o),
+      .ext_rdata_i     (test_rdata_i),
+      .ext_error_i     (test_error_i)
   );
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -415,10 +425,10 @@ module btm_regs #(
     tracking_i
   };
 
-  logic [31:0] register_word[IdxGroupDelay+1];
+  logic [31:0] register_word[IdxTest+1];
 
   always_comb begin
-    for (int index = 0; index <= IdxGroupDelay; index++) register_word[index] = '0;
+    for (int index = 0; index <= IdxTest; index++) register_word[index] = '0;
     register_word[IdxId] = BlockId;
     register_word[IdxBuild] = word_build;
     register_word[IdxCtrl] = {31'd0, armed};
@@ -968,6 +978,6 @@ module btm_regs #(
 
   // pprot is accepted and ignored, and a predicted pulse counts as a pulse
   logic unused_inputs;
-  assign unused_inputs = ^{penable_i, pprot_i, paddr_i[1:0], pulse_i.predicted};
+  assign unused_inputs = ^{penable_i, pprot_i, paddr_i[1:0], pulse_i.predicted, pulse_i.period, pulse_i.phase};
 
 endmodule

@@ -27,7 +27,13 @@ module btm_regs_apb (
     output logic        ram_read_req_o,
     input  logic        ram_read_grant_i,
     input  logic [23:0] ram_read_data_i,
-    input  logic        ram_write_busy_i
+    input  logic        ram_write_busy_i,
+
+    // test unit window, one wait state
+    input  logic        ext_i,
+    output logic        ext_req_o,
+    input  logic [31:0] ext_rdata_i,
+    input  logic        ext_error_i
 );
 
   logic        access_q;
@@ -41,6 +47,9 @@ module btm_regs_apb (
   logic        ram_issued_q;
   logic        ram_read_s1_q;
   logic        ram_read_s2_q;
+  logic        cmd_ext_q;
+  logic        ext_req_q;
+  logic        ext_resp_q;
   logic        ready;
 
   // a transfer starts when psel is seen outside an access phase
@@ -96,19 +105,45 @@ module btm_regs_apb (
     end
   end
 
+  // test window: request in the first access cycle, response in the second
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_ext_q  <= 1'b0;
+      ext_req_q  <= 1'b0;
+      ext_resp_q <= 1'b0;
+    end else begin
+      if (start_o) cmd_ext_q <= ext_i;
+      ext_req_q  <= start_o & ext_i;
+      ext_resp_q <= ext_req_q;
+    end
+  end
+
+  assign ext_req_o = ext_req_q;
+
   // response
   always_comb begin
     ready = 1'b1;
     if (cmd_ram_read_q) ready = ram_read_s2_q;
     if (cmd_ram_write_q) ready = ~ram_write_busy_i;
+    if (cmd_ext_q) ready = ext_resp_q;
   end
 
-  assign pready_o  = access_q & ready;
-  assign pslverr_o = pready_o & (cmd_write_q ? write_error_i : read_error_q);
+  assign pready_o = access_q & ready;
+
+  always_comb begin
+    pslverr_o = 1'b0;
+    if (pready_o) begin
+      if (cmd_ext_q) pslverr_o = ext_error_i;
+      else pslverr_o = cmd_write_q ? write_error_i : read_error_q;
+    end
+  end
 
   always_comb begin
     prdata_o = '0;
-    if (pready_o && !cmd_write_q) prdata_o = cmd_ram_read_q ? {8'd0, ram_read_data_i} : read_data_q;
+    if (pready_o && !cmd_write_q) begin
+      if (cmd_ext_q) prdata_o = ext_rdata_i;
+      else prdata_o = cmd_ram_read_q ? {8'd0, ram_read_data_i} : read_data_q;
+    end
   end
 
   assign access_o = access_q;
