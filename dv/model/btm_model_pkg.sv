@@ -25,6 +25,8 @@ package btm_model_pkg;
     bit generation;
     int unsigned serial;
     bit [2:0] pair;
+    tick_tag_t tag;
+    bit maybe_invalid;
   } model_sample_t;
 
   function automatic void saturate(inout model_sample_t sample);
@@ -81,6 +83,8 @@ package btm_model_pkg;
       foreach (recent[k]) if (recent[k]) sum += Coef[k];
       out.flags = '0;
       out.generation = generation;
+      out.tag = '0;
+      out.maybe_invalid = 0;
       out.flags[FlagUnstableBit] = unstable;
       foreach (unstable_history[i]) if (unstable_history[i]) out.flags[FlagUnstableBit] = 1;
       for (int i = 3; i > 0; i--) unstable_history[i] = unstable_history[i-1];
@@ -160,6 +164,8 @@ package btm_model_pkg;
       out.generation = in.generation;
       out.serial = in.serial;
       out.pair = in.pair;
+      out.tag = in.tag;
+      out.maybe_invalid = 0;
       saturate(out);
       return 1;
     endfunction
@@ -192,6 +198,8 @@ package btm_model_pkg;
         window[k].generation = 0;
         window[k].serial = 0;
         window[k].pair = '0;
+        window[k].tag = '0;
+        window[k].maybe_invalid = 0;
       end
       phase = 0;
     endfunction
@@ -245,10 +253,15 @@ package btm_model_pkg;
       if (phase) return 0;
       out.value = csd_sum();
       out.flags = window[centre].flags;
-      for (int k = 0; k < taps; k += 2) out.flags |= window[k].flags;
+      out.maybe_invalid = window[centre].maybe_invalid;
+      for (int k = 0; k < taps; k += 2) begin
+        out.flags |= window[k].flags;
+        out.maybe_invalid |= window[k].maybe_invalid;
+      end
       out.generation = in.generation;
       out.serial = in.serial;
       out.pair = in.pair;
+      out.tag = in.tag;
       saturate(out);
       return 1;
     endfunction
@@ -290,10 +303,15 @@ package btm_model_pkg;
       end
       out.value = (acc + (64'sd1 << 22)) >>> 23;
       out.flags = '0;
-      for (int k = 0; k < length && k < history.size(); k++) out.flags |= history[k].flags;
+      out.maybe_invalid = 0;
+      for (int k = 0; k < length && k < history.size(); k++) begin
+        out.flags |= history[k].flags;
+        out.maybe_invalid |= history[k].maybe_invalid;
+      end
       out.generation = in.generation;
       out.serial = in.serial;
       out.pair = in.pair;
+      out.tag = in.tag;
       saturate(out);
       return 1;
     endfunction
@@ -435,6 +453,7 @@ package btm_model_pkg;
       out = (source == 2'd1) ? b : a;
       out.generation = a.generation;
       out.serial = a.serial;
+      out.tag = a.tag;
       out_source = source;
       out_settling = settling;
       return out;
@@ -458,6 +477,12 @@ package btm_model_pkg;
     endfunction
   endclass
 
+  typedef enum int {
+    LocalAwaited,
+    LocalStarted,
+    LocalSkipped
+  } local_state_e;
+
   // one configuration from the cycle in which the registers make it active
   class btm_model_config;
     longint cycle;
@@ -470,17 +495,54 @@ package btm_model_pkg;
     int unsigned period_ms;
     bit [31:0] label;
     btm_final_bank bank;
+    bit [23:0] group_delay[];
+    bit epoch_taken;
+    local_state_e local_state;
+    longint start_period;
+    longint earliest_start;
+    bit earliest_known;
   endclass
 
-  // expected channel samples of one output instant
+`include "btm_grid_model.svh"
+
+  // inputs of the resampler of one generation, counted from its local start
+  class btm_local_generation;
+    btm_model_config setting;
+    longint start_period;
+    model_sample_t inputs[][$];
+    longint held[];
+    bit paced;
+
+    function new(input btm_model_config setting, input longint start_period,
+                 input int unsigned streams);
+      this.setting = setting;
+      this.start_period = start_period;
+      inputs = new[streams];
+      held = new[streams];
+      foreach (held[s]) held[s] = 0;
+      paced = 0;
+    endfunction
+  endclass
+
+  // a packed word of every stream of one group, waiting for its local configuration
+  class btm_pending_word;
+    int group;
+    longint word;
+    logic [15:0] bits[];
+    bit pulsed[];
+  endclass
+
+  // expected channel samples of one record
   class btm_expected_tick;
     int unsigned serial;
     longint unsigned index;
+    tick_tag_t tag;
     model_sample_t sample[];
     bit filled[];
   endclass
 
-  // transaction-level model of the chain as built (no resampler, combiner passes a alone)
+  // transaction-level model of the chain on the grid: local stages on the local configuration, servo,
+  // tokens, resampler, h6, combiner without the pair loop, final filter and framer tags
   class btm_chain_model extends btm_record_checker;
     int unsigned channels;
     int unsigned modulators;
@@ -488,9 +550,12 @@ package btm_model_pkg;
     int unsigned max_taps;
     int unsigned errors;
     int unsigned checked;
+    int unsigned unchecked;
     int unsigned max_errors_shown;
     bit enabled;
     bit verbose;
+    bit paced;
+    bit auto_local_start;
     btm_final_bank bank[2];
     btm_model_config timeline[$];
     btm_model_config armed[$];
@@ -500,13 +565,14 @@ package btm_model_pkg;
     longint p0_cycle;
     bit calibrated;
     int unsigned capture[2];
+    longint edge_delta;
 
     // bits by stream and edge, rising cycle by group and edge
     bit edge_bit[][longint];
     longint edge_cycle[2][longint];
     longint next_word[2];
-    longint start_word;
-    bit running;
+    btm_pending_word pending[$];
+    btm_model_config local_setting;
 
     btm_sinc_stream sinc[];
     btm_droop_stream droop[];
@@ -520,13 +586,31 @@ package btm_model_pkg;
     btm_final_channel final_channel[];
     model_sample_t grid[][$];
     btm_pair_channel pair[];
-    int unsigned halfband_serial[];
     int unsigned h6_serial[];
-    longint unsigned outputs[];
     btm_expected_tick expected[$];
     int unsigned record_serial;
     bit record_generation;
     bit have_record;
+    bit record_valid_seen;
+
+    // grid time
+    servo_cfg_t servo_cfg;
+    bit [23:0] group_delay_shadow[];
+    int prototype[];
+    int unsigned miss_limit;
+    int unsigned stand_ins;
+    btm_servo_model servo;
+    btm_servo_event pulses[$];
+    btm_model_config context_setting[$];
+    longint context_period[$];
+    int unsigned context_phase[$];
+    btm_token_model token_generator;
+    btm_model_token tokens[$];
+    btm_model_token done_tokens[$];
+    bit keep_tokens;
+    btm_local_generation local_gens[$];
+    int unsigned grid_serial;
+    longint local_start_errors;
 
     function new(input int unsigned channels, input int unsigned modulators,
                  input int unsigned max_taps);
@@ -536,8 +620,12 @@ package btm_model_pkg;
       this.max_taps = max_taps;
       errors = 0;
       checked = 0;
+      unchecked = 0;
       max_errors_shown = 10;
       enabled = 1;
+      paced = 0;
+      auto_local_start = 0;
+      keep_tokens = 0;
       foreach (bank[i]) bank[i] = new();
       sinc = new[streams];
       droop = new[streams];
@@ -547,11 +635,10 @@ package btm_model_pkg;
       reset_level = new[streams];
       halfband = new[streams];
       grid = new[streams];
-      halfband_serial = new[streams];
       h6_serial = new[streams];
       edge_bit = new[streams];
       final_channel = new[channels];
-      outputs = new[channels];
+      group_delay_shadow = new[channels];
       foreach (sinc[s]) begin
         sinc[s] = new();
         droop[s] = new();
@@ -572,6 +659,9 @@ package btm_model_pkg;
       limits.reset_width = 100;
       limits.blanking = 64;
       limits.auto_reset = 0;
+      btm_default_prototype(prototype);
+      servo = new();
+      token_generator = new();
       reset();
     endfunction
 
@@ -621,12 +711,18 @@ package btm_model_pkg;
       idle.bank_select = 0;
       idle.phase = 200;
       idle.period_ms = 1000;
+      idle.bank = bank[0].copy();
+      idle.group_delay = new[channels];
+      idle.local_state = LocalStarted;
+      idle.start_period = 0;
       timeline.push_back(idle);
+      local_setting = idle;
       serials = 1;
       calibrated = 0;
-      running = 0;
+      edge_delta = 0;
       have_record = 0;
       record_serial = 0;
+      record_valid_seen = 0;
       foreach (edge_bit[s]) begin
         edge_bit[s].delete();
         reset_rise[s].delete();
@@ -638,8 +734,54 @@ package btm_model_pkg;
         edge_cycle[g].delete();
         next_word[g] = -1;
       end
-      foreach (grid[s]) begin
+      pending.delete();
+      foreach (grid[s]) grid[s].delete();
+      foreach (group_delay_shadow[c]) group_delay_shadow[c] = '0;
+      servo_cfg.track_phase = DefaultTrackPhase;
+      servo_cfg.track_freq = DefaultTrackFreq;
+      servo_cfg.track_drift = DefaultTrackDrift;
+      servo_cfg.acq_phase = DefaultAcqPhase;
+      servo_cfg.acq_freq = DefaultAcqFreq;
+      servo_cfg.acq_drift = DefaultAcqDrift;
+      servo_cfg.settle_limit = DefaultSettleLimit;
+      servo_cfg.settle_count = DefaultSettleCount;
+      servo_cfg.step_threshold = DefaultStepThreshold;
+      servo_cfg.slew_rate = DefaultSlewRate;
+      servo_cfg.slew_limit = DefaultSlewLimit;
+      servo_cfg.bias_limit = DefaultBiasLimit;
+      miss_limit = 3;
+      stand_ins = 0;
+      servo.clear();
+      pulses.delete();
+      context_setting.delete();
+      context_period.delete();
+      context_phase.delete();
+      token_generator.clear();
+      tokens.delete();
+      done_tokens.delete();
+      local_gens.delete();
+      grid_serial = 0;
+      clear_local();
+      clear_grid();
+    endfunction
+
+    function void clear_local();
+      foreach (sinc[s]) begin
+        sinc[s].clear();
+        droop[s].clear();
+        for (int k = 0; k < 5; k++) halfband[s][k].clear();
+      end
+    endfunction
+
+    function void clear_grid();
+      foreach (sinc[s]) begin
+        halfband[s][5].clear();
+        h6_serial[s] = 0;
         grid[s].delete();
+      end
+      foreach (final_channel[c]) begin
+        final_channel[c].clear();
+        pair[c].clear();
       end
     endfunction
 
@@ -667,6 +809,27 @@ package btm_model_pkg;
       bank[select].valid = valid;
     endfunction
 
+    function void set_servo(input servo_cfg_t cfg);
+      servo_cfg = cfg;
+    endfunction
+
+    function void set_miss_limit(input int unsigned limit);
+      miss_limit = limit;
+    endfunction
+
+    function void set_group_delay(input int unsigned c, input bit [23:0] delay);
+      if (c < channels) group_delay_shadow[c] = delay;
+    endfunction
+
+    function void set_prototype(input int h[]);
+      prototype = new[PrototypeSize];
+      foreach (prototype[k]) prototype[k] = (k < h.size()) ? h[k] : 0;
+    endfunction
+
+    function void set_paced(input bit on);
+      paced = on;
+    endfunction
+
     function void expect_epoch(input bit [31:0] label, input bit run, input int unsigned rate,
                                input bit bank_select, input int unsigned phase,
                                input int unsigned period_ms, input bit generation);
@@ -682,6 +845,10 @@ package btm_model_pkg;
       next.period_ms = period_ms;
       next.label = label;
       next.bank = bank[bank_select].copy();
+      next.group_delay = group_delay_shadow;
+      next.local_state = LocalAwaited;
+      next.start_period = -1;
+      next.earliest_known = 0;
       armed.push_back(next);
     endfunction
 
@@ -715,17 +882,49 @@ package btm_model_pkg;
       return timeline[timeline.size()-1];
     endfunction
 
+    function btm_model_config config_before(input btm_model_config setting);
+      btm_model_config prior;
+      prior = timeline[0];
+      foreach (timeline[i]) if (timeline[i].serial < setting.serial) prior = timeline[i];
+      return prior;
+    endfunction
+
     function longint period_of(input longint cycle);
       longint offset;
       offset = cycle - p0_cycle;
       return offset >= 0 ? offset / 400 : (offset - 399) / 400;
     endfunction
 
-    // edge n of a group rises at p(n) plus the group's offset, so the nearest period numbers it
+    // first period that is a multiple of 1,024 and begins after the cycle
+    function longint start_after(input longint cycle);
+      longint period;
+      period = period_of(cycle) + 1;
+      return ((period + LocalStartStep - 1) / LocalStartStep) * LocalStartStep;
+    endfunction
+
+    function string mismatch(input string text);
+      errors++;
+      if (errors <= max_errors_shown) return text;
+      return "";
+    endfunction
+
+    function void model_error(input string text);
+      errors++;
+      if (errors <= max_errors_shown) $display("ERROR model: %s", text);
+    endfunction
+
+    // group a rises in phase 0 and group b in phase offset of its own period, so edge n of either
+    // group lies in period n counted from the phase that group a shows
     function longint edge_of(input int group, input longint at_cycle);
-      longint offset;
-      offset = at_cycle - p0_cycle - (group == 1 ? longint'(config_at(at_cycle - 200).phase) : 0);
-      return (offset + 200) >= 0 ? (offset + 200) / 400 : (offset + 200 - 399) / 400;
+      longint offset, nearest;
+      offset = at_cycle - p0_cycle;
+      if (group == 0) begin
+        nearest = (offset + 200) >= 0 ? (offset + 200) / 400 : (offset + 200 - 399) / 400;
+        edge_delta = offset - 400 * nearest;
+        return nearest;
+      end
+      offset = offset - edge_delta;
+      return offset >= 0 ? offset / 400 : (offset - 399) / 400;
     endfunction
 
     function void push_bits(input int group, input longint unsigned edge_index,
@@ -746,120 +945,393 @@ package btm_model_pkg;
       end
     endfunction
 
-    // the slot that writes bit 0 of a word decides its generation
+    // the slot that writes bit 0 of a word
     function longint slot_of(input int group, input longint word);
       for (longint n = 16 * word; n < 16 * word + 16; n++)
       if (edge_cycle[group].exists(n)) return edge_cycle[group][n] + capture[group] + 3;
       return -1;
     endfunction
 
-    function longint slot_of_last(input int group, input longint word);
-      for (longint n = 16 * word + 15; n >= 16 * word; n--)
-      if (edge_cycle[group].exists(n)) return edge_cycle[group][n] + capture[group] + 3;
-      return -1;
-    endfunction
-
     function void word_done(input int group, input longint word);
-      btm_model_config setting;
-      logic [15:0] bits;
-      longint slot;
+      btm_pending_word entry;
       bit last;
-      slot = slot_of(group, word);
-      if (slot < 0) return;
-      setting = config_at(slot);
-      update_run(setting, slot);
-      if (running && word >= start_word) begin
-        for (int c = 0; c < channels; c++) begin
-          int unsigned s;
-          s = c * modulators + group;
-          last = edge_bit[s].exists(16 * word - 1) ? edge_bit[s][16*word-1] : 0;
-          for (int j = 0; j < 16; j++) begin
-            if (edge_bit[s].exists(16 * word + j)) last = edge_bit[s][16*word+j];
-            bits[j] = last;
-          end
-          begin
-            bit unstable, detected, request;
-            longint arrival;
-            unstable = detector[s].evaluate(bits, word_pulsed(s, word), limits, detected, request);
-            if (detected) detections++;
-            arrival = slot_of_last(group, word) + channels + 2 * s + HalfbandLatency;
-            stream_word(s, bits, unstable, setting, arrival);
-          end
+      if (slot_of(group, word) < 0) return;
+      entry = new();
+      entry.group = group;
+      entry.word = word;
+      entry.bits = new[channels];
+      entry.pulsed = new[channels];
+      for (int c = 0; c < channels; c++) begin
+        int unsigned s;
+        s = c * modulators + group;
+        last = edge_bit[s].exists(16 * word - 1) ? edge_bit[s][16*word-1] : 0;
+        for (int j = 0; j < 16; j++) begin
+          if (edge_bit[s].exists(16 * word + j)) last = edge_bit[s][16*word+j];
+          entry.bits[c][j] = last;
         end
+        entry.pulsed[c] = word_pulsed(s, word);
       end
+      pending.push_back(entry);
       for (int c = 0; c < channels; c++) begin
         int unsigned s;
         s = c * modulators + group;
         for (longint n = 16 * word - 32; n < 16 * word - 16; n++) edge_bit[s].delete(n);
       end
       for (longint n = 16 * word - 32; n < 16 * word - 16; n++) edge_cycle[group].delete(n);
+      drain_words();
     endfunction
 
-    // run rising clears the state and starts at the first word after the clearing sweep
-    function void update_run(input btm_model_config setting, input longint slot);
-      btm_model_config run_config;
-      longint sweep_end;
-      if (setting.run && !running) begin
-        run_config = setting;
-        for (int i = timeline.size() - 1; i > 0; i--) begin
-          if (!timeline[i].run) break;
-          run_config = timeline[i];
-        end
-        sweep_end = run_config.cycle + streams + 1;
-        start_word = period_of(sweep_end) / 16 + 1;
-        running = 1;
-        foreach (sinc[s]) begin
-          sinc[s].clear();
-          droop[s].clear();
-          detector[s].clear();
-          for (int k = 0; k < 6; k++) halfband[s][k].clear();
-          grid[s].delete();
-          halfband_serial[s] = run_config.serial;
-          h6_serial[s] = run_config.serial;
-        end
-        foreach (final_channel[c]) begin
-          final_channel[c].clear();
-          pair[c].clear();
-          outputs[c] = 0;
-        end
-      end else if (!setting.run) begin
-        running = 0;
+    // earliest legal local start of an applied configuration, once it can be told
+    function bit earliest_start(input btm_model_config setting, output longint period);
+      btm_model_config prior;
+      period = start_after(setting.cycle);
+      prior = config_before(setting);
+      if (!prior.run || prior.local_state != LocalStarted) return 1;
+      if (!prior.earliest_known) return 0;
+      if (prior.earliest_start > period) period = prior.earliest_start;
+      return 1;
+    endfunction
+
+    // local configuration of a word, null while a local start is still unknown
+    function btm_model_config word_setting(input longint word);
+      btm_model_config chosen;
+      longint period;
+      foreach (timeline[i]) begin
+        if (i == 0 || timeline[i].cycle < 0 || timeline[i].local_state != LocalAwaited) continue;
+        if (!earliest_start(timeline[i], period)) return null;
+        if (16 * word < period) continue;
+        if (!auto_local_start) return null;
+        local_start(timeline[i].generation, 32'(period));
       end
+      chosen = timeline[0];
+      foreach (timeline[i])
+      if (timeline[i].local_state == LocalStarted && timeline[i].start_period <= 16 * word)
+        chosen = timeline[i];
+      return chosen;
     endfunction
 
-    // one stream through sinc, droop and the halfbands of the word's configuration. the halfband
-    // engine drops jobs of an old generation that reach it after the toggle and clears the windows
-    // of the new rate, and h6 clears a window whose stored generation differs from its input's.
+    // LOCAL_START after a local switch to the configuration of this generation
+    function void local_start(input bit generation, input bit [31:0] period);
+      btm_model_config setting;
+      btm_local_generation started;
+      longint earliest;
+      int found;
+      found = -1;
+      foreach (timeline[i]) begin
+        if (i == 0 || timeline[i].cycle < 0 || timeline[i].local_state != LocalAwaited) continue;
+        if (timeline[i].generation == generation) begin
+          found = i;
+          break;
+        end
+      end
+      if (found < 0) begin
+        foreach (timeline[i])
+        if (timeline[i].local_state == LocalStarted && timeline[i].generation == generation &&
+            i > 0 && timeline[i].start_period != longint'(period))
+          model_error($sformatf(
+                      "LOCAL_START %0d for generation %0d, the model started it at %0d",
+                      period,
+                      generation,
+                      timeline[i].start_period
+                      ));
+        return;
+      end
+      for (int i = 1; i < found; i++)
+      if (timeline[i].local_state == LocalAwaited) timeline[i].local_state = LocalSkipped;
+      setting = timeline[found];
+      if (period % LocalStartStep != 0)
+        model_error($sformatf("LOCAL_START %0d is not a multiple of 1,024", period));
+      if (earliest_start(setting, earliest)) begin
+        if (longint'(period) < earliest)
+          model_error($sformatf(
+                      "LOCAL_START %0d of generation %0d is before the earliest legal period %0d",
+                      period,
+                      generation,
+                      earliest
+                      ));
+        else if (longint'(period) > earliest + LocalStartStep)
+          $display(
+              "model: warning, LOCAL_START %0d of generation %0d is %0d periods after the earliest %0d",
+              period,
+              generation,
+              longint'(period) - earliest,
+              earliest
+          );
+      end
+      setting.local_state = LocalStarted;
+      setting.start_period = period;
+      started = new(setting, period, streams);
+      local_gens.push_back(started);
+      if (verbose)
+        $display("model: configuration %0d starts its words at period %0d", setting.serial, period);
+      drain_words();
+    endfunction
+
+    function btm_local_generation local_of(input int unsigned serial);
+      foreach (local_gens[i]) if (local_gens[i].setting.serial == serial) return local_gens[i];
+      return null;
+    endfunction
+
+    // words in order, each once its local configuration is known
+    function void drain_words();
+      btm_pending_word entry;
+      btm_model_config setting;
+      while (pending.size() > 0) begin
+        entry = pending[0];
+        setting = word_setting(entry.word);
+        if (setting == null) break;
+        void'(pending.pop_front());
+        if (setting != local_setting) begin
+          if (setting.run) begin
+            clear_local();
+            if (!local_setting.run) foreach (detector[s]) detector[s].clear();
+          end
+          local_setting = setting;
+        end
+        if (!setting.run || 16 * entry.word < setting.start_period) continue;
+        for (int c = 0; c < channels; c++) begin
+          bit unstable, detected, request;
+          int unsigned s;
+          s = c * modulators + entry.group;
+          unstable = detector[s].evaluate(entry.bits[c], entry.pulsed[c], limits, detected, request);
+          if (detected) detections++;
+          stream_word(s, entry.bits[c], unstable, setting);
+        end
+      end
+      advance_grid();
+    endfunction
+
+    // one stream through sinc, droop and h1 to h(r+1) of its local configuration
     function void stream_word(input int unsigned s, input logic [15:0] bits, input bit unstable,
-                              input btm_model_config setting, input longint arrival);
+                              input btm_model_config setting);
       model_sample_t sample, out;
-      btm_model_config engine;
+      btm_local_generation target;
       sample = sinc[s].push(bits, unstable, setting.generation);
       sample.serial = setting.serial;
       sample.pair = '0;
       if (!droop[s].push(sample, out)) return;
       sample = out;
-      engine = config_at(arrival);
-      if (engine.serial != halfband_serial[s]) begin
-        if (engine.cycle > arrival - HalfbandMargin)
-          $display(
-              "model: warning, stream %0d reaches the halfband %0d cycles after a toggle",
-              s,
-              arrival - engine.cycle
-          );
-        halfband_serial[s] = engine.serial;
-        for (int k = 0; k <= engine.rate && k < 5; k++) halfband[s][k].clear();
-      end
-      if (sample.serial != halfband_serial[s]) return;
       for (int k = 0; k <= setting.rate; k++) begin
         if (!halfband[s][k].push(sample, out)) return;
         sample = out;
       end
-      if (sample.serial != h6_serial[s]) begin
-        halfband[s][5].clear();
-        h6_serial[s] = sample.serial;
+      target = local_of(setting.serial);
+      if (target != null) target.inputs[s].push_back(sample);
+    endfunction
+
+    // pulse events from the time base model, in emission order
+    function void pulse(input bit [31:0] label, input longint slot, input bit predicted,
+                        input bit holdover_enter);
+      btm_servo_event event_item;
+      btm_model_config setting;
+      bit enters;
+      event_item = new();
+      event_item.label = label;
+      event_item.slot = slot;
+      event_item.predicted = predicted;
+      event_item.servo = servo_cfg;
+      setting = timeline[timeline.size()-1];
+      event_item.epoch = 0;
+      if (timeline.size() > 1 && !setting.epoch_taken && setting.label == label) begin
+        setting.epoch_taken = 1;
+        event_item.epoch = 1;
       end
-      if (!halfband[s][5].push(sample, out)) return;
+      event_item.setting = setting;
+      enters = 0;
+      if (predicted) begin
+        if (stand_ins < 255) stand_ins++;
+        enters = (stand_ins == ((miss_limit > 0) ? miss_limit : 1));
+      end else stand_ins = 0;
+      if (holdover_enter != enters)
+        $display("model: note, holdover entry %0d reported, %0d derived for label %0d",
+                 holdover_enter, enters, label);
+      event_item.holdover_enter = holdover_enter | enters;
+      pulses.push_back(event_item);
+      advance_grid();
+    endfunction
+
+    function void process_pulses();
+      btm_servo_event event_item;
+      logic [63:0] t;
+      longint cycle_offset, period;
+      int unsigned phase;
+      while (pulses.size() > 0) begin
+        event_item = pulses.pop_front();
+        cycle_offset = event_item.slot - p0_cycle;
+        period = cycle_offset >= 0 ? cycle_offset / 400 : (cycle_offset - 399) / 400;
+        phase = int'(cycle_offset - 400 * period);
+        if (event_item.predicted && context_period.size() > 0) begin
+          period = context_period[$] + 64 * longint'(servo.contexts[$].base_ticks);
+          phase = context_phase[$];
+        end
+        t = {32'(period), 32'h0} + 64'(phase) * 64'(PhaseToFrac);
+        void'(servo.update(
+              event_item.label,
+              t,
+              event_item.predicted,
+              event_item.holdover_enter,
+              event_item.servo,
+              event_item.setting.generation,
+              event_item.setting.run,
+              event_item.epoch,
+              event_item.setting.period_ms
+          ));
+        context_setting.push_back(event_item.setting);
+        context_period.push_back(period);
+        context_phase.push_back(phase);
+        if (verbose)
+          $display(
+              "model: context %0d label %0d position %016h tick %014h slew %0d mode %0d%s%s",
+              servo.contexts.size() - 1,
+              event_item.label,
+              servo.contexts[$].position,
+              servo.contexts[$].tick_length,
+              servo.contexts[$].slew,
+              servo.mode,
+              event_item.predicted ? " predicted" : "",
+              event_item.epoch ? " epoch" : ""
+          );
+      end
+    endfunction
+
+    // tokens whose inputs are complete, through the resampler and the grid stages
+    function void advance_grid();
+      btm_model_token made_token;
+      btm_local_generation source;
+      resampler_position_t position[];
+      if (local_gens.size() == 0) return;
+      process_pulses();
+      position = new[streams];
+      forever begin
+        if (tokens.size() == 0) begin
+          made_token = token_generator.next(servo.contexts, context_setting);
+          if (made_token == null) break;
+          tokens.push_back(made_token);
+        end
+        made_token = tokens[0];
+        source = local_of(made_token.setting.serial);
+        if (source == null) break;
+        if (!token_ready(made_token, source, position)) break;
+        void'(tokens.pop_front());
+        resample(made_token, source, position);
+        if (keep_tokens) done_tokens.push_back(made_token);
+      end
+    endfunction
+
+    function bit token_ready(input btm_model_token made_token, input btm_local_generation source,
+                             inout resampler_position_t position[]);
+      logic [63:0] u;
+      int unsigned c;
+      bit is_b;
+      foreach (position[s]) begin
+        c = s / modulators;
+        is_b = (s % modulators) == 1;
+        u = resampler_u(
+            made_token.token.position,
+            made_token.token.tick_length,
+            source.setting.group_delay[c],
+            0,
+            source.setting.phase,
+            is_b,
+            source.start_period,
+            source.setting.rate
+        );
+        position[s] = resampler_split(u, source.setting.rate);
+        if (position[s].n + 8 >= longint'(source.inputs[s].size())) return 0;
+      end
+      return 1;
+    endfunction
+
+    function void resample(input btm_model_token made_token, input btm_local_generation source,
+                           input resampler_position_t position[]);
+      model_sample_t out;
+      longint window[16];
+      longint n, newest, index;
+      bit clip, incomplete, lost, maybe_lost;
+      btm_model_config prior;
+      if (made_token.setting.serial != grid_serial) begin
+        prior = config_before(made_token.setting);
+        if (!prior.run) clear_grid();
+        grid_serial = made_token.setting.serial;
+      end
+      foreach (position[s]) begin
+        n = position[s].n;
+        out.flags = '0;
+        out.maybe_invalid = 0;
+        for (int t = 0; t < 16; t++) begin
+          index = n + 8 - t;
+          if (index >= 0) begin
+            window[t] = source.inputs[s][index].value;
+            out.flags |= source.inputs[s][index].flags;
+          end else window[t] = 0;
+        end
+        out.flags[FlagInvalidBit] = 0;
+        newest = n + 9;
+        if (newest > source.held[s]) source.held[s] = newest;
+        incomplete = (n - 7) < PreSpan;
+        lost = (n - 7) < source.held[s] - HistoryDepth;
+        maybe_lost = (n - 7) < source.held[s] + HeldMargin - HistoryDepth;
+        if (incomplete) source.paced = 1;
+        out.value = resampler_sum(prototype, position[s].phase, position[s].lambda, window, clip);
+        if (clip) out.flags[FlagClipBit] = 1;
+        out.flags[FlagInvalidBit] = incomplete || lost;
+        out.maybe_invalid = maybe_lost && !lost;
+        out.generation = made_token.token.generation;
+        out.serial = made_token.setting.serial;
+        out.pair = '0;
+        out.tag = made_token.token.tag;
+        if (verbose && s == 0)
+          $display(
+              "model: token %0d/%0d tick %0d of interval %0d, stream 0 n %0d phase %0d lambda %0d = %0d flags %0h",
+              out.tag.label,
+              out.tag.index,
+              made_token.tick,
+              made_token.interval,
+              n,
+              position[s].phase,
+              position[s].lambda,
+              out.value,
+              out.flags
+          );
+        grid_sample(s, out);
+      end
+      if (made_token.token.last) last_token_done(made_token, source, position);
+    endfunction
+
+    // the old generation is done once its last token had input n + 8 of every stream
+    function void last_token_done(input btm_model_token made_token,
+                                  input btm_local_generation source,
+                                  input resampler_position_t position[]);
+      longint newest, period;
+      newest = -1;
+      foreach (position[s]) if (position[s].n + 8 > newest) newest = position[s].n + 8;
+      period = source.start_period + 64 * (longint'(1) << source.setting.rate) * (newest + 1);
+      source.setting.earliest_start =
+          ((period + LocalStartStep - 1) / LocalStartStep) * LocalStartStep;
+      source.setting.earliest_known = 1;
+      foreach (timeline[i]) begin
+        longint earliest;
+        if (timeline[i].local_state != LocalStarted || timeline[i].serial <= source.setting.serial)
+          continue;
+        if (config_before(timeline[i]) != source.setting) continue;
+        if (earliest_start(timeline[i], earliest) && timeline[i].start_period < earliest)
+          model_error($sformatf(
+                      "LOCAL_START %0d of configuration %0d is before the earliest legal period %0d",
+                      timeline[i].start_period,
+                      timeline[i].serial,
+                      earliest
+                      ));
+      end
+    endfunction
+
+    // h6 of one stream, then the combiner and final filter once every stream of the channel is in
+    function void grid_sample(input int unsigned s, input model_sample_t in);
+      model_sample_t out;
+      if (in.serial != h6_serial[s]) begin
+        halfband[s][5].clear();
+        h6_serial[s] = in.serial;
+      end
+      if (!halfband[s][5].push(in, out)) return;
       grid[s].push_back(out);
       combine(s / modulators);
     endfunction
@@ -891,48 +1363,43 @@ package btm_model_pkg;
               out
           ))
         return;
-      tick = find_tick(out.serial, c);
+      tick = find_tick(out, c);
       tick.sample[c] = out;
       tick.filled[c] = 1;
       if (verbose)
         $display(
-            "model: configuration %0d output %0d channel %0d = %0d flags %0h pair %0h",
+            "model: configuration %0d record %0d/%0d channel %0d = %0d flags %0h pair %0h%s",
             tick.serial,
-            tick.index,
+            tick.tag.label,
+            tick.tag.index,
             c,
             out.value,
             out.flags,
-            out.pair
+            out.pair,
+            out.maybe_invalid ? " maybe invalid" : ""
         );
     endfunction
 
-    // outputs of each channel numbered within their configuration
-    function btm_expected_tick find_tick(input int unsigned serial, input int unsigned c);
+    function btm_expected_tick find_tick(input model_sample_t out, input int unsigned c);
       btm_expected_tick tick;
-      longint unsigned  index;
-      index = 0;
-      foreach (expected[i]) if (expected[i].serial == serial) index = expected[i].index + 1;
-      foreach (expected[i])
-      if (expected[i].serial == serial && !expected[i].filled[c]) return expected[i];
+      for (int i = expected.size() - 1; i >= 0 && i >= int'(expected.size()) - 4; i--)
+      if (expected[i].serial == out.serial && expected[i].tag.label == out.tag.label &&
+          expected[i].tag.index == out.tag.index && !expected[i].filled[c])
+        return expected[i];
       tick = new();
-      tick.serial = serial;
-      tick.index = index;
-      if (verbose && index == 0) $display("model: first output of configuration %0d", serial);
+      tick.serial = out.serial;
+      tick.tag = out.tag;
+      tick.index = expected.size();
       tick.sample = new[channels];
       tick.filled = new[channels];
       expected.push_back(tick);
       return tick;
     endfunction
 
-    function string mismatch(input string text);
-      errors++;
-      if (errors <= max_errors_shown) return text;
-      return "";
-    endfunction
-
     virtual function string check(input btm_record record);
-      btm_model_config setting;
-      longint unsigned index;
+      btm_expected_tick want;
+      bit dut_invalid, invalid, settling;
+      int found;
       if (!enabled) return "";
       if (verbose)
         $display(
@@ -948,6 +1415,7 @@ package btm_model_pkg;
       if (!have_record || record.generation != record_generation) begin
         have_record = 1;
         record_generation = record.generation;
+        record_valid_seen = 0;
         foreach (timeline[i]) begin
           if (timeline[i].serial > record_serial && timeline[i].run &&
               timeline[i].generation == record.generation) begin
@@ -956,37 +1424,79 @@ package btm_model_pkg;
           end
         end
       end
-      setting = config_of(record_serial);
-      index = longint'(record.label - setting.label) *
-          records_per_pulse(setting.period_ms, setting.rate) + record.index;
-      while (expected.size() > 0 && (expected[0].serial < record_serial ||
-             (expected[0].serial == record_serial && expected[0].index < index)))
-      void'(expected.pop_front());
-      if (expected.size() == 0 || expected[0].serial != record_serial || expected[0].index != index)
-        return mismatch(
-            $sformatf("model has no output %0d of configuration %0d", index, record_serial)
-        );
-      checked++;
-      foreach (record.sample[c]) begin
-        model_sample_t want;
-        want = expected[0].sample[c];
-        if (!expected[0].filled[c])
-          return mismatch($sformatf("model has no channel %0d for output %0d", c, index));
-        if (record.sample[c] != want.value)
-          return mismatch(
-              $sformatf("channel %0d sample %0d, model %0d", c, record.sample[c], want.value)
-          );
-        if (record.status[c] != {1'b0, want.pair, want.flags})
-          return mismatch(
-              $sformatf(
-                  "channel %0d status %02h, model %02h",
-                  c,
-                  record.status[c],
-                  {
-                    1'b0, want.pair, want.flags
-                  })
-          );
+      found = -1;
+      foreach (expected[i]) begin
+        if (expected[i].serial == record_serial && expected[i].tag.label == record.label &&
+            expected[i].tag.index == record.index) begin
+          found = i;
+          break;
+        end
       end
+      if (found < 0)
+        return mismatch($sformatf(
+                        "model has no record %0d/%0d of configuration %0d",
+                        record.label,
+                        record.index,
+                        record_serial
+                        ));
+      repeat (found) void'(expected.pop_front());
+      want = expected.pop_front();
+      checked++;
+
+      // tag flags of the last tick
+      if (record.flags[FlagLocked] != want.tag.locked || record.flags[FlagHoldover] != want.tag.holdover ||
+          record.flags[FlagSlewing] != want.tag.slewing || record.flags[FlagStep] != want.tag.step)
+        void'(mismatch($sformatf(
+                       "flags %04h, model tag locked %0d holdover %0d slewing %0d step %0d",
+                       record.flags,
+                       want.tag.locked,
+                       want.tag.holdover,
+                       want.tag.slewing,
+                       want.tag.step
+                       )));
+      if (!record.flags[FlagGap] && record.flags[FlagEpoch] != want.tag.epoch)
+        void'(mismatch($sformatf("EPOCH flag %0d, model %0d", record.flags[FlagEpoch], want.tag.epoch)));
+
+      dut_invalid = 0;
+      foreach (record.sample[c]) begin
+        model_sample_t sample;
+        if (!want.filled[c])
+          return mismatch($sformatf("model has no channel %0d for record %0d/%0d", c, record.label,
+                                    record.index));
+        sample = want.sample[c];
+        invalid = record.status[c][StatusInvalid];
+        dut_invalid |= invalid;
+        if (invalid) begin
+          unchecked++;
+          if (!sample.flags[FlagInvalidBit] && !sample.maybe_invalid &&
+              !(paced && !record_valid_seen))
+            return mismatch($sformatf("channel %0d invalid, the model has it valid", c));
+          continue;
+        end
+        if (sample.flags[FlagInvalidBit])
+          return mismatch($sformatf("channel %0d valid, the model has it invalid", c));
+        if (record.sample[c] != sample.value)
+          return mismatch(
+              $sformatf("channel %0d sample %0d, model %0d", c, record.sample[c], sample.value)
+          );
+        if (record.status[c] != {1'b0, sample.pair, sample.flags})
+          return mismatch($sformatf(
+                          "channel %0d status %02h, model %02h",
+                          c,
+                          record.status[c],
+                          {
+                            1'b0, sample.pair, sample.flags
+                          }
+                          ));
+      end
+      if (record.flags[FlagInvalid] != dut_invalid)
+        void'(mismatch($sformatf("INVALID flag %0d, channels say %0d", record.flags[FlagInvalid],
+                                 dut_invalid)));
+      settling = !record_valid_seen && dut_invalid;
+      if (!record.flags[FlagGap] && record.flags[FlagSettling] != settling)
+        void'(mismatch($sformatf("SETTLING flag %0d, expected %0d", record.flags[FlagSettling],
+                                 settling)));
+      if (!dut_invalid) record_valid_seen = 1;
       return "";
     endfunction
   endclass
