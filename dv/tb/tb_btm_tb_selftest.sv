@@ -377,8 +377,269 @@ module tb_btm_tb_selftest;
     if (out.value != 0) fail($sformatf("sinc of the alternating history gives %0d", out.value));
   endtask
 
+
+  // chain offset against the tap counts, and against the centre of the model's own impulse response
+  task automatic check_chain_offset();
+    for (int r = 0; r <= 4; r++) begin
+      logic [63:0] expected;
+      longint centre_twice, newest;
+      btm_sinc_stream sinc;
+      btm_droop_stream droop;
+      btm_halfband_stream halfband[5];
+      model_sample_t sample, out;
+      real moment, mass, centre, predicted;
+      int unsigned outputs;
+      longint pulse_word;
+      expected = 64'(((wide_t'(3) - (wide_t'(1024) <<< r)) <<< 31));
+      if (chain_offset(r) != expected)
+        fail($sformatf("chain offset of rate %0d is %016h, expected %016h", r, chain_offset(r),
+                       expected));
+
+      // output i is made with the last bit of word 2^(r + 2) (i + 1) - 1, so its centre lies the
+      // chain's group delay before that bit
+      newest = 64 * (1 << r) - 1;
+      centre_twice = 2 * newest - chain_delay_twice(r);
+      if (centre_twice != 3 - 1024 * (1 << r))
+        fail($sformatf("rate %0d: centre of output 0 at %0d half periods from the tap counts, grid says %0d",
+                       r, centre_twice, 3 - 1024 * (1 << r)));
+
+      // a word of ones among alternating bits, its even bits centred at word 40 plus 7 bits
+      sinc = new();
+      droop = new();
+      for (int k = 0; k < 5; k++) halfband[k] = new(0);
+      pulse_word = 40 * (1 << r);
+      moment = 0.0;
+      mass = 0.0;
+      outputs = 0;
+      for (longint w = 0; w < pulse_word + 80 * (1 << r); w++) begin
+        sample = sinc.push((w == pulse_word) ? 16'hffff : 16'haaaa, 0, 0);
+        if (!droop.push(sample, out)) continue;
+        sample = out;
+        begin
+          bit made;
+          made = 1;
+          for (int k = 0; k <= r && made; k++) begin
+            made = halfband[k].push(sample, out);
+            sample = out;
+          end
+          if (!made) continue;
+        end
+        moment += real'(outputs) * real'(sample.value);
+        mass += real'(sample.value);
+        outputs++;
+      end
+      centre = moment / mass;
+      predicted = (16.0 * pulse_word + 7.0 - (1.5 - 512.0 * (1 << r))) / (64.0 * (1 << r));
+      $display("chain rate %0d: impulse centre at input %f, grid time says %f", r, centre, predicted);
+      if (centre - predicted > 0.01 || predicted - centre > 0.01)
+        fail($sformatf("rate %0d: impulse centre %f, expected %f", r, centre, predicted));
+    end
+  endtask
+
+  // exact pulses at 1 s with a fixed offset: the servo acquires, tracks and locks
+  task automatic check_servo();
+    btm_servo_model servo;
+    servo_cfg_t cfg;
+    interval_ctx_t last;
+    real offset_ppm, local_cycles, true_position, error_ns, worst_ns, tick_error;
+    longint cycle;
+    logic [63:0] t;
+    int unsigned locked_at;
+    cfg.track_phase = DefaultTrackPhase;
+    cfg.track_freq = DefaultTrackFreq;
+    cfg.track_drift = DefaultTrackDrift;
+    cfg.acq_phase = DefaultAcqPhase;
+    cfg.acq_freq = DefaultAcqFreq;
+    cfg.acq_drift = DefaultAcqDrift;
+    cfg.settle_limit = DefaultSettleLimit;
+    cfg.settle_count = DefaultSettleCount;
+    cfg.step_threshold = DefaultStepThreshold;
+    cfg.slew_rate = DefaultSlewRate;
+    cfg.slew_limit = DefaultSlewLimit;
+    cfg.bias_limit = DefaultBiasLimit;
+    foreach (servo_offsets[o]) begin
+      offset_ppm = servo_offsets[o];
+      servo = new();
+      locked_at = 0;
+      worst_ns = 0.0;
+      for (int k = 0; k < 300; k++) begin
+        local_cycles = 1234567.0 + real'(k) * 409600000.0 * (1.0 + offset_ppm * 1e-6);
+        cycle = longint'($floor(local_cycles));
+        t = {32'(cycle / 400), 32'h0} + 64'(cycle % 400) * 64'(PhaseToFrac);
+        last = servo.update(32'(k), t, 0, 0, cfg, 0, 1, k == 0, 1000);
+        if (servo.locked && locked_at == 0) locked_at = k;
+        // the context position against the true pulse instant
+        true_position = local_cycles / 400.0;
+        error_ns = (real'($signed(last.position - {32'(longint'($floor(true_position))), 32'h0})) /
+                    4294967296.0 - (true_position - $floor(true_position))) * 976.5625;
+        if (k >= 250) begin
+          if (error_ns > worst_ns) worst_ns = error_ns;
+          if (-error_ns > worst_ns) worst_ns = -error_ns;
+        end
+      end
+      tick_error = (real'(last.tick_length) / 281474976710656.0 / 64.0 - 1.0) * 1e6 - offset_ppm;
+      $display("servo at %0.1f ppm: locked after %0d pulses, mode %0d, worst phase error %0.2f ns over the last 50, tick length off by %e ppm",
+               offset_ppm, locked_at, servo.mode, worst_ns, tick_error);
+      if (servo.mode != ServoTrack || !servo.locked) fail($sformatf("servo at %0.1f ppm not locked", offset_ppm));
+      if (worst_ns > 3.0) fail($sformatf("servo at %0.1f ppm: phase error %0.2f ns", offset_ppm, worst_ns));
+      if (tick_error > 1e-3 || tick_error < -1e-3)
+        fail($sformatf("servo at %0.1f ppm: tick length off by %e ppm", offset_ppm, tick_error));
+    end
+  endtask
+
+  real servo_offsets[] = '{0.0, 31.7, -50.0};
+
+  // contexts of 1 ms pulses at 37 ppm, then tokens of every rate: 4N per interval, contiguous indices,
+  // positions one tick apart, the epoch on the first record and last on the tick before the next epoch
+  task automatic check_tokens();
+    btm_servo_model servo;
+    btm_token_model generator;
+    btm_model_config settings[$];
+    btm_model_config setting;
+    btm_model_token made;
+    servo_cfg_t cfg;
+    logic [63:0] t, previous_position;
+    real step, nominal;
+    int unsigned per_interval[int unsigned];
+    int unsigned expected_index, expected_interval, count, lasts;
+    cfg = '0;
+    cfg.acq_phase = DefaultAcqPhase;
+    cfg.acq_freq = DefaultAcqFreq;
+    cfg.slew_limit = DefaultSlewLimit;
+    cfg.settle_count = 200;
+    for (int r = 0; r <= 4; r++) begin
+      servo = new();
+      generator = new();
+      settings.delete();
+      setting = new();
+      setting.rate = r;
+      setting.period_ms = (r <= 2) ? 1 : (r == 3 ? 2 : 4);
+      setting.bank = new();
+      setting.bank.delay = 24'h3f_8000;
+      setting.bank.length = 64;
+      for (int k = 0; k < 60; k++) begin
+        longint cycle;
+        cycle = 800 + longint'($floor(real'(k) * 409600.0 * setting.period_ms * (1.0 + 37e-6)));
+        t = {32'(cycle / 400), 32'h0} + 64'(cycle % 400) * 64'(PhaseToFrac);
+        begin
+          interval_ctx_t ictx;
+          ictx = '0;
+          ictx.position = t;
+          ictx.tick_length = 56'(longint'(64.0 * (1.0 + 37e-6) * 281474976710656.0));
+          ictx.slew_limit = DefaultSlewLimit;
+          ictx.base_ticks = 14'(16 * setting.period_ms);
+          ictx.label = 32'(500 + k);
+          ictx.run = 1;
+          ictx.epoch = (k == 0 || k == 30);
+          ictx.locked = 1;
+          servo.contexts.push_back(ictx);
+        end
+        settings.push_back(setting);
+      end
+      per_interval.delete();
+      expected_index = 0;
+      expected_interval = 0;
+      count = 0;
+      lasts = 0;
+      nominal = 64.0 * (1 << r) * (1.0 + 37e-6);
+      forever begin
+        made = generator.next(servo.contexts, settings);
+        if (made == null) break;
+        if (made.interval != expected_interval || made.token.tag.index != expected_index / 4)
+          fail($sformatf("rate %0d: token of interval %0d index %0d, expected %0d and %0d", r,
+                         made.interval, made.token.tag.index, expected_interval, expected_index / 4));
+        if (made.token.tag.label != 32'(500 + made.interval)) fail("token label");
+        if (made.token.tag.epoch != ((made.interval == 0 || made.interval == 30) && made.tick < 4))
+          fail($sformatf("rate %0d: epoch flag on interval %0d tick %0d", r, made.interval, made.tick));
+        if (made.token.last) begin
+          lasts++;
+          if (made.interval != 29 || made.tick != (16 * setting.period_ms >> r) - 1)
+            fail($sformatf("rate %0d: last on interval %0d tick %0d", r, made.interval, made.tick));
+        end
+        if (count > 0) begin
+          step = real'(made.token.position - previous_position) / 4294967296.0;
+          if (step - nominal > 0.01 || nominal - step > 0.01)
+            fail($sformatf("rate %0d: token step %f periods, nominal %f", r, step, nominal));
+        end
+        previous_position = made.token.position;
+        per_interval[made.interval]++;
+        count++;
+        expected_index++;
+        if (expected_index == (16 * setting.period_ms >> r)) begin
+          expected_index = 0;
+          expected_interval++;
+        end
+      end
+      foreach (per_interval[j])
+      if (j + 1 < per_interval.num() && per_interval[j] != (16 * setting.period_ms >> r))
+        fail($sformatf("rate %0d: interval %0d has %0d tokens", r, j, per_interval[j]));
+      if (lasts != 1) fail($sformatf("rate %0d: %0d tokens with last", r, lasts));
+      $display("tokens at rate %0d: %0d tokens over %0d intervals, %0d per interval", r, count,
+               per_interval.num(), 16 * setting.period_ms >> r);
+    end
+  endtask
+
+  // a pure tone through the resampler at 1 +/- 50 ppm comes out at the token positions
+  task automatic check_resampler();
+    int h[];
+    longint window[16];
+    logic [63:0] position, u, base;
+    resampler_position_t split;
+    real frequency, amplitude, where, want, worst, value;
+    int unsigned consumed[3];
+    longint previous_n;
+    bit clip;
+    btm_default_prototype(h);
+    for (int p = 0; p < 512; p++) begin
+      longint sum;
+      sum = 0;
+      for (int t = 0; t < 16; t++) sum += h[512*t+p];
+      if (sum < 4194300 || sum > 4194310) fail($sformatf("prototype phase %0d sums to %0d", p, sum));
+    end
+    frequency = 0.0371;
+    amplitude = 0.5 * 8388608.0;
+    for (int r = 0; r <= 4; r += 2) begin
+      foreach (resampler_ratios[q]) begin
+        worst = 0.0;
+        consumed = '{0, 0, 0};
+        previous_n = 0;
+        base = {32'd4096, 32'h0} + chain_offset(r);
+        position = base + 64'(longint'(1000.37 * 64.0 * (1 << r) * 4294967296.0));
+        for (int k = 0; k < 24000; k++) begin
+          u = resampler_u(position, 40'(longint'(64.0 * (1.0 + resampler_ratios[q]) * 4294967296.0)),
+                          24'h0, 0, 0, 0, 4096, r);
+          split = resampler_split(u, r);
+          for (int t = 0; t < 16; t++)
+          window[t] = longint'($floor(amplitude * $sin(2.0 * Pi * frequency * real'(split.n + 8 - t)) + 0.5));
+          value = real'(resampler_sum(h, split.phase, split.lambda, window, clip));
+          where = real'($signed(u)) / real'(64'd1 << (38 + r));
+          want = amplitude * $sin(2.0 * Pi * frequency * where);
+          if (value - want > worst) worst = value - want;
+          if (want - value > worst) worst = want - value;
+          if (k > 0 && split.n - previous_n >= 0 && split.n - previous_n <= 2)
+            consumed[split.n-previous_n]++;
+          else if (k > 0) fail($sformatf("resampler consumed %0d inputs", split.n - previous_n));
+          previous_n = split.n;
+          position += 64'(longint'(64.0 * (1 << r) * (1.0 + resampler_ratios[q]) * 4294967296.0));
+        end
+        $display("resampler r %0d ratio %0.0f ppm: worst error %0.2f lsb (%e of the amplitude), consumed 0/1/2: %0d/%0d/%0d",
+                 r, resampler_ratios[q] * 1e6, worst, worst / amplitude, consumed[0], consumed[1],
+                 consumed[2]);
+        if (worst / amplitude > 2e-4) fail("resampler strays from the tone");
+        if (resampler_ratios[q] > 0.0 && consumed[2] == 0) fail("no tick consumed two inputs");
+        if (resampler_ratios[q] < 0.0 && consumed[0] == 0) fail("no tick consumed no input");
+      end
+    end
+  endtask
+
+  real resampler_ratios[] = '{50e-6, -50e-6};
+
   initial begin
     check_model_stages();
+    check_chain_offset();
+    check_servo();
+    check_tokens();
+    check_resampler();
     check_oscillator();
     check_crc();
     check_parser_errors();
