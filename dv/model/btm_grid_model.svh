@@ -54,22 +54,37 @@
     return sum[63:0];
   endfunction
 
-  // windowed-sinc prototype, 16 taps by 512 phases, 22 fraction bits, every phase summing to 2^22
+  // windowed-sinc prototype, 16 taps by 512 phases, 22 fraction bits. every phase is corrected to a sum
+  // of one and a first moment of zero, so its delay at low frequencies is exact
   function automatic void btm_default_prototype(output int h[]);
     real kernel[16];
-    real sum, d, x, w;
+    real s0, s1, s2, m0, m1, d, w, alpha, beta, det;
     h = new[PrototypeSize];
     for (int p = 0; p < 512; p++) begin
-      sum = 0.0;
+      s0 = 0.0;
+      s1 = 0.0;
+      s2 = 0.0;
+      m0 = 0.0;
+      m1 = 0.0;
       for (int t = 0; t < 16; t++) begin
         d = real'(t) - 8.0 + real'(p) / 512.0;
-        x = 0.9 * d;
-        kernel[t] = (d == 0.0) ? 0.9 : $sin(Pi * x) / (Pi * d);
+        kernel[t] = (d == 0.0) ? 0.9 : $sin(Pi * 0.9 * d) / (Pi * d);
         w = 0.42 + 0.5 * $cos(Pi * d / 8.0) + 0.08 * $cos(2.0 * Pi * d / 8.0);
         kernel[t] = kernel[t] * w;
-        sum += kernel[t];
+        m0 += kernel[t];
+        m1 += kernel[t] * d;
+        s0 += 1.0;
+        s1 += d;
+        s2 += d * d;
       end
-      for (int t = 0; t < 16; t++) h[512*t+p] = int'($floor(kernel[t] / sum * 4194304.0 + 0.5));
+      // kernel + alpha + beta d with sum 1 and first moment 0
+      det = s0 * s2 - s1 * s1;
+      alpha = ((1.0 - m0) * s2 + m1 * s1) / det;
+      beta = (-m1 * s0 - (1.0 - m0) * s1) / det;
+      for (int t = 0; t < 16; t++) begin
+        d = real'(t) - 8.0 + real'(p) / 512.0;
+        h[512*t+p] = int'($floor((kernel[t] + alpha + beta * d) * 4194304.0 + 0.5));
+      end
     end
   endfunction
 
@@ -242,6 +257,7 @@
     int unsigned tick;
     int unsigned projected;
     btm_model_config setting;
+    longint first_value;
   endclass
 
   // tick side and projected side of the token generator

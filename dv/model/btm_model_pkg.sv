@@ -572,6 +572,7 @@ package btm_model_pkg;
     longint edge_cycle[2][longint];
     longint next_word[2];
     btm_pending_word pending[$];
+    bit draining;
     btm_model_config local_setting;
 
     btm_sinc_stream sinc[];
@@ -715,6 +716,8 @@ package btm_model_pkg;
       idle.group_delay = new[channels];
       idle.local_state = LocalStarted;
       idle.start_period = 0;
+      idle.earliest_known = 0;
+      idle.epoch_taken = 1;
       timeline.push_back(idle);
       local_setting = idle;
       serials = 1;
@@ -735,6 +738,7 @@ package btm_model_pkg;
         next_word[g] = -1;
       end
       pending.delete();
+      draining = 0;
       foreach (grid[s]) grid[s].delete();
       foreach (group_delay_shadow[c]) group_delay_shadow[c] = '0;
       servo_cfg.track_phase = DefaultTrackPhase;
@@ -849,6 +853,7 @@ package btm_model_pkg;
       next.local_state = LocalAwaited;
       next.start_period = -1;
       next.earliest_known = 0;
+      next.epoch_taken = 0;
       armed.push_back(next);
     endfunction
 
@@ -1064,7 +1069,7 @@ package btm_model_pkg;
       local_gens.push_back(started);
       if (verbose)
         $display("model: configuration %0d starts its words at period %0d", setting.serial, period);
-      drain_words();
+      if (!draining) drain_words();
     endfunction
 
     function btm_local_generation local_of(input int unsigned serial);
@@ -1076,6 +1081,7 @@ package btm_model_pkg;
     function void drain_words();
       btm_pending_word entry;
       btm_model_config setting;
+      draining = 1;
       while (pending.size() > 0) begin
         entry = pending[0];
         setting = word_setting(entry.word);
@@ -1098,6 +1104,7 @@ package btm_model_pkg;
           stream_word(s, entry.bits[c], unstable, setting);
         end
       end
+      draining = 0;
       advance_grid();
     endfunction
 
@@ -1293,6 +1300,7 @@ package btm_model_pkg;
               out.value,
               out.flags
           );
+        if (keep_tokens && s == 0) made_token.first_value = out.value;
         grid_sample(s, out);
       end
       if (made_token.token.last) last_token_done(made_token, source, position);

@@ -634,8 +634,238 @@ module tb_btm_tb_selftest;
 
   real resampler_ratios[] = '{50e-6, -50e-6};
 
+  // the whole model on modulator bits and exact pulses: n records per label with contiguous indices,
+  // settling up to the first valid record, and a tone whose phase matches the record tags
+  task automatic check_chain_model(input real offset_ppm, input int unsigned taps,
+                                   input bit [23:0] group_delay, input int unsigned rate,
+                                   input longint periods);
+    btm_chain_model model;
+    btm_oscillator oscillator;
+    btm_modulator modulator[2];
+    int coefficients[];
+    real values[], sum, center, x, gps, next_pulse_local, frequency, amplitude;
+    real sin_sum, cos_sum, sin_sin, cos_cos, sin_cos, fit_a, fit_b, phase_error_ns, residual, worst;
+    longint pulse_cycle;
+    int pulse_index;
+    bit [31:0] label;
+    int unsigned valid_records, settling_records, expected_index, errors_before, locked_records;
+    bit [31:0] expected_label;
+    bit seen_valid;
+    servo_cfg_t cfg;
+
+    errors_before = failures;
+    frequency = 37.0 / (1 << rate);
+    amplitude = 0.25;
+    oscillator = new(offset_ppm, 0.0, 0.0);
+    for (int g = 0; g < 2; g++) begin
+      modulator[g] = new();
+      modulator[g].tones.add(amplitude, frequency, 0.0);
+    end
+    model = new(1, 2, 256);
+    model.calibrate(0);
+    model.auto_local_start = 1;
+    model.keep_tokens = 1;
+
+    // 1 kHz gains (second-order loop)
+    cfg.track_phase = '{shift: 6'd19, mantissa: 16'd47186};
+    cfg.track_freq = '{shift: 6'd28, mantissa: 16'd62915};
+    cfg.track_drift = '0;
+    cfg.acq_phase = '{shift: 6'd17, mantissa: 16'd36700};
+    cfg.acq_freq = '{shift: 6'd24, mantissa: 16'd41943};
+    cfg.acq_drift = '0;
+    cfg.settle_limit = 32'd263_882_791;
+    cfg.settle_count = 16;
+    cfg.step_threshold = DefaultStepThreshold;
+    cfg.slew_rate = DefaultSlewRate;
+    cfg.slew_limit = DefaultSlewLimit;
+    cfg.bias_limit = DefaultBiasLimit;
+    model.set_servo(cfg);
+
+    // linear-phase lowpass, delay register L - 1 ticks
+    values = new[taps];
+    coefficients = new[taps];
+    center = (taps - 1) / 2.0;
+    sum = 0.0;
+    for (int i = 0; i < taps; i++) begin
+      x = i - center;
+      values[i] = ((x == 0.0) ? 0.45 : $sin(Pi * 0.45 * x) / (Pi * x)) *
+          (0.42 - 0.5 * $cos(2.0 * Pi * i / (taps - 1)) + 0.08 * $cos(4.0 * Pi * i / (taps - 1)));
+      sum += values[i];
+    end
+    foreach (coefficients[i]) coefficients[i] = int'($floor(values[i] / sum * 8388608.0 + 0.5));
+    model.set_bank(0, coefficients, 0, taps, 24'((taps - 1) << 16), 1);
+    model.set_group_delay(0, group_delay);
+    model.expect_epoch(32'd1000, 1, rate, 0, 200, 1, 1);
+
+    pulse_index = 0;
+    next_pulse_local = oscillator.local_of_gps(0.0) / CycleSeconds + 5000.0;
+    for (longint n = 0; n < periods; n++) begin
+      for (int g = 0; g < 2; g++) begin
+        longint at;
+        logic [127:0] bits;
+        at = 400 * n + 200 * g;
+        while (real'(at) >= next_pulse_local) begin
+          pulse_cycle = longint'($ceil(next_pulse_local));
+          label = 32'(1000 + pulse_index);
+          if (pulse_index == 0) model.applied(label, pulse_cycle + 7);
+          model.pulse(label, pulse_cycle, 0, 0);
+          pulse_index++;
+          next_pulse_local = oscillator.local_of_gps(real'(pulse_index) * 1e-3) / CycleSeconds + 5000.0;
+        end
+        gps = oscillator.gps_of_cycle(real'(at)) - 5000.0 * CycleSeconds;
+        bits = '0;
+        bits[0] = modulator[g].step(gps);
+        model.push_bits(g, n, at, bits);
+      end
+    end
+
+    begin
+      btm_local_generation generation;
+      real where, want;
+      real num, den, slope;
+      generation = model.local_gens[0];
+      num = 0.0;
+      den = 0.0;
+      for (int i = 100; i < 900; i++) begin
+        where = real'(generation.start_period) + 64.0 * i + 1.5 - 512.0;
+        want = amplitude * $sin(2.0 * Pi * frequency * (where * 400.0 - 5000.0) * CycleSeconds);
+        slope = amplitude * 2.0 * Pi * frequency * $cos(2.0 * Pi * frequency * (where * 400.0 - 5000.0) * CycleSeconds);
+        num += (real'(generation.inputs[0][i].value) / 8388608.0 - want) * slope;
+        den += slope * slope;
+      end
+      $display("local inputs against T(i): %f ns, %0d inputs, next word %0d, pending %0d", num / den * 1e9,
+               generation.inputs[0].size(), model.next_word[0], model.pending.size());
+    end
+
+    begin
+      real num, den, slope, want, where;
+      num = 0.0;
+      den = 0.0;
+      foreach (model.done_tokens[k]) begin
+        btm_model_token made;
+        made = model.done_tokens[k];
+
+        if (!made.token.tag.locked) continue;
+        where = real'(made.interval) * 1e-3 + (real'(made.tick) + 12.0 + real'(taps - 1) +
+            real'(group_delay) / 65536.0) * 62.5e-6 * (1 << rate);
+        want = amplitude * $sin(2.0 * Pi * frequency * where);
+        slope = amplitude * 2.0 * Pi * frequency * $cos(2.0 * Pi * frequency * where);
+        num += (real'(made.first_value) / 8388608.0 - want) * slope;
+        den += slope * slope;
+      end
+      $display("resampler outputs against their grid instants: %f ns", num / den * 1e9);
+    end
+
+    // records in order with their tags
+    valid_records = 0;
+    locked_records = 0;
+    settling_records = 0;
+    expected_label = 1000;
+    expected_index = 0;
+    seen_valid = 0;
+    sin_sum = 0.0;
+    cos_sum = 0.0;
+    sin_sin = 0.0;
+    cos_cos = 0.0;
+    sin_cos = 0.0;
+    fit_a = 0.0;
+    fit_b = 0.0;
+    foreach (model.expected[i]) begin
+      btm_expected_tick record;
+      model_sample_t sample;
+      real tag_gps, s_value, c_value, value;
+      record = model.expected[i];
+      if (!record.filled[0]) continue;
+      sample = record.sample[0];
+      if (record.tag.label != expected_label || record.tag.index != expected_index)
+        fail($sformatf("model record %0d has tag %0d/%0d, expected %0d/%0d", i, record.tag.label,
+                       record.tag.index, expected_label, expected_index));
+      if (record.tag.epoch != (i == 0)) fail($sformatf("model record %0d epoch flag", i));
+      expected_index++;
+      if (expected_index == (4 >> rate)) begin
+        expected_index = 0;
+        expected_label++;
+      end
+      if (sample.flags[FlagInvalidBit]) begin
+        if (seen_valid) fail($sformatf("model record %0d invalid after a valid one", i));
+        settling_records++;
+        continue;
+      end
+      seen_valid = 1;
+      valid_records++;
+      tag_gps = real'(record.tag.label - 1000) * 1e-3 + real'(record.tag.index) * 0.25e-3 * (1 << rate);
+      s_value = $sin(2.0 * Pi * frequency * tag_gps);
+      c_value = $cos(2.0 * Pi * frequency * tag_gps);
+      value = real'(sample.value) / 8388608.0;
+      if (record.tag.locked) locked_records++;
+      if (valid_records > 40 && record.tag.locked) begin
+        sin_sin += s_value * s_value;
+        cos_cos += c_value * c_value;
+        sin_cos += s_value * c_value;
+        fit_a += value * s_value;
+        fit_b += value * c_value;
+      end
+    end
+    begin
+      real det, a, b;
+      det = sin_sin * cos_cos - sin_cos * sin_cos;
+      a = (fit_a * cos_cos - fit_b * sin_cos) / det;
+      b = (fit_b * sin_sin - fit_a * sin_cos) / det;
+      phase_error_ns = $atan2(b, a) / (2.0 * Pi * frequency) * 1e9;
+      residual = $sqrt(a * a + b * b) / amplitude - 1.0;
+    end
+    $display("chain model at %0.1f ppm, rate %0d, %0d taps, group delay %06h: %0d records, %0d settling, %0d valid, %0d locked, %0d tokens, servo mode %0d; tone %0.2f ns, gain error %e",
+             offset_ppm, rate, taps, group_delay, model.expected.size(), settling_records, valid_records,
+             locked_records, model.token_generator.made, model.servo.mode, phase_error_ns, residual);
+    if (model.errors != 0) fail($sformatf("chain model reported %0d errors", model.errors));
+    if (valid_records < 20) fail("chain model made too few valid records");
+    // the group delay moves the samples later by gd ticks, so the tone leads by it
+    phase_error_ns -= real'(group_delay) / 65536.0 * 62.5e3 * (1 << rate);
+    if (phase_error_ns > 5.0 || phase_error_ns < -5.0)
+      fail($sformatf("chain model tone off its tags by %0.2f ns", phase_error_ns));
+    if (residual > 2e-3 || residual < -2e-3) fail($sformatf("chain model gain error %e", residual));
+  endtask
+
+  task automatic check_chain_tone();
+    btm_modulator modulator;
+    btm_sinc_stream sinc;
+    btm_droop_stream droop;
+    btm_halfband_stream halfband;
+    model_sample_t sample, out;
+    logic [15:0] word;
+    real num, den, slope, want, where;
+    int unsigned i;
+    modulator = new();
+    modulator.tones.add(0.25, 37.0, 0.0);
+    sinc = new();
+    droop = new();
+    halfband = new(0);
+    num = 0.0;
+    den = 0.0;
+    i = 0;
+    for (int w = 0; w < 4000; w++) begin
+      for (int j = 0; j < 16; j++) word[j] = modulator.step(real'(16 * w + j) / ModulatorHz);
+      sample = sinc.push(word, 0, 0);
+      if (!droop.push(sample, out)) continue;
+      if (!halfband.push(out, sample)) continue;
+      where = 64.0 * i + 1.5 - 512.0;
+      want = 0.25 * $sin(2.0 * Pi * 37.0 * where / ModulatorHz);
+      slope = 0.25 * 2.0 * Pi * 37.0 * $cos(2.0 * Pi * 37.0 * where / ModulatorHz);
+      if (i > 100) begin
+        num += (real'(sample.value) / 8388608.0 - want) * slope;
+        den += slope * slope;
+      end
+      i++;
+    end
+    $display("chain tone against T(i): %f ns", num / den * 1e9);
+  endtask
+
   initial begin
+    check_chain_tone();
     check_model_stages();
+    check_chain_model(0.0, 64, 24'h0, 0, 64 * 1024);
+    check_chain_model(31.0, 64, 24'h1_8000, 0, 96 * 1024);
+    check_chain_model(-47.0, 64, 24'h0_4000, 2, 160 * 1024);
     check_chain_offset();
     check_servo();
     check_tokens();
