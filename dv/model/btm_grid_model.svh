@@ -413,3 +413,20 @@
     end
     return acc;
   endfunction
+
+  // prototype file: a comment line, then 8,192 lines of six hex digits (24-bit two's complement)
+  function automatic bit btm_read_prototype(input string path, output int h[]);
+    logic [23:0] words[PrototypeSize];
+    int file;
+    file = $fopen(path, "r");
+    if (file == 0) return 0;
+    $fclose(file);
+    foreach (words[k]) words[k] = 'x;
+    $readmemh(path, words);
+    h = new[PrototypeSize];
+    foreach (words[k]) begin
+      if ($isunknown(words[k])) return 0;
+      h[k] = int'($signed(words[k]));
+    end
+    return 1;
+  endfunction

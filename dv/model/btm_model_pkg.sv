@@ -1003,7 +1003,8 @@ package btm_model_pkg;
       longint period;
       foreach (timeline[i]) begin
         if (i == 0 || timeline[i].cycle < 0 || timeline[i].local_state != LocalAwaited) continue;
-        if (!earliest_start(timeline[i], period)) return null;
+        // the old generation keeps its words until its last token has every input
+        if (!earliest_start(timeline[i], period)) continue;
         if (16 * word < period) continue;
         if (!auto_local_start) return null;
         local_start(timeline[i].generation, 32'(period));

@@ -579,17 +579,32 @@ module tb_btm_tb_selftest;
     end
   endtask
 
-  // a pure tone through the resampler at 1 +/- 50 ppm comes out at the token positions
+  // a pure tone through the resampler at 1 +/- 50 ppm comes out at the token positions: a sine fitted
+  // to the outputs against their positions has the tone's gain and phase, and the rest is small
   task automatic check_resampler();
     int h[];
     longint window[16];
     logic [63:0] position, u, base;
     resampler_position_t split;
-    real frequency, amplitude, where, want, worst, value;
+    real frequency, amplitude, where, value, s_value, c_value;
+    real ss, cc, sc, ys, yc, det, fit_a, fit_b, gain_error, phase_ns, residual, worst;
+    real wheres[$], values[$];
     int unsigned consumed[3];
     longint previous_n;
-    bit clip;
-    btm_default_prototype(h);
+    bit clip, loaded;
+    real phase_limit, residual_limit;
+    loaded = btm_read_prototype("dv/tests/cases/btm_prototype.hex", h);
+    if (loaded) begin
+      $display("resampler: prototype from dv/tests/cases/btm_prototype.hex");
+      phase_limit = 0.1;
+      residual_limit = 8.0;
+    end else begin
+      // the windowed sinc of the model is coarser than the designed prototype
+      $display("resampler: no dv/tests/cases/btm_prototype.hex, the model's own prototype is used");
+      btm_default_prototype(h);
+      phase_limit = 4.0;
+      residual_limit = 250.0;
+    end
     for (int p = 0; p < 512; p++) begin
       longint sum;
       sum = 0;
@@ -600,9 +615,10 @@ module tb_btm_tb_selftest;
     amplitude = 0.5 * 8388608.0;
     for (int r = 0; r <= 4; r += 2) begin
       foreach (resampler_ratios[q]) begin
-        worst = 0.0;
         consumed = '{0, 0, 0};
         previous_n = 0;
+        wheres.delete();
+        values.delete();
         base = {32'd4096, 32'h0} + chain_offset(r);
         position = base + 64'(longint'(1000.37 * 64.0 * (1 << r) * 4294967296.0));
         for (int k = 0; k < 24000; k++) begin
@@ -611,21 +627,48 @@ module tb_btm_tb_selftest;
           split = resampler_split(u, r);
           for (int t = 0; t < 16; t++)
           window[t] = longint'($floor(amplitude * $sin(2.0 * Pi * frequency * real'(split.n + 8 - t)) + 0.5));
-          value = real'(resampler_sum(h, split.phase, split.lambda, window, clip));
-          where = real'($signed(u)) / real'(64'd1 << (38 + r));
-          want = amplitude * $sin(2.0 * Pi * frequency * where);
-          if (value - want > worst) worst = value - want;
-          if (want - value > worst) worst = want - value;
+          values.push_back(real'(resampler_sum(h, split.phase, split.lambda, window, clip)));
+          wheres.push_back(real'($signed(u)) / real'(64'd1 << (38 + r)));
           if (k > 0 && split.n - previous_n >= 0 && split.n - previous_n <= 2)
             consumed[split.n-previous_n]++;
           else if (k > 0) fail($sformatf("resampler consumed %0d inputs", split.n - previous_n));
           previous_n = split.n;
           position += 64'(longint'(64.0 * (1 << r) * (1.0 + resampler_ratios[q]) * 4294967296.0));
         end
-        $display("resampler r %0d ratio %0.0f ppm: worst error %0.2f lsb (%e of the amplitude), consumed 0/1/2: %0d/%0d/%0d",
-                 r, resampler_ratios[q] * 1e6, worst, worst / amplitude, consumed[0], consumed[1],
-                 consumed[2]);
-        if (worst / amplitude > 2e-4) fail("resampler strays from the tone");
+        ss = 0.0;
+        cc = 0.0;
+        sc = 0.0;
+        ys = 0.0;
+        yc = 0.0;
+        foreach (values[k]) begin
+          s_value = $sin(2.0 * Pi * frequency * wheres[k]);
+          c_value = $cos(2.0 * Pi * frequency * wheres[k]);
+          ss += s_value * s_value;
+          cc += c_value * c_value;
+          sc += s_value * c_value;
+          ys += values[k] * s_value;
+          yc += values[k] * c_value;
+        end
+        det = ss * cc - sc * sc;
+        fit_a = (ys * cc - yc * sc) / det;
+        fit_b = (yc * ss - ys * sc) / det;
+        gain_error = $sqrt(fit_a * fit_a + fit_b * fit_b) / amplitude - 1.0;
+        // one input is 64 x 2^r periods of 976.5625 ns
+        phase_ns = $atan2(fit_b, fit_a) / (2.0 * Pi * frequency) * 64.0 * (1 << r) * 976.5625;
+        worst = 0.0;
+        foreach (values[k]) begin
+          residual = values[k] - fit_a * $sin(2.0 * Pi * frequency * wheres[k]) -
+              fit_b * $cos(2.0 * Pi * frequency * wheres[k]);
+          if (residual < 0.0) residual = -residual;
+          if (residual > worst) worst = residual;
+        end
+        $display("resampler r %0d ratio %0.0f ppm: gain error %e, phase %0.3f ns, worst residual %0.2f lsb, consumed 0/1/2: %0d/%0d/%0d",
+                 r, resampler_ratios[q] * 1e6, gain_error, phase_ns, worst, consumed[0],
+                 consumed[1], consumed[2]);
+        if (gain_error > 1e-4 || gain_error < -1e-4) fail("resampler gain strays");
+        if (phase_ns > phase_limit || phase_ns < -phase_limit)
+          fail("resampler places the tone off its positions");
+        if (worst > residual_limit) fail("resampler output strays from the fitted tone");
         if (resampler_ratios[q] > 0.0 && consumed[2] == 0) fail("no tick consumed two inputs");
         if (resampler_ratios[q] < 0.0 && consumed[0] == 0) fail("no tick consumed no input");
       end
@@ -638,7 +681,8 @@ module tb_btm_tb_selftest;
   // settling up to the first valid record, and a tone whose phase matches the record tags
   task automatic check_chain_model(input real offset_ppm, input int unsigned taps,
                                    input bit [23:0] group_delay, input int unsigned rate,
-                                   input longint periods);
+                                   input longint periods, input int switch_label = -1,
+                                   input int unsigned switch_rate = 0);
     btm_chain_model model;
     btm_oscillator oscillator;
     btm_modulator modulator[2];
@@ -649,6 +693,7 @@ module tb_btm_tb_selftest;
     int pulse_index;
     bit [31:0] label;
     int unsigned valid_records, settling_records, expected_index, errors_before, locked_records;
+    int unsigned serial, first_record;
     bit [31:0] expected_label;
     bit seen_valid;
     servo_cfg_t cfg;
@@ -664,6 +709,10 @@ module tb_btm_tb_selftest;
     model = new(1, 2, 256);
     model.calibrate(0);
     model.auto_local_start = 1;
+    begin
+      int h[];
+      if (btm_read_prototype("dv/tests/cases/btm_prototype.hex", h)) model.set_prototype(h);
+    end
     model.keep_tokens = 1;
 
     // 1 kHz gains (second-order loop)
@@ -707,7 +756,9 @@ module tb_btm_tb_selftest;
         while (real'(at) >= next_pulse_local) begin
           pulse_cycle = longint'($ceil(next_pulse_local));
           label = 32'(1000 + pulse_index);
-          if (pulse_index == 0) model.applied(label, pulse_cycle + 7);
+          if (switch_label >= 0 && pulse_index == switch_label - 1002)
+            model.expect_epoch(32'(switch_label), 1, switch_rate, 0, 200, 1, 0);
+          if (pulse_index == 0 || label == 32'(switch_label)) model.applied(label, pulse_cycle + 7);
           model.pulse(label, pulse_cycle, 0, 0);
           pulse_index++;
           next_pulse_local = oscillator.local_of_gps(real'(pulse_index) * 1e-3) / CycleSeconds + 5000.0;
@@ -733,8 +784,11 @@ module tb_btm_tb_selftest;
         num += (real'(generation.inputs[0][i].value) / 8388608.0 - want) * slope;
         den += slope * slope;
       end
-      $display("local inputs against T(i): %f ns, %0d inputs, next word %0d, pending %0d", num / den * 1e9,
-               generation.inputs[0].size(), model.next_word[0], model.pending.size());
+      if (offset_ppm == 0.0 && rate == 0) begin
+        $display("local inputs against T(i): %0.3f ns", num / den * 1e9);
+        if (num / den * 1e9 > 1.0 || num / den * 1e9 < -1.0)
+          fail("local inputs are off their instants");
+      end
     end
 
     begin
@@ -745,7 +799,7 @@ module tb_btm_tb_selftest;
         btm_model_token made;
         made = model.done_tokens[k];
 
-        if (!made.token.tag.locked) continue;
+        if (!made.token.tag.locked || made.setting.serial != 1) continue;
         where = real'(made.interval) * 1e-3 + (real'(made.tick) + 12.0 + real'(taps - 1) +
             real'(group_delay) / 65536.0) * 62.5e-6 * (1 << rate);
         want = amplitude * $sin(2.0 * Pi * frequency * where);
@@ -753,13 +807,16 @@ module tb_btm_tb_selftest;
         num += (real'(made.first_value) / 8388608.0 - want) * slope;
         den += slope * slope;
       end
-      $display("resampler outputs against their grid instants: %f ns", num / den * 1e9);
+      $display("resampler outputs against their grid instants: %0.3f ns", num / den * 1e9);
+      if (switch_label < 0 && (num / den * 1e9 > 5.0 || num / den * 1e9 < -5.0))
+        fail("resampler outputs are off their grid instants");
     end
 
     // records in order with their tags
     valid_records = 0;
     locked_records = 0;
     settling_records = 0;
+    first_record = 0;
     expected_label = 1000;
     expected_index = 0;
     seen_valid = 0;
@@ -770,6 +827,7 @@ module tb_btm_tb_selftest;
     sin_cos = 0.0;
     fit_a = 0.0;
     fit_b = 0.0;
+    serial = 1;
     foreach (model.expected[i]) begin
       btm_expected_tick record;
       model_sample_t sample;
@@ -777,10 +835,31 @@ module tb_btm_tb_selftest;
       record = model.expected[i];
       if (!record.filled[0]) continue;
       sample = record.sample[0];
+      if (record.serial != serial) begin
+        serial = record.serial;
+        $display("chain model: %0d records of configuration 1, %0d settling, %0d valid", i,
+                 settling_records, valid_records);
+        rate = switch_rate;
+        expected_label = 32'(switch_label);
+        expected_index = 0;
+        first_record = i;
+        seen_valid = 0;
+        valid_records = 0;
+        locked_records = 0;
+        settling_records = 0;
+        sin_sum = 0.0;
+        cos_sum = 0.0;
+        sin_sin = 0.0;
+        cos_cos = 0.0;
+        sin_cos = 0.0;
+        fit_a = 0.0;
+        fit_b = 0.0;
+      end
       if (record.tag.label != expected_label || record.tag.index != expected_index)
         fail($sformatf("model record %0d has tag %0d/%0d, expected %0d/%0d", i, record.tag.label,
                        record.tag.index, expected_label, expected_index));
-      if (record.tag.epoch != (i == 0)) fail($sformatf("model record %0d epoch flag", i));
+      if (record.tag.epoch != (i == first_record))
+        fail($sformatf("model record %0d epoch flag", i));
       expected_index++;
       if (expected_index == (4 >> rate)) begin
         expected_index = 0;
@@ -812,6 +891,8 @@ module tb_btm_tb_selftest;
       a = (fit_a * cos_cos - fit_b * sin_cos) / det;
       b = (fit_b * sin_sin - fit_a * sin_cos) / det;
       phase_error_ns = $atan2(b, a) / (2.0 * Pi * frequency) * 1e9;
+      // the group delay moves the samples later by gd ticks, so the tone leads by it
+      phase_error_ns -= real'(group_delay) / 65536.0 * 62.5e3 * (1 << rate);
       residual = $sqrt(a * a + b * b) / amplitude - 1.0;
     end
     $display("chain model at %0.1f ppm, rate %0d, %0d taps, group delay %06h: %0d records, %0d settling, %0d valid, %0d locked, %0d tokens, servo mode %0d; tone %0.2f ns, gain error %e",
@@ -819,8 +900,6 @@ module tb_btm_tb_selftest;
              locked_records, model.token_generator.made, model.servo.mode, phase_error_ns, residual);
     if (model.errors != 0) fail($sformatf("chain model reported %0d errors", model.errors));
     if (valid_records < 20) fail("chain model made too few valid records");
-    // the group delay moves the samples later by gd ticks, so the tone leads by it
-    phase_error_ns -= real'(group_delay) / 65536.0 * 62.5e3 * (1 << rate);
     if (phase_error_ns > 5.0 || phase_error_ns < -5.0)
       fail($sformatf("chain model tone off its tags by %0.2f ns", phase_error_ns));
     if (residual > 2e-3 || residual < -2e-3) fail($sformatf("chain model gain error %e", residual));
@@ -866,6 +945,8 @@ module tb_btm_tb_selftest;
     check_chain_model(0.0, 64, 24'h0, 0, 64 * 1024);
     check_chain_model(31.0, 64, 24'h1_8000, 0, 96 * 1024);
     check_chain_model(-47.0, 64, 24'h0_4000, 2, 160 * 1024);
+    check_chain_model(12.0, 64, 24'h0, 0, 160 * 1024, 1060, 2);
+    check_chain_model(-20.0, 64, 24'h0, 2, 160 * 1024, 1080, 0);
     check_chain_offset();
     check_servo();
     check_tokens();
