@@ -939,7 +939,113 @@ module tb_btm_tb_selftest;
     $display("chain tone against T(i): %f ns", num / den * 1e9);
   endtask
 
+  // lock, three missing pulses into holdover, return 3 us or 15 us away: a slew that keeps the grid
+  // continuous and flags slewing until it is used up, or a step flagged on 48 + 2L ticks
+  task automatic check_holdover(input real shift_us);
+    btm_servo_model servo;
+    btm_token_model generator;
+    btm_model_config settings[$];
+    btm_model_config setting;
+    btm_model_token made;
+    servo_cfg_t cfg;
+    interval_ctx_t last;
+    logic [63:0] t, previous_position;
+    longint cycle, period;
+    int unsigned phase, step_ticks, slewing_ticks, first_step, jumps, return_interval, index;
+    bit over, holdover_seen, locked_after;
+    real step;
+    over = shift_us > 10.0;
+    cfg.track_phase = '{shift: 6'd19, mantissa: 16'd47186};
+    cfg.track_freq = '{shift: 6'd28, mantissa: 16'd62915};
+    cfg.track_drift = '0;
+    cfg.acq_phase = '{shift: 6'd17, mantissa: 16'd36700};
+    cfg.acq_freq = '{shift: 6'd24, mantissa: 16'd41943};
+    cfg.acq_drift = '0;
+    cfg.settle_limit = 32'd263_882_791;
+    cfg.settle_count = 16;
+    cfg.step_threshold = DefaultStepThreshold;
+    cfg.slew_rate = 32'h8000_0000;
+    cfg.slew_limit = DefaultSlewLimit;
+    cfg.bias_limit = DefaultBiasLimit;
+    servo = new();
+    setting = new();
+    setting.rate = 0;
+    setting.period_ms = 1;
+    setting.bank = new();
+    setting.bank.length = 64;
+    setting.bank.delay = 24'(63 << 16);
+    holdover_seen = 0;
+    return_interval = 0;
+    for (int k = 0; k < 260; k++) begin
+      bit predicted, enters;
+      predicted = (k >= 40 && k <= 43);
+      enters = (k == 42);
+      if (predicted) begin
+        period = period + 1024;
+      end else begin
+        cycle = 5000 + 409600 * longint'(k) + ((k > 43) ? longint'(shift_us * 409.6) : 0);
+        period = cycle / 400;
+        phase = cycle % 400;
+      end
+      t = {32'(period), 32'h0} + 64'(phase) * 64'(PhaseToFrac);
+      last = servo.update(32'(k), t, predicted, enters, cfg, 0, 1, k == 0, 1);
+      settings.push_back(setting);
+      if (servo.mode == ServoHoldover) holdover_seen = 1;
+      if (k == 44) begin
+        return_interval = k;
+        if (last.step != over) fail($sformatf("return %0.1f us: step %0d", shift_us, last.step));
+        if (servo.mode != ServoTrack) fail("no track after the return");
+      end
+    end
+    if (!holdover_seen) fail("servo never entered holdover");
+    locked_after = servo.locked;
+
+    generator = new();
+    step_ticks = 0;
+    slewing_ticks = 0;
+    first_step = 0;
+    jumps = 0;
+    index = 0;
+    forever begin
+      made = generator.next(servo.contexts, settings);
+      if (made == null) break;
+      if (made.token.tag.step) begin
+        if (step_ticks == 0) first_step = index;
+        step_ticks++;
+      end
+      if (made.token.tag.slewing) begin
+        slewing_ticks++;
+        if (made.token.tag.locked) fail("a slewing tick is locked");
+      end
+      if (index > 0) begin
+        step = real'($signed(made.token.position - previous_position)) / 4294967296.0;
+        if (step - 64.0 > 0.02 || 64.0 - step > 0.02) jumps++;
+        if (over && index == first_step && step_ticks == 1 &&
+            (step - 64.0 - shift_us / 0.9765625 > 0.5 || step - 64.0 - shift_us / 0.9765625 < -0.5))
+          fail($sformatf("step of %f periods at the first step tick", step - 64.0));
+      end
+      previous_position = made.token.position;
+      index++;
+    end
+    $display("holdover return %0.1f us: %0d step ticks from tick %0d, %0d slewing ticks, %0d position jumps, locked at the end %0d, %0d steps",
+             shift_us, step_ticks, first_step, slewing_ticks, jumps, locked_after, servo.steps);
+    if (over) begin
+      if (step_ticks != 48 + 2 * 64) fail($sformatf("%0d step ticks", step_ticks));
+      if (first_step != (return_interval * 16 - 75))
+        fail($sformatf("first step tick %0d, expected %0d", first_step, return_interval * 16 - 75));
+      if (slewing_ticks != 0) fail("slewing after a step");
+      if (jumps != 1) fail($sformatf("%0d position jumps around a step", jumps));
+    end else begin
+      if (step_ticks != 0) fail("step flags on a slew");
+      if (slewing_ticks == 0) fail("no slewing ticks");
+      if (jumps != 0) fail($sformatf("%0d position jumps in a slew", jumps));
+    end
+    if (!locked_after) fail("servo not locked at the end");
+  endtask
+
   initial begin
+    check_holdover(3.0);
+    check_holdover(15.0);
     check_chain_tone();
     check_model_stages();
     check_chain_model(0.0, 64, 24'h0, 0, 64 * 1024);
