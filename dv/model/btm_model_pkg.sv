@@ -1443,10 +1443,13 @@ package btm_model_pkg;
       end
       if (found < 0)
         return mismatch($sformatf(
-                        "model has no record %0d/%0d of configuration %0d",
+                        "model has no record %0d/%0d of configuration %0d (%0d words wait for a local start, %0d contexts, %0d tokens made)",
                         record.label,
                         record.index,
-                        record_serial
+                        record_serial,
+                        pending.size(),
+                        servo.contexts.size(),
+                        token_generator.made
                         ));
       repeat (found) void'(expected.pop_front());
       want = expected.pop_front();
