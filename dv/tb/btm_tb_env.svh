@@ -24,13 +24,27 @@ function automatic void check_reset_outputs(input string when);
     fail({"modulator outputs not low ", when});
 endfunction
 
+localparam int unsigned PowerUpEdges = 4;
+
 // reset with an apb transfer held during it that must not complete, then the first access in
 // the first cycle after the synchronizer releases
 task automatic reset_dut(input int unsigned cycles = 16);
-  // rst_n starts high so that its fall is an event the asynchronous resets see
-  if ($realtime == 0) #(PeriodNs * 0.1);
+  // at power-up the reset synchronizer may already output reset, so its fall would be no event and
+  // the units would keep their power-up state until the first edge. rst_n is therefore held high
+  // for a few edges, with the checkers off, until the synchronizer has released, and then dropped.
+  if ($realtime == 0) begin
+    $assertoff;
+    repeat (PowerUpEdges) @(posedge clk);
+    #(PeriodNs * 0.3);
+  end
+  polling = 0;
+  while (host.busy) @(posedge clk);
+  sink_live = 0;
+  sink.drop_partial();
   rst_n = 1'b0;
-  #(PeriodNs * 0.3);
+  #(PeriodNs * 0.05);
+  $asserton;
+  #(PeriodNs * 0.25);
   check_reset_outputs("right after rst_n fell");
   @(negedge clk);
   apb.psel = 1'b1;
@@ -47,10 +61,14 @@ task automatic reset_dut(input int unsigned cycles = 16);
   sink.drop_partial();
   model.reset();
   tracker.reset();
+  emitted_reported = 0;
+  label_gps.delete();
+  local_start_last = 0;
   armed_valid = 0;
   board.pending.delete();
   board.active = null;
   rst_n = 1'b1;
+  sink_live = 1;
   @(posedge clk);
   #(PeriodNs * 0.25);
   check_reset_outputs("before the synchronizer released");
@@ -58,10 +76,21 @@ task automatic reset_dut(input int unsigned cycles = 16);
   model.calibrate(longint'(cycle_now()));
   period0_cycle = cycle_now();
   calibration_pending = 1;
+  origin_known = 0;
   first_edge_a = 0;
   host.check(RegId, BlockId);
   active_generation = 0;
 endtask
+
+function automatic void check_clock_rise(input longint unsigned at);
+  if (!check_clock_phase || !origin_known || (at - period0_cycle) % 400 == 0) return;
+  if (clock_phase_errors < 4)
+    fail($sformatf(
+         "mod_clk_a_o rises in cycle %0d, phase %0d of the time base", at, (at - period0_cycle) % 400
+         ));
+  else errors++;
+  clock_phase_errors++;
+endfunction
 
 task automatic read_register(input bit [11:0] addr, output bit [31:0] data);
   host.read(addr, data);
@@ -98,10 +127,211 @@ task automatic load_bank(input bit bank, input int coefficients[], input bit min
   model.set_bank(bank, coefficients, minimum_phase, length, delay, !corrupt_crc);
 endtask
 
+
+// resampler prototype through the coefficient port, 8,192 words with their crc
+localparam int unsigned PrototypeWords = 8192;
+localparam string PrototypeFile = "dv/tests/cases/btm_prototype.hex";
+int prototype[];
+
+task automatic load_prototype(input bit corrupt_crc = 0);
+  logic [23:0] table_words[PrototypeWords];
+  logic [31:0] words[$];
+  logic [31:0] crc;
+  bit   [31:0] value;
+  int file;
+  file = $fopen(PrototypeFile, "r");
+  if (file == 0) begin
+`ifdef BTM_GRID
+    $fatal(1, "prototype %s not found", PrototypeFile);
+`else
+    $display("note: no prototype table, the resampler is not in this build");
+    return;
+`endif
+  end
+  $fclose(file);
+  $readmemh(PrototypeFile, table_words);
+  prototype = new[PrototypeWords];
+  host.write(RegCoefSelect, 32'(CoefTargetPrototype));
+  for (int i = 0; i < PrototypeWords; i++) begin
+    value = {8'h0, table_words[i]};
+    prototype[i] = int'({{8{table_words[i][23]}}, table_words[i]});
+    words.push_back(value);
+    host.write(RegCoefData, value);
+  end
+  crc = crc32_words(words);
+  host.check(RegCoefAddr, PrototypeWords, 32'h3fff);
+  host.check(RegCoefCrcActual, crc);
+  host.write(RegCoefCrc, corrupt_crc ? ~crc : crc);
+  host.write(RegCoefCheck, 32'h1);
+  read_register(RegStatus, value);
+  if (value[4] == corrupt_crc)
+    fail($sformatf("PROTOTYPE_VALID %0d after a %s load", value[4], corrupt_crc ? "corrupt" : "good"));
+  read_register(RegIrqStatus, value);
+  if (value[IrqCrcError] != corrupt_crc)
+    fail($sformatf("crc error interrupt %0d after a prototype load", value[IrqCrcError]));
+  host.write(RegIrqStatus, 32'h1 << IrqCrcError);
+`ifdef BTM_GRID
+  if (!corrupt_crc) model.set_prototype(prototype);
+`endif
+endtask
+
+// servo gains for the pulse rate: the per-pulse gains stay, and the frequency gains, which act per
+// base tick, halve with every doubling of the pulse period
+servo_cfg_t servo_setting;
+
+function automatic servo_gain_t gain_of(input int unsigned mantissa, input int unsigned shift);
+  servo_gain_t gain;
+  gain.mantissa = 16'(mantissa);
+  gain.shift = 6'(shift);
+  return gain;
+endfunction
+
+task automatic program_servo(input int unsigned period_ms);
+  int unsigned extra;
+  servo_setting.track_phase = DefaultTrackPhase;
+  servo_setting.track_freq = DefaultTrackFreq;
+  servo_setting.track_drift = DefaultTrackDrift;
+  servo_setting.acq_phase = DefaultAcqPhase;
+  servo_setting.acq_freq = DefaultAcqFreq;
+  servo_setting.acq_drift = DefaultAcqDrift;
+  servo_setting.settle_limit = DefaultSettleLimit;
+  servo_setting.settle_count = DefaultSettleCount;
+  servo_setting.step_threshold = DefaultStepThreshold;
+  servo_setting.slew_rate = DefaultSlewRate;
+  servo_setting.slew_limit = DefaultSlewLimit;
+  servo_setting.bias_limit = DefaultBiasLimit;
+  if (period_ms < 1000) begin
+    extra = $clog2(period_ms);
+    servo_setting.track_phase = gain_of(47186, 19);
+    servo_setting.track_freq = gain_of(62915, 28 + extra);
+    servo_setting.track_drift = gain_of(0, 0);
+    servo_setting.acq_phase = gain_of(36700, 17);
+    servo_setting.acq_freq = gain_of(41943, 24 + extra);
+    servo_setting.acq_drift = gain_of(0, 0);
+    servo_setting.settle_limit = 32'd263_882_791;
+    servo_setting.settle_count = 8'd16;
+  end
+  servo_setting.step_threshold = plusarg_int("step_threshold", servo_setting.step_threshold);
+  servo_setting.slew_rate = plusarg_int("slew_rate", servo_setting.slew_rate);
+  write_servo();
+endtask
+
+task automatic write_servo();
+`ifdef BTM_GRID
+  host.write(RegGainTrackPhase, 32'(servo_setting.track_phase));
+  host.write(RegGainTrackFreq, 32'(servo_setting.track_freq));
+  host.write(RegGainTrackDrift, 32'(servo_setting.track_drift));
+  host.write(RegGainAcqPhase, 32'(servo_setting.acq_phase));
+  host.write(RegGainAcqFreq, 32'(servo_setting.acq_freq));
+  host.write(RegGainAcqDrift, 32'(servo_setting.acq_drift));
+  host.write(RegSettleLimit, servo_setting.settle_limit);
+  host.write(RegSettleCount, 32'(servo_setting.settle_count));
+  host.write(RegStepThreshold, servo_setting.step_threshold);
+  host.write(RegSlewRate, servo_setting.slew_rate);
+  host.write(RegSlewLimit, 32'(servo_setting.slew_limit));
+  host.write(RegBiasLimit, servo_setting.bias_limit);
+  model.set_servo(servo_setting);
+`endif
+endtask
+
+// the local stages report the start period of each generation, which the model needs
+localparam bit [11:0] LocalStartAddr = 12'h06c;
+bit polling = 0;
+bit [31:0] local_start_last;
+
+task automatic poll_local_start();
+  bit [31:0] value;
+  forever begin
+    repeat (50000) @(posedge clk);
+`ifdef BTM_GRID
+    if (polling) begin
+      read_register(LocalStartAddr, value);
+      if (polling && value != local_start_last) begin
+        local_start_last = value;
+        model.local_start(active_generation, value);
+      end
+    end
+`endif
+  end
+endtask
+
+// timing against the true grid instants, on locked records past settling
+btm_timing_meter meters[C];
+bit measure_timing = 0;
+real previous_instant;
+bit previous_instant_valid = 0;
+
+function automatic real true_instant(input btm_record record);
+  return label_gps[record.label] + real'(record.index) * output_interval_s(record.rate);
+endfunction
+
+function automatic void time_record(input btm_record record);
+  real instant;
+  if (!label_gps.exists(record.label)) begin
+    fail($sformatf("%s: no pulse of this label was sent", record.describe()));
+    previous_instant_valid = 0;
+    return;
+  end
+  instant = true_instant(record);
+  if (previous_instant_valid && !record.flags[FlagGap] && !record.flags[FlagEpoch]) begin
+    real step;
+    step = instant - previous_instant - output_interval_s(record.rate);
+    if (step > 1e-9 || step < -1e-9)
+      fail($sformatf(
+           "%s: tag lies %.3f us after the previous one, expected %.3f us",
+           record.describe(),
+           (instant - previous_instant) * 1e6,
+           output_interval_s(record.rate) * 1e6
+           ));
+  end
+  previous_instant = instant;
+  previous_instant_valid = 1;
+  if (!measure_timing) return;
+  if (!record.flags[FlagLocked] || record.flags[FlagSettling] || record.flags[FlagInvalid] ||
+      record.flags[FlagStep] || record.flags[FlagSlewing]) begin
+    foreach (meters[c]) meters[c].clear_block();
+    return;
+  end
+  foreach (meters[c]) meters[c].add(instant, real'(record.sample[c]) / 8388608.0);
+endfunction
+
+task automatic start_timing(input int unsigned block);
+  foreach (meters[c]) begin
+    meters[c] = new(board.tone_frequency[c], block);
+    meters[c].reference_phase = modulator_a[c].tones.phase[0];
+  end
+  measure_timing = 1;
+endtask
+
+// rms and peak of the block errors, against the limit, with a minimum number of blocks
+task automatic report_timing(input real limit_ns, input int unsigned minimum_blocks);
+  measure_timing = 0;
+  foreach (meters[c]) begin
+    $display(
+        "timing channel %0d: %0d blocks of %0d records at %.3f Hz, mean %.2f ns, rms %.2f ns, peak %.2f ns, amplitude %.6f",
+        c, meters[c].errors_s.size(), meters[c].block, meters[c].frequency,
+        meters[c].mean_s() * 1e9, meters[c].rms_s() * 1e9, meters[c].peak_s() * 1e9,
+        meters[c].amplitudes.size() > 0 ? meters[c].amplitudes[0] : 0.0);
+    if (meters[c].errors_s.size() < minimum_blocks)
+      fail($sformatf(
+           "channel %0d: %0d timing blocks measured, at least %0d needed",
+           c,
+           meters[c].errors_s.size(),
+           minimum_blocks
+           ));
+    else if (meters[c].peak_s() > limit_ns * 1e-9)
+      fail($sformatf(
+           "channel %0d: peak time error %.2f ns beyond %.1f ns", c, meters[c].peak_s() * 1e9, limit_ns
+           ));
+  end
+endtask
+
 longint unsigned period0_cycle;
 longint unsigned first_edge_a;
 bit calibration_pending;
 bit check_clock_phase;
+bit origin_known;
+int unsigned clock_phase_errors;
 
 // the first pulse's timestamp fixes the cycle of period 0 exactly: a timestamp is the counter
 // value in the cycle that begins at the sampling edge
@@ -120,6 +350,25 @@ task automatic calibrate_time();
     );
   period0_cycle = sampled - longint'(stamp);
   model.calibrate(period0_cycle);
+  origin_known = 1;
+
+  // a read returns the counter of its setup cycle, which is the cycle the host drives psel in
+  if (check_clock_phase) begin
+    bit [31:0] counter;
+    longint unsigned setup;
+    @(posedge clk);
+    setup = cycle_now();
+    #(PeriodNs * 0.1);
+    read_register(RegCycleLo, counter);
+    if (longint'(setup) - longint'(counter) != longint'(period0_cycle))
+      fail($sformatf(
+           "CYCLE_LO read in cycle %0d is %0d, so the counter is zero in cycle %0d, not %0d",
+           setup,
+           counter,
+           longint'(setup) - longint'(counter),
+           period0_cycle
+           ));
+  end
   if (check_clock_phase && (first_edge_a - period0_cycle) % 400 != 0)
     fail($sformatf(
          "mod_clk_a_o rises at cycle %0d, phase %0d of the time base, expected phase 0",
@@ -145,6 +394,11 @@ task automatic arm_apply(input bit [31:0] label, input bit run, input int unsign
   host.write(RegCtrl, 32'h1);
   if (!expect_refusal) begin
     if (run) begin
+`ifdef BTM_GRID
+      // the model judges settling by the first record without INVALID, and tones are checked
+      // from the first settled record on
+      epoch = new(next_generation, rate, period_ms, label, -1, 0);
+`else
       epoch = new(
           next_generation,
           rate,
@@ -153,6 +407,7 @@ task automatic arm_apply(input bit [31:0] label, input bit run, input int unsign
           settling_records,
           SettleChain + 1 + model.bank[bank].length / 2
       );
+`endif
       board.expect_epoch(epoch);
     end
     model.expect_epoch(label, run, rate, bank, phase, period_ms, next_generation);
@@ -295,6 +550,10 @@ task automatic finish_test();
   $display("cycles %0d, pulses %0d, records %0d, beats %0d", cycle, pulses_sent, sink.records,
            sink.beats_total);
   read_register(RegErrorInfo, value);
+`ifndef BTM_GRID
+  // the resampler and token sources are not connected before the grid units exist
+  value = value & 32'h7f;
+`endif
   if (value != 0) fail($sformatf("ERROR_INFO %08h: an internal queue overran", value));
   errors += board.errors + sink.errors + host.errors + model.errors;
   if (errors == 0) $display("TEST PASSED");

@@ -82,21 +82,43 @@ package btm_tb_pkg;
     real offset_ppm;
     real drift_ppm_per_s;
     real gps_at_zero;
+    real hit_gps;
+    real hit_s;
 
     function new(input real offset_ppm = 0.0, input real drift_ppm_per_s = 0.0,
                  input real gps_at_zero = 0.0);
       this.offset_ppm = offset_ppm;
       this.drift_ppm_per_s = drift_ppm_per_s;
       this.gps_at_zero = gps_at_zero;
+      hit_gps = 1e30;
+      hit_s = 0.0;
     endfunction
 
     function real local_of_gps(input real gps);
       real elapsed;
       elapsed = gps - gps_at_zero;
-      return elapsed * (1.0 + 1e-6 * offset_ppm) + 0.5e-6 * drift_ppm_per_s * elapsed * elapsed;
+      return elapsed * (1.0 + 1e-6 * offset_ppm) + 0.5e-6 * drift_ppm_per_s * elapsed * elapsed +
+          ((gps >= hit_gps) ? hit_s : 0.0);
+    endfunction
+
+    // a phase hit moves local time by hit_s from gps instant hit_gps on, as a holdover would leave it
+    function void phase_hit(input real at_gps, input real step_s);
+      hit_gps = at_gps;
+      hit_s   = step_s;
     endfunction
 
     function real gps_of_local(input real local_s);
+      real before_hit;
+      if (hit_s != 0.0) begin
+        before_hit = smooth_gps_of_local(local_s);
+        if (before_hit < hit_gps) return before_hit;
+        before_hit = smooth_gps_of_local(local_s - hit_s);
+        return (before_hit < hit_gps) ? hit_gps : before_hit;
+      end
+      return smooth_gps_of_local(local_s);
+    endfunction
+
+    function real smooth_gps_of_local(input real local_s);
       real elapsed, residual, slope;
       elapsed = local_s / (1.0 + 1e-6 * offset_ppm);
       for (int i = 0; i < 3; i++) begin
@@ -399,14 +421,17 @@ package btm_tb_pkg;
     virtual btm_apb_if vif;
     int unsigned errors;
     bit verbose;
+    bit busy;
 
     function new(input virtual btm_apb_if vif);
       this.vif = vif;
       errors   = 0;
       verbose  = 0;
+      busy     = 0;
     endfunction
 
     task idle();
+      busy = 0;
       vif.psel = 0;
       vif.penable = 0;
       vif.pwrite = 0;
@@ -420,6 +445,8 @@ package btm_tb_pkg;
     task transfer(input bit write, input bit [11:0] addr, input bit [31:0] wdata,
                   output bit [31:0] rdata, output bit slverr, input int unsigned timeout = 64);
       int unsigned waited;
+      while (busy) @(posedge vif.clk);
+      busy = 1;
       @(negedge vif.clk);
       vif.psel = 1;
       vif.penable = 0;
@@ -441,6 +468,7 @@ package btm_tb_pkg;
       @(negedge vif.clk);
       vif.psel = 0;
       vif.penable = 0;
+      busy = 0;
       if (verbose)
         $display(
             "apb %s %03h %08h%s",
@@ -773,8 +801,10 @@ package btm_tb_pkg;
       end
 
       if (!record.flags[FlagSettling]) settled_records++;
-      if (record.index + (record.label - active.label) * active.records_per_pulse >=
-          active.tone_start)
+      if (record.flags[FlagSettling] || record.flags[FlagInvalid] || record.flags[FlagStep])
+        break_runs();
+      else if (record.index + (record.label - active.label) * active.records_per_pulse >=
+               active.tone_start)
         check_tones(record);
       else break_runs();
 
@@ -814,6 +844,95 @@ package btm_tb_pkg;
     endfunction
   endclass
 
+
+  // tone phase against the true grid instants: each block of records gets a least-squares fit of
+  // a sin + b cos at the known frequency, and its phase turns into a time error
+  class btm_timing_meter;
+    real frequency;
+    int unsigned block;
+    real times[$];
+    real values[$];
+    real errors_s[$];
+    real amplitudes[$];
+    real block_start[$];
+    real reference_phase;
+    bit have_reference;
+
+    function new(input real frequency, input int unsigned block);
+      this.frequency = frequency;
+      this.block = block;
+      reference_phase = 0.0;
+      have_reference = 0;
+    endfunction
+
+    function void clear_block();
+      times.delete();
+      values.delete();
+    endfunction
+
+    // value in full-scale units at the record's true instant
+    function void add(input real gps, input real value);
+      times.push_back(gps);
+      values.push_back(value);
+      if (times.size() == block) fit();
+    endfunction
+
+    // the tone is sin(2 pi f t + phase), so a time error d makes it sin(2 pi f (t - d) + phase)
+    function void fit();
+      real ss, sc, cc, ys, yc, det, a, b, angle, error_phase, cycles;
+      ss = 0.0;
+      sc = 0.0;
+      cc = 0.0;
+      ys = 0.0;
+      yc = 0.0;
+      foreach (times[i]) begin
+        real x, sn, cs;
+        cycles = frequency * times[i];
+        cycles = cycles - $floor(cycles);
+        x  = 2.0 * Pi * cycles + reference_phase;
+        sn = $sin(x);
+        cs = $cos(x);
+        ss += sn * sn;
+        sc += sn * cs;
+        cc += cs * cs;
+        ys += values[i] * sn;
+        yc += values[i] * cs;
+      end
+      det = ss * cc - sc * sc;
+      if (det > 1e-9 * ss * cc) begin
+        a = (ys * cc - yc * sc) / det;
+        b = (yc * ss - ys * sc) / det;
+        error_phase = -$atan2(b, a);
+        errors_s.push_back(error_phase / (2.0 * Pi * frequency));
+        amplitudes.push_back($sqrt(a * a + b * b));
+        block_start.push_back(times[0]);
+      end
+      clear_block();
+    endfunction
+
+    function real rms_s();
+      real sum;
+      sum = 0.0;
+      foreach (errors_s[i]) sum += errors_s[i] * errors_s[i];
+      return errors_s.size() > 0 ? $sqrt(sum / errors_s.size()) : 0.0;
+    endfunction
+
+    function real mean_s();
+      real sum;
+      sum = 0.0;
+      foreach (errors_s[i]) sum += errors_s[i];
+      return errors_s.size() > 0 ? sum / errors_s.size() : 0.0;
+    endfunction
+
+    function real peak_s();
+      real peak;
+      peak = 0.0;
+      foreach (errors_s[i]) if ((errors_s[i] < 0 ? -errors_s[i] : errors_s[i]) > peak)
+        peak = errors_s[i] < 0 ? -errors_s[i] : errors_s[i];
+      return peak;
+    endfunction
+  endclass
+
   // pulse front end as the time base document defines it: acceptance window, stand-ins,
   // holdover with return by spacing, labels. slots and cycles are testbench edge indices.
   class btm_pulse_tracker_model;
@@ -827,6 +946,7 @@ package btm_tb_pkg;
       longint timestamp;
       longint emit_cycle;
       bit predicted;
+      bit holdover_enter;
     } emitted_t;
 
     state_e state;
@@ -879,6 +999,7 @@ package btm_tb_pkg;
       pulse.timestamp = timestamp;
       pulse.emit_cycle = emit_cycle;
       pulse.predicted = predicted;
+      pulse.holdover_enter = 0;
       emitted.push_back(pulse);
     endfunction
 
@@ -891,7 +1012,10 @@ package btm_tb_pkg;
         missed++;
         misses++;
         emit(anchor, due + 4, 1);
-        if (misses >= ((miss_limit > 0) ? miss_limit : 1)) state = Holdover;
+        if (state != Holdover && misses >= ((miss_limit > 0) ? miss_limit : 1)) begin
+          state = Holdover;
+          emitted[emitted.size()-1].holdover_enter = 1;
+        end
       end
     endfunction
 

@@ -29,11 +29,17 @@ function automatic void design_minimum(input int unsigned length, output int tap
   for (int i = 0; i < length; i++) taps[i] = int'($floor(values[i] / sum * 8388608.0 + 0.5));
 endfunction
 
+// a linear bank of L taps delays by (L - 1) / 2 samples at 2 fs, which is L - 1 ticks
+function automatic bit [23:0] bank_delay(input int unsigned length, input bit minimum_phase);
+  return minimum_phase ? 24'h0 : 24'(length - 1) << 16;
+endfunction
+
 task automatic prepare_bank(input bit bank, input int unsigned length, input bit minimum_phase,
                             input bit corrupt_crc = 0);
   if (minimum_phase) design_minimum(length, bank_taps[bank]);
   else design_linear(length, bank_taps[bank]);
-  load_bank(bank, bank_taps[bank], minimum_phase, length, 24'h0, corrupt_crc);
+  load_bank(bank, bank_taps[bank], minimum_phase, length, bank_delay(length, minimum_phase),
+            corrupt_crc);
 endtask
 
 localparam bit [31:0] FirstLabel = 32'd1000;
@@ -46,6 +52,8 @@ task automatic bring_up(input real period_s);
   pulses.jitter_rms_s = plusarg_real("jitter_ns", 0.0) * 1e-9;
   reset_dut();
   host.check(RegBuild, {7'h0, 9'(MaxTaps), 6'h0, 2'(M), 8'(C)});
+  load_prototype();
+  program_servo(int'(period_s * 1000.0 + 0.5));
 endtask
 
 // the first pulse after reset is accepted at once, so it carries the first apply
@@ -61,6 +69,7 @@ task automatic start_first(input int unsigned rate, input bit bank, input int un
   @(apply_event);
   repeat (200) @(posedge clk);
   calibrate_time();
+  polling = 1;
   check_active(1, rate, bank, period_ms, phase);
   active_rate = rate;
   active_period_ms = period_ms;
@@ -122,7 +131,10 @@ task automatic test_run();
   model.set_capture(plusarg_int("capture_a", 0), plusarg_int("capture_b", 0));
   prepare_bank(0, taps, minimum_phase);
   start_first(rate, 0, phase, period_ms);
+  if ($test$plusargs("timing")) start_timing(plusarg_int("timing_block", 8));
   run_records(records);
+  if ($test$plusargs("timing"))
+    report_timing(plusarg_real("timing_limit_ns", 20.0), plusarg_int("timing_blocks", 4));
   if (dump_enabled) write_dump(first_label, bank_taps[0], 1);
 endtask
 
@@ -152,6 +164,9 @@ task automatic test_backpressure();
   bring_up(1e-3);
   prepare_bank(0, 64, 0);
   prepare_bank(1, 64, 1);
+`ifdef BTM_GRID
+  model.set_paced(1);
+`endif
   sink.ready_probability = 0.3;
   start_first(0, 0, 200, 1);
   run_records(20);
@@ -274,6 +289,8 @@ task automatic test_reset();
   #(PeriodNs * 0.37);
   disable_pulses();
   reset_dut();
+  load_prototype();
+  program_servo(1);
   prepare_bank(0, 64, 1);
   start_first(0, 0, 200, 1);
   run_records(10);

@@ -112,6 +112,7 @@ module tb_btm_dfe #(
     real gps;
     at = cycle_now();
     if (first_edge_a == 0) first_edge_a = at;
+    check_clock_rise(at);
     gps = oscillator.gps_of_cycle(real'(at));
     for (int c = 0; c < C; c++)
     bits[c] = mod_rst[c*M] ? modulator_a[c].reset_bit() : modulator_a[c].step(gps);
@@ -163,22 +164,49 @@ module tb_btm_dfe #(
   event apply_event;
   real epoch_gps;
 
+  // gps instant of every label, for the true instants of the records
+  real label_gps[bit [31:0]];
+  real last_emitted_gps;
+  int unsigned emitted_reported = 0;
+
   function automatic void sampled_rise();
     longint sampling_edge;
-    int unsigned emitted_before;
-    sampling_edge  = longint'($ceil(($realtime - PeriodNs / 2.0) / PeriodNs));
-    emitted_before = tracker.emitted.size();
+    sampling_edge = longint'($ceil(($realtime - PeriodNs / 2.0) / PeriodNs));
     tracker.rising(sampling_edge);
-    for (int i = emitted_before; i < tracker.emitted.size(); i++) begin
-      if (armed_valid && tracker.emitted[i].label == armed_label) begin
+    report_emitted(pulses.gps_of_pulse(pulse_number));
+  endfunction
+
+  // every pulse the time base emits goes to the model in order, after the apply it carries
+  function automatic void report_emitted(input real true_gps);
+    while (emitted_reported < tracker.emitted.size()) begin
+      btm_pulse_tracker_model::emitted_t pulse;
+      real gps;
+      pulse = tracker.emitted[emitted_reported];
+      emitted_reported++;
+      gps = pulse.predicted ? last_emitted_gps + pulses.period_s : true_gps;
+      last_emitted_gps = gps;
+      label_gps[pulse.label] = gps;
+      if (armed_valid && pulse.label == armed_label) begin
         armed_valid = 0;
-        model.applied(armed_label, tracker.emitted[i].emit_cycle + apply_latency);
-        epoch_gps = pulses.gps_of_pulse(pulse_number);
+        model.applied(armed_label, pulse.emit_cycle + apply_latency);
+        epoch_gps = gps;
         tracker.period = longint'(armed_period_ms) * 409600;
         ->apply_event;
       end
+`ifdef BTM_GRID
+      model.pulse(pulse.label, pulse.timestamp, pulse.predicted, pulse.holdover_enter);
+`endif
     end
   endfunction
+
+  // stand-ins are due without a rising edge, so the time base model is advanced on its own
+  task automatic advance_pulses();
+    forever begin
+      repeat (40960) @(posedge clk);
+      tracker.advance(longint'(cycle_now()) - 4);
+      report_emitted(0.0);
+    end
+  endtask
 
   task automatic drive_pulses();
     real at;
@@ -211,6 +239,7 @@ module tb_btm_dfe #(
     virtual function void take(input btm_record record);
       string line;
       board.take(record);
+      time_record(record);
       if (dump_enabled) begin
         line = $sformatf("record %0d %0d %0d", record.label, record.index, record.flags);
         foreach (record.sample[c]) line = {line, $sformatf(" %0d", record.sample[c])};
@@ -221,12 +250,13 @@ module tb_btm_dfe #(
 
   // the sink samples at the rising edge and drives tready for the next one
   event record_done;
+  bit sink_live = 0;
 
   initial axis.tready = 1'b0;
 
   always @(posedge clk) begin
     int unsigned records_before;
-    if (sink != null) begin
+    if (sink != null && sink_live) begin
       records_before = sink.records;
       sink.sample_edge();
       axis.tready <= sink.next_ready();
@@ -271,6 +301,10 @@ module tb_btm_dfe #(
     end
     $display("test %s: C %0d M %0d MaxTaps %0d seed %0d budget %0d cycles", test, C, M, MaxTaps,
              seed, cycle_budget);
+    fork
+      advance_pulses();
+      poll_local_start();
+    join_none
     run_test(test);
     finish_test();
   end

@@ -2,7 +2,7 @@
 TOP_RTL = $(shell sed -e 's/\#.*//' rtl/btm_dfe.f 2>/dev/null)
 TOP_CHECKERS = $(foreach f,$(sort $(wildcard dv/checkers/btm_*_chk.sv)),$(if $(filter rtl/$(patsubst %_chk.sv,%,$(notdir $(f))).sv,$(TOP_RTL)),$(f)))
 TOP_TB = dv/tb/btm_tb_if.sv dv/tb/btm_tb_pkg.sv dv/model/btm_model_pkg.sv dv/tb/tb_btm_dfe.sv \
-	dv/tb/btm_tb_env.svh dv/tb/btm_tests.svh
+	dv/tb/btm_tb_env.svh dv/tb/btm_tests.svh $(wildcard dv/model/*.svh)
 TOP_SRC = $(TOP_RTL) $(TOP_CHECKERS) $(TOP_TB)
 
 # testbench components alone: modulator spectrum and density, record parser, crc
@@ -22,17 +22,20 @@ $(1)_CYCLES := $(5)
 $(1)_ARGS := $(4) +cycles=$(5)
 endef
 
-C1M2 := -GNumChannels=1 -GNumModulators=2 -GMaxTaps=256
-C2M2 := -GNumChannels=2 -GNumModulators=2 -GMaxTaps=256
-C4M2 := -GNumChannels=4 -GNumModulators=2 -GMaxTaps=256
-C5M2 := -GNumChannels=5 -GNumModulators=2 -GMaxTaps=256
-C3M1 := -GNumChannels=3 -GNumModulators=1 -GMaxTaps=256
-C16M2 := -GNumChannels=16 -GNumModulators=2 -GMaxTaps=256
-C128M2 := -GNumChannels=128 -GNumModulators=2 -GMaxTaps=256
+# the grid-time environment (model, prototype, servo settings) is compiled once the model has it
+TOP_GRID := $(if $(wildcard dv/model/btm_grid_model.svh),+define+BTM_GRID)
+
+C1M2 := -GNumChannels=1 -GNumModulators=2 -GMaxTaps=256 $(TOP_GRID)
+C2M2 := -GNumChannels=2 -GNumModulators=2 -GMaxTaps=256 $(TOP_GRID)
+C4M2 := -GNumChannels=4 -GNumModulators=2 -GMaxTaps=256 $(TOP_GRID)
+C5M2 := -GNumChannels=5 -GNumModulators=2 -GMaxTaps=256 $(TOP_GRID)
+C3M1 := -GNumChannels=3 -GNumModulators=1 -GMaxTaps=256 $(TOP_GRID)
+C16M2 := -GNumChannels=16 -GNumModulators=2 -GMaxTaps=256 $(TOP_GRID)
+C128M2 := -GNumChannels=128 -GNumModulators=2 -GMaxTaps=256 $(TOP_GRID)
 
 TOP_FAST := top_smoke top_rate1 top_rate2 top_rate3 top_rate4 top_lin256_c2 top_min256_c2 \
 	top_c5 top_m1_c3 top_reconfigure top_backpressure top_crc top_unstable top_reset \
-	top_timepulse top_ppm_plus top_ppm_minus
+	top_timepulse top_ppm_plus top_ppm_minus top_power5 top_power7 top_power11
 TOP_LONG := top_c4 top_c16 top_c128 top_rate3_settled top_rate4_settled top_precision
 
 $(eval $(call top_test,top_smoke,top_c1_m2,$(C1M2),+test=smoke +check_clock_phase +seed=1,6000000))
@@ -52,6 +55,12 @@ $(eval $(call top_test,top_reset,top_c1_m2,$(C1M2),+test=reset +seed=14,12000000
 $(eval $(call top_test,top_timepulse,top_c1_m2,$(C1M2),+test=timepulse +seed=15,24000000))
 $(eval $(call top_test,top_ppm_plus,top_c1_m2,$(C1M2),+test=run +offset_ppm=50 +drift_ppm=0.01 +jitter_ns=15 +records=60 +seed=16,12000000))
 $(eval $(call top_test,top_ppm_minus,top_c1_m2,$(C1M2),+test=run +offset_ppm=-50 +jitter_ns=15 +records=60 +seed=17,12000000))
+
+# power-up states that start the reset synchronizer in reset
+$(eval $(call top_test,top_power5,top_c1_m2,$(C1M2),+test=run +taps=64 +records=8 +seed=31 +verilator+seed+5,3000000))
+$(eval $(call top_test,top_power7,top_c1_m2,$(C1M2),+test=run +rate=2 +taps=64 +records=4 +seed=32 +verilator+seed+7,4000000))
+$(eval $(call top_test,top_power11,top_c2_m2,$(C2M2),+test=run +taps=256 +records=8 +seed=33 +verilator+seed+11,3000000))
+$(eval $(call top_test,top_reset_phase,top_c1_m2,$(C1M2),+test=reset +check_clock_phase +seed=34,12000000))
 
 $(eval $(call top_test,top_c4,top_c4_m2,$(C4M2),+test=run +taps=256 +records=170 +seed=23,30000000))
 $(eval $(call top_test,top_c16,top_c16_m2,$(C16M2),+test=run +taps=256 +records=170 +seed=18,30000000))
@@ -86,6 +95,7 @@ test-long:
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
 
-# listed in the README's known issues: the testbench's clock-phase check disagrees with a direct
-# probe of the design after the power-on reset, and the cause is not found yet
-KNOWN_FAIL += top_smoke
+# the counter origin read through TIMESTAMP_LO, CYCLE_LO and the modulator clock disagree by one
+# cycle, and it moves against rst_n between the first and a later reset
+TESTS += top_reset_phase
+KNOWN_FAIL += top_smoke top_reset_phase
