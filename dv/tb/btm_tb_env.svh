@@ -258,6 +258,7 @@ endtask
 // timing against the true grid instants, on locked records past settling
 btm_timing_meter meters[C];
 bit measure_timing = 0;
+bit timing_unlocked = 0;
 real previous_instant;
 bit previous_instant_valid = 0;
 
@@ -265,8 +266,21 @@ function automatic real true_instant(input btm_record record);
   return label_gps[record.label] + real'(record.index) * output_interval_s(record.rate);
 endfunction
 
+int unsigned step_records = 0;
+int unsigned slewing_records = 0;
+int unsigned invalid_records = 0;
+
+// locked, settled and complete records only, unless a debug run measures every record
+function automatic bit measurable(input btm_record record);
+  if (record.flags[FlagInvalid] || record.flags[FlagStep] || record.flags[FlagSlewing]) return 0;
+  return timing_unlocked || (record.flags[FlagLocked] && !record.flags[FlagSettling]);
+endfunction
+
 function automatic void time_record(input btm_record record);
   real instant;
+  if (record.flags[FlagStep]) step_records++;
+  if (record.flags[FlagSlewing]) slewing_records++;
+  if (record.flags[FlagInvalid]) invalid_records++;
   if (!label_gps.exists(record.label)) begin
     fail($sformatf("%s: no pulse of this label was sent", record.describe()));
     previous_instant_valid = 0;
@@ -287,8 +301,7 @@ function automatic void time_record(input btm_record record);
   previous_instant = instant;
   previous_instant_valid = 1;
   if (!measure_timing) return;
-  if (!record.flags[FlagLocked] || record.flags[FlagSettling] || record.flags[FlagInvalid] ||
-      record.flags[FlagStep] || record.flags[FlagSlewing]) begin
+  if (!measurable(record)) begin
     foreach (meters[c]) meters[c].clear_block();
     return;
   end
@@ -296,6 +309,7 @@ function automatic void time_record(input btm_record record);
 endfunction
 
 task automatic start_timing(input int unsigned block);
+  timing_unlocked = $test$plusargs("timing_unlocked");
   foreach (meters[c]) begin
     meters[c] = new(board.tone_frequency[c], block);
     meters[c].reference_phase = modulator_a[c].tones.phase[0];

@@ -665,6 +665,7 @@ package btm_tb_pkg;
     bit [7:0] expected_status[];
     bit [15:0] flag_mask;
     bit [15:0] expected_flags;
+    bit [15:0] last_flags;
 
     function new(input int unsigned channels);
       this.channels = channels;
@@ -724,6 +725,7 @@ package btm_tb_pkg;
       bit gap;
       records++;
       last_record_cycle = record.end_cycle;
+      last_flags = record.flags;
       gap = record.flags[FlagGap];
       if (gap != (record.gap_count != 0)) error(record, "gap flag and gap count disagree");
       if (gap) begin
@@ -733,7 +735,9 @@ package btm_tb_pkg;
       end
 
       // a new generation starts at its epoch record unless that record was dropped
-      if (active == null || record.generation != active.generation) begin
+      // a stop and a restart with no record between them bring the same generation bit back
+      if (active == null || record.generation != active.generation ||
+          (pending.size() > 0 && record.flags[FlagEpoch])) begin
         if (pending.size() == 0) begin
           error(record, "record of a generation that no apply started");
           return;

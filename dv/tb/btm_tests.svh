@@ -351,6 +351,183 @@ task automatic run_test(input string name);
     "unstable": test_unstable();
     "reset": test_reset();
     "timepulse": test_timepulse();
+    "holdover_return": test_holdover_return();
+    "bank_shorten": test_bank_shorten();
+    "stop_protect": test_stop_protect();
+    "rate_epoch": test_rate_epoch();
     default: $fatal(1, "unknown test %s", name);
   endcase
+endtask
+
+// records of the running generation up to the first without SETTLING, and the last flags seen
+task automatic run_until_settled(input int unsigned limit);
+  int unsigned target;
+  target = board.records + limit;
+  record_timeout = 64'd4_000_000;
+  last_progress = cycle;
+  @(record_done);
+  while (board.records < target && !board.settled) @(record_done);
+  if (!board.settled) fail($sformatf("still settling after %0d records", limit));
+endtask
+
+// the step threshold in seconds from the register (2^-16 periods)
+function automatic real step_threshold_s();
+  return real'(servo_setting.step_threshold) / 65536.0 / ModulatorHz;
+endfunction
+
+// the timepulse returns from holdover with a phase error just under or just over the step
+// threshold: the slew is flagged until it is within the slew limit, the step is flagged and
+// interrupts, and records are back within the target once locked
+task automatic test_holdover_return();
+  bit over;
+  int first_missing;
+  real hit;
+  bit [31:0] value;
+  over = plusarg_int("step_over", 0);
+  set_tones(0.25, plusarg_real("tone_hz", 500.0));
+  bring_up(1e-3);
+  prepare_bank(0, 64, 0);
+  start_first(0, 0, 200, 1);
+  start_timing(8);
+  run_records(plusarg_int("records", 160));
+  report_timing(20.0, 4);
+
+  // a phase hit in the middle of five missing pulses, holdover at the third stand-in
+  @(pulse_event);
+  first_missing = pulse_number + 1;
+  for (int k = 0; k < 5; k++) pulses.dropout[first_missing+k] = 1;
+  hit = step_threshold_s() * (over ? 1.05 : 0.95);
+  oscillator.phase_hit(pulses.gps_of_pulse(first_missing + 3) + 0.5e-3, hit);
+
+  // the hit is a jump of the signal seen on the grid, so only a lost sample breaks the tone here
+  board.tone_tolerance = 2e-3;
+  $display("phase hit of %.1f ns against a step threshold of %.1f ns", hit * 1e9,
+           step_threshold_s() * 1e9);
+  host.write(RegIrqStatus, '1);
+  while (pulse_number < first_missing + 7) @(pulse_event);
+  repeat (4000) @(posedge clk);
+  read_register(RegIrqStatus, value);
+  if (value[IrqHoldover] != 1) fail("no HOLDOVER interrupt while five pulses were missing");
+  if (value[IrqStep] != over)
+    fail($sformatf("STEP interrupt %0d after a return %s the threshold", value[IrqStep],
+                   over ? "over" : "under"));
+
+  // the model checks the STEP, SLEWING and LOCKED flags of every record on the way
+  start_timing(8);
+  run_records(plusarg_int("records_after", 120));
+  report_timing(20.0, 4);
+  $display("records flagged after the return: %0d step, %0d slewing", step_records,
+           slewing_records);
+  if (over && step_records == 0) fail("no record carries STEP after a step");
+  if (!over && step_records != 0) fail("a slewed return flagged STEP");
+  if (!over && slewing_records == 0) fail("no record carries SLEWING after a slewed return");
+endtask
+
+// a shorter lead: 256 to 64 taps at an epoch, with INVALID and SETTLING records and N records
+// per interval throughout
+task automatic test_bank_shorten();
+  int unsigned epochs_before;
+  set_tones(0.25, plusarg_real("tone_hz", 500.0));
+  bring_up(1e-3);
+  prepare_bank(0, 256, 0);
+  prepare_bank(1, 64, 0);
+  start_first(0, 0, 200, 1);
+  run_until_settled(200);
+  start_timing(8);
+  run_records(plusarg_int("records", 40));
+  report_timing(20.0, 2);
+  invalid_records = 0;
+  epochs_before = board.epochs;
+  apply_next(0, 1, 200, 1);
+  while (board.epochs == epochs_before) @(record_done);
+  if (!board.last_flags[FlagSettling]) fail("first record after the shorter lead is not SETTLING");
+  run_until_settled(200);
+  $display("%0d settling records after the change to 64 taps, %0d invalid", board.settling_count,
+           invalid_records);
+  if (invalid_records == 0) fail("no INVALID record after the change to a shorter lead");
+  start_timing(8);
+  run_records(plusarg_int("records", 40));
+  report_timing(20.0, 2);
+endtask
+
+// after RUN is cleared the local stages still run until the last old tick, and the prototype
+// and the banks must stay protected until STATUS bit 7 falls
+task automatic test_stop_protect();
+  bit [31:0] status, unused;
+  bit refused;
+  int unsigned window_polls;
+  set_tones(0.25);
+  bring_up(1e-3);
+  prepare_bank(0, 64, 0);
+  start_first(0, 0, 200, 1);
+  run_records(12);
+  apply_next(0, 0, 200, 1, 0);
+  window_polls = 0;
+  forever begin
+    read_register(RegStatus, status);
+    if (!status[7]) break;
+    window_polls++;
+    host.transfer(1, RegCoefSelect, 32'(CoefTargetPrototype), unused, refused);
+    if (!refused) fail("prototype selected while the local stages still ran");
+    host.transfer(1, RegBank0Delay, {8'h0, bank_delay(64, 0)}, unused, refused);
+    if (!refused) fail("bank 0 written while the local stages still ran");
+    repeat (4000) @(posedge clk);
+  end
+  $display("prototype protected for %0d polls after the stop", window_polls);
+  if (window_polls == 0) fail("the prototype was free at once after RUN was cleared");
+  load_prototype();
+  prepare_bank(0, 64, 0);
+  apply_next(0, 0, 200, 1);
+  run_records(12);
+endtask
+
+// a rate change whose first ticks consume two inputs (+50 ppm) or none (-50 ppm): the epoch is
+// placed so that the projected position of its first tick lies half a tick's drift from an
+// input boundary, where the servo's error of a few nanoseconds cannot move the crossing
+task automatic test_rate_epoch();
+  int unsigned rate_new, epoch_after, epochs_before;
+  real ppm, tick_s, instant_gps, position, fraction, target, shift;
+  int first_pulse;
+  rate_new = plusarg_int("rate_new", 2);
+  epoch_after = plusarg_int("epoch_after", 40);
+  set_tones(0.25, plusarg_real("tone_hz", 37.0));
+  bring_up(1e-3);
+  prepare_bank(0, 64, 0);
+  ppm = oscillator.offset_ppm;
+  tick_s = 62.5e-6 * real'(1 << rate_new);
+  target = ppm > 0 ? 1.0 - 0.5 * ppm * 1e-6 : 0.5 * (-ppm) * 1e-6;
+
+  // move the station's phase before the first pulse, twice in case the first pulse changes
+  for (int pass = 0; pass < 2; pass++) begin
+    first_pulse = pulses.first_pulse_after(real'(cycle_now() + 100) * CycleSeconds);
+    instant_gps = pulses.gps_of_pulse(first_pulse + epoch_after) + 75.0 * tick_s;
+    position = (oscillator.local_of_gps(instant_gps) / CycleSeconds - real'(period0_cycle)) / 400.0;
+    fraction = (position - 1.5) / (64.0 * real'(1 << rate_new));
+    fraction = fraction - $floor(fraction);
+    shift = target - fraction;
+    if (shift < 0.0) shift = shift + 1.0;
+    oscillator.gps_at_zero = oscillator.gps_at_zero -
+        shift * 64.0 * real'(1 << rate_new) / ModulatorHz / (1.0 + ppm * 1e-6);
+  end
+  for (int m = 0; m < 4; m++) begin
+    instant_gps = pulses.gps_of_pulse(first_pulse + epoch_after) + (75.0 + m) * tick_s;
+    position = (oscillator.local_of_gps(instant_gps) / CycleSeconds - real'(period0_cycle)) / 400.0;
+    $display("tick %0d of the new rate: input position %.6f", m,
+             (position - 1.5) / (64.0 * real'(1 << rate_new)));
+  end
+  start_first(0, 0, 200, 1);
+  while (tracker.label + 2 < FirstLabel + epoch_after) @(pulse_event);
+  epochs_before = board.epochs;
+  begin
+    bit [31:0] label;
+    label = FirstLabel + epoch_after;
+    arm_apply(label, 1, rate_new, 0, 200, 1);
+    @(apply_event);
+    repeat (200) @(posedge clk);
+    check_active(1, rate_new, 0, 1, 200);
+    active_rate = rate_new;
+  end
+  while (board.epochs == epochs_before) @(record_done);
+  run_until_settled(200);
+  run_records(plusarg_int("records", 8));
 endtask

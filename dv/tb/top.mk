@@ -36,7 +36,11 @@ C128M2 := -GNumChannels=128 -GNumModulators=2 -GMaxTaps=256 $(TOP_GRID)
 TOP_FAST := top_smoke top_rate1 top_rate2 top_rate3 top_rate4 top_lin256_c2 top_min256_c2 \
 	top_c5 top_m1_c3 top_reconfigure top_backpressure top_crc top_unstable top_reset \
 	top_timepulse top_ppm_plus top_ppm_minus top_power5 top_power7 top_power11
-TOP_LONG := top_c4 top_c16 top_c128 top_rate3_settled top_rate4_settled top_precision
+TOP_FAST += top_timing_p50_r0_l64 top_stop_protect
+TOP_LONG := top_c4 top_c16 top_c128 top_rate3_settled top_rate4_settled top_precision \
+	top_timing_m50_r0_l64 top_timing_p50_r0_l256 top_timing_m50_r0_l256 top_timing_p50_r2_l64 \
+	top_timing_m50_r2_l64 top_timing_p50_r2_l256 top_timing_m50_r2_l256 top_holdover_under \
+	top_holdover_over top_bank_shorten top_rate_epoch_two top_rate_epoch_none
 
 $(eval $(call top_test,top_smoke,top_c1_m2,$(C1M2),+test=smoke +check_clock_phase +seed=1,6000000))
 $(eval $(call top_test,top_rate1,top_c1_m2,$(C1M2),+test=run +rate=1 +taps=64 +minimum=1 +records=24 +seed=2,8000000))
@@ -61,6 +65,27 @@ $(eval $(call top_test,top_power5,top_c1_m2,$(C1M2),+test=run +taps=64 +records=
 $(eval $(call top_test,top_power7,top_c1_m2,$(C1M2),+test=run +rate=2 +taps=64 +records=4 +seed=32 +verilator+seed+7,4000000))
 $(eval $(call top_test,top_power11,top_c2_m2,$(C2M2),+test=run +taps=256 +records=8 +seed=33 +verilator+seed+11,3000000))
 $(eval $(call top_test,top_reset_phase,top_c1_m2,$(C1M2),+test=reset +check_clock_phase +seed=34,12000000))
+
+# timing target: tone phase against the true grid instants at +/-50 ppm, 0.01 ppm/s, 15 ns rms
+TIMING := +test=run +timing +tone_hz=500 +jitter_ns=15 +drift_ppm=0.01
+$(eval $(call top_test,top_timing_p50_r0_l64,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=50 +rate=0 +taps=64 +records=200 +seed=40,24000000))
+$(eval $(call top_test,top_timing_m50_r0_l64,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=-50 +rate=0 +taps=64 +records=200 +seed=41,24000000))
+$(eval $(call top_test,top_timing_p50_r0_l256,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=50 +rate=0 +taps=256 +records=240 +seed=42,28000000))
+$(eval $(call top_test,top_timing_m50_r0_l256,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=-50 +rate=0 +taps=256 +records=240 +seed=43,28000000))
+$(eval $(call top_test,top_timing_p50_r2_l64,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=50 +rate=2 +taps=64 +records=80 +seed=44,38000000))
+$(eval $(call top_test,top_timing_m50_r2_l64,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=-50 +rate=2 +taps=64 +records=80 +seed=45,38000000))
+$(eval $(call top_test,top_timing_p50_r2_l256,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=50 +rate=2 +taps=256 +records=130 +seed=46,58000000))
+$(eval $(call top_test,top_timing_m50_r2_l256,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=-50 +rate=2 +taps=256 +records=130 +seed=47,58000000))
+
+# corner cases of the grid: holdover return at the step threshold (250 ns here, with a slew rate
+# that finishes in 8 ms), the change to a shorter lead, the stop window, rate-change epochs
+HOLDOVER := +test=holdover_return +offset_ppm=20 +step_threshold=16777 +slew_rate=2147483648 +records=140 +records_after=110
+$(eval $(call top_test,top_holdover_under,top_c1_m2,$(C1M2),$(HOLDOVER) +step_over=0 +seed=50,36000000))
+$(eval $(call top_test,top_holdover_over,top_c1_m2,$(C1M2),$(HOLDOVER) +step_over=1 +seed=51,36000000))
+$(eval $(call top_test,top_bank_shorten,top_c2_m2,$(C2M2),+test=bank_shorten +offset_ppm=-30 +jitter_ns=15 +seed=52,40000000))
+$(eval $(call top_test,top_stop_protect,top_c1_m2,$(C1M2),+test=stop_protect +seed=53,12000000))
+$(eval $(call top_test,top_rate_epoch_two,top_c1_m2,$(C1M2),+test=rate_epoch +offset_ppm=50 +rate_new=2 +seed=54,36000000))
+$(eval $(call top_test,top_rate_epoch_none,top_c1_m2,$(C1M2),+test=rate_epoch +offset_ppm=-50 +rate_new=2 +seed=55,36000000))
 
 $(eval $(call top_test,top_c4,top_c4_m2,$(C4M2),+test=run +taps=256 +records=170 +seed=23,30000000))
 $(eval $(call top_test,top_c16,top_c16_m2,$(C16M2),+test=run +taps=256 +records=170 +seed=18,30000000))
