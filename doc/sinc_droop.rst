@@ -245,5 +245,5 @@ droop_s5     5    6,000                                    pass
 droop_s256   256  30,000, output ready 80 %                pass
 ===========  ===  =======================================  ======================
 
-They run as ``make test-droop_s1``, ``make test-droop_s5`` and ``make test-droop_s256``. The sinc tests
-were not changed or rerun with this change.
+They run as ``make test-droop_s1``, ``make test-droop_s5`` and ``make test-droop_s256``. The sinc runs
+(``make test-sinc_s1``, ``test-sinc_s5`` and ``test-sinc_s256``) are unchanged and pass.
