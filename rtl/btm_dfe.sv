@@ -103,6 +103,7 @@ module btm_dfe
   logic [ChannelW-1:0] resampler_pair_trim_rd_channel;
   logic signed [TrimW-1:0] pair_resampler_trim;
   logic [5:0] framer_resampler_free_records;
+  logic [8:0] grid_span[2];
 
   // test unit
   logic regs_test_req;
@@ -438,6 +439,11 @@ module btm_dfe
       .overrun_o         (unit_regs_overrun[OverrunFinal])
   );
 
+  // records whose final filter window reaches before the generation: L / 2 + 7
+  for (genvar g = 0; g < 2; g++) begin : g_grid_span
+    assign grid_span[g] = 9'(regs_bank_cfg[regs_cfg_gen[g].bank].length >> 1) + 9'd7;
+  end
+
   btm_framer #(
       .NumChannels(NumChannels)
   ) u_framer (
@@ -445,6 +451,7 @@ module btm_dfe
       .rst_ni        (rst_sync_n),
       .cfg_i         (regs_cfg),
       .cfg_gen_i     (regs_cfg_gen),
+      .grid_span_i   (grid_span),
       .in_valid_i    (fir_framer_valid),
       .in_i          (fir_framer_sample),
       .in_ready_o    (framer_fir_ready),

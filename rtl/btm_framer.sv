@@ -7,6 +7,7 @@ module btm_framer
     input  logic                   rst_ni,
     input  cfg_t                   cfg_i,
     input  cfg_t                   cfg_gen_i     [2],
+    input  logic            [ 8:0] grid_span_i   [2],
     input  logic                   in_valid_i,
     input  channel_sample_t        in_i,
     output logic                   in_ready_o,
@@ -107,6 +108,9 @@ module btm_framer
   logic                             new_generation;
   logic                             start_generation;
   logic                             settle_open;
+  logic          [             8:0] start_span;
+  logic          [             8:0] span_q;
+  logic                             span_pending_q;
   record_flags_t                    start_flags;
 
   // beats of the current sample
@@ -116,6 +120,8 @@ module btm_framer
   logic          [      LabelW-1:0] cur_label;
   logic          [      IndexW-1:0] cur_index;
   logic                             cur_settle_open;
+  logic                             cur_span_pending;
+  logic                             cur_settling;
   logic                             record_invalid;
   logic          [   RingAddrW-1:0] cur_base;
   logic          [             7:0] status_byte;
@@ -172,6 +178,9 @@ module btm_framer
   assign new_generation = first_q | (start_generation != last_generation_q);
   assign settle_open = new_generation | settle_q;
 
+  // records of a generation still inside the grid-side refill, dropped ones counted
+  assign start_span = new_generation ? grid_span_i[start_generation] : span_q;
+
   always_comb begin
     start_flags          = '0;
     start_flags.gap      = (gap_count_q != '0);
@@ -197,6 +206,8 @@ module btm_framer
       index_q           <= '0;
       settle_q          <= 1'b0;
       settle_open_q     <= 1'b0;
+      span_q            <= '0;
+      span_pending_q    <= 1'b0;
       gap_count_q       <= '0;
       generation_q      <= 1'b0;
       gap_o             <= 1'b0;
@@ -216,13 +227,15 @@ module btm_framer
           label_q           <= in_i.tag.label;
           index_q           <= in_i.tag.index;
           settle_open_q     <= settle_open;
+          span_q            <= (start_span == '0) ? '0 : start_span - 1'b1;
+          span_pending_q    <= (start_span != '0);
           if (!fifo_fits) begin
             gap_count_q <= (gap_count_q == '1) ? gap_count_q : gap_count_q + 1'b1;
             gap_o       <= 1'b1;
           end
         end
         if (is_last && keep) gap_count_q <= '0;
-        if (is_last) settle_q <= cur_settle_open & record_invalid;
+        if (is_last) settle_q <= cur_settling;
       end
     end
   end
@@ -250,6 +263,8 @@ module btm_framer
   assign cur_label = is_first ? in_i.tag.label : label_q;
   assign cur_index = is_first ? in_i.tag.index : index_q;
   assign cur_settle_open = is_first ? settle_open : settle_open_q;
+  assign cur_span_pending = is_first ? (start_span != '0) : span_pending_q;
+  assign cur_settling = cur_settle_open & (record_invalid | cur_span_pending);
   assign record_invalid = cur_flags.invalid | in_i.flags.invalid;
   assign cur_base = is_first ? fifo_base : base_q;
 
@@ -265,7 +280,7 @@ module btm_framer
     record_flags_t flags;
     flags = cur_flags;
     flags.invalid = record_invalid;
-    flags.settling = cur_settle_open & record_invalid;
+    flags.settling = cur_settling;
     header_beat = {
       RecordFormat, 8'(NumChannels), cur_rate, cur_generation, 12'h000, gap_count_q, 8'h00, flags
     };

@@ -44,6 +44,7 @@ module btm_framer_fv
       .rst_ni        (rst_ni),
       .cfg_i         (cfg),
       .cfg_gen_i     (cfg_gen),
+      .grid_span_i   ('{9'd0, 9'd0}),
       .in_valid_i    (in_valid),
       .in_i          (in_sample),
       .in_ready_o    (in_ready),

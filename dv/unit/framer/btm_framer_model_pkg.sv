@@ -26,6 +26,8 @@ package btm_framer_model_pkg;
     int cur_index;
     bit cur_epoch;
     bit cur_settle_open;
+    int span;
+    bit cur_span_pending;
     tick_tag_t cur_tag;
     channel_sample_t samples[$];
 
@@ -38,6 +40,7 @@ package btm_framer_model_pkg;
       first = 1;
       last_generation = 0;
       settle = 0;
+      span = 0;
       gap_count = 0;
       samples.delete();
     endfunction
@@ -47,8 +50,13 @@ package btm_framer_model_pkg;
     endfunction
 
     // first sample of a record, whether it is kept or dropped
-    function void start(input channel_sample_t s, input cfg_t gen_cfg[2]);
-      cur_settle_open = first || (s.generation != last_generation) || settle;
+    function void start(input channel_sample_t s, input cfg_t gen_cfg[2], input int grid_span[2]);
+      bit new_generation;
+      new_generation  = first || (s.generation != last_generation);
+      cur_settle_open = new_generation || settle;
+      if (new_generation) span = grid_span[s.generation];
+      cur_span_pending = (span != 0);
+      if (span != 0) span--;
       first = 0;
       last_generation = s.generation;
       cur_generation = s.generation;
@@ -69,7 +77,7 @@ package btm_framer_model_pkg;
 
     // a dropped record ends the settling of its generation like a kept one
     function void end_dropped();
-      settle = cur_settle_open && record_invalid();
+      settle = cur_settle_open && (record_invalid() || cur_span_pending);
       samples.delete();
     endfunction
 
@@ -94,7 +102,7 @@ package btm_framer_model_pkg;
       int status_beats;
       status_beats = (channels + 7) / 8;
       invalid = record_invalid();
-      settle = cur_settle_open && invalid;
+      settle = cur_settle_open && (invalid || cur_span_pending);
       flags = '0;
       flags[0] = (gap_count != 0);
       flags[1] = settle;

@@ -13,6 +13,8 @@ module tb_btm_framer;
   logic                   rst_n = 1'b0;
   cfg_t                   cfg;
   cfg_t                   cfg_gen                                                     [2];
+  logic            [ 8:0] grid_span                                                   [2];
+  int                     grid_span_model                                             [2];
   logic                   in_valid = 1'b0;
   channel_sample_t        in_data = '0;
   logic                   in_ready;
@@ -79,6 +81,7 @@ module tb_btm_framer;
       .rst_ni        (rst_n),
       .cfg_i         (cfg),
       .cfg_gen_i     (cfg_gen),
+      .grid_span_i   (grid_span),
       .in_valid_i    (in_valid),
       .in_i          (in_data),
       .in_ready_o    (in_ready),
@@ -223,7 +226,7 @@ module tb_btm_framer;
       if (in_valid && in_ready && cfg.run) begin
         if (in_data.channel == 0) begin
           if (rec_state == 2) error("record started before the last one ended");
-          model.start(in_data, cfg_gen);
+          model.start(in_data, cfg_gen, grid_span_model);
           started_generation = in_data.generation;
           start_outstanding = kept_beats - sent_beats;
           rec_state = 1;
@@ -322,6 +325,8 @@ module tb_btm_framer;
     next.epoch_label = LabelW'(label);
     next.generation = ~generation;
     cfg_gen[~generation] = next;
+    grid_span_model[~generation] = $urandom_range(8);
+    grid_span[~generation] = 9'(grid_span_model[~generation]);
     cfg = next;
     generation = ~generation;
     tag_label = label;
@@ -334,7 +339,9 @@ module tb_btm_framer;
   task automatic set_run(input bit value);
     if (value && !cfg.run) begin
       settle_left = $urandom_range(6);
-      tag_epoch   = 1'b1;
+      grid_span_model[generation] = $urandom_range(8);
+      grid_span[generation] = 9'(grid_span_model[generation]);
+      tag_epoch = 1'b1;
     end
     cfg.run = value;
     cfg_gen[0].run = value;
@@ -368,6 +375,8 @@ module tb_btm_framer;
     cfg.epoch_label = 32'd1000;
     cfg_gen[0] = cfg;
     cfg_gen[1] = cfg;
+    grid_span_model = '{0, 0};
+    grid_span = '{9'd0, 9'd0};
 
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
