@@ -138,7 +138,7 @@ def draw(args):
 def run_one(row, build):
     work = os.path.join(build, "mutants", row["id"])
     shutil.rmtree(work, ignore_errors=True)
-    shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
+    shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", "build-*", ".git"))
     path = os.path.join(work, row["file"])
     lines = open(path).read().split("\n")
     n = int(row["line"]) - 1
