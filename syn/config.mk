@@ -10,6 +10,9 @@ export VERILOG_DEFINES = -D BTM_ASAP7
 export VERILOG_FILES = $(shell sed -e 's/\#.*//' -e '/^ *$$/d' -e 's|^|$(BTM_ROOT)/|' $(BTM_ROOT)/rtl/btm_dfe.f)
 export SDC_FILE = $(BTM_ROOT)/syn/constraint.sdc
 export ABC_CLOCK_PERIOD_IN_PS = 2441
+# the test unit's sine table (512 x 61 bits) is read as a ROM and mapped to logic; every RAM over
+# 4,096 bits is a macro through the RAM wrapper, so only constant tables pass this limit
+export SYNTH_MEMORY_MAX_BITS = 32768
 
 # reduced sizes for layout, set by the Makefile's pnr target
 export VERILOG_TOP_PARAMS ?=
