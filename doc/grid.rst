@@ -44,10 +44,13 @@ Pulse position
 The front end stamps each pulse with the modulator period counter and phase of its slot (``pulse_t``
 fields ``period`` and ``phase``: the values of ``mod_period_o`` and ``mod_phase_o`` in the cycle that
 begins at the slot edge). A stand-in pulse carries the period of its predecessor plus 1,024 x
-``pulse_period_ms`` and the same phase, which is its timestamp in periods. The measured position of a
-pulse is
+``pulse_period_ms`` and the same phase, which is its timestamp in periods. The slot edge comes on
+average half a cycle after the true rising edge, so the measured position of a pulse is taken half a
+cycle earlier:
 
-   t = period x 2^32 + phase x PhaseToFrac
+   t = (period x 2^32 + phase x PhaseToFrac - HalfCycleFrac) modulo 2^64
+
+with ``HalfCycleFrac`` = 5,368,709 (half of ``PhaseToFrac``, rounded down).
 
 Servo
 -----
@@ -95,6 +98,15 @@ this stand-in (``holdover_enter``), the mode changes to holdover.
 a) modulo 2^56, b = 0 and the mode changes to track. If abs(e) <= STEP_THRESHOLD x 2^16, the error is
 slewed: O = O_next - e x 2^8, limited to the 48-bit range. Otherwise the grid steps: O = 0, the context
 carries the step flag and the STEP interrupt is raised.
+
+**Late return.** The front end confirms a return by the next edge at the expected spacing. When that
+edge comes less than half a pulse period after the last stand-in, the stand-in already stood for its
+second, so the edge starts no interval: the front end reports it as a late return (no pulse, no label)
+and takes it as its anchor. In holdover the servo then takes e = t - theta (theta is the start of the
+current interval, set by that stand-in), sets theta = t, b = 0 and the mode to track, and leaves v and
+a. If abs(e) <= STEP_THRESHOLD x 2^16, O = O - e x 2^8, limited to the 48-bit range, so the grid keeps
+its course and slews from the next context on. Otherwise O = 0, the next context carries the step flag
+and the STEP interrupt is raised. No context is pushed for a late return.
 
 **Lock.** After each event the servo reports locked when the mode is track and abs(O) <= SLEW_LIMIT x
 2^8, and slewing when abs(O) > SLEW_LIMIT x 2^8. LOCK_LOST is raised when locked falls.

@@ -130,6 +130,7 @@ package btm_pkg;
   localparam int unsigned ContextDepth = 128;
   localparam int unsigned TrimW = 28;
   localparam logic [31:0] PhaseToFrac = 32'd10_737_418;
+  localparam logic [31:0] HalfCycleFrac = 32'd5_368_709;
   localparam logic [TickLenW-1:0] NominalTickLength = TickLenW'(64) << TickLenFracW;
 
   // interval context, one per accepted or predicted pulse

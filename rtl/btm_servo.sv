@@ -37,9 +37,10 @@ module btm_servo
 
   typedef logic [OperandW-1:0] operand_t;
 
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     StepIdle,
     StepStamp,
+    StepSlot,
     StepInit,
     StepStandIn,
     StepError,
@@ -309,6 +310,11 @@ module btm_servo
         alu_multiplier = MultiplierW'(event_phase_q);
         alu_count = StampBits;
       end
+      StepSlot: begin
+        alu_x = zext(OperandW'(stamp_q));
+        alu_y = ~zext(OperandW'(HalfCycleFrac));
+        alu_carry = 1'b1;
+      end
       StepStandIn, StepReturn, StepFreqBase: begin
         alu_x = zext(OperandW'(tick_q));
         alu_y = sext48(drift_q);
@@ -457,7 +463,8 @@ module btm_servo
     step_next = step_state_q;
     unique case (step_state_q)
       StepIdle: step_next = event_take ? StepStamp : StepIdle;
-      StepStamp: begin
+      StepStamp: step_next = StepSlot;
+      StepSlot: begin
         if (mode_q == ServoIdle) step_next = StepInit;
         else if (event_predicted_q) step_next = StepStandIn;
         else step_next = StepError;
@@ -522,6 +529,7 @@ module btm_servo
     end else if (step_done) begin
       unique case (step_state_q)
         StepStamp: stamp_q <= {event_period_q, alu_result[FracW-1:0]};
+        StepSlot: stamp_q <= alu_result[GridPosW-1:0];
         StepError: error_q <= alu_result[GridPosW-1:0];
         StepMagnitude, StepBiasMagnitude, StepSlewMagnitude: magnitude_q <= alu_result;
         StepPhaseProduct, StepFreqProduct, StepDriftProduct, StepPredictProduct, StepSlewProduct:

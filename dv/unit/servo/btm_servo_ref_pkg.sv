@@ -116,7 +116,11 @@ package btm_servo_ref_pkg;
       bit locked_before;
       bit accepted;
 
-      t = wide_t'(pulse.period) * Two32 + wide_t'(pulse.phase) * wide_t'(PhaseToFrac);
+      t = wrap_unsigned(
+          wide_t'(pulse.period) * Two32 + wide_t'(pulse.phase) * wide_t'(PhaseToFrac) -
+                        wide_t'(HalfCycleFrac),
+          Two64
+      );
       step = 0;
       accepted = 0;
 
