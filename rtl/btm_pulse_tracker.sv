@@ -17,6 +17,7 @@ module btm_pulse_tracker
     output logic [      31:0] event_period_o,
     output logic [PhaseW-1:0] event_phase_o,
     output logic              event_predicted_o,
+    output logic              late_valid_o,
     output logic              glitch_o,
     output logic              missed_o,
     output logic              holdover_enter_o,
@@ -44,6 +45,7 @@ module btm_pulse_tracker
   logic [ElapsedW:0] window_sum_q;
   logic [ElapsedW:0] window_diff_q;
   elapsed_t period_less_two_q;
+  elapsed_t period_half_q;
   elapsed_t window_low_q;
   elapsed_t window_high_q;
 
@@ -72,6 +74,7 @@ module btm_pulse_tracker
   logic glitch;
   logic candidate_take;
   logic enter;
+  logic late;
 
   logic event_valid_q;
   logic [CycleW-1:0] edge_stamp_q;
@@ -86,6 +89,7 @@ module btm_pulse_tracker
   logic [31:0] event_period;
   logic [PhaseW-1:0] event_phase;
   logic event_predicted_q;
+  logic event_late_q;
   logic glitch_q;
   logic missed_q;
   logic holdover_enter_q;
@@ -109,10 +113,12 @@ module btm_pulse_tracker
       window_sum_q <= '0;
       window_diff_q <= '0;
       period_less_two_q <= '0;
+      period_half_q <= '0;
     end else begin
       window_sum_q <= {1'b0, period_q} + {1'b0, window_q};
       window_diff_q <= {1'b0, period_q} - {1'b0, window_q};
       period_less_two_q <= period_q - ElapsedW'(2);
+      period_half_q <= period_q >> 1;
     end
   end
 
@@ -151,6 +157,11 @@ module btm_pulse_tracker
   assign glitch = edge_valid_i && (state_q == StateTrack) && !accept;
   assign candidate_take = edge_valid_i && (state_q == StateHoldover) && !accept;
   assign enter = stand_in && (state_q == StateTrack) && (misses_q >= miss_limit_less_q);
+
+  // A confirmation less than half a period after a stand-in belongs to the second that the stand-in
+  // already took, so it only moves the anchor and is reported to the servo as a late return.
+  assign late = accept && (state_q == StateHoldover) && event_predicted_q &&
+      (elapsed_q < period_half_q);
 
   always_comb begin
     state_d = state_q;
@@ -261,11 +272,13 @@ module btm_pulse_tracker
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       event_valid_q <= 1'b0;
+      event_late_q <= 1'b0;
       glitch_q <= 1'b0;
       missed_q <= 1'b0;
       holdover_enter_q <= 1'b0;
     end else begin
       event_valid_q <= accept || stand_in;
+      event_late_q <= late;
       glitch_q <= glitch;
       missed_q <= stand_in;
       holdover_enter_q <= enter;
@@ -331,7 +344,8 @@ module btm_pulse_tracker
     end
   end
 
-  assign event_valid_o = event_valid_q;
+  assign event_valid_o = event_valid_q && !event_late_q;
+  assign late_valid_o = event_late_q;
   assign event_stamp_o = event_stamp;
   assign event_period_o = event_period;
   assign event_phase_o = event_phase;

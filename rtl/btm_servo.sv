@@ -6,6 +6,8 @@ module btm_servo
     input  logic          pulse_valid_i,
     input  pulse_t        pulse_i,
     input  logic          holdover_enter_i,
+    input  logic          late_valid_i,
+    input  pulse_t        late_i,
     input  cfg_t          cfg_i,
     input  logic          epoch_i,
     input  servo_cfg_t    servo_cfg_i,
@@ -44,6 +46,7 @@ module btm_servo
     StepInit,
     StepStandIn,
     StepError,
+    StepLateError,
     StepMagnitude,
     StepPhaseProduct,
     StepPhase,
@@ -107,6 +110,7 @@ module btm_servo
   logic [PhaseW-1:0] inbox_phase_q;
   logic inbox_predicted_q;
   logic inbox_enter_q;
+  logic inbox_late_q;
   logic inbox_run_q;
   logic inbox_generation_q;
   logic [PulsePeriodW-1:0] inbox_period_ms_q;
@@ -119,6 +123,7 @@ module btm_servo
   logic [PhaseW-1:0] event_phase_q;
   logic event_predicted_q;
   logic event_enter_q;
+  logic event_late_q;
   logic event_run_q;
   logic event_generation_q;
   logic [PulsePeriodW-1:0] event_period_ms_q;
@@ -189,12 +194,12 @@ module btm_servo
 
   // only the slot, label and flag of the pulse and the run, generation and period of the
   // configuration are used
-  assign inputs_unused = ^{pulse_i.timestamp, cfg_i};
+  assign inputs_unused = ^{pulse_i.timestamp, late_i.timestamp, late_i.label, late_i.predicted, cfg_i};
 
   // inbox
-  // A stand-in and a confirming return can arrive a few cycles apart in holdover, so one event waits
-  // here while the previous one finishes. The configuration is taken one cycle after the pulse, when an
-  // apply at this pulse has taken effect.
+  // A stand-in and a confirming return (or a late return) can arrive a few cycles apart in holdover, so
+  // one event waits here while the previous one finishes. The configuration is taken one cycle after the
+  // pulse, when an apply at this pulse has taken effect.
   assign event_take = inbox_valid_q && !inbox_fresh_q && (step_state_q == StepIdle);
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -202,8 +207,8 @@ module btm_servo
       inbox_valid_q <= 1'b0;
       inbox_fresh_q <= 1'b0;
     end else begin
-      inbox_fresh_q <= pulse_valid_i;
-      if (pulse_valid_i) begin
+      inbox_fresh_q <= pulse_valid_i || late_valid_i;
+      if (pulse_valid_i || late_valid_i) begin
         inbox_valid_q <= 1'b1;
       end else if (event_take) begin
         inbox_valid_q <= 1'b0;
@@ -218,12 +223,20 @@ module btm_servo
       inbox_phase_q <= '0;
       inbox_predicted_q <= 1'b0;
       inbox_enter_q <= 1'b0;
+      inbox_late_q <= 1'b0;
+    end else if (late_valid_i) begin
+      inbox_period_q <= late_i.period;
+      inbox_phase_q <= late_i.phase;
+      inbox_predicted_q <= 1'b0;
+      inbox_enter_q <= 1'b0;
+      inbox_late_q <= 1'b1;
     end else if (pulse_valid_i) begin
       inbox_label_q <= pulse_i.label;
       inbox_period_q <= pulse_i.period;
       inbox_phase_q <= pulse_i.phase;
       inbox_predicted_q <= pulse_i.predicted;
       inbox_enter_q <= holdover_enter_i;
+      inbox_late_q <= 1'b0;
     end
   end
 
@@ -248,6 +261,7 @@ module btm_servo
       event_phase_q <= '0;
       event_predicted_q <= 1'b0;
       event_enter_q <= 1'b0;
+      event_late_q <= 1'b0;
       event_run_q <= 1'b0;
       event_generation_q <= 1'b0;
       event_period_ms_q <= '0;
@@ -259,6 +273,7 @@ module btm_servo
       event_phase_q <= inbox_phase_q;
       event_predicted_q <= inbox_predicted_q;
       event_enter_q <= inbox_enter_q;
+      event_late_q <= inbox_late_q;
       event_run_q <= inbox_run_q;
       event_generation_q <= inbox_generation_q;
       event_period_ms_q <= inbox_period_ms_q;
@@ -324,6 +339,11 @@ module btm_servo
         alu_y = ~zext(OperandW'(theta_pred_q));
         alu_carry = 1'b1;
       end
+      StepLateError: begin
+        alu_x = zext(OperandW'(stamp_q));
+        alu_y = ~zext(OperandW'(theta_q));
+        alu_carry = 1'b1;
+      end
       StepMagnitude: begin
         alu_y = sext64(error_q) ^ {OperandW{error_sign}};
         alu_carry = error_sign;
@@ -384,7 +404,7 @@ module btm_servo
         alu_carry = 1'b1;
       end
       StepSlewIn: begin
-        alu_x = sext48(slew_next_q);
+        alu_x = sext48(event_late_q ? slew_q : slew_next_q);
         alu_y = ~(sext64(error_q) << SlewScale);
         alu_carry = 1'b1;
       end
@@ -465,14 +485,19 @@ module btm_servo
       StepIdle: step_next = event_take ? StepStamp : StepIdle;
       StepStamp: step_next = StepSlot;
       StepSlot: begin
-        if (mode_q == ServoIdle) step_next = StepInit;
+        if (event_late_q) step_next = (mode_q == ServoHoldover) ? StepLateError : StepIdle;
+        else if (mode_q == ServoIdle) step_next = StepInit;
         else if (event_predicted_q) step_next = StepStandIn;
         else step_next = StepError;
       end
       StepInit: step_next = StepMean;
       StepStandIn: step_next = StepMean;
-      StepError: step_next = StepMagnitude;
-      StepMagnitude: step_next = (mode_q == ServoHoldover) ? StepReturn : StepPhaseProduct;
+      StepError, StepLateError: step_next = StepMagnitude;
+      StepMagnitude: begin
+        if (event_late_q) step_next = StepThreshold;
+        else if (mode_q == ServoHoldover) step_next = StepReturn;
+        else step_next = StepPhaseProduct;
+      end
       StepPhaseProduct: step_next = StepPhase;
       StepPhase: step_next = StepFreqProduct;
       StepFreqProduct: step_next = StepFreqBase;
@@ -486,10 +511,14 @@ module btm_servo
       StepBiasMagnitude: step_next = StepBiasCheck;
       StepBiasCheck: step_next = StepMean;
       StepReturn: step_next = StepThreshold;
-      StepThreshold: step_next = result_negative ? StepMean : StepSlewIn;
-      StepSlewIn: step_next = StepMean;
+      StepThreshold: begin
+        if (!result_negative) step_next = StepSlewIn;
+        else if (event_late_q) step_next = StepSlewMagnitude;
+        else step_next = StepMean;
+      end
+      StepSlewIn: step_next = event_late_q ? StepSlewMagnitude : StepMean;
       StepMean: step_next = StepSlewMagnitude;
-      StepSlewMagnitude: step_next = StepLock;
+      StepSlewMagnitude: step_next = event_late_q ? StepPredictProduct : StepLock;
       StepLock: step_next = StepFreqError;
       StepFreqError: step_next = StepPredictProduct;
       StepPredictProduct: step_next = StepPredict;
@@ -530,7 +559,7 @@ module btm_servo
       unique case (step_state_q)
         StepStamp: stamp_q <= {event_period_q, alu_result[FracW-1:0]};
         StepSlot: stamp_q <= alu_result[GridPosW-1:0];
-        StepError: error_q <= alu_result[GridPosW-1:0];
+        StepError, StepLateError: error_q <= alu_result[GridPosW-1:0];
         StepMagnitude, StepBiasMagnitude, StepSlewMagnitude: magnitude_q <= alu_result;
         StepPhaseProduct, StepFreqProduct, StepDriftProduct, StepPredictProduct, StepSlewProduct:
         product_q <= alu_result;
@@ -556,10 +585,7 @@ module btm_servo
       accepted_q <= 1'b0;
     end else if (step_done) begin
       unique case (step_state_q)
-        StepStamp: begin
-          step_q <= 1'b0;
-          accepted_q <= !event_predicted_q && (mode_q != ServoIdle);
-        end
+        StepStamp: accepted_q <= !event_predicted_q && (mode_q != ServoIdle);
         StepInit: begin
           theta_q  <= stamp_q;
           tick_q   <= NominalTickLength;
@@ -575,6 +601,13 @@ module btm_servo
           slew_q  <= slew_next_q;
           if (mode_q == ServoAcquire) settle_q <= '0;
           if (event_enter_q) mode_q <= ServoHoldover;
+        end
+        StepMagnitude: begin
+          if (event_late_q) begin
+            theta_q <= stamp_q;
+            bias_q  <= '0;
+            mode_q  <= ServoTrack;
+          end
         end
         StepPhase: theta_q <= alu_result[GridPosW-1:0];
         StepFreq: tick_q <= alu_result[TickLenW-1:0];
@@ -613,6 +646,7 @@ module btm_servo
           end
         end
         StepSlewIn: slew_q <= slew_limited;
+        StepLock: step_q <= 1'b0;
         default: mode_q <= mode_q;
       endcase
     end

@@ -56,6 +56,9 @@ module btm_timebase
   logic [31:0] event_period;
   logic [PhaseW-1:0] event_phase;
   logic event_predicted;
+  logic event_late;
+  logic late_valid_q;
+  pulse_t late_pulse_q;
   logic event_glitch;
   logic event_missed;
   logic event_holdover_enter;
@@ -128,6 +131,7 @@ module btm_timebase
       .event_period_o   (event_period),
       .event_phase_o    (event_phase),
       .event_predicted_o(event_predicted),
+      .late_valid_o     (event_late),
       .glitch_o         (event_glitch),
       .missed_o         (event_missed),
       .holdover_enter_o (event_holdover_enter),
@@ -173,6 +177,25 @@ module btm_timebase
     end
   end
 
+  // late return, registered like the pulse and seen only by the servo
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_valid_q <= 1'b0;
+    end else begin
+      late_valid_q <= event_late;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_pulse_q <= '0;
+    end else if (event_late) begin
+      late_pulse_q.timestamp <= event_stamp;
+      late_pulse_q.period <= event_period;
+      late_pulse_q.phase <= event_phase;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       pulse_o <= '0;
@@ -194,6 +217,8 @@ module btm_timebase
       .pulse_valid_i   (pulse_valid_o),
       .pulse_i         (pulse_o),
       .holdover_enter_i(holdover_enter_o),
+      .late_valid_i    (late_valid_q),
+      .late_i          (late_pulse_q),
       .cfg_i           (cfg_i),
       .epoch_i         (epoch_i),
       .servo_cfg_i     (servo_cfg_i),

@@ -6,6 +6,7 @@ module btm_servo_chk
     input logic          pulse_valid_i,
     input logic          holdover_enter_i,
     input pulse_t        pulse_i,
+    input logic          late_valid_i,
     input logic          ctx_valid_o,
     input interval_ctx_t ctx_o,
     input servo_status_t status_o,
@@ -22,6 +23,7 @@ module btm_servo_chk
   logic [CountW-1:0] owed_q;
   logic [LatencyW-1:0] age_q;
   logic locked_q;
+  logic late_seen_q;
   servo_mode_e mode_q;
 
   // events owed a context, and the age of the oldest
@@ -43,6 +45,17 @@ module btm_servo_chk
     end
   end
 
+  // a late return changes the mode without a context
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_seen_q <= 1'b0;
+    end else if (late_valid_i) begin
+      late_seen_q <= 1'b1;
+    end else if (ctx_valid_o) begin
+      late_seen_q <= 1'b0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       locked_q <= 1'b0;
@@ -55,7 +68,11 @@ module btm_servo_chk
 
   // strobes
   pulse_not_adjacent :
-  assert property (@(posedge clk) disable iff (!rst_ni) pulse_valid_i |=> !pulse_valid_i);
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    (pulse_valid_i || late_valid_i) |=> !(pulse_valid_i || late_valid_i));
+
+  late_alone :
+  assert property (@(posedge clk) disable iff (!rst_ni) !(pulse_valid_i && late_valid_i));
 
   enter_with_stand_in :
   assert property (@(posedge clk) disable iff (!rst_ni)
@@ -75,7 +92,8 @@ module btm_servo_chk
   assert property (@(posedge clk) disable iff (!rst_ni) ctx_valid_o |-> (owed_q != '0));
 
   inbox_never_overruns :
-  assert property (@(posedge clk) disable iff (!rst_ni) (pulse_valid_i && inbox_valid_i) |-> take_i);
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    ((pulse_valid_i || late_valid_i) && inbox_valid_i) |-> take_i);
 
   push_in_time :
   assert property (@(posedge clk) disable iff (!rst_ni) age_q < PushBound);
@@ -94,7 +112,8 @@ module btm_servo_chk
 
   step_only_on_return :
   assert property (@(posedge clk) disable iff (!rst_ni)
-    (ctx_valid_o && ctx_o.step) |-> ((mode_q == ServoHoldover) && (status_o.mode == ServoTrack)));
+    (ctx_valid_o && ctx_o.step) |->
+      ((mode_q == ServoHoldover) && (late_seen_q || (status_o.mode == ServoTrack))));
 
   never_back_to_idle :
   assert property (@(posedge clk) disable iff (!rst_ni) ctx_valid_o |-> (status_o.mode != ServoIdle));
@@ -106,7 +125,7 @@ module btm_servo_chk
 
   leaves_holdover_to_track :
   assert property (@(posedge clk) disable iff (!rst_ni)
-    (ctx_valid_o && (mode_q == ServoHoldover)) |->
+    (ctx_valid_o && (mode_q == ServoHoldover) && !late_seen_q) |->
       (status_o.mode inside {ServoHoldover, ServoTrack}));
 
   slewing_is_unlocked :
@@ -120,6 +139,7 @@ bind btm_servo btm_servo_chk u_servo_chk (
     .pulse_valid_i   (pulse_valid_i),
     .holdover_enter_i(holdover_enter_i),
     .pulse_i         (pulse_i),
+    .late_valid_i    (late_valid_i),
     .ctx_valid_o     (ctx_valid_o),
     .ctx_o           (ctx_o),
     .status_o        (status_o),

@@ -13,6 +13,8 @@ module btm_timebase_chk
     input logic                holdover_o,
     input logic                tracking_o,
     input logic                holdover_enter_o,
+    input logic                late_valid_i,
+    input pulse_t              late_i,
     input logic   [      31:0] period_i,
     input logic   [      31:0] window_low_i,
     input logic   [      31:0] window_high_i
@@ -24,8 +26,10 @@ module btm_timebase_chk
   // history
   logic [2:0] settled_q;
   logic last_valid_q;
+  logic last_predicted_q;
   logic [CycleW-1:0] last_stamp_q;
   logic [CycleW-1:0] spacing;
+  logic [CycleW-1:0] late_spacing;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -38,14 +42,20 @@ module btm_timebase_chk
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       last_valid_q <= 1'b0;
+      last_predicted_q <= 1'b0;
       last_stamp_q <= '0;
+    end else if (late_valid_i) begin
+      last_predicted_q <= 1'b0;
+      last_stamp_q <= late_i.timestamp;
     end else if (pulse_valid_o) begin
       last_valid_q <= 1'b1;
+      last_predicted_q <= pulse_o.predicted;
       last_stamp_q <= pulse_o.timestamp;
     end
   end
 
   assign spacing = pulse_o.timestamp - last_stamp_q;
+  assign late_spacing = late_i.timestamp - last_stamp_q;
 
   // counters
   counter_steps_by_one :
@@ -112,7 +122,16 @@ module btm_timebase_chk
   holdover_leaves_on_pulse :
   assert property (@(posedge clk) disable iff (!rst_ni) ((settled_q != '0) && $past(
       holdover_o
-  ) && !holdover_o) |-> (pulse_valid_o && !pulse_o.predicted && tracking_o));
+  ) && !holdover_o) |-> (((pulse_valid_o && !pulse_o.predicted) || late_valid_i) && tracking_o));
+
+  // a late return leaves holdover less than half a period after a stand-in
+  late_after_stand_in :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    late_valid_i |-> (last_valid_q && last_predicted_q && $past(
+      holdover_o
+  ) && tracking_o && !pulse_valid_o && (late_spacing < CycleW'($past(
+      period_i, 2
+  ) >> 1))));
 
   // one pulse per interval
   accepted_pulse_latency :
@@ -156,6 +175,8 @@ bind btm_timebase btm_timebase_chk u_timebase_chk (
     .holdover_o      (holdover_o),
     .tracking_o      (tracking_o),
     .holdover_enter_o(holdover_enter_o),
+    .late_valid_i    (late_valid_q),
+    .late_i          (late_pulse_q),
     .period_i        (u_tracker.period_q),
     .window_low_i    (u_tracker.window_low_q),
     .window_high_i   (u_tracker.window_high_q)

@@ -84,6 +84,7 @@ package btm_servo_ref_pkg;
     servo_status_t status;
     bit lock_lost;
     bit step;
+    bit step_pending;
     wide_t last_error;
 
     function new();
@@ -104,7 +105,34 @@ package btm_servo_ref_pkg;
       status = '0;
       lock_lost = 0;
       step = 0;
+      step_pending = 0;
       last_error = 0;
+    endfunction
+
+    function automatic wide_t position(pulse_t pulse);
+      return wrap_unsigned(
+          wide_t'(pulse.period) * Two32 + wide_t'(pulse.phase) * wide_t'(PhaseToFrac) -
+                           wide_t'(HalfCycleFrac),
+          Two64
+      );
+    endfunction
+
+    // late return: no context, the step flag waits for the next one
+    function void late_return(pulse_t pulse, servo_cfg_t sc);
+      wide_t t, e;
+      if (mode != ServoHoldover) return;
+      t = position(pulse);
+      e = wrap_signed(t - theta, Two64);
+      last_error = e;
+      theta = t;
+      bias = 0;
+      mode = ServoTrack;
+      if (absolute(e) <= wide_t'(sc.step_threshold) * Two16) begin
+        slew = limit(slew - e * 256, -Two47, Two47 - 1);
+      end else begin
+        slew = 0;
+        step_pending = 1;
+      end
     endfunction
 
     function interval_ctx_t process(pulse_t pulse, bit enter, cfg_t cfg, bit epoch, servo_cfg_t sc);
@@ -116,12 +144,9 @@ package btm_servo_ref_pkg;
       bit locked_before;
       bit accepted;
 
-      t = wrap_unsigned(
-          wide_t'(pulse.period) * Two32 + wide_t'(pulse.phase) * wide_t'(PhaseToFrac) -
-                        wide_t'(HalfCycleFrac),
-          Two64
-      );
-      step = 0;
+      t = position(pulse);
+      step = step_pending;
+      step_pending = 0;
       accepted = 0;
 
       if (mode == ServoIdle) begin

@@ -17,6 +17,8 @@ module tb_btm_servo;
   logic pulse_valid = 1'b0;
   pulse_t pulse = '0;
   logic holdover_enter = 1'b0;
+  logic late_valid = 1'b0;
+  pulse_t late = '0;
   cfg_t cfg;
   logic epoch = 1'b0;
   servo_cfg_t servo_cfg;
@@ -34,6 +36,8 @@ module tb_btm_servo;
       .pulse_valid_i   (pulse_valid),
       .pulse_i         (pulse),
       .holdover_enter_i(holdover_enter),
+      .late_valid_i    (late_valid),
+      .late_i          (late),
       .cfg_i           (cfg),
       .epoch_i         (epoch),
       .servo_cfg_i     (servo_cfg),
@@ -102,6 +106,8 @@ module tb_btm_servo;
   int strobe_lock_lost = 0;
   int strobe_step = 0;
   int first_lock = -1;
+  int late_returns = 0;
+  int returns = 0;
   int max_latency = 0;
   bit measuring = 0;
   real error_sum;
@@ -243,6 +249,25 @@ module tb_btm_servo;
       fail($sformatf("status %h, expected %h", status, model.status));
   endtask
 
+  // late return, which pushes no context
+  task automatic send_late(longint unsigned stamp, int gap = EventGap);
+    pulse_t p;
+    p = '0;
+    p.timestamp = stamp;
+    p.period = 32'(stamp / 400);
+    p.phase = PhaseW'(stamp % 400);
+    @(posedge clk);
+    late <= p;
+    late_valid <= 1'b1;
+    @(posedge clk);
+    late_valid <= 1'b0;
+    model.late_return(p, servo_cfg);
+    late_returns++;
+    idle(gap - 1);
+    if (gap >= EventGap && status !== model.status)
+      fail($sformatf("status %h after a late return, expected %h", status, model.status));
+  endtask
+
   task automatic reset_dut();
     rst_ni = 1'b0;
     idle(4);
@@ -300,13 +325,17 @@ module tb_btm_servo;
         end
       end
       default: begin
+        // the stand-in is decided at slot due, or waits one slot for an edge there
         due = anchor + CyclesPerSecond + WindowCycles + 1;
         if (present && candidate_valid && in_window(candidate, c)) begin
-          if (c >= due) begin
+          if (c > due + 1) begin
             anchor += CyclesPerSecond;
-            send(anchor, 1, 32'(n), 0, (c - due < EventGap) ? int'(c - due) + 3 : EventGap);
+            send(anchor, 1, 32'(n), 0, (c - due < EventGap) ? int'(c - due) : EventGap, apply);
+            send_late(c);
+          end else begin
+            send(c, 0, 32'(n), 0, EventGap, apply);
+            returns++;
           end
-          send(c, 0, 32'(n), 0, EventGap, apply);
           anchor = c;
           misses = 0;
           front = FrontTrack;
@@ -345,6 +374,8 @@ module tb_btm_servo;
     steady_peak = 0.0;
     steady_count = 0;
     first_lock = -1;
+    late_returns = 0;
+    returns = 0;
     steps = 0;
     lock_losses = 0;
     strobe_step = 0;
@@ -407,12 +438,16 @@ module tb_btm_servo;
     else $display("R3: lock held through the onset, error inside the budget when no MISS above");
   endtask
 
-  // holdover return with the oscillator moved by jump seconds during the holdover
-  task automatic run_return(real offset_s, bit expect_step);
+  // holdover return with the oscillator moved by jump seconds during the holdover, at 0 ppm the
+  // confirming pulse comes before the stand-in of its second, at +50 ppm after it (late return)
+  task automatic run_return(real offset_s, bit expect_step, real offset_ppm = 0.0,
+                            real drift_ppm_s = 0.01);
     int slew_contexts;
     longint slew_prev;
     bit was_slewing;
-    scenario_reset(0.0, 0.01, 15.0, 51);
+    bit expect_late;
+    scenario_reset(offset_ppm, drift_ppm_s, 15.0, 51);
+    expect_late = offset_ppm > 10.0;
     reset_dut();
     for (longint n = 0; n < 600; n++) second(n, 1);
     jump_at = 605.5;
@@ -424,6 +459,8 @@ module tb_btm_servo;
     end
     if (expect_step != bit'(steps))
       fail($sformatf("return %.2f us: %0d steps", offset_s * 1e6, steps));
+    if (late_returns != int'(expect_late) || returns != int'(!expect_late))
+      fail($sformatf("%0d late returns and %0d returns", late_returns, returns));
     if (expect_step && strobe_step == 0) fail("no step strobe");
     // slew progress at the programmed rate, lock only below the slew limit
     slew_contexts = 0;
@@ -443,8 +480,10 @@ module tb_btm_servo;
       if (s != 0) slew_contexts++;
       slew_prev = s;
     end
-    $display("RESULT return %.3f us: step %0d, slewing intervals %0d, locked at end %0d, mode %0d",
-             offset_s * 1e6, steps, slew_contexts, last_ctx.locked, status.mode);
+    $display(
+        "RESULT return %.3f us at %0d ppm: late %0d, step %0d, slewing intervals %0d, locked at end %0d, mode %0d",
+        offset_s * 1e6, int'(offset_ppm), late_returns, steps, slew_contexts, last_ctx.locked,
+        status.mode);
     if (!last_ctx.locked) fail("not locked after the return");
     if (expect_step && slew_contexts != 0) fail("slew after a step");
     if (!expect_step && slew_contexts < 90) fail("slew too short for the programmed rate");
@@ -507,13 +546,18 @@ module tb_btm_servo;
         run_return(9.9e-6, 0);
         run_return(10.1e-6, 1);
       end
+      "late_return": begin
+        run_return(9.9e-6, 0, 50.0, -0.01);
+        run_return(10.1e-6, 1, 50.0, -0.01);
+      end
       "drift_stop": run_drift_stop();
       "onset": run_onset();
       default: $fatal(1, "unknown test %s", name);
     endcase
     idle(10);
     if (expected.size() != 0) fail("contexts missing");
-    if (strobe_lock_lost == 0 && name == "return") fail("no lock lost strobe");
+    if (strobe_lock_lost == 0 && (name == "return" || name == "late_return"))
+      fail("no lock lost strobe");
     if (strobe_step != steps) fail("step strobes and step flags differ");
     $display("%s: %0d contexts, longest push %0d cycles, %0d errors", name, contexts, max_latency,
              errors);

@@ -17,6 +17,7 @@ module tb_btm_timebase #(
     int unsigned phase;
     bit predicted;
     int unsigned label;
+    bit late;
     bit glitch;
     bit missed;
     bit enter;
@@ -39,6 +40,7 @@ module tb_btm_timebase #(
     longint unsigned anchor;
     int unsigned anchor_period;
     int unsigned anchor_phase;
+    bit anchor_predicted;
     longint unsigned close_end;
     longint unsigned candidate;
     bit candidate_valid;
@@ -47,6 +49,7 @@ module tb_btm_timebase #(
     function void reset();
       state = ModelAcquire;
       anchor = 0;
+      anchor_predicted = 0;
       close_end = 0;
       candidate = 0;
       candidate_valid = 0;
@@ -79,7 +82,9 @@ module tb_btm_timebase #(
         default: accept = 0;
       endcase
       if (accept) begin
-        result.valid = 1;
+        // a confirmation less than P / 2 after a stand-in is a late return, seen only by the servo
+        if (state == ModelHoldover && anchor_predicted && elapsed < period / 2) result.late = 1;
+        else result.valid = 1;
         result.stamp = stamp;
         result.period = 32'((stamp - CycleStart) / 400);
         result.phase = int'((stamp - CycleStart) % 400);
@@ -87,6 +92,7 @@ module tb_btm_timebase #(
         anchor_phase = result.phase;
         close_end = (state == ModelTrack) ? anchor + high() : stamp;
         anchor = stamp;
+        anchor_predicted = 0;
         misses = 0;
         state = ModelTrack;
         candidate_valid = 0;
@@ -100,6 +106,7 @@ module tb_btm_timebase #(
         end
         if (late && !rise_next) begin
           anchor = anchor + period;
+          anchor_predicted = 1;
           close_end = anchor;
           result.valid = 1;
           result.predicted = 1;
@@ -208,6 +215,8 @@ module tb_btm_timebase #(
   longint glitch_edges[$];
   longint missed_edges[$];
   longint enter_edges[$];
+  longint late_edges[$];
+  longint unsigned late_stamps[$];
   longint unsigned driven_stamps[$];
 
   function automatic longint now_ps();
@@ -349,6 +358,24 @@ module tb_btm_timebase #(
                e.tracking,
                e.holdover
                ));
+        if (dut.late_valid_q !== e.late)
+          fail($sformatf("late return %b, expected %b", dut.late_valid_q, e.late));
+        if (dut.late_valid_q === 1'b1 && e.late &&
+            (dut.late_pulse_q.timestamp !== e.stamp || dut.late_pulse_q.period !== e.period ||
+             dut.late_pulse_q.phase !== PhaseW'(e.phase)))
+          fail($sformatf(
+               "late return stamp %h period %0d phase %0d, expected %h %0d %0d",
+               dut.late_pulse_q.timestamp,
+               dut.late_pulse_q.period,
+               dut.late_pulse_q.phase,
+               e.stamp,
+               e.period,
+               e.phase
+               ));
+        if (dut.late_valid_q === 1'b1) begin
+          late_edges.push_back(n);
+          late_stamps.push_back(dut.late_pulse_q.timestamp);
+        end
         if (pulse_valid === 1'b1 && e.valid &&
             (pulse.timestamp !== e.stamp || pulse.predicted !== e.predicted || pulse.label !== e.label ||
              pulse.period !== e.period || pulse.phase !== PhaseW'(e.phase)))
@@ -436,6 +463,8 @@ module tb_btm_timebase #(
     glitch_edges.delete();
     missed_edges.delete();
     enter_edges.delete();
+    late_edges.delete();
+    late_stamps.delete();
     driven_stamps.delete();
   endtask
 
@@ -478,6 +507,18 @@ module tb_btm_timebase #(
       fail($sformatf("pulse at edge %0d not rejected as a glitch", k));
   endtask
 
+  task automatic expect_late(longint k);
+    bit found = 0;
+    foreach (late_stamps[i])
+      if (late_stamps[i] == CycleStart + longint'(k)) begin
+        found = 1;
+        if (late_edges[i] != k + PulseLatencyTb)
+          fail($sformatf("late return at edge %0d reported at edge %0d", k, late_edges[i]));
+      end
+    if (!found || find_stamp(CycleStart + longint'(k)) >= 0)
+      fail($sformatf("pulse at edge %0d not taken as a late return", k));
+  endtask
+
   task automatic expect_stand_in(longint stamp_edge, longint emit_edge);
     int i = find_stamp(CycleStart + longint'(stamp_edge));
     if (i < 0 || !ev_predicted[i] || ev_edge[i] != emit_edge)
@@ -508,6 +549,7 @@ module tb_btm_timebase #(
       "glitch": case_glitch();
       "missing": case_missing();
       "holdover": case_holdover();
+      "return": case_return();
       "labels": case_labels();
       "wrap": case_wrap();
       "reset": case_reset();

@@ -210,6 +210,7 @@ task automatic case_holdover();
   longint e0;
   longint e1;
   longint e2;
+  longint e3;
   longint stand_in;
   int i;
   budget = 8_000_000;
@@ -224,7 +225,8 @@ task automatic case_holdover();
   pulse_at(t0 + 2 * P);
   pulse_at(t0 + 4 * P + P / 2, 4);
 
-  // return far outside the old window, confirmed by spacing
+  // return far outside the old window, confirmed by spacing 0.37 P after the stand-in of its second,
+  // so it is a late return
   c1 = t0 + 6 * P + (P * 37) / 100;
   c2 = c1 + P + 300;
   c3 = c2 + P - 200;
@@ -234,10 +236,8 @@ task automatic case_holdover();
   wait_edge(c3 + 10);
   if (enter_edges.size() != 1 || enter_edges[0] != t0 + 4 * P + DefaultWindow + 1 + PulseLatencyTb)
     fail("holdover entry not at the second missed pulse");
-  i = find_stamp(CycleStart + longint'(c2));
-  if (i < 0 || ev_predicted[i]) fail("confirming pulse not emitted");
   if (find_stamp(CycleStart + longint'(c1)) >= 0) fail("candidate emitted before confirmation");
-  expect_accepted(c2);
+  expect_late(c2);
   expect_accepted(c3);
   if (count_predicted(1) != 5) fail($sformatf("%0d stand-ins before return", count_predicted(1)));
 
@@ -259,18 +259,72 @@ task automatic case_holdover();
   if (find_stamp(CycleStart + longint'(stand_in)) >= 0)
     fail("stand-in emitted beside its confirmation");
 
-  // a glitch just before the true pulse in holdover delays the return by one pulse
+  // a glitch just before the true pulse in holdover delays the return by one pulse, which comes
+  // after the stand-in of its second, and the next pulse is judged from the late return
   miss_limit = 1;
   e0 = d3 + 2 * P + 5000;
   e1 = e0 + 40_960;
   e2 = e1 + P + 50;
+  e3 = e2 + P - 30;
   pulse_at(e0, 3);
   pulse_at(e1, 100);
   pulse_at(e2, 100);
-  finish_run(e2 + 10);
-  expect_accepted(e2);
+  pulse_at(e3, 100);
+  finish_run(e3 + 10);
+  expect_late(e2);
+  expect_accepted(e3);
   if (find_stamp(CycleStart + longint'(e1)) >= 0) fail("unconfirmed pulse emitted");
-  expect_counts(8, 10, 0, 3);
+  if (late_edges.size() != 2) fail($sformatf("%0d late returns, expected 2", late_edges.size()));
+  expect_counts(7, 10, 0, 3);
+endtask
+
+// returns at +50 ppm with a narrow window, about 9.5 M cycles
+task automatic case_return();
+  localparam longint Narrow = 128;
+  longint k[22];
+  int first_stand_ins;
+  int i;
+  int j;
+  budget = 10_000_000;
+  window = 32'(Narrow);
+  apply_reset(3);
+  clear_events();
+
+  // pulses 20.48 cycles a period late, as from a local oscillator 50 ppm fast
+  for (int n = 0; n < 22; n++) k[n] = 1000 + longint'(n) * P + (longint'(n) * 2048 + 50) / 100;
+
+  // three misses enter holdover, and the confirmation 102 cycles behind the stand-ins still
+  // comes before the stand-in of its second is due, so it is accepted
+  for (int n = 0; n <= 9; n++) if (n < 4 || n > 6) pulse_at(k[n], 50);
+  finish_run(k[9] + 10);
+  if (enter_edges.size() != 1) fail("no holdover before the short return");
+  if (find_stamp(CycleStart + longint'(k[7])) >= 0) fail("candidate emitted");
+  expect_accepted(k[8]);
+  expect_accepted(k[9]);
+  if (late_edges.size() != 0) fail("late return before the stand-in of its second");
+  first_stand_ins = count_predicted(1);
+  if (first_stand_ins != 4) fail($sformatf("%0d stand-ins in the short holdover", first_stand_ins));
+
+  // after eight misses the pulses lie 184 and 205 cycles behind the stand-ins, beyond the window,
+  // so the confirmation comes after the stand-in of its second and is a late return
+  for (int n = 18; n < 22; n++) pulse_at(k[n], 50);
+  finish_run(k[21] + 10);
+  if (enter_edges.size() != 2) fail("no holdover before the long return");
+  if (find_stamp(CycleStart + longint'(k[18])) >= 0) fail("candidate emitted");
+  expect_late(k[19]);
+  expect_accepted(k[20]);
+  expect_accepted(k[21]);
+  if (count_predicted(1) - first_stand_ins != 10)
+    fail($sformatf("%0d stand-ins in the long holdover", count_predicted(1) - first_stand_ins));
+
+  // the late return takes no label, so the next pulse follows the stand-in of the same second
+  i = find_stamp(CycleStart + longint'(k[9]) + 10 * P);
+  j = find_stamp(CycleStart + longint'(k[20]));
+  if (i < 0 || !ev_predicted[i]) fail("no stand-in for the second of the late return");
+  else if (j < 0 || ev_label[j] != ev_label[i] + 1)
+    fail("label after the late return does not follow the stand-in");
+  expect_counts(8, 14, 0, 2);
+  window = DefaultWindow;
 endtask
 
 // about 3.3 M cycles

@@ -60,3 +60,10 @@ timebase_wrap_BUILD := timebase_wrap
 timebase_wrap_PARAMS := -GWrapLead=3000
 timebase_wrap_ARGS := +test=wrap +seed=8
 timebase_wrap_CYCLES := 2000000
+
+TESTS += timebase_return
+timebase_return_TOP := tb_btm_timebase
+timebase_return_SRC := $(TIMEBASE_SRC)
+timebase_return_BUILD := timebase
+timebase_return_ARGS := +test=return +seed=9
+timebase_return_CYCLES := 10000000
