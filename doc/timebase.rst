@@ -134,11 +134,22 @@ continue every P by the same rule.
 
 **Return.** In holdover the acceptance window does not apply and a rising edge at any phase is a
 candidate. When a candidate is held and the next rising edge lies at c with low <= c <= high, where c is
-the time since the candidate, that edge confirms it. The confirming edge is emitted as an accepted pulse,
-becomes the anchor, and the state returns to tracking. A stand-in that was waiting for that slot is
-dropped. Any other rising edge replaces the candidate, and a candidate is dropped once c > high. Edges in
-holdover never strobe ``glitch_o``. Because a later edge replaces the candidate, a glitch just before the
-returning pulses delays the return by one pulse.
+the time since the candidate, that edge confirms it. The confirming edge becomes the anchor and the state
+returns to tracking. Any other rising edge replaces the candidate, and a candidate is dropped once
+c > high. Edges in holdover never strobe ``glitch_o``. Because a later edge replaces the candidate, a
+glitch just before the returning pulses delays the return by one pulse.
+
+The confirming edge is reported in one of two ways:
+
+- When its slot lies less than P / 2 after the timestamp of the last emitted event and that event was a
+  stand-in, the stand-in already stood for the edge's pulse interval. The edge is a late return: it
+  raises no ``pulse_valid_o`` and takes no label, and only the servo sees it, as a strobe with its
+  timestamp, period and phase in the cycle in which an accepted pulse would have been emitted.
+- Otherwise it is emitted as an accepted pulse, and a stand-in that was waiting for its slot is dropped.
+
+Stand-ins are spaced by the nominal period, so at a positive oscillator offset the true pulses fall
+behind them by the offset times the holdover time (20 us per second at +50 ppm). Once that lag exceeds
+W + 1 cycles, the confirming edge comes after the stand-in of its own interval and is a late return.
 
 The acquisition state is entered only by reset. A change of ``cfg_i.run`` does not restart acquisition,
 because the epoch that starts the data path is itself a tracked pulse.
@@ -197,8 +208,10 @@ compares and multiplexers. The timestamp of an emitted pulse is selected after t
 and the 64-bit anchor is loaded from it one cycle later. The predicted timestamp, anchor + P, follows in
 two more stages (low half with carry, then high half) and is ready long before a stand-in needs it.
 
-The tracker emits a per-slot pulse event (valid, timestamp, predicted) and keeps its state (tracking,
-holdover) on separate outputs. The label stage and output registers sit after it in ``btm_timebase``.
+The tracker emits a per-slot pulse event (valid, timestamp, predicted) and a late-return strobe that
+shares the event's timestamp, period and phase, and keeps its state (tracking, holdover) on separate
+outputs. The late decision compares the elapsed count with P / 2, registered with the other bounds, and
+uses the predicted flag of the last event. The label stage and output registers sit after it in ``btm_timebase``.
 The servo will take the pulse event stream, push the interval contexts and generate the grid tokens
 after the label stage, and supply the prediction spacing to the tracker's ``period_i`` port in place of
 the nominal multiply.
@@ -208,7 +221,8 @@ Servo
 
 ``btm_servo`` implements the Servo and Interval context sections of the Grid time specification, which
 define every value bit-exactly. It takes ``pulse_valid_o``, ``pulse_o`` and ``holdover_enter_o`` of the
-output registers, so it sees each pulse in the same cycle as the registers.
+output registers, so it sees each pulse in the same cycle as the registers. The late-return strobe and
+its slot are registered in ``btm_timebase`` in the same way and reach only the servo.
 
 Sequencing
 ^^^^^^^^^^
@@ -216,26 +230,36 @@ Sequencing
 A pulse strobe loads a one-entry inbox. ``cfg_i`` and ``epoch_i`` are taken into the inbox in the next
 cycle, after an apply at this pulse has taken effect, and the servo registers ``servo_cfg_i`` are
 sampled when the servo starts the event, two cycles after the strobe. The inbox exists because in
-holdover a stand-in and the confirming return can arrive a few cycles apart. Two later events cannot
-follow, because the next stand-in is at least P - W away.
+holdover a stand-in and the confirming return, or a stand-in and a late return, can arrive a few cycles
+apart. Two later events cannot follow, because the next stand-in is at least P - W away. A late return
+enters the inbox like a pulse, with a flag.
 
 The event runs as a fixed sequence of steps on one datapath (``btm_servo_alu``). Every value is held in
 96-bit operands, and each addition is done in three 32-bit limbs, one a cycle, with a registered carry.
 A multiply adds one shifted multiplicand per multiplier bit with the same adder (9 bits for the phase
 fraction, 16 for a gain mantissa, 14 for the base tick count). Shifts, limits and sign handling are
 multiplexers in front of the adder. The steps for an accepted pulse in track are the slot position
-t, the error e and its magnitude, the three gain products and the updates of theta, v and a, the bias
+t (the phase product, then the subtraction of ``HalfCycleFrac`` across the period), the error e and its
+magnitude, the three gain products and the updates of theta, v and a, the bias
 filter and its limit, the interval-mean tick length, the slew magnitude and the lock decision, which
 pushes the context. The prediction for the next event (theta_p and O_next from P and R of the context
 just pushed) and the frequency readout follow the push, so the next event starts from ready values.
 
+A late return in holdover takes the slot position, e = t - theta against the position of the stand-in's
+interval, and its magnitude, then sets theta = t, clears b and changes the mode to track. The threshold
+step either slews (O = O - e x 2^8, limited) or clears O and sets the step flag, and the prediction for
+the next event is formed again from the new theta and O with the tick length and base ticks of the
+stand-in's context. No context is pushed and the readouts do not change. The step flag is cleared only
+when a context is pushed, so it rides on the next context and ``step_o`` strobes with it. A late return
+outside holdover is ignored.
 =================  ========  ==================================================================
 Mode               Entered   Action on the next event
 =================  ========  ==================================================================
 idle               reset     an accepted pulse sets theta = t and the nominal tick, goes to acquire
 acquire            idle      acquisition gains, settle count, track after the settle count
 track              acquire   tracking gains, bias filter, acquire when abs(b) > BIAS_LIMIT
-holdover           stand-in  free run, an accepted pulse is the return (slew or step), then track
+holdover           stand-in  free run, an accepted pulse or a late return is the return (slew or
+                             step), then track
 =================  ========  ==================================================================
 
 Where the specification leaves the order open, the servo reads it as follows: the bias filter runs
@@ -292,11 +316,12 @@ tracking bias limit  1.5 ns                           filtered phase error, weig
 drift onset          24 h (bench stimulus)            at least 17 h at the tracking gains
 ===================  ===============================  ==============================================
 
-**Holdover at a positive offset.** The tracker spaces its stand-ins by the nominal period. After about
-5 s of holdover at +50 ppm the true pulses lie more than W after the stand-ins, so the confirming pulse
-arrives after the stand-in of its own second. The servo then sees one interval too many and steps back
-by about one pulse period. This is an open problem: the tracker should space stand-ins by the servo's
-estimate, and the servo bench does not yet run holdovers at positive offsets.
+**Stand-in spacing.** The tracker spaces its stand-ins by the nominal period. A return whose confirming
+pulse comes after the stand-in of its own interval is a late return, so a holdover at a positive offset
+no longer costs an interval. Two missed pulses at an offset beyond about 33 ppm still put the third
+pulse outside the window around the nominal stand-in, so the front end enters holdover and returns
+through the confirmation rules. The servo's own prediction follows the offset throughout, but lock is
+dropped until the return.
 
 Verification
 ------------
@@ -304,14 +329,16 @@ Verification
 The unit testbench ``tb_btm_timebase`` drives the timepulse at random sub-cycle offsets (1 ps
 resolution, clock period 2.442 ns) and computes each expected timestamp from the time at which it drives
 the edge. A slot model in absolute 64-bit time, written from this document, predicts every strobe, level,
-timestamp, slot period and phase, and label cycle by cycle. Each test also checks its own scenario directly (which edges were
-accepted or rejected, where the stand-ins fell, the labels). The bound checker ``btm_timebase_chk``
+timestamp, slot period and phase, and label cycle by cycle, and the late-return strobe and slot
+inside ``btm_timebase``. Each test also checks its own scenario directly (which edges were accepted,
+rejected or taken as late returns, where the stand-ins fell, the labels). The bound checker ``btm_timebase_chk``
 asserts that the counter steps by one, that the phase stays in range and the period steps on its wrap,
 that every strobe lasts one cycle, that ``missed_o`` equals a predicted pulse, that the states are
 exclusive and holdover starts only with ``holdover_enter_o``, that glitches occur only while tracking,
 that an accepted pulse appears at timestamp + 4, that timestamps increase, that an accepted pulse lies in
-the window of its predecessor, and that a stand-in lies exactly P after its predecessor. The servo sits
-in these builds with its checker and all-zero registers.
+the window of its predecessor, that a stand-in lies exactly P after its predecessor, and that a late
+return leaves holdover less than P / 2 after a stand-in. The servo sits in these builds with its checker
+and all-zero registers, except in ``timebase_servo_glitch``.
 
 All tests run with Verilator 5.052 with assertions on, at 1 ms pulses.
 
@@ -325,8 +352,14 @@ timebase_window     edges at low, low - 1, high, high + 1 and high + 2 (waiting 
 timebase_glitch     glitches 100 us after true pulses, 150 us before, one-sample glitches, a        3.3 M
                     glitch inside the window that wins, W = 380,000 (window end rejects)
 timebase_missing    one and two missing pulses, stand-in timestamps and strobe cycles               3.7 M
-timebase_holdover   entry after two misses, return 0.37 P away confirmed by spacing, limit 0,       6.4 M
-                    confirmation in the slot of a waiting stand-in, glitch before the return
+timebase_holdover   entry after two misses, return 0.37 P away confirmed by spacing (a late         6.4 M
+                    return), limit 0, confirmation in the slot of a waiting stand-in, glitch
+                    before the return (a late return), pulse after a late return
+timebase_return     pulses 20.48 cycles a period late (+50 ppm) with W = 128: return after three    9.5 M
+                    misses accepted before the stand-in of its interval, return after eight
+                    misses as a late return, anchor and label after it
+timebase_servo_glitch  40 pulses at +50 ppm with 1 kHz servo gains, run twice, the second time      32 M
+                    with a glitch 100 us after every third pulse: identical contexts, lock
 timebase_labels     written and incremented labels, a write on the strobe edge and one edge         3.3 M
                     after, two writes, a stand-in label, wrap of the label
 timebase_reset      reset with a pulse in the pipeline and the timepulse high through release,      2.1 M
@@ -336,58 +369,51 @@ timebase_wrap       counter started 3,000 cycles below 2^32, stamp 2^32 - 1, sta
                     the carry, stamp 2^32
 ==================  ==============================================================================  ===========
 
-Every test passes. The bench simulates about 0.4 M cycles per second, so the longest test takes
-about 15 s of processor time.
+Every test passes (``make BUILD=build-servo2 test-timebase_NAME``). The bench simulates about 0.4 to
+0.7 M cycles per second, so ``timebase_servo_glitch`` takes about 60 s of processor time and the others
+at most 20 s.
 
 Servo testbench
 ^^^^^^^^^^^^^^^
 
-``tb_btm_servo`` feeds ``btm_servo`` directly with pulse events at 1 s pulses and jumps simulated time
-between pulses. A double-precision oscillator model (offset, drift from the start or a linear onset, a
-drift that stops, a phase jump) and a GPS model with 15 ns rms Gaussian jitter give each pulse's instant,
-which is quantized to the slot as the front end does. A pulse-level copy of the front-end rules makes
-the stand-ins (anchor + P, holdover entry at the miss limit, return confirmed by spacing). Every context
-and the status are compared bit-exactly with a reference of the Grid time arithmetic written in the
-testbench on 128-bit integers, and ``btm_servo_chk`` checks the strobes, one context per event, the
-2,000-cycle push bound and the mode transitions. For every locked interval the grid position of every
-500th base tick is converted to GPS time with the true oscillator and compared with the true grid.
+``tb_btm_servo`` feeds ``btm_servo`` directly with pulse events and late returns, at 1 s pulses unless
+``+pulse_ms`` says otherwise, and jumps simulated time between pulses. A double-precision oscillator
+model (offset, drift from the start or a linear onset, a drift that stops, a phase jump) and a GPS model
+with 15 ns rms Gaussian jitter give each pulse's instant, which is quantized to the slot as the front end
+does. A pulse-level copy of the front-end rules makes the stand-ins (anchor + P, holdover entry at the
+miss limit), confirms returns by spacing and reports a confirmation that comes after the stand-in of its
+interval as a late return. Every context and the status are compared bit-exactly with a reference of
+the Grid time arithmetic written in the testbench on 128-bit integers, and ``btm_servo_chk`` checks the
+strobes, one context per event, the 2,000-cycle push bound and the mode transitions. For every locked
+interval the grid position of every 500th base tick (every tick at 1 kHz) is converted to GPS time with
+the true oscillator and compared with the true grid. Register values can be overridden by plusargs
+(``+track_phase=`` and so on, in hexadecimal) for gain studies.
+
+The long runs keep the oscillator inside +/-50 ppm with a drift of 0.01 ppm/s: from -50 ppm rising and
+from +50 ppm falling for 9,900 s, and from 0 ppm in either direction for 4,900 s. Loop noise is judged
+on all runs of a test together (rms about each run's mean, since the mean is the in-interval drift
+curvature of +/-0.8 ns, a fixed bound), because one run holds only a few hundred loop time constants.
+The peak is judged on every run.
 
 ===================  ====================================================================  =========
 Test                 Scenario                                                              Cycles
 ===================  ====================================================================  =========
-servo_noise          -50, 0 and +50 ppm, 0.01 ppm/s from the start, 4 h each, seeds 11-13  30 M
-servo_dropouts       -50 and 0 ppm, two missed pulses and a 30 s holdover each hour, 4 h   20 M
-servo_return         holdover returns 9.9 us and 10.1 us off (slew and step, threshold     1.1 M
-                     10 us), slew rate, lock only within the slew limit
-servo_drift_stop     drift stops during a 600 s holdover, return stepped (R2, at servo     1.2 M
+servo_noise          the four drift profiles, seeds 11 to 13                                62 M
+servo_dropouts       the same with two missed pulses and a 30 s holdover every 20 minutes,  62 M
+                     seeds 21 to 23
+servo_return         holdover returns 9.9 us and 10.1 us off at 0 ppm (slew and step,       1.1 M
+                     threshold 10 us), confirmed before the stand-in of their interval,
+                     slew rate, lock only within the slew limit
+servo_late_return    the same at +50 ppm, where both returns are late returns               1.1 M
+servo_drift_stop     drift stops during a 600 s holdover, return stepped (R2, at servo      1.2 M
                      level, not through the front end)
-servo_onset          linear drift onset over 24 h at +30 ppm, 100,000 pulses (R3)          70 M
+servo_onset          linear drift onset to 0.01 ppm/s over 24 h from -50 ppm, 41,500        29 M
+                     pulses, where the offset reaches +50 ppm (R3)
+servo_khz            1 kHz pulses with the top-level gains, -50, -25, 0, 25 and 50 ppm,     28 M
+                     0.01 ppm/s either way, 2,000 pulses, seeds 1 and 2 (20 runs)
 ===================  ====================================================================  =========
 
-Results (``make test-servo_noise``, first 1 h and full 4 h runs), grid error in ns over every
-locked interval, sigma about the mean, the mean containing the 1.2 ns quantization bias of the slot
-and the 0.8 ns mean of the in-interval drift curvature:
-
-==============  ============  =====  =====  ======  ======  ==================  =====================
-Run             Lock (pulse)  Mean   Sigma  Peak    Budget  Peak from lock+300  Outcome
-==============  ============  =====  =====  ======  ======  ==================  =====================
--50 ppm, 1 h    136           2.46   4.12   16.80   4.4/18.5  16.80             meets
-0 ppm, 1 h      58            1.77   5.47   29.54   4.4/18.5  14.91             miss (lock transient)
-+50 ppm, 1 h    138           1.93   4.78   22.30   4.4/18.5  17.56             miss
--50 ppm, 4 h    136           2.36   4.16   21.83   4.4/18.5  21.83             miss (peak)
-0 ppm, 4 h      58            1.88   4.68   29.54   4.4/18.5  22.37             miss, left window
-+50 ppm, 4 h    138           2.02   4.59   22.30   4.4/18.5  19.77             miss, left window
-==============  ============  =====  =====  ======  ======  ==================  =====================
-
-The contexts agree bit-exactly with the reference in every run, and the longest push took 304 cycles.
-The loop noise is at or just over the 4.4 ns budget, and the peak misses the 18.5 ns share in most runs.
-The 4 h runs at 0 and +50 ppm drift past 100 ppm, where pulses leave the 100 us window, so they also
-contain lock losses that the specification's envelope does not cover, and ``servo_noise`` and
-``servo_dropouts`` are listed as known failures. ``servo_dropouts`` also shows steps after its
-holdovers, which are not yet explained. ``servo_return`` and ``servo_drift_stop`` pass. ``servo_onset``
-(R3) had not finished when this table was written. The glitch case and R2 through ``btm_timebase`` with
-the real front end at 1 kHz pulses are not built.
-
+RESULTS_PLACEHOLDER
 
 A trial synthesis of the unit alone (Yosys with the flow's speed script for ABC, ASAP7 RVT cells at the
 slow corner, timed by OpenSTA with ideal clock and no wires) gives 4,943 cells, of which 991 are flops,

@@ -194,7 +194,9 @@ module btm_servo
 
   // only the slot, label and flag of the pulse and the run, generation and period of the
   // configuration are used
-  assign inputs_unused = ^{pulse_i.timestamp, late_i.timestamp, late_i.label, late_i.predicted, cfg_i};
+  assign inputs_unused = ^{
+      pulse_i.timestamp, late_i.timestamp, late_i.label, late_i.predicted, cfg_i
+  };
 
   // inbox
   // A stand-in and a confirming return (or a late return) can arrive a few cycles apart in holdover, so

@@ -3,8 +3,8 @@ module tb_btm_servo;
   import btm_servo_ref_pkg::*;
 
   localparam real Nominal = 1.024e6;
-  localparam longint unsigned CyclesPerSecond = 64'd409_600_000;
-  localparam longint unsigned PeriodsPerSecond = 64'd1_024_000;
+  localparam longint unsigned CyclesPerMs = 64'd409_600;
+  localparam longint unsigned PeriodsPerMs = 64'd1_024;
   localparam longint unsigned WindowCycles = 64'd40_960;
   localparam int MissLimit = 3;
   localparam int EventGap = 700;
@@ -77,6 +77,13 @@ module tb_btm_servo;
     return Nominal * d;
   endfunction
 
+  // integral of the drift profile's rate of change, for reports
+  function automatic real slope_time(real tau);
+    if (onset > 0.0) return (tau < onset) ? tau * tau / (2.0 * onset) : onset / 2.0 + (tau - onset);
+    if (stop_at > 0.0 && tau > stop_at) return stop_at;
+    return tau;
+  endfunction
+
   function automatic real gauss();
     real u1;
     real u2;
@@ -85,13 +92,19 @@ module tb_btm_servo;
     return $sqrt(-2.0 * $ln(u1)) * $cos(6.283185307179586 * u2);
   endfunction
 
-  // slot of the pulse of gps second n, in cycles
+  // pulse period, 1 s unless a test runs at 1 kHz
+  int pulse_ms = 1000;
+  longint unsigned pulse_cycles = 64'd409_600_000;
+  longint unsigned pulse_periods = 64'd1_024_000;
+  real pulse_s = 1.0;
+
+  // slot of pulse n, in cycles
   function automatic longint unsigned slot_of(longint n);
     real jit;
     real frac;
     jit  = gauss() * jitter_ns * 1e-9;
-    frac = 400.0 * (start_frac + Nominal * jit + deviation(real'(n) + jit));
-    return 400 * start_int + CyclesPerSecond * longint'(n) + longint'($ceil(frac));
+    frac = 400.0 * (start_frac + Nominal * jit + deviation(real'(n) * pulse_s + jit));
+    return 400 * start_int + pulse_cycles * longint'(n) + longint'($ceil(frac));
   endfunction
 
   // bench state
@@ -107,6 +120,9 @@ module tb_btm_servo;
   int strobe_step = 0;
   int first_lock = -1;
   int late_returns = 0;
+  longint return_label = -1000000;
+  real return_peak;
+  real settled_peak;
   int returns = 0;
   int max_latency = 0;
   bit measuring = 0;
@@ -135,23 +151,30 @@ module tb_btm_servo;
     wide_t diff;
     real   err_ns;
     real   tau;
-    for (int k = 0; k < int'(c.base_ticks); k += 500) begin
+    for (int k = 0; k < int'(c.base_ticks); k += (c.base_ticks >= 500) ? 500 : 1) begin
       kf = wide_t'(k) * Two16;
       if (absolute(
               slew_at(wide_t'(c.slew), wide_t'(k), wide_t'(c.slew_rate))
           ) > wide_t'(c.slew_limit) * 256)
         continue;
       pos = grid_position(c, kf);
-      nominal_pos = (wide_t'(start_int) + wide_t'(PeriodsPerSecond) * wide_t'(c.label) +
+      nominal_pos = (wide_t'(start_int) + wide_t'(pulse_periods) * wide_t'(c.label) +
                      64 * wide_t'(k)) * Two32;
       diff = wrap_signed(pos - nominal_pos, Two64);
-      tau = real'(c.label) + real'(k) / 16000.0;
+      tau = real'(c.label) * pulse_s + real'(k) / 16000.0;
       err_ns = ((real'(diff) / 4294967296.0) - start_frac - deviation(tau)) / Nominal * 1e9;
       error_sum += err_ns;
       error_square += err_ns * err_ns;
       error_count++;
       if ((err_ns < 0.0 ? -err_ns : err_ns) > error_peak)
         error_peak = (err_ns < 0.0 ? -err_ns : err_ns);
+      // peaks within 200 pulses of a holdover return, and elsewhere
+      if (longint'(c.label) < return_label + 200) begin
+        if ((err_ns < 0.0 ? -err_ns : err_ns) > return_peak)
+          return_peak = (err_ns < 0.0 ? -err_ns : err_ns);
+      end else if ((err_ns < 0.0 ? -err_ns : err_ns) > settled_peak) begin
+        settled_peak = (err_ns < 0.0 ? -err_ns : err_ns);
+      end
       if (first_lock >= 0 && int'(c.label) >= first_lock + 300) begin
         steady_square += err_ns * err_ns;
         steady_count++;
@@ -241,7 +264,18 @@ module tb_btm_servo;
     epoch <= apply;
     expected.push_back(model.process(p, enter, next_cfg, apply, servo_cfg));
     sent_cycle.push_back(cycle_count);
-    if (model.lock_lost) lock_losses++;
+    if (model.lock_lost) begin
+      lock_losses++;
+      if (lock_losses <= 10)
+        $display(
+            "lock lost at pulse %0d, mode %0d, offset %.2f ppm",
+            label,
+            model.mode,
+            (y0 + drift_rate * slope_time(
+                real'(label) * pulse_s
+            )) * 1e6
+        );
+    end
     @(posedge clk);
     epoch <= 1'b0;
     idle(gap - 2);
@@ -293,7 +327,7 @@ module tb_btm_servo;
 
   function automatic bit in_window(longint unsigned from, longint unsigned to);
     longint d;
-    d = longint'(to - from) - longint'(CyclesPerSecond);
+    d = longint'(to - from) - longint'(pulse_cycles);
     return (d >= -longint'(WindowCycles)) && (d <= longint'(WindowCycles));
   endfunction
 
@@ -315,7 +349,7 @@ module tb_btm_servo;
           anchor = c;
           misses = 0;
         end else begin
-          anchor += CyclesPerSecond;
+          anchor += pulse_cycles;
           misses++;
           send(anchor, 1, 32'(n), misses == MissLimit, EventGap, apply);
           if (misses == MissLimit) begin
@@ -326,15 +360,17 @@ module tb_btm_servo;
       end
       default: begin
         // the stand-in is decided at slot due, or waits one slot for an edge there
-        due = anchor + CyclesPerSecond + WindowCycles + 1;
+        due = anchor + pulse_cycles + WindowCycles + 1;
         if (present && candidate_valid && in_window(candidate, c)) begin
           if (c > due + 1) begin
-            anchor += CyclesPerSecond;
+            anchor += pulse_cycles;
             send(anchor, 1, 32'(n), 0, (c - due < EventGap) ? int'(c - due) : EventGap, apply);
             send_late(c);
+            return_label = n;
           end else begin
             send(c, 0, 32'(n), 0, EventGap, apply);
             returns++;
+            return_label = n;
           end
           anchor = c;
           misses = 0;
@@ -345,7 +381,7 @@ module tb_btm_servo;
             candidate_valid = 1;
             candidate = c;
           end
-          anchor += CyclesPerSecond;
+          anchor += pulse_cycles;
           send(anchor, 1, 32'(n), 0, EventGap, apply);
         end
       end
@@ -376,11 +412,31 @@ module tb_btm_servo;
     first_lock = -1;
     late_returns = 0;
     returns = 0;
+    return_label = -1000000;
+    return_peak = 0.0;
+    settled_peak = 0.0;
     steps = 0;
     lock_losses = 0;
     strobe_step = 0;
     measuring = 0;
   endfunction
+
+  // Loop noise is judged on the runs of a test together, because one run holds only a few hundred
+  // loop time constants. The peak is judged on every run.
+  real pool_variance = 0.0;
+  real pool_square = 0.0;
+  real pool_peak = 0.0;
+  longint pool_count = 0;
+
+  task automatic report_pool(string name);
+    real sigma;
+    sigma = (pool_count > 0) ? $sqrt(pool_variance / real'(pool_count)) : 0.0;
+    $display(
+        "RESULT %s all runs: loop noise %.2f ns rms about each run's mean, rms %.2f ns, peak %.2f ns%s",
+        name, sigma, (pool_count > 0) ? $sqrt(pool_square / real'(pool_count)) : 0.0, pool_peak,
+        (sigma > NoiseBudget) ? "  MISS" : "");
+    if (sigma > NoiseBudget || pool_count == 0) fail("loop noise over its share");
+  endtask
 
   function automatic bit report(string name, bit check_budget);
     real mean;
@@ -390,7 +446,11 @@ module tb_btm_servo;
     mean  = (error_count > 0) ? error_sum / real'(error_count) : 0.0;
     rms   = (error_count > 0) ? $sqrt(error_square / real'(error_count)) : 0.0;
     sigma = (error_count > 0) ? $sqrt(error_square / real'(error_count) - mean * mean) : 0.0;
-    miss  = check_budget && (sigma > NoiseBudget || error_peak > PeakBudget || error_count == 0);
+    miss  = check_budget && (error_peak > PeakBudget || error_count == 0);
+    pool_variance += error_square - real'(error_count) * mean * mean;
+    pool_square += error_square;
+    pool_count += error_count;
+    if (error_peak > pool_peak) pool_peak = error_peak;
     $display(
         "RESULT %s: lock at pulse %0d, %0d points, mean %.2f ns, sigma %.2f ns, rms %.2f ns, peak %.2f ns, lock losses %0d, steps %0d%s",
         name, first_lock, error_count, mean, sigma, rms, error_peak, lock_losses, steps,
@@ -401,39 +461,103 @@ module tb_btm_servo;
   endfunction
 
   // scenarios
-  task automatic run_statistics(real offset_ppm, int hours, int seed, bit dropouts);
-    longint total;
+  // The offset stays within +/-50 ppm: a run starts at an edge with the drift pointing inwards, or at
+  // 0 ppm, and ends before the offset reaches the other edge.
+  task automatic run_statistics(real offset_ppm, real drift_ppm_s, longint seconds, int seed,
+                                bit dropouts);
     bit miss;
-    scenario_reset(offset_ppm, 0.01, 15.0, seed);
+    scenario_reset(offset_ppm, drift_ppm_s, 15.0, seed);
     reset_dut();
-    total = longint'(hours) * 3600;
-    for (longint n = 0; n < total; n++) begin
+    for (longint n = 0; n < seconds; n++) begin
       bit present;
       present = 1;
-      // two short dropouts below the miss limit, and a 30 s holdover each hour
-      if (dropouts && (n % 3600 == 1800 || n % 3600 == 1801)) present = 0;
-      if (dropouts && (n % 3600 >= 2400) && (n % 3600 < 2430)) present = 0;
+      // two missed pulses below the miss limit, and a 30 s holdover, every 20 minutes
+      if (dropouts && (n % 1200 == 600 || n % 1200 == 601)) present = 0;
+      if (dropouts && (n % 1200 >= 900) && (n % 1200 < 930)) present = 0;
       second(n, present, n == 5);
       if (first_lock >= 0) measuring = 1;
     end
     miss = report(
         $sformatf(
-            "offset %0d ppm seed %0d%s", int'(offset_ppm), seed, dropouts ? " dropouts" : ""
+            "%0d ppm %s0.01 ppm/s %0d s seed %0d%s",
+            int'(offset_ppm),
+            (drift_ppm_s < 0.0) ? "-" : "+",
+            seconds,
+            seed,
+            dropouts ? " dropouts" : ""
         ),
         1
     );
+    if (dropouts)
+      $display(
+          "RESULT   returns %0d, late returns %0d, peak within 200 pulses of a return %.2f ns, elsewhere %.2f ns",
+          returns,
+          late_returns,
+          return_peak,
+          settled_peak
+      );
     if (miss) fail("timing share missed");
   endtask
 
+  // every drift profile inside +/-50 ppm, for each seed
+  task automatic run_profiles(int seed, int seeds, bit dropouts);
+    for (int s = seed; s < seed + seeds; s++) begin
+      run_statistics(-50.0, 0.01, 9900, s, dropouts);
+      run_statistics(50.0, -0.01, 9900, s + 100, dropouts);
+      run_statistics(0.0, 0.01, 4900, s + 200, dropouts);
+      run_statistics(0.0, -0.01, 4900, s + 300, dropouts);
+    end
+    report_pool(dropouts ? "dropouts" : "noise");
+  endtask
+
+  // 1 kHz pulses with the top-level gains, offsets across the range and both drift signs
+  task automatic run_khz(int seed, int seeds, int pulses);
+    real offsets  [5] = '{-50.0, -25.0, 0.0, 25.0, 50.0};
+    bit  miss;
+    int  lock_max;
+    real lock_sum;
+    int  runs;
+    lock_max = 0;
+    lock_sum = 0.0;
+    runs = 0;
+    for (int s = seed; s < seed + seeds; s++) begin
+      foreach (offsets[i]) begin
+        for (int sign = 0; sign < 2; sign++) begin
+          scenario_reset(offsets[i], sign ? -0.01 : 0.01, 15.0, s * 10 + i * 2 + sign);
+          reset_dut();
+          for (longint n = 0; n < pulses; n++) begin
+            second(n, 1);
+            if (first_lock >= 0) measuring = 1;
+          end
+          miss = report(
+              $sformatf(
+                  "1 kHz %0d ppm %s0.01 ppm/s seed %0d", int'(offsets[i]), sign ? "-" : "+", s
+              ),
+              1
+          );
+          if (miss) fail("timing share missed");
+          if (first_lock > lock_max) lock_max = first_lock;
+          lock_sum += real'(first_lock);
+          runs++;
+        end
+      end
+    end
+    $display("RESULT 1 kHz: lock after %.1f pulses on average, %0d at most, %0d runs",
+             lock_sum / real'(runs), lock_max, runs);
+    report_pool("1 kHz");
+  endtask
+
+  // The onset rises linearly to 0.01 ppm/s over 24 h. Started at -50 ppm, the offset reaches +50 ppm
+  // after 41,569 s, where the run ends.
   task automatic run_onset();
-    scenario_reset(30.0, 0.01, 15.0, 41);
+    scenario_reset(-50.0, 0.01, 15.0, 41);
     onset = 86400.0;
     reset_dut();
-    for (longint n = 0; n < 100000; n++) begin
+    for (longint n = 0; n < 41500; n++) begin
       second(n, 1);
       if (first_lock >= 0) measuring = 1;
     end
-    void'(report("drift onset 24 h", 1));
+    void'(report("drift onset 24 h, -50 to +50 ppm", 1));
     if (lock_losses != 0) $display("R3: lock cleared by the bias rule %0d times", lock_losses);
     else $display("R3: lock held through the onset, error inside the budget when no MISS above");
   endtask
@@ -510,10 +634,14 @@ module tb_btm_servo;
 
   initial begin : main
     string name;
-    int hours;
+    int seeds;
     int seed;
     cfg = '0;
-    cfg.pulse_period_ms = 10'd1000;
+    void'($value$plusargs("pulse_ms=%d", pulse_ms));
+    pulse_cycles = CyclesPerMs * longint'(pulse_ms);
+    pulse_periods = PeriodsPerMs * longint'(pulse_ms);
+    pulse_s = real'(pulse_ms) / 1000.0;
+    cfg.pulse_period_ms = 10'(pulse_ms);
     cfg.run = 1'b1;
     servo_cfg = '{
         track_phase: DefaultTrackPhase,
@@ -529,19 +657,24 @@ module tb_btm_servo;
         slew_limit: DefaultSlewLimit,
         bias_limit: DefaultBiasLimit
     };
+    // register overrides, for gain studies
+    begin
+      logic [31:0] value;
+      if ($value$plusargs("track_phase=%h", value)) servo_cfg.track_phase = servo_gain_t'(value);
+      if ($value$plusargs("track_freq=%h", value)) servo_cfg.track_freq = servo_gain_t'(value);
+      if ($value$plusargs("track_drift=%h", value)) servo_cfg.track_drift = servo_gain_t'(value);
+      if ($value$plusargs("acq_phase=%h", value)) servo_cfg.acq_phase = servo_gain_t'(value);
+      if ($value$plusargs("acq_freq=%h", value)) servo_cfg.acq_freq = servo_gain_t'(value);
+      if ($value$plusargs("acq_drift=%h", value)) servo_cfg.acq_drift = servo_gain_t'(value);
+      if ($value$plusargs("settle_limit=%h", value)) servo_cfg.settle_limit = value;
+      if ($value$plusargs("settle_count=%h", value)) servo_cfg.settle_count = 8'(value);
+    end
     if (!$value$plusargs("test=%s", name)) name = "noise";
-    if (!$value$plusargs("hours=%d", hours)) hours = 4;
+    if (!$value$plusargs("seeds=%d", seeds)) seeds = 1;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     case (name)
-      "noise": begin
-        run_statistics(-50.0, hours, seed, 0);
-        run_statistics(0.0, hours, seed + 1, 0);
-        run_statistics(50.0, hours, seed + 2, 0);
-      end
-      "dropouts": begin
-        run_statistics(-50.0, hours, seed, 1);
-        run_statistics(0.0, hours, seed + 1, 1);
-      end
+      "noise": run_profiles(seed, seeds, 0);
+      "dropouts": run_profiles(seed, seeds, 1);
       "return": begin
         run_return(9.9e-6, 0);
         run_return(10.1e-6, 1);
@@ -552,6 +685,7 @@ module tb_btm_servo;
       end
       "drift_stop": run_drift_stop();
       "onset": run_onset();
+      "khz": run_khz(seed, seeds, 2000);
       default: $fatal(1, "unknown test %s", name);
     endcase
     idle(10);

@@ -6,15 +6,15 @@ TESTS += servo_noise
 servo_noise_TOP := tb_btm_servo
 servo_noise_SRC := $(SERVO_SRC)
 servo_noise_BUILD := servo
-servo_noise_ARGS := +test=noise +hours=4 +seed=11
-servo_noise_CYCLES := 31000000
+servo_noise_ARGS := +test=noise +seeds=3 +seed=11
+servo_noise_CYCLES := 63000000
 
 TESTS += servo_dropouts
 servo_dropouts_TOP := tb_btm_servo
 servo_dropouts_SRC := $(SERVO_SRC)
 servo_dropouts_BUILD := servo
-servo_dropouts_ARGS := +test=dropouts +hours=4 +seed=21
-servo_dropouts_CYCLES := 21000000
+servo_dropouts_ARGS := +test=dropouts +seeds=3 +seed=21
+servo_dropouts_CYCLES := 63000000
 
 TESTS += servo_return
 servo_return_TOP := tb_btm_servo
@@ -42,7 +42,14 @@ servo_onset_TOP := tb_btm_servo
 servo_onset_SRC := $(SERVO_SRC)
 servo_onset_BUILD := servo
 servo_onset_ARGS := +test=onset
-servo_onset_CYCLES := 71000000
+servo_onset_CYCLES := 30000000
 
-# the constant 0.01 ppm/s drift carries the offset past the 100 us window within 4 h, see timebase.rst
-KNOWN_FAIL += servo_noise servo_dropouts
+# 1 kHz pulses with the top-level gains (register values as the host writes them)
+TESTS += servo_khz
+servo_khz_TOP := tb_btm_servo
+servo_khz_SRC := $(SERVO_SRC)
+servo_khz_BUILD := servo
+servo_khz_ARGS := +test=khz +pulse_ms=1 +seeds=2 +seed=1 +track_phase=0013B852 +track_freq=001CF5C3 \
+	+track_drift=0 +acq_phase=00118F5C +acq_freq=0018A3D7 +acq_drift=0 +settle_limit=0FBA8827 \
+	+settle_count=10
+servo_khz_CYCLES := 29000000

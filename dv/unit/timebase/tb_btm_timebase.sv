@@ -216,6 +216,7 @@ module tb_btm_timebase #(
   longint missed_edges[$];
   longint enter_edges[$];
   longint late_edges[$];
+  interval_ctx_t contexts[$];
   longint unsigned late_stamps[$];
   longint unsigned driven_stamps[$];
 
@@ -400,6 +401,7 @@ module tb_btm_timebase #(
           ev_label.push_back(pulse.label);
         end
         if (glitch === 1'b1) glitch_edges.push_back(n);
+        if (ctx_valid === 1'b1) contexts.push_back(ctx);
         if (missed === 1'b1) missed_edges.push_back(n);
         if (holdover_enter === 1'b1) enter_edges.push_back(n);
       end
@@ -464,6 +466,7 @@ module tb_btm_timebase #(
     missed_edges.delete();
     enter_edges.delete();
     late_edges.delete();
+    contexts.delete();
     late_stamps.delete();
     driven_stamps.delete();
   endtask
@@ -550,6 +553,7 @@ module tb_btm_timebase #(
       "missing": case_missing();
       "holdover": case_holdover();
       "return": case_return();
+      "servo_glitch": case_servo_glitch();
       "labels": case_labels();
       "wrap": case_wrap();
       "reset": case_reset();

@@ -327,6 +327,58 @@ task automatic case_return();
   window = DefaultWindow;
 endtask
 
+// glitches 100 us after true pulses leave the servo untouched, about 33 M cycles
+task automatic case_servo_glitch();
+  localparam int Pulses = 40;
+  longint k[Pulses];
+  interval_ctx_t clean[$];
+  int glitches;
+  budget = 34_000_000;
+  servo_cfg = '{
+      track_phase: '{shift: 6'd19, mantissa: 16'd47186},
+      track_freq: '{shift: 6'd28, mantissa: 16'd62915},
+      track_drift: '0,
+      acq_phase: '{shift: 6'd17, mantissa: 16'd36700},
+      acq_freq: '{shift: 6'd24, mantissa: 16'd41943},
+      acq_drift: '0,
+      settle_limit: 32'd263_882_791,
+      settle_count: 8'd16,
+      step_threshold: DefaultStepThreshold,
+      slew_rate: DefaultSlewRate,
+      slew_limit: DefaultSlewLimit,
+      bias_limit: DefaultBiasLimit
+  };
+
+  // pulses at +50 ppm with up to 15 cycles of jitter
+  for (int n = 0; n < Pulses; n++)
+    k[n] = 1000 + longint'(n) * P + (longint'(n) * 2048) / 100 + longint'($urandom_range(30)) - 15;
+
+  for (int run = 0; run < 2; run++) begin
+    apply_reset(3);
+    clear_events();
+    for (int n = 0; n < Pulses; n++) begin
+      pulse_at(k[n], 20);
+      if (run == 1 && n % 3 == 1) pulse_at(k[n] + 40_960, 3);
+    end
+    finish_run(k[Pulses-1] + 2000);
+    if (run == 0) begin
+      clean = contexts;
+      if (glitch_edges.size() != 0) fail("glitch in the clean run");
+    end else begin
+      glitches = glitch_edges.size();
+      if (glitches != (Pulses + 1) / 3) fail($sformatf("%0d glitches", glitches));
+    end
+  end
+
+  if (clean.size() != Pulses || contexts.size() != Pulses)
+    fail($sformatf("%0d and %0d contexts, expected %0d", clean.size(), contexts.size(), Pulses));
+  foreach (clean[i])
+    if (i < contexts.size() && contexts[i] !== clean[i])
+      fail($sformatf("context %0d moved by a glitch", i));
+  if (!clean[Pulses-1].locked) fail("servo not locked at the end of the run");
+  servo_cfg = '0;
+endtask
+
 // about 3.3 M cycles
 task automatic case_labels();
   longint t[9];

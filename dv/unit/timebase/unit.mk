@@ -67,3 +67,10 @@ timebase_return_SRC := $(TIMEBASE_SRC)
 timebase_return_BUILD := timebase
 timebase_return_ARGS := +test=return +seed=9
 timebase_return_CYCLES := 10000000
+
+TESTS += timebase_servo_glitch
+timebase_servo_glitch_TOP := tb_btm_timebase
+timebase_servo_glitch_SRC := $(TIMEBASE_SRC)
+timebase_servo_glitch_BUILD := timebase
+timebase_servo_glitch_ARGS := +test=servo_glitch +seed=10
+timebase_servo_glitch_CYCLES := 34000000
