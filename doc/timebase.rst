@@ -48,13 +48,10 @@ Port                     Dir  Width    Description
 ``holdover_enter_o``     out  1        strobe, holdover was entered
 ``epoch_i``              in   1        high in the cycle after the ``pulse_valid_o`` at which an apply
                                        took effect
-``servo_cfg_i``          in   servo_   servo registers (gains, settle, step, slew and bias settings)
-                              cfg_t
+``servo_cfg_i``          in   struct   ``servo_cfg_t``: gains, settle, step, slew and bias settings
 ``ctx_valid_o``          out  1        strobe, one interval context per pulse, no ready
-``ctx_o``                out  interval context of the last pulse, held between strobes
-                              _ctx_t
-``servo_status_o``       out  servo_   mode, lock, slewing and the four readouts
-                              status_t
+``ctx_o``                out  struct   ``interval_ctx_t`` of the last pulse, held between strobes
+``servo_status_o``       out  struct   ``servo_status_t``: mode, lock, slewing and the four readouts
 ``lock_lost_o``          out  1        strobe with ``ctx_valid_o``, lock fell
 ``step_o``               out  1        strobe with ``ctx_valid_o``, the grid stepped
 =======================  ===  =======  ===================================================================
@@ -258,8 +255,7 @@ Mode               Entered   Action on the next event
 idle               reset     an accepted pulse sets theta = t and the nominal tick, goes to acquire
 acquire            idle      acquisition gains, settle count, track after the settle count
 track              acquire   tracking gains, bias filter, acquire when abs(b) > BIAS_LIMIT
-holdover           stand-in  free run, an accepted pulse or a late return is the return (slew or
-                             step), then track
+holdover           stand-in  free run, a pulse or late return is the return (slew or step), then track
 =================  ========  ==================================================================
 
 Where the specification leaves the order open, the servo reads it as follows: the bias filter runs
@@ -270,7 +266,7 @@ acquisition like a pulse.
 Latency
 ^^^^^^^
 
-The context of an accepted pulse in track is pushed 304 cycles after ``pulse_valid_o`` (measured),
+The context of an accepted pulse in track is pushed 309 cycles after ``pulse_valid_o`` (measured),
 against the specification's bound of 2,000. The prediction for the next event is ready about 140 cycles
 later. Events closer than about 450 cycles wait in the inbox, and a second event pushes its context
 within 800 cycles of its own strobe.
@@ -290,7 +286,9 @@ step.
 
 **Drift onset and tracking bias.** A third-order loop follows a constant jerk j with an error of
 j / gamma, where gamma is the per-pulse drift gain (w0^3 in the standard form). The servo bench drives a
-linear onset of the 0.01 ppm/s drift over 24 h. Lock is cleared, and the loop goes back to the
+linear onset of the 0.01 ppm/s drift over 24 h. Note that such an onset moves the offset by 432 ppm, so
+inside the +/-50 ppm range it can only be followed for about 41,500 s (from -50 to +50 ppm). Lock is
+cleared, and the loop goes back to the
 acquisition gains, when the bias filter (first order, weight 2^-10 per pulse) exceeds the bias limit,
 1.5 ns by default, about 4.5 times the filtered jitter.
 
@@ -298,22 +296,42 @@ acquisition gains, when the bias filter (first order, weight 2^-10 per pulse) ex
 the slew limit. The limit must fit in what the 20 ns budget leaves after the fixed bounds (3.75 ns) and
 3.5 sigma of loop noise (15.4 ns), which is 0.85 ns. It defaults to 0.8 ns and must not be set above it.
 
-**Gains at 1 s pulses.** The tracking defaults place w0 at 0.05 rad per pulse with alpha = 1.8 w0,
-beta = 1.5 w0^2 and gamma = w0^3. The standard form at 0.055 rad per pulse measured 4.5 ns rms of loop
-noise against the 4.4 ns budget. At 0.05 the 24 h onset leaves 0.93 ns. The acquisition defaults use
-w0 = 0.15 in the standard form with a settle limit of 60 ns and a settle count of 32. Wider acquisition
-(0.25 with 16 pulses) handed a drift estimate to the tracking loop whose transient tripped the bias
-rule several times an hour.
+**Gains at 1 s pulses.** The tracking defaults place w0 at 0.045 rad per pulse with alpha = 1.8 w0,
+beta = 1.5 w0^2 and gamma = w0^3, and the acquisition defaults use w0 = 0.1 in the standard form
+(alpha = 2 w0, beta = 2 w0^2, gamma = w0^3) with a settle limit of 60 ns and a settle count of 32. The
+choice was made on the 12 runs of ``servo_noise`` (3 seeds of the four drift profiles), with every
+other setting at its default:
+
+==========================  ===========  ==========  ================  =================  ===========
+Tracking, acquisition       Loop noise   Lock        Peak from         Peak after lock    Bias trips
+w0 (settle)                 (all runs)   (pulses)    lock + 300
+==========================  ===========  ==========  ================  =================  ===========
+0.05, 0.15 (60 ns, 32)      4.42 ns      57-141      18.9 ns           66 ns              1
+0.045, 0.15 (60 ns, 32)     4.24 ns      57-141      18.0 ns           78 ns              1
+0.04, 0.15 (60 ns, 32)      4.10 ns      57-141      16.8 ns           87 ns              3
+0.045, 0.1 (60 ns, 32)      4.25 ns      76-227      18.0 ns           33 ns              0
+0.05, 0.1 (60 ns, 32)       4.40 ns      76-227      18.9 ns           28 ns              0
+0.045, 0.15 (60 ns, 96)     4.30 ns      121-205     18.0 ns           46 ns              3
+0.045, 0.15 (40 ns, 64)     4.44 ns      92-680      18.0 ns           47 ns              3
+==========================  ===========  ==========  ================  =================  ===========
+
+Narrower tracking lowers the loop noise, and 0.045 keeps the 24 h onset error at 1.28 ns (0.93 ns at
+0.05). The transient after the switch from acquisition to tracking gains is the remaining miss. A
+stricter lock criterion (more settle pulses or a lower settle limit) does not shorten it, because the
+transient comes from the state that the acquisition loop hands over, which a longer settle period does
+not improve. Narrower acquisition (0.1) reduces that state error enough to stop the bias trips, at the
+cost of a lock time of up to about 230 pulses, but leaves peaks of up to 33 ns in the first 300 pulses
+after lock.
 
 ===================  ===============================  ==============================================
 Setting              Default                          Rule
 ===================  ===============================  ==============================================
-tracking gains       w0 = 0.05 (1.8, 1.5, 1)          loop noise at most 4.4 ns rms at 1 s pulses
-acquisition gains    w0 = 0.15 (2, 2, 1)              lock in tens to about 150 pulses at 1 s
+tracking gains       w0 = 0.045 (1.8, 1.5, 1)         loop noise at most 4.4 ns rms at 1 s pulses
+acquisition gains    w0 = 0.1 (2, 2, 1)               lock in about 80 to 230 pulses at 1 s
 settle limit, count  60 ns, 32                        four times the jitter, so lock is reached
 slew limit           0.8 ns                           at most 0.8 ns
 tracking bias limit  1.5 ns                           filtered phase error, weight 2^-10 per pulse
-drift onset          24 h (bench stimulus)            at least 17 h at the tracking gains
+drift onset          24 h (bench stimulus)            at least 24 h at the tracking gains
 ===================  ===============================  ==============================================
 
 **Stand-in spacing.** The tracker spaces its stand-ins by the nominal period. A return whose confirming
@@ -342,32 +360,32 @@ and all-zero registers, except in ``timebase_servo_glitch``.
 
 All tests run with Verilator 5.052 with assertions on, at 1 ms pulses.
 
-==================  ==============================================================================  ===========
-Test                Scenario                                                                        Cycles
-==================  ==============================================================================  ===========
-timebase_timestamp  every ``pulse_period_ms`` value against the multiply, 16 pulses at random        6.2 M
-                    offsets and spacing, timestamps against drive times
-timebase_window     edges at low, low - 1, high, high + 1 and high + 2 (waiting stand-in),          4.4 M
-                    W = 0, a second edge in a wide window
-timebase_glitch     glitches 100 us after true pulses, 150 us before, one-sample glitches, a        3.3 M
-                    glitch inside the window that wins, W = 380,000 (window end rejects)
-timebase_missing    one and two missing pulses, stand-in timestamps and strobe cycles               3.7 M
-timebase_holdover   entry after two misses, return 0.37 P away confirmed by spacing (a late         6.4 M
-                    return), limit 0, confirmation in the slot of a waiting stand-in, glitch
-                    before the return (a late return), pulse after a late return
-timebase_return     pulses 20.48 cycles a period late (+50 ppm) with W = 128: return after three    9.5 M
-                    misses accepted before the stand-in of its interval, return after eight
-                    misses as a late return, anchor and label after it
-timebase_servo_glitch  40 pulses at +50 ppm with 1 kHz servo gains, run twice, the second time      32 M
-                    with a glitch 100 us after every third pulse: identical contexts, lock
-timebase_labels     written and incremented labels, a write on the strobe edge and one edge         3.3 M
-                    after, two writes, a stand-in label, wrap of the label
-timebase_reset      reset with a pulse in the pipeline and the timepulse high through release,      2.1 M
-                    NEXT_LABEL in the first cycle, reset in holdover, edges at the first and
-                    second edge after release
-timebase_wrap       counter started 3,000 cycles below 2^32, stamp 2^32 - 1, stand-in across        1.2 M
-                    the carry, stamp 2^32
-==================  ==============================================================================  ===========
+=====================  ==============================================================================  ===========
+Test                   Scenario                                                                        Cycles
+=====================  ==============================================================================  ===========
+timebase_timestamp     every ``pulse_period_ms`` value against the multiply, 16 pulses at random       6.2 M
+                       offsets and spacing, timestamps against drive times
+timebase_window        edges at low, low - 1, high, high + 1 and high + 2 (waiting stand-in),          4.4 M
+                       W = 0, a second edge in a wide window
+timebase_glitch        glitches 100 us after true pulses, 150 us before, one-sample glitches, a        3.3 M
+                       glitch inside the window that wins, W = 380,000 (window end rejects)
+timebase_missing       one and two missing pulses, stand-in timestamps and strobe cycles               3.7 M
+timebase_holdover      entry after two misses, return 0.37 P away confirmed by spacing (a late         6.4 M
+                       return), limit 0, confirmation in the slot of a waiting stand-in, glitch
+                       before the return (a late return), pulse after a late return
+timebase_return        pulses 20.48 cycles a period late (+50 ppm) with W = 128: return after three    9.5 M
+                       misses accepted before the stand-in of its interval, return after eight
+                       misses as a late return, anchor and label after it
+timebase_servo_glitch  40 pulses at +50 ppm with 1 kHz servo gains, run twice, the second time         32 M
+                       with a glitch 100 us after every third pulse: identical contexts, lock
+timebase_labels        written and incremented labels, a write on the strobe edge and one edge         3.3 M
+                       after, two writes, a stand-in label, wrap of the label
+timebase_reset         reset with a pulse in the pipeline and the timepulse high through release,      2.1 M
+                       NEXT_LABEL in the first cycle, reset in holdover, edges at the first and
+                       second edge after release
+timebase_wrap          counter started 3,000 cycles below 2^32, stamp 2^32 - 1, stand-in across        1.2 M
+                       the carry, stamp 2^32
+=====================  ==============================================================================  ===========
 
 Every test passes (``make BUILD=build-servo2 test-timebase_NAME``). The bench simulates about 0.4 to
 0.7 M cycles per second, so ``timebase_servo_glitch`` takes about 60 s of processor time and the others
@@ -398,24 +416,116 @@ The peak is judged on every run.
 ===================  ====================================================================  =========
 Test                 Scenario                                                              Cycles
 ===================  ====================================================================  =========
-servo_noise          the four drift profiles, seeds 11 to 13                                62 M
-servo_dropouts       the same with two missed pulses and a 30 s holdover every 20 minutes,  62 M
-                     seeds 21 to 23
-servo_return         holdover returns 9.9 us and 10.1 us off at 0 ppm (slew and step,       1.1 M
+servo_noise          the four drift profiles, seeds 11 to 13                               62 M
+servo_dropouts       the same with two missed pulses and a 30 s holdover every 20          62 M
+                     minutes, seeds 21 to 23
+servo_return         holdover returns 9.9 us and 10.1 us off at 0 ppm (slew and step,      1.1 M
                      threshold 10 us), confirmed before the stand-in of their interval,
                      slew rate, lock only within the slew limit
-servo_late_return    the same at +50 ppm, where both returns are late returns               1.1 M
-servo_drift_stop     drift stops during a 600 s holdover, return stepped (R2, at servo      1.2 M
+servo_late_return    the same at +50 ppm, where both returns are late returns              1.1 M
+servo_drift_stop     drift stops during a 600 s holdover, return stepped (R2, at servo     1.2 M
                      level, not through the front end)
-servo_onset          linear drift onset to 0.01 ppm/s over 24 h from -50 ppm, 41,500        29 M
+servo_onset          linear drift onset to 0.01 ppm/s over 24 h from -50 ppm, 41,500       29 M
                      pulses, where the offset reaches +50 ppm (R3)
-servo_khz            1 kHz pulses with the top-level gains, -50, -25, 0, 25 and 50 ppm,     28 M
+servo_khz            1 kHz pulses with the top-level gains, -50, -25, 0, 25 and 50 ppm,    28 M
                      0.01 ppm/s either way, 2,000 pulses, seeds 1 and 2 (20 runs)
 ===================  ====================================================================  =========
 
-RESULTS_PLACEHOLDER
+Results
+^^^^^^^
+
+Every context agrees bit-exactly with the reference in every run, and the longest push took 309 cycles.
+All runs use the defaults of ``btm_pkg`` (tracking w0 = 0.045, acquisition w0 = 0.1, settle limit 60 ns
+and count 32) unless stated. The grid error is in ns over every locked interval after the first lock.
+The mean holds the in-interval drift curvature (+/-0.8 ns at 0.01 ppm/s), sigma is the loop noise about
+it, and the share is 4.4 ns of loop noise and an 18.5 ns peak.
+
+==========================  ======================================  ================================================
+Test (make target)          Outcome                                 Figures
+==========================  ======================================  ================================================
+``test-servo_noise``        fails (peak within 300 pulses of lock)  loop noise 4.25 ns over all runs, peak from lock
+                                                                    + 300 pulses 18.0 ns, peak 32.8 ns
+``test-servo_dropouts``     fails (peak after returns, loop noise)  loop noise 4.48 ns, peak 36.3 ns, no step
+``test-servo_return``       passes                                  9.9 us slewed in 91 intervals, 10.1 us stepped
+``test-servo_late_return``  passes                                  the same at +50 ppm, both as late returns
+``test-servo_drift_stop``   passes                                  R2 prediction error -0.019 ms, one step
+``test-servo_onset``        fails (peak)                            lock at 196, sigma 4.00 ns, mean -1.07 ns, peak
+                                                                    19.35 ns (18.98 ns from lock + 300), no lock
+                                                                    loss
+``test-servo_khz``          passes                                  lock after 24.9 pulses on average, 33 at most,
+                                                                    loop noise 3.89 ns, peak 15.9 ns
+==========================  ======================================  ================================================
+
+``servo_noise``, every run:
+
+======================  ====  ====  =====  ====  =====  =====  ==================  ===========
+Profile                 Seed  Lock  Mean   Rms   Sigma  Peak   Peak from lock+300  Lock losses
+======================  ====  ====  =====  ====  =====  =====  ==================  ===========
+-50 ppm, +0.01, 9900 s  11    195   1.11   4.35  4.21   26.17  14.68               0
+50 ppm, -0.01, 9900 s   111   227   -0.86  4.10  4.00   17.25  13.98               0
+0 ppm, +0.01, 4900 s    211   93    0.77   5.13  5.07   32.83  15.80               0
+0 ppm, -0.01, 4900 s    311   77    -0.70  4.09  4.03   16.97  13.83               0
+-50 ppm, +0.01, 9900 s  12    196   0.68   4.26  4.21   19.55  14.75               0
+50 ppm, -0.01, 9900 s   112   197   -1.03  4.42  4.30   15.29  15.29               0
+0 ppm, +0.01, 4900 s    212   94    0.65   4.68  4.64   31.98  15.21               0
+0 ppm, -0.01, 4900 s    312   77    -0.49  4.11  4.08   19.66  14.91               0
+-50 ppm, +0.01, 9900 s  13    202   0.80   4.26  4.19   18.97  18.01               0
+50 ppm, -0.01, 9900 s   113   196   -0.65  4.29  4.24   16.66  16.66               0
+0 ppm, +0.01, 4900 s    213   95    0.94   4.29  4.18   15.30  15.30               0
+0 ppm, -0.01, 4900 s    313   76    -0.50  4.10  4.07   18.96  17.66               0
+======================  ====  ====  =====  ====  =====  =====  ==================  ===========
+
+With these defaults the loop noise over all runs meets its share, and every run stays within 18.5 ns
+from 300 pulses after lock. The peaks above the share lie in the transient after the switch from
+acquisition to tracking gains (see Gains at 1 s pulses).
+
+``servo_dropouts``, every run (returns counts holdover returns, of which late returns came after the
+stand-in of their interval, and the peak near returns is taken within 200 pulses after each):
+
+======================  ====  ====  =====  ====  =====  =====  ==================  ===========  =================  ===========
+Profile                 Seed  Lock  Mean   Rms   Sigma  Peak   Peak from lock+300  Returns      Peak near returns  Lock losses
+======================  ====  ====  =====  ====  =====  =====  ==================  ===========  =================  ===========
+-50 ppm, +0.01, 9900 s  21    196   0.63   4.56  4.52   30.06  23.07               10 (5 late)  23.07              10
+50 ppm, -0.01, 9900 s   121   198   -0.79  4.47  4.40   29.08  21.60               10 (5 late)  21.60              10
+0 ppm, +0.01, 4900 s    221   97    0.64   4.30  4.25   18.12  16.68               5 (5 late)   13.33              5
+0 ppm, -0.01, 4900 s    321   102   -0.37  4.30  4.28   24.26  24.26               5 (0 late)   24.26              5
+-50 ppm, +0.01, 9900 s  22    195   0.77   4.75  4.68   34.93  19.02               10 (5 late)  19.02              10
+50 ppm, -0.01, 9900 s   122   198   -0.94  4.23  4.12   26.06  26.06               10 (5 late)  26.06              10
+0 ppm, +0.01, 4900 s    222   87    0.46   4.57  4.55   33.13  33.13               5 (5 late)   33.13              5
+0 ppm, -0.01, 4900 s    322   98    -0.68  4.73  4.68   24.47  14.60               5 (0 late)   12.49              5
+-50 ppm, +0.01, 9900 s  23    197   0.77   4.43  4.36   28.58  28.58               10 (5 late)  28.58              10
+50 ppm, -0.01, 9900 s   123   199   -0.74  4.34  4.28   20.44  20.44               10 (5 late)  20.44              10
+0 ppm, +0.01, 4900 s    223   75    0.76   4.68  4.62   27.23  24.18               5 (5 late)   24.18              5
+0 ppm, -0.01, 4900 s    323   88    -0.27  5.45  5.44   36.29  17.87               5 (0 late)   17.87              6
+======================  ====  ====  =====  ====  =====  =====  ==================  ===========  =================  ===========
+
+Every lock loss in ``servo_dropouts`` is a holdover entry (and one bias trip 62 pulses after the first
+lock in seed 323), and no run steps. The previous steps after holdovers at positive offsets came from
+the confirming pulse being taken for the interval after its stand-in, which the late return removes. At
+offsets beyond about 33 ppm the two missed pulses also end in holdover (see Stand-in spacing), which is
+why the edge profiles have ten returns. The peaks after returns come from the return itself: it sets
+theta from one pulse, so the grid carries that pulse's jitter once the short slew is done and lock is
+reported again. This is an open question on the Grid time specification.
+
+The R3 onset run ends at 41,500 pulses, where the offset reaches +50 ppm. The 24 h onset of the first
+issue of this bench (100,000 pulses from +30 ppm) left the 100 us window after about 34,800 pulses,
+above 100 ppm, and is no longer run.
+
+``timebase_servo_glitch`` runs the servo through ``btm_timebase`` at 1 kHz pulses with the top-level
+gains: lock is reached within the 40 pulses, and glitches 100 us after every third pulse leave every
+context identical to the run without them. R2 (drift stop in holdover) has been run only at servo level,
+not through ``btm_timebase``, and the glitch case has not been run at 1 s pulses.
+
+Not run in this issue: R2 through ``btm_timebase`` (the drift stop is run at servo level only), the
+glitch case at 1 s pulses, the top-level tests, ``make lint`` and ``make elab`` on the whole design
+(the time base alone was linted with Verilator ``-Wall``), and synthesis.
+
+The known failures listed in ``dv/unit/servo/unit.mk`` are ``servo_noise`` and ``servo_onset`` (peaks
+just after lock, and 19.35 ns in the onset run) and ``servo_dropouts`` (peaks after holdover returns and
+4.48 ns of loop noise).
 
 A trial synthesis of the unit alone (Yosys with the flow's speed script for ABC, ASAP7 RVT cells at the
 slow corner, timed by OpenSTA with ideal clock and no wires) gives 4,943 cells, of which 991 are flops,
-and a worst register-to-register arrival of 0.99 ns against the 2.441 ns period. The unit has not been
+and a worst register-to-register arrival of 0.99 ns against the 2.441 ns period. It was taken before
+the half-cycle position and the late return were added and has not been repeated. The unit has not been
 through ``make synth`` or placement.

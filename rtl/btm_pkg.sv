@@ -198,12 +198,12 @@ package btm_pkg;
   } servo_status_t;
 
   // servo register defaults, for 1 s pulses
-  localparam servo_gain_t DefaultTrackPhase = '{shift: 6'd19, mantissa: 16'd47186};
-  localparam servo_gain_t DefaultTrackFreq = '{shift: 6'd38, mantissa: 16'd64425};
-  localparam servo_gain_t DefaultTrackDrift = '{shift: 6'd42, mantissa: 16'd34360};
-  localparam servo_gain_t DefaultAcqPhase = '{shift: 6'd17, mantissa: 16'd39322};
-  localparam servo_gain_t DefaultAcqFreq = '{shift: 6'd34, mantissa: 16'd48318};
-  localparam servo_gain_t DefaultAcqDrift = '{shift: 6'd38, mantissa: 16'd57982};
+  localparam servo_gain_t DefaultTrackPhase = '{shift: 6'd19, mantissa: 16'd42467};
+  localparam servo_gain_t DefaultTrackFreq = '{shift: 6'd38, mantissa: 16'd52183};
+  localparam servo_gain_t DefaultTrackDrift = '{shift: 6'd43, mantissa: 16'd50096};
+  localparam servo_gain_t DefaultAcqPhase = '{shift: 6'd18, mantissa: 16'd52429};
+  localparam servo_gain_t DefaultAcqFreq = '{shift: 6'd35, mantissa: 16'd42950};
+  localparam servo_gain_t DefaultAcqDrift = '{shift: 6'd39, mantissa: 16'd34360};
   localparam logic [31:0] DefaultSettleLimit = 32'd263_882_791;
   localparam logic [7:0] DefaultSettleCount = 8'd32;
   localparam logic [31:0] DefaultStepThreshold = 32'd671_089;

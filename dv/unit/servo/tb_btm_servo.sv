@@ -557,7 +557,7 @@ module tb_btm_servo;
       second(n, 1);
       if (first_lock >= 0) measuring = 1;
     end
-    void'(report("drift onset 24 h, -50 to +50 ppm", 1));
+    if (report("drift onset 24 h, -50 to +50 ppm", 1)) fail("timing share missed");
     if (lock_losses != 0) $display("R3: lock cleared by the bias rule %0d times", lock_losses);
     else $display("R3: lock held through the onset, error inside the budget when no MISS above");
   endtask
