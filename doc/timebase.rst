@@ -378,6 +378,10 @@ timebase_return        pulses 20.48 cycles a period late (+50 ppm) with W = 128:
                        misses as a late return, anchor and label after it
 timebase_servo_glitch  40 pulses at +50 ppm with 1 kHz servo gains, run twice, the second time         32 M
                        with a glitch 100 us after every third pulse: identical contexts, lock
+timebase_servo_return  R2 at shortened scale with 1 kHz servo gains: +50 ppm, then +40 ppm during a      65 M
+                       20-pulse holdover, return about 210 ns off, stepped with a 50 ns threshold
+                       (step flag on the return context, one ``step_o``, locked at the end) and
+                       slewed with a 1 us threshold (no step, return context slewing)
 timebase_labels        written and incremented labels, a write on the strobe edge and one edge         3.3 M
                        after, two writes, a stand-in label, wrap of the label
 timebase_reset         reset with a pulse in the pipeline and the timepulse high through release,      2.1 M
@@ -388,8 +392,8 @@ timebase_wrap          counter started 3,000 cycles below 2^32, stamp 2^32 - 1, 
 =====================  ==============================================================================  ===========
 
 Every test passes (``make BUILD=build-servo2 test-timebase_NAME``). The bench simulates about 0.4 to
-0.7 M cycles per second, so ``timebase_servo_glitch`` takes about 60 s of processor time and the others
-at most 20 s.
+0.7 M cycles per second, so ``timebase_servo_glitch`` and ``timebase_servo_return`` take 60 to 90 s
+and the others at most 20 s.
 
 Servo testbench
 ^^^^^^^^^^^^^^^
@@ -513,11 +517,11 @@ above 100 ppm, and is no longer run.
 
 ``timebase_servo_glitch`` runs the servo through ``btm_timebase`` at 1 kHz pulses with the top-level
 gains: lock is reached within the 40 pulses, and glitches 100 us after every third pulse leave every
-context identical to the run without them. R2 (drift stop in holdover) has been run only at servo level,
-not through ``btm_timebase``, and the glitch case has not been run at 1 s pulses.
+context identical to the run without them. ``timebase_servo_return`` runs R2 through ``btm_timebase``
+at a shortened scale (a 10 ppm frequency change in a 20 ms holdover in place of a drift that stops in
+a 600 s one), with the step threshold scaled to match. The glitch case has not been run at 1 s pulses.
 
-Not run in this issue: R2 through ``btm_timebase`` (the drift stop is run at servo level only), the
-glitch case at 1 s pulses, the top-level tests, ``make lint`` and ``make elab`` on the whole design
+Not run in this issue: R2 through ``btm_timebase`` at full scale, the glitch case at 1 s pulses, the top-level tests, ``make lint`` and ``make elab`` on the whole design
 (the time base alone was linted with Verilator ``-Wall``), and synthesis.
 
 The known failures listed in ``dv/unit/servo/unit.mk`` are ``servo_noise`` and ``servo_onset`` (peaks

@@ -217,6 +217,7 @@ module tb_btm_timebase #(
   longint enter_edges[$];
   longint late_edges[$];
   interval_ctx_t contexts[$];
+  int step_strobes = 0;
   longint unsigned late_stamps[$];
   longint unsigned driven_stamps[$];
 
@@ -402,6 +403,7 @@ module tb_btm_timebase #(
         end
         if (glitch === 1'b1) glitch_edges.push_back(n);
         if (ctx_valid === 1'b1) contexts.push_back(ctx);
+        if (step === 1'b1) step_strobes++;
         if (missed === 1'b1) missed_edges.push_back(n);
         if (holdover_enter === 1'b1) enter_edges.push_back(n);
       end
@@ -467,6 +469,7 @@ module tb_btm_timebase #(
     enter_edges.delete();
     late_edges.delete();
     contexts.delete();
+    step_strobes = 0;
     late_stamps.delete();
     driven_stamps.delete();
   endtask
@@ -554,6 +557,7 @@ module tb_btm_timebase #(
       "holdover": case_holdover();
       "return": case_return();
       "servo_glitch": case_servo_glitch();
+      "servo_return": case_servo_return();
       "labels": case_labels();
       "wrap": case_wrap();
       "reset": case_reset();

@@ -379,6 +379,78 @@ task automatic case_servo_glitch();
   servo_cfg = '0;
 endtask
 
+// R2 at 1 kHz: the oscillator moves from +50 ppm to +40 ppm during a 20-pulse holdover, so the
+// return lies about 210 ns off the free-running grid, stepped with a 50 ns threshold and slewed with
+// a 1 us threshold, about 66 M cycles
+task automatic case_servo_return();
+  localparam int Pulses = 80;
+  longint k[Pulses];
+  int returned;
+  int step_contexts;
+  int step_index;
+  budget = 68_000_000;
+  servo_cfg = '{
+      track_phase: '{shift: 6'd19, mantissa: 16'd47186},
+      track_freq: '{shift: 6'd28, mantissa: 16'd62915},
+      track_drift: '0,
+      acq_phase: '{shift: 6'd17, mantissa: 16'd36700},
+      acq_freq: '{shift: 6'd24, mantissa: 16'd41943},
+      acq_drift: '0,
+      settle_limit: 32'd263_882_791,
+      settle_count: 8'd16,
+      step_threshold: 32'd3_355,
+      slew_rate: DefaultSlewRate,
+      slew_limit: DefaultSlewLimit,
+      bias_limit: DefaultBiasLimit
+  };
+
+  for (int n = 0; n < Pulses; n++) begin
+    if (n < 40) k[n] = 1000 + longint'(n) * P + (longint'(n) * 2048) / 100;
+    else k[n] = k[39] + longint'(n - 39) * P + (longint'(n - 39) * 16384) / 1000;
+    k[n] += longint'($urandom_range(30)) - 15;
+  end
+
+  for (int run = 0; run < 2; run++) begin
+    if (run == 1) servo_cfg.step_threshold = 32'd67_109;
+    apply_reset(3);
+    clear_events();
+    for (int n = 0; n < Pulses; n++) if (n < 40 || n >= 60) pulse_at(k[n], 20);
+    finish_run(k[Pulses-1] + 2000);
+
+    // the return is the first context after the holdover contexts
+    returned = -1;
+    step_contexts = 0;
+    step_index = -1;
+    foreach (contexts[i]) begin
+      if (contexts[i].step) begin
+        step_contexts++;
+        step_index = i;
+      end
+      if (returned < 0 && i > 0 && contexts[i-1].holdover && !contexts[i].holdover) returned = i;
+    end
+    if (enter_edges.size() != 1) fail("no holdover");
+    if (returned < 0) begin
+      fail("no return from holdover");
+    end else if (run == 0) begin
+      if (step_contexts != 1 || step_index != returned || step_strobes != 1)
+        fail($sformatf(
+             "return over the threshold: %0d step contexts at %0d, return at %0d, %0d strobes",
+             step_contexts,
+             step_index,
+             returned,
+             step_strobes
+             ));
+      if (!contexts[contexts.size()-1].locked) fail("not locked after the stepped return");
+    end else begin
+      if (step_contexts != 0 || step_strobes != 0) fail("return under the threshold stepped");
+      if (contexts[returned].locked || contexts[returned].slew == '0)
+        fail("return under the threshold not slewing");
+    end
+    if (contexts.size() != Pulses) fail($sformatf("%0d contexts", contexts.size()));
+  end
+  servo_cfg = '0;
+endtask
+
 // about 3.3 M cycles
 task automatic case_labels();
   longint t[9];

@@ -74,3 +74,10 @@ timebase_servo_glitch_SRC := $(TIMEBASE_SRC)
 timebase_servo_glitch_BUILD := timebase
 timebase_servo_glitch_ARGS := +test=servo_glitch +seed=10
 timebase_servo_glitch_CYCLES := 34000000
+
+TESTS += timebase_servo_return
+timebase_servo_return_TOP := tb_btm_timebase
+timebase_servo_return_SRC := $(TIMEBASE_SRC)
+timebase_servo_return_BUILD := timebase
+timebase_servo_return_ARGS := +test=servo_return +seed=11
+timebase_servo_return_CYCLES := 68000000
