@@ -210,6 +210,7 @@ task automatic case_holdover();
   longint e0;
   longint e1;
   longint e2;
+  longint e3;
   longint stand_in;
   int i;
   budget = 8_000_000;
@@ -224,7 +225,8 @@ task automatic case_holdover();
   pulse_at(t0 + 2 * P);
   pulse_at(t0 + 4 * P + P / 2, 4);
 
-  // return far outside the old window, confirmed by spacing
+  // return far outside the old window, confirmed by spacing 0.37 P after the stand-in of its second,
+  // so it is a late return
   c1 = t0 + 6 * P + (P * 37) / 100;
   c2 = c1 + P + 300;
   c3 = c2 + P - 200;
@@ -234,10 +236,8 @@ task automatic case_holdover();
   wait_edge(c3 + 10);
   if (enter_edges.size() != 1 || enter_edges[0] != t0 + 4 * P + DefaultWindow + 1 + PulseLatencyTb)
     fail("holdover entry not at the second missed pulse");
-  i = find_stamp(CycleStart + longint'(c2));
-  if (i < 0 || ev_predicted[i]) fail("confirming pulse not emitted");
   if (find_stamp(CycleStart + longint'(c1)) >= 0) fail("candidate emitted before confirmation");
-  expect_accepted(c2);
+  expect_late(c2);
   expect_accepted(c3);
   if (count_predicted(1) != 5) fail($sformatf("%0d stand-ins before return", count_predicted(1)));
 
@@ -259,18 +259,196 @@ task automatic case_holdover();
   if (find_stamp(CycleStart + longint'(stand_in)) >= 0)
     fail("stand-in emitted beside its confirmation");
 
-  // a glitch just before the true pulse in holdover delays the return by one pulse
+  // a glitch just before the true pulse in holdover delays the return by one pulse, which comes
+  // after the stand-in of its second, and the next pulse is judged from the late return
   miss_limit = 1;
   e0 = d3 + 2 * P + 5000;
   e1 = e0 + 40_960;
   e2 = e1 + P + 50;
+  e3 = e2 + P - 30;
   pulse_at(e0, 3);
   pulse_at(e1, 100);
   pulse_at(e2, 100);
-  finish_run(e2 + 10);
-  expect_accepted(e2);
+  pulse_at(e3, 100);
+  finish_run(e3 + 10);
+  expect_late(e2);
+  expect_accepted(e3);
   if (find_stamp(CycleStart + longint'(e1)) >= 0) fail("unconfirmed pulse emitted");
-  expect_counts(8, 10, 0, 3);
+  if (late_edges.size() != 2) fail($sformatf("%0d late returns, expected 2", late_edges.size()));
+  expect_counts(7, 10, 0, 3);
+endtask
+
+// returns at +50 ppm with a narrow window, about 9.5 M cycles
+task automatic case_return();
+  localparam longint Narrow = 128;
+  longint k[22];
+  int first_stand_ins;
+  int i;
+  int j;
+  budget = 10_000_000;
+  window = 32'(Narrow);
+  apply_reset(3);
+  clear_events();
+
+  // pulses 20.48 cycles a period late, as from a local oscillator 50 ppm fast
+  for (int n = 0; n < 22; n++) k[n] = 1000 + longint'(n) * P + (longint'(n) * 2048 + 50) / 100;
+
+  // three misses enter holdover, and the confirmation 102 cycles behind the stand-ins still
+  // comes before the stand-in of its second is due, so it is accepted
+  for (int n = 0; n <= 9; n++) if (n < 4 || n > 6) pulse_at(k[n], 50);
+  finish_run(k[9] + 10);
+  if (enter_edges.size() != 1) fail("no holdover before the short return");
+  if (find_stamp(CycleStart + longint'(k[7])) >= 0) fail("candidate emitted");
+  expect_accepted(k[8]);
+  expect_accepted(k[9]);
+  if (late_edges.size() != 0) fail("late return before the stand-in of its second");
+  first_stand_ins = count_predicted(1);
+  if (first_stand_ins != 4) fail($sformatf("%0d stand-ins in the short holdover", first_stand_ins));
+
+  // after eight misses the pulses lie 184 and 205 cycles behind the stand-ins, beyond the window,
+  // so the confirmation comes after the stand-in of its second and is a late return
+  for (int n = 18; n < 22; n++) pulse_at(k[n], 50);
+  finish_run(k[21] + 10);
+  if (enter_edges.size() != 2) fail("no holdover before the long return");
+  if (find_stamp(CycleStart + longint'(k[18])) >= 0) fail("candidate emitted");
+  expect_late(k[19]);
+  expect_accepted(k[20]);
+  expect_accepted(k[21]);
+  if (count_predicted(1) - first_stand_ins != 10)
+    fail($sformatf("%0d stand-ins in the long holdover", count_predicted(1) - first_stand_ins));
+
+  // the late return takes no label, so the next pulse follows the stand-in of the same second
+  i = find_stamp(CycleStart + longint'(k[9]) + 10 * P);
+  j = find_stamp(CycleStart + longint'(k[20]));
+  if (i < 0 || !ev_predicted[i]) fail("no stand-in for the second of the late return");
+  else if (j < 0 || ev_label[j] != ev_label[i] + 1)
+    fail("label after the late return does not follow the stand-in");
+  expect_counts(8, 14, 0, 2);
+  window = DefaultWindow;
+endtask
+
+// glitches 100 us after true pulses leave the servo untouched, about 33 M cycles
+task automatic case_servo_glitch();
+  localparam int Pulses = 40;
+  longint k[Pulses];
+  interval_ctx_t clean[$];
+  int glitches;
+  budget = 34_000_000;
+  servo_cfg = '{
+      track_phase: '{shift: 6'd19, mantissa: 16'd47186},
+      track_freq: '{shift: 6'd28, mantissa: 16'd62915},
+      track_drift: '0,
+      acq_phase: '{shift: 6'd17, mantissa: 16'd36700},
+      acq_freq: '{shift: 6'd24, mantissa: 16'd41943},
+      acq_drift: '0,
+      settle_limit: 32'd263_882_791,
+      settle_count: 8'd16,
+      step_threshold: DefaultStepThreshold,
+      slew_rate: DefaultSlewRate,
+      slew_limit: DefaultSlewLimit,
+      bias_limit: DefaultBiasLimit
+  };
+
+  // pulses at +50 ppm with up to 15 cycles of jitter
+  for (int n = 0; n < Pulses; n++)
+    k[n] = 1000 + longint'(n) * P + (longint'(n) * 2048) / 100 + longint'($urandom_range(30)) - 15;
+
+  for (int run = 0; run < 2; run++) begin
+    apply_reset(3);
+    clear_events();
+    for (int n = 0; n < Pulses; n++) begin
+      pulse_at(k[n], 20);
+      if (run == 1 && n % 3 == 1) pulse_at(k[n] + 40_960, 3);
+    end
+    finish_run(k[Pulses-1] + 2000);
+    if (run == 0) begin
+      clean = contexts;
+      if (glitch_edges.size() != 0) fail("glitch in the clean run");
+    end else begin
+      glitches = glitch_edges.size();
+      if (glitches != (Pulses + 1) / 3) fail($sformatf("%0d glitches", glitches));
+    end
+  end
+
+  if (clean.size() != Pulses || contexts.size() != Pulses)
+    fail($sformatf("%0d and %0d contexts, expected %0d", clean.size(), contexts.size(), Pulses));
+  foreach (clean[i])
+    if (i < contexts.size() && contexts[i] !== clean[i])
+      fail($sformatf("context %0d moved by a glitch", i));
+  if (!clean[Pulses-1].locked) fail("servo not locked at the end of the run");
+  servo_cfg = '0;
+endtask
+
+// R2 at 1 kHz: the oscillator moves from +50 ppm to +40 ppm during a 20-pulse holdover, so the
+// return lies about 210 ns off the free-running grid, stepped with a 50 ns threshold and slewed with
+// a 1 us threshold, about 66 M cycles
+task automatic case_servo_return();
+  localparam int Pulses = 80;
+  longint k[Pulses];
+  int returned;
+  int step_contexts;
+  int step_index;
+  budget = 68_000_000;
+  servo_cfg = '{
+      track_phase: '{shift: 6'd19, mantissa: 16'd47186},
+      track_freq: '{shift: 6'd28, mantissa: 16'd62915},
+      track_drift: '0,
+      acq_phase: '{shift: 6'd17, mantissa: 16'd36700},
+      acq_freq: '{shift: 6'd24, mantissa: 16'd41943},
+      acq_drift: '0,
+      settle_limit: 32'd263_882_791,
+      settle_count: 8'd16,
+      step_threshold: 32'd3_355,
+      slew_rate: DefaultSlewRate,
+      slew_limit: DefaultSlewLimit,
+      bias_limit: DefaultBiasLimit
+  };
+
+  for (int n = 0; n < Pulses; n++) begin
+    if (n < 40) k[n] = 1000 + longint'(n) * P + (longint'(n) * 2048) / 100;
+    else k[n] = k[39] + longint'(n - 39) * P + (longint'(n - 39) * 16384) / 1000;
+    k[n] += longint'($urandom_range(30)) - 15;
+  end
+
+  for (int run = 0; run < 2; run++) begin
+    if (run == 1) servo_cfg.step_threshold = 32'd67_109;
+    apply_reset(3);
+    clear_events();
+    for (int n = 0; n < Pulses; n++) if (n < 40 || n >= 60) pulse_at(k[n], 20);
+    finish_run(k[Pulses-1] + 2000);
+
+    // the return is the first context after the holdover contexts
+    returned = -1;
+    step_contexts = 0;
+    step_index = -1;
+    foreach (contexts[i]) begin
+      if (contexts[i].step) begin
+        step_contexts++;
+        step_index = i;
+      end
+      if (returned < 0 && i > 0 && contexts[i-1].holdover && !contexts[i].holdover) returned = i;
+    end
+    if (enter_edges.size() != 1) fail("no holdover");
+    if (returned < 0) begin
+      fail("no return from holdover");
+    end else if (run == 0) begin
+      if (step_contexts != 1 || step_index != returned || step_strobes != 1)
+        fail($sformatf(
+             "return over the threshold: %0d step contexts at %0d, return at %0d, %0d strobes",
+             step_contexts,
+             step_index,
+             returned,
+             step_strobes
+             ));
+      if (!contexts[contexts.size()-1].locked) fail("not locked after the stepped return");
+    end else begin
+      if (step_contexts != 0 || step_strobes != 0) fail("return under the threshold stepped");
+      if (contexts[returned].locked || contexts[returned].slew == '0)
+        fail("return under the threshold not slewing");
+    end
+    if (contexts.size() != Pulses) fail($sformatf("%0d contexts", contexts.size()));
+  end
+  servo_cfg = '0;
 endtask
 
 // about 3.3 M cycles
