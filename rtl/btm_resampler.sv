@@ -101,6 +101,10 @@ module btm_resampler
   // count port
   count_t                           count_data;
 
+  // generation starts
+  logic          [             1:0] start_change;
+  logic          [             1:0] closed_q;
+
   // issue
   logic                             issue_active_q;
   logic          [ StreamAddrW-1:0] issue_stream_q;
@@ -249,10 +253,26 @@ module btm_resampler
     end
   end
 
+  // After the token with last of a generation has started, a later token of that generation
+  // belongs to its next start, whose start period and inputs are not known until
+  // gen_start_period_i changes. Such a token waits, because the old start period and counts
+  // could place it on inputs of the old start.
+  for (genvar g = 0; g < 2; g++) begin : g_closed
+    always_ff @(posedge clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        closed_q[g] <= 1'b1;
+      end else if (start_change[g]) begin
+        closed_q[g] <= 1'b0;
+      end else if (start && token_q.last && token_q.generation == 1'(g)) begin
+        closed_q[g] <= 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (pass_q == PassPrologue) begin
       pass_results_q    <= '0;
-      pass_arrived_q    <= 1'b1;
+      pass_arrived_q    <= !closed_q[token_q.generation];
       pass_incomplete_q <= 1'b0;
     end else if (result_valid) begin
       pass_results_q    <= pass_results_q + 1'b1;
@@ -274,6 +294,8 @@ module btm_resampler
       .rst_ni        (rst_ni),
       .in_valid_i    (in_valid_i && in_ready_o),
       .in_i          (in_i),
+      .start_period_i(gen_start_period_i),
+      .start_change_o(start_change),
       .count_req_i   (pass_count_req),
       .count_stream_i(pass_stream_q),
       .count_grant_o (pass_grant),

@@ -15,6 +15,8 @@ module btm_resampler_history
     input  logic                             rst_ni,
     input  logic                             in_valid_i,
     input  stream_sample_t                   in_i,
+    input  logic           [           31:0] start_period_i[2],
+    output logic           [            1:0] start_change_o,
     input  logic                             count_req_i,
     input  logic           [StreamAddrW-1:0] count_stream_i,
     output logic                             count_grant_o,
@@ -42,29 +44,29 @@ module btm_resampler_history
   logic                                    in_valid_s2_q;
   input_t                                  in_s1_q;
   input_t                                  in_s2_q;
-  logic                                    known_s1_q;
-  logic                                    known_s2_q;
   logic                                    write_valid_s3_q;
   hist_write_t                             write_s3_q;
   logic        [                      1:0] write_bank_s3_q;
 
   // the two most recent count writes, for inputs whose read missed them
-  logic                                    recent_valid_q   [           2];
-  logic        [          StreamAddrW-1:0] recent_stream_q  [           2];
-  count_t                                  recent_count_q   [           2];
+  logic                                    recent_valid_q     [           2];
+  logic        [          StreamAddrW-1:0] recent_stream_q    [           2];
+  count_t                                  recent_count_q     [           2];
 
-  logic        [           NumStreams-1:0] known_q;
+  // start period last seen per generation, and the streams counting from that start
+  logic        [                     31:0] start_period_q     [           2];
+  logic        [                      1:0] start_change;
+  logic        [           NumStreams-1:0] started_q          [           2];
   logic        [CountParts*CountPartW-1:0] count_wide;
   logic        [CountParts*CountPartW-1:0] count_rd_wide;
   logic                                    count_rd_en;
   logic        [          StreamAddrW-1:0] count_rd_addr;
   count_t                                  count_rd_data;
   logic                                    grant_s1_q;
-  logic                                    grant_known_s1_q;
-  logic                                    grant_known_s2_q;
+  logic        [                      1:0] grant_started_s1_q;
+  logic        [                      1:0] grant_started_s2_q;
 
   count_t                                  previous;
-  logic                                    previous_known;
   logic                                    restart;
   logic        [               CountW-1:0] index;
   count_t                                  next_count;
@@ -74,10 +76,10 @@ module btm_resampler_history
   logic        [         HistoryBanks-1:0] fifo_pop;
   logic        [         HistoryBanks-1:0] fifo_overrun;
   logic        [         HistoryBanks-1:0] fifo_full;
-  logic        [                      2:0] fifo_count       [HistoryBanks];
+  logic        [                      2:0] fifo_count         [HistoryBanks];
   logic                                    unused_observed;
-  hist_write_t                             fifo_head        [HistoryBanks];
-  entry_t                                  bank_rdata       [HistoryBanks];
+  hist_write_t                             fifo_head          [HistoryBanks];
+  entry_t                                  bank_rdata         [HistoryBanks];
   logic        [                BankW-1:0] read_bank_s1_q;
   logic        [                BankW-1:0] read_bank_s2_q;
 
@@ -115,14 +117,12 @@ module btm_resampler_history
       in_valid_s2_q    <= 1'b0;
       grant_s1_q       <= 1'b0;
       write_valid_s3_q <= 1'b0;
-      known_q          <= '0;
       recent_valid_q   <= '{default: 1'b0};
     end else begin
-      in_valid_s1_q    <= in_valid_i;
-      in_valid_s2_q    <= in_valid_s1_q;
-      grant_s1_q       <= count_grant_o;
-      write_valid_s3_q <= in_valid_s2_q;
-      if (in_valid_s2_q) known_q[in_s2_q.stream] <= 1'b1;
+      in_valid_s1_q     <= in_valid_i;
+      in_valid_s2_q     <= in_valid_s1_q;
+      grant_s1_q        <= count_grant_o;
+      write_valid_s3_q  <= in_valid_s2_q;
       recent_valid_q[0] <= in_valid_s2_q;
       recent_valid_q[1] <= recent_valid_q[0];
     end
@@ -133,14 +133,11 @@ module btm_resampler_history
       in_s1_q.stream     <= StreamAddrW'(in_i.stream);
       in_s1_q.generation <= in_i.generation;
       in_s1_q.entry      <= '{flags: in_i.flags, sample : in_i.sample};
-      known_s1_q         <= known_q[StreamAddrW'(in_i.stream)];
     end
-    if (in_valid_s1_q) begin
-      in_s2_q    <= in_s1_q;
-      known_s2_q <= known_s1_q;
-    end
-    if (count_grant_o) grant_known_s1_q <= known_q[count_stream_i];
-    if (grant_s1_q) grant_known_s2_q <= grant_known_s1_q;
+    if (in_valid_s1_q) in_s2_q <= in_s1_q;
+    if (count_grant_o)
+      grant_started_s1_q <= {started_q[1][count_stream_i], started_q[0][count_stream_i]};
+    if (grant_s1_q) grant_started_s2_q <= grant_started_s1_q;
     if (in_valid_s2_q) begin
       write_s3_q.addr <= {in_s2_q.stream, index[SlotW-1:BankW]};
       write_s3_q.entry <= in_s2_q.entry;
@@ -154,28 +151,42 @@ module btm_resampler_history
     end
   end
 
-  // count update, the index restarts at the first input of a new generation
-  always_comb begin
-    previous       = count_rd_data;
-    previous_known = known_s2_q;
-    if (recent_valid_q[1] && recent_stream_q[1] == in_s2_q.stream) begin
-      previous       = recent_count_q[1];
-      previous_known = 1'b1;
+  // A new start period of a generation is a new start even when the generation bit is the same
+  // as before a stop, so every stream of that generation restarts its count at its next input.
+  // The clear wins over a set in the same cycle; the checker asserts that the two never meet.
+  for (genvar g = 0; g < 2; g++) begin : g_start
+    assign start_change[g] = start_period_i[g] != start_period_q[g];
+
+    always_ff @(posedge clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        start_period_q[g] <= '0;
+        started_q[g]      <= '0;
+      end else if (start_change[g]) begin
+        start_period_q[g] <= start_period_i[g];
+        started_q[g]      <= '0;
+      end else if (in_valid_s2_q && in_s2_q.generation == 1'(g)) begin
+        started_q[g][in_s2_q.stream] <= 1'b1;
+      end
     end
-    if (recent_valid_q[0] && recent_stream_q[0] == in_s2_q.stream) begin
-      previous       = recent_count_q[0];
-      previous_known = 1'b1;
-    end
-    restart               = !previous_known || (previous.generation != in_s2_q.generation);
-    index                 = restart ? '0 : previous.count;
-    next_count.generation = in_s2_q.generation;
-    next_count.count      = index + 1'b1;
-    next_count.mature     = (!restart && previous.mature) || (index >= CountW'(MatureCount - 1));
   end
 
+  // count update, the index restarts at the first input of a new generation start
+  always_comb begin
+    previous = count_rd_data;
+    if (recent_valid_q[1] && recent_stream_q[1] == in_s2_q.stream) previous = recent_count_q[1];
+    if (recent_valid_q[0] && recent_stream_q[0] == in_s2_q.stream) previous = recent_count_q[0];
+    restart = !started_q[in_s2_q.generation][in_s2_q.stream] ||
+        (previous.generation != in_s2_q.generation);
+    index = restart ? '0 : previous.count;
+    next_count.generation = in_s2_q.generation;
+    next_count.count = index + 1'b1;
+    next_count.mature = (!restart && previous.mature) || (index >= CountW'(MatureCount - 1));
+  end
+
+  // a stream that has not restarted since its generation's new start counts nothing yet
   always_comb begin
     count_o = count_rd_data;
-    if (!grant_known_s2_q) count_o = '0;
+    if (!grant_started_s2_q[count_rd_data.generation]) count_o = '0;
   end
 
   // write queues and banks; a queue writes whenever the datapath leaves its bank alone
@@ -220,6 +231,7 @@ module btm_resampler_history
     read_bank_s2_q <= read_bank_s1_q;
   end
 
+  assign start_change_o = start_change;
   assign read_data_o = bank_rdata[read_bank_s2_q];
   assign overrun_o = |fifo_overrun;
 

@@ -43,7 +43,16 @@ module btm_resampler_chk
     input logic                              coef_write_i,
     input logic                              coef_read_i,
     input logic           [     FlightW-1:0] out_count_i,
-    input logic           [     FlightW-1:0] in_flight_i
+    input logic           [     FlightW-1:0] in_flight_i,
+    input logic           [            31:0] gen_start_period_i   [2],
+    input logic                              token_last_i,
+    input logic                              token_generation_i,
+    input logic                              in_valid_s1_i,
+    input logic                              in_generation_s1_i,
+    input logic                              in_generation_s2_i,
+    input logic                              count_grant_i,
+    input logic           [ StreamAddrW-1:0] count_grant_stream_i,
+    input count_t                            count_i
 );
 
   int unsigned expected_stream_q;
@@ -51,6 +60,20 @@ module btm_resampler_chk
   logic [CountW-1:0] newest[2][NumStreams];
   logic [CountW-1:0] written[NumStreams][HistoryDepth];
   logic done_due_q;
+
+  // generation starts as "Grid time" defines them, kept apart from the design's own flags
+  logic [31:0] period_q[2];
+  logic [1:0] period_change;
+  logic [1:0] closed_q;
+  logic seen_q[NumStreams];
+  logic generation_q[NumStreams];
+  logic [31:0] start_q[NumStreams];
+  logic [CountW-1:0] index_q[NumStreams];
+  logic new_start;
+  logic [CountW-1:0] index_due;
+  logic grant_valid_q[2];
+  logic [CountW-1:0] grant_count_q[2];
+  logic grant_generation_q[2];
 
   // handshakes
   in_ready_alive :
@@ -148,6 +171,91 @@ module btm_resampler_chk
   assert property (@(posedge clk) disable iff (!rst_ni) !(coef_write_i && coef_read_i))
   else $error("prototype written while the datapath reads it");
 
+  // input counts restart at every generation start
+  for (genvar g = 0; g < 2; g++) begin : g_period
+    assign period_change[g] = gen_start_period_i[g] != period_q[g];
+
+    always_ff @(posedge clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        period_q[g] <= '0;
+        closed_q[g] <= 1'b1;
+      end else begin
+        period_q[g] <= gen_start_period_i[g];
+        if (period_change[g]) closed_q[g] <= 1'b0;
+        else if (start_i && token_last_i && token_generation_i == 1'(g)) closed_q[g] <= 1'b1;
+      end
+    end
+
+    start_period_apart :
+    assert property (@(posedge clk) disable iff (!rst_ni)
+      period_change[g] |-> !(in_valid_s1_i && in_generation_s1_i == 1'(g)) &&
+          !(count_write_i && in_generation_s2_i == 1'(g)))
+    else $error("start period of generation %0d changed within two cycles after its input", g);
+
+    start_after_new_period :
+    assert property (@(posedge clk) disable iff (!rst_ni)
+      start_i && token_generation_i == 1'(g) |-> !closed_q[g])
+    else $error("token of generation %0d started before the start period of its new start", g);
+  end
+
+  always_comb begin
+    new_start = !seen_q[count_write_stream_i] ||
+        generation_q[count_write_stream_i] != in_generation_s2_i ||
+        start_q[count_write_stream_i] != gen_start_period_i[in_generation_s2_i];
+    index_due = new_start ? '0 : index_q[count_write_stream_i] + 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_q <= '{default: 1'b0};
+    end else if (count_write_i) begin
+      seen_q[count_write_stream_i]       <= 1'b1;
+      generation_q[count_write_stream_i] <= in_generation_s2_i;
+      start_q[count_write_stream_i]      <= gen_start_period_i[in_generation_s2_i];
+      index_q[count_write_stream_i]      <= count_write_index_i;
+    end
+  end
+
+  count_restart :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    count_write_i |-> count_write_index_i == index_due)
+  else
+    $error(
+        "stream %0d input written as index %0d, expected %0d",
+        count_write_stream_i,
+        count_write_index_i,
+        index_due
+    );
+
+  // the check pass sees the count of the stream's current start, or none
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_valid_q <= '{default: 1'b0};
+    end else begin
+      grant_valid_q[0] <= count_grant_i;
+      grant_valid_q[1] <= grant_valid_q[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (count_grant_i) begin
+      grant_count_q[0] <= '0;
+      grant_generation_q[0] <= generation_q[count_grant_stream_i];
+      if (seen_q[count_grant_stream_i] && start_q[count_grant_stream_i] ==
+          gen_start_period_i[generation_q[count_grant_stream_i]]) begin
+        grant_count_q[0] <= index_q[count_grant_stream_i] + 1'b1;
+      end
+    end
+    grant_count_q[1] <= grant_count_q[0];
+    grant_generation_q[1] <= grant_generation_q[0];
+  end
+
+  count_of_current_start :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    grant_valid_q[1] |-> count_i.count == grant_count_q[1] &&
+        (grant_count_q[1] == '0 || count_i.generation == grant_generation_q[1]))
+  else $error("check pass read count %0d, expected %0d", count_i.count, grant_count_q[1]);
+
   // no history overrun: every tap read finds the input its check pass found
   always_ff @(posedge clk) begin
     if (rst_ni && result_valid_i) begin
@@ -222,5 +330,14 @@ bind btm_resampler btm_resampler_chk #(
     .coef_write_i         (coef_write),
     .coef_read_i          (coef_read),
     .out_count_i          (out_count),
-    .in_flight_i          (in_flight_q)
+    .in_flight_i          (in_flight_q),
+    .gen_start_period_i   (gen_start_period_i),
+    .token_last_i         (token_q.last),
+    .token_generation_i   (token_q.generation),
+    .in_valid_s1_i        (u_history.in_valid_s1_q),
+    .in_generation_s1_i   (u_history.in_s1_q.generation),
+    .in_generation_s2_i   (u_history.in_s2_q.generation),
+    .count_grant_i        (u_history.count_grant_o),
+    .count_grant_stream_i (pass_stream_q),
+    .count_i              (u_history.count_o)
 );

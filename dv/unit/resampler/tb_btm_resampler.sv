@@ -10,6 +10,7 @@ module tb_btm_resampler;
 
   typedef struct {
     grid_token_t     token;
+    logic [31:0]     start_period;
     longint          accept_count[NumStreams];
     longint          first_count[NumStreams];
     bit              started;
@@ -56,9 +57,12 @@ module tb_btm_resampler;
   sample_t history[NumStreams][$];
   sample_flags_t history_flags[NumStreams][$];
   logic stream_generation[NumStreams];
+  logic [31:0] stream_start[NumStreams];
   bit stream_known[NumStreams];
   token_rec_t pending[$];
   grid_token_t token_q[$];
+  logic [31:0] token_start_q[$];
+  logic [31:0] token_start;
   int unsigned out_stream = 0;
   bit expect_done = 1'b0;
   int unsigned dones_expected = 0;
@@ -154,14 +158,17 @@ module tb_btm_resampler;
       if (token_q.size() > 0 && $urandom_range(3) != 0) begin
         token_valid <= 1'b1;
         token       <= token_q.pop_front();
+        token_start <= token_start_q.pop_front();
       end else begin
         token_valid <= 1'b0;
       end
     end
   end
 
-  function automatic longint effective_count(int s, logic generation);
+  // inputs of the generation start that began at start_period
+  function automatic longint effective_count(int s, logic generation, logic [31:0] start_period);
     if (!stream_known[s] || stream_generation[s] != generation) return 0;
+    if (stream_start[s] != start_period) return 0;
     return history[s].size();
   endfunction
 
@@ -169,12 +176,14 @@ module tb_btm_resampler;
     if (rst_ni && in_valid && in_ready) begin
       int s;
       s = int'(in_data.stream);
-      if (!stream_known[s] || stream_generation[s] != in_data.generation) begin
+      if (!stream_known[s] || stream_generation[s] != in_data.generation ||
+          stream_start[s] != gen_start_period[in_data.generation]) begin
         history[s].delete();
         history_flags[s].delete();
       end
       stream_known[s] = 1'b1;
       stream_generation[s] = in_data.generation;
+      stream_start[s] = gen_start_period[in_data.generation];
       history[s].push_back(in_data.sample);
       history_flags[s].push_back(in_data.flags);
     end
@@ -184,18 +193,19 @@ module tb_btm_resampler;
     if (rst_ni && token_valid && token_ready) begin
       token_rec_t rec;
       rec.token = token;
+      rec.start_period = token_start;
       rec.started = 1'b0;
       rec.accept_cycle = cycle;
       for (int s = 0; s < NumStreams; s++)
-      rec.accept_count[s] = effective_count(s, token.generation);
+      rec.accept_count[s] = effective_count(s, token.generation, token_start);
       pending.push_back(rec);
     end
   end
 
   // model of the resampler arithmetic, for one stream and one count
-  function automatic void model_output(input grid_token_t tk, input int s, input longint count,
-                                       output sample_t y_out, output sample_flags_t flags_out,
-                                       output longint n_out);
+  function automatic void model_output(input grid_token_t tk, input logic [31:0] start_period,
+                                       input int s, input longint count, output sample_t y_out,
+                                       output sample_flags_t flags_out, output longint n_out);
     logic g;
     int r;
     int c;
@@ -212,7 +222,7 @@ module tb_btm_resampler;
     g = tk.generation;
     r = int'(gen_setup[g].rate);
     c = s / NumModulators;
-    tbase = {gen_setup[g].start_period + 32'd1 - (32'd512 << r), 32'h8000_0000};
+    tbase = {start_period + 32'd1 - (32'd512 << r), 32'h8000_0000};
     tgd = (64'(group_delay[g][c]) * 64'(tk.tick_length)) >> (16 - r);
     lead = 0;
     if (s % NumModulators == 1) begin
@@ -276,7 +286,8 @@ module tb_btm_resampler;
         if (!pending[0].started) begin
           pending[0].started = 1'b1;
           for (int k = 0; k < NumStreams; k++) begin
-            pending[0].first_count[k] = effective_count(k, pending[0].token.generation);
+            pending[0].first_count[k] =
+                effective_count(k, pending[0].token.generation, pending[0].start_period);
           end
         end
         if (int'(out_data.stream) != s) begin
@@ -293,7 +304,7 @@ module tb_btm_resampler;
         for (
             longint cnt = pending[0].accept_count[s]; cnt <= pending[0].first_count[s]; cnt++
         ) begin
-          model_output(pending[0].token, s, cnt, y, fl, n);
+          model_output(pending[0].token, pending[0].start_period, s, cnt, y, fl, n);
           if (cnt - 9 - n < 0) continue;
           if (y == out_data.sample && fl == out_data.flags) match = 1'b1;
           else if (!first) ambiguous++;
@@ -404,6 +415,7 @@ module tb_btm_resampler;
           step: 1'b0
       };
       token_q.push_back(tk);
+      token_start_q.push_back(gen_setup[generation].start_period);
       n += ratio;
     end
   endtask
@@ -446,6 +458,7 @@ module tb_btm_resampler;
   task automatic reset_model();
     pending.delete();
     token_q.delete();
+    token_start_q.delete();
     out_stream = 0;
     for (int s = 0; s < NumStreams; s++) begin
       stream_known[s] = 1'b0;
@@ -549,6 +562,25 @@ module tb_btm_resampler;
           $error("gen_done seen %0d times, expected 2", dones_seen);
           errors++;
         end
+      end
+      // a stop and a new start of generation 0: same bit, rate and delays, new start period
+      "restart": begin
+        set_generation(0, 32'd5000, 0, 150, 24'h01_0000);
+        make_tokens(0, 100, 1.00002, 30.6, 1'b1, steps, step_by);
+        // The new start's first tokens are offered while the old start's inputs still arrive,
+        // and with the old start period they would lie within those inputs.
+        gen_setup[0].start_period = 32'd5000 + 32'd64 * 210;
+        make_tokens(0, 120, 0.99998, -60.3, 1'b0, steps, step_by);
+        run_inputs(0, 0, 200, gap);
+        if (dones_seen != 1) begin
+          $error("gen_done of the first start not seen");
+          errors++;
+        end
+        repeat (gap) @(posedge clk);
+        gen_start_period[0] = gen_setup[0].start_period;
+        repeat (80 * gap) @(posedge clk);
+        run_inputs(0, 0, 160, gap);
+        wait_drain(20000);
       end
       // reset in mid-traffic, then a fresh start on the same generation
       "reset": begin

@@ -55,6 +55,15 @@ resampler_reset_BUILD := resampler_c2m2
 resampler_reset_CYCLES := 300000
 resampler_reset_ARGS := +test=reset +seed=6 +ready_pct=80 +cycle_limit=$(resampler_reset_CYCLES)
 
+# a stop and a new start on the same generation bit, first tokens offered before the start period
+TESTS += resampler_restart
+resampler_restart_TOP := tb_btm_resampler
+resampler_restart_SRC := $(RESAMPLER_SRC)
+resampler_restart_BUILD := resampler_c2m2
+resampler_restart_CYCLES := 300000
+resampler_restart_ARGS := +test=restart +seed=8 +pace_pct=30 +ready_pct=90 +trim_max=1000000 \
+	+cycle_limit=$(resampler_restart_CYCLES)
+
 # three channels, one modulator: stream numbering and channel reads without B
 TESTS += resampler_c3m1
 resampler_c3m1_TOP := tb_btm_resampler
