@@ -565,12 +565,14 @@ module tb_btm_resampler;
       end
       // a stop and a new start of generation 0: same bit, rate and delays, new start period
       "restart": begin
-        set_generation(0, 32'd5000, 0, 150, 24'h01_0000);
+        // generation 1 keeps start period 0, more than 2^31 periods before these starts
+        set_generation(0, 32'h9000_0000, 0, 150, 24'h01_0000);
+        gen_start_period[0] = gen_setup[0].start_period;
         make_tokens(0, 100, 1.00002, 30.6, 1'b1, steps, step_by);
         // The new start's first tokens are offered while the old start's inputs still arrive,
         // and with the old start period they would lie within those inputs.
-        gen_setup[0].start_period = 32'd5000 + 32'd64 * 210;
-        make_tokens(0, 120, 0.99998, -60.3, 1'b0, steps, step_by);
+        gen_setup[0].start_period = 32'h9000_0000 + 32'd64 * 210;
+        make_tokens(0, 120, 0.99998, -60.3, 1'b1, steps, step_by);
         run_inputs(0, 0, 200, gap);
         if (dones_seen != 1) begin
           $error("gen_done of the first start not seen");
@@ -580,6 +582,13 @@ module tb_btm_resampler;
         gen_start_period[0] = gen_setup[0].start_period;
         repeat (80 * gap) @(posedge clk);
         run_inputs(0, 0, 160, gap);
+        wait_drain(20000);
+        // generation 1 follows, its tokens offered before its start period changes
+        set_generation(1, gen_setup[0].start_period + 32'd64 * 200, 0, 60, 24'h03_0000);
+        make_tokens(1, 100, 1.00001, 20.2, 1'b0, steps, step_by);
+        repeat (80 * gap) @(posedge clk);
+        gen_start_period[1] = gen_setup[1].start_period;
+        run_inputs(1, 0, 140, gap);
         wait_drain(20000);
       end
       // reset in mid-traffic, then a fresh start on the same generation
