@@ -69,13 +69,32 @@ rules of the testbench model.
 * n is taken modulo 2^(26 - r). Input counts are kept modulo 2^26 and compared with n modulo
   2^(26 - r), the range that u_s gives, so a generation may run for any length of time. The test for
   an index below 17 uses a count that saturates at 64.
-* An input is held when it is among the 31 newest inputs of its stream, judged with the count read by
-  the check pass. The 32nd slot is kept for the input that can arrive between the check and the read of
-  the window. A tap whose input is not held, or whose index is below 0, contributes zero and no flags.
-* A stream whose last input belongs to another generation than the token has a count of 0 for that
-  token. The count restarts at 0 when an input's generation differs from the stream's previous input.
-* P0 is read from ``gen_start_period_i`` at every check pass, so a pass repeated after the first inputs
-  of a generation uses the new value.
+* "Held" is judged with the count c that the check pass which starts the token reads for the stream.
+  Input i is held when c - 31 <= i <= c - 1, that is, when it is among the 31 newest inputs of the
+  stream's current start. The 32nd slot is kept for the input that can arrive between the check and the
+  read of the window. A tap whose input is not held, or whose index is below 0, contributes neither value
+  nor flags, so the value, clip flag and other flags of such an output come from its held taps only. An
+  output with an unheld tap always has INVALID set, because its oldest input n - 7 is then unheld.
+* A stream's count restarts at 0 at its first input of a new generation start. That is an input whose
+  generation differs from the stream's previous input, or the stream's first input of generation g after
+  ``gen_start_period_i[g]`` has changed. The check pass reads a count of 0 for a stream whose last input
+  belongs to another generation than the token or that has had no input of the current start of the
+  token's generation.
+* After the token with ``last`` set of generation g has started, the next token of generation g belongs
+  to a later start of g, whose start period and inputs the unit cannot tell apart from the old ones until
+  ``gen_start_period_i[g]`` changes. Every check pass of such a token therefore finds its window missing,
+  and the token waits for that change. After reset both generations wait for their first start period.
+* P0 is read from ``gen_start_period_i`` at every check pass, so a pass repeated after the start period
+  changes uses the new value.
+
+The wait on a new start period is needed in two cases. After a stop and a start that bring the same
+generation bit back, the old start period and counts would place the first tokens of the new start on
+inputs of the old start. A start period more than 2^31 periods (about 35 minutes at r = 0) older than
+the token turns u_s negative, so with a count of 0 the window of a token of the other generation would
+appear complete, and the token would start with INVALID zeros instead of waiting for its inputs. The
+rule relies on every start of a generation reporting a start period that differs from the previous
+start of that generation, which holds because the start period increases between uses of one
+generation bit and wraps only after 2^32 periods.
 
 Check pass
 ----------
@@ -173,9 +192,13 @@ from both banks, and entry 8,192 reads as zero. A coefficient write takes the po
 registers refuse prototype writes while RUN is active, and the checker fails if a write meets a read.
 
 The input counts keep for each stream the generation of its last input, a flag for a count of 64 or
-more, and the count modulo 2^26. A flop per stream, cleared by reset, marks streams that have had an
-input, so no RAM sweep is needed after reset. An input reads its count when it arrives and writes it
-two cycles later, and the two most recent writes are forwarded to an input of the same stream.
+more, and the count modulo 2^26. For each generation the unit keeps the last value of
+``gen_start_period_i`` that it saw and one flop per stream. A change of the start period clears the
+flops of its generation, and an input of that generation sets the flop of its stream. An input whose
+flop is clear restarts its count, so neither reset nor a new start needs a sweep of the count RAM. An
+input reads its count when it arrives and writes it two cycles later, and the two most recent writes are
+forwarded to an input of the same stream. A start period must not change within two cycles after an
+input of its own generation, because the clear of the flops would then meet that input's set.
 
 Bounds
 ------
@@ -184,8 +207,9 @@ Bounds
 Signal              Longest low time
 ==================  ==============================================================================
 in_ready_o          never low outside reset and the first cycle after it
-token_ready_o       from a token's handshake to its start: the wait for input n + 8 of every stream,
-                    the previous token's 16 S cycles and one pass (4 + 2 S + 13 cycles at most)
+token_ready_o       from a token's handshake to its start: the wait for input n + 8 of every stream
+                    and, for the first token of a generation start, for its start period, the
+                    previous token's 16 S cycles and one pass (4 + 2 S + 13 cycles at most)
 ==================  ==============================================================================
 
 A window must be read before its stream receives its second input after the check. Each stream
@@ -237,10 +261,13 @@ coefficient port, feeds inputs in bursts of one input per stream at most one eve
 generates tokens from a ratio, a start position and optional steps. It models the group delay and trim
 registers with their two-cycle latency and drives random output stalls and a random
 ``framer_free_records_i``. Every output is compared bit for bit with a model of "Grid time" written in
-the testbench, using the readings above. Because the count seen by the check pass lies between the
-counts at the token's handshake and at its first output, the model accepts an output that matches any
-count in that range. The model also checks stream order, the tag and generation of every output, that
-input n + 8 of every stream had arrived before the token's first output, and ``gen_done_o``.
+the testbench, using the readings above. The model keeps each token's start period and counts a
+stream's inputs only when they belong to that start, that is, when the stream's last input has the
+token's generation and arrived while ``gen_start_period_i`` of that generation held the token's start
+period. Because the count seen by the check pass lies between the counts at the token's handshake and
+at its first output, the model accepts an output that matches any count in that range. The model also
+checks stream order, the tag and generation of every output, that input n + 8 of every stream had
+arrived before the token's first output, and ``gen_done_o``.
 
 The bound checker ``btm_resampler_chk`` asserts the handshake rules, ``in_ready_o`` high outside
 reset, inputs at most one in two cycles, no overrun, outputs in stream order, ``gen_done_o`` exactly
@@ -248,31 +275,53 @@ after the last output of a token with ``last``, that a token starts only after a
 (the wait rule) and, when incomplete, only with at least 4 free records, the output queue reservation,
 a bank write wait of at most 2 cycles, no prototype write during a read, and for every tap read that
 the history slot still holds the input the check pass counted (no overrun of a window still needed).
-
-=====================  =====  =========================================================  =============
-Test                   C, M   Content                                                    Outputs
-=====================  =====  =========================================================  =============
-resampler_ratio        2, 2   ratio 1 + 50 ppm, then 1 - 50 ppm in a second generation,  2,400
-                              random inputs, phases starting near the wrap, so outputs
-                              consume 0, 1 and 2 inputs (2, 2,071 and 4 times)
-resampler_steps        2, 2   tones, a forward step of 5.3 inputs, a step back of 3.7    1,040
-                              (within the history) and one of 25.2 (beyond it)
-resampler_delays       2, 2   r = 1, group delays 0, 0x07FFFF and random, B phase        800
-                              offset 399, trims up to +/-2^26
-resampler_generation   2, 2   three generations (r = 0, 2, 1) with re-base, phase        1,480
-                              offsets and group delays per generation, catch-up from
-                              n = -12 and -20 paced by the framer, two ``last`` tokens
-resampler_backpressure 2, 2   as ratio with tones, out_ready_i high 30 %, pacing         2,400
-resampler_reset        2, 2   reset in mid-traffic, then a fresh start                   668
-resampler_c3m1         3, 1   as generation with one modulator per channel               1,110
-=====================  =====  =========================================================  =============
+For the generation starts it keeps its own record of each stream's last input (generation, start period
+and index) and asserts that every input is written with index 0 at a new start and the previous index
+plus 1 otherwise, that the check pass reads the count of the stream's current start or 0, that no token
+of a generation starts between its ``last`` token and the next change of its start period, and that a
+start period never changes within two cycles after an input of its own generation.
 
 The tests are the make targets ``test-resampler_<name>``, for example
-``make BUILD=build-resampler test-resampler_ratio``. All seven pass, each in under two seconds once
-built. Two deliberate faults, applied to a copy, make resampler_ratio fail: dropping the carry of the
-14 dropped columns in the coefficient interpolation, and using one tap fewer than the last held tap.
-The first was missed while the test tokens had only 10 fraction bits of position, which is why the
-tokens now carry full resolution. The tests run at C = 2 and 3 only; the full size was synthesized but not simulated.
+``make BUILD=build-resampler2 test-resampler_restart``. Every test was run with the make target and
+passed. Each runs in under two seconds once built.
+
+======================  =====  ========================================================  =======  ======
+Test                    C, M   Content                                                   Outputs  Result
+======================  =====  ========================================================  =======  ======
+resampler_ratio         2, 2   ratio 1 + 50 ppm, then 1 - 50 ppm in a second             2,400    pass
+                               generation, random inputs, phases starting near the
+                               wrap, so outputs consume 0, 1 and 2 inputs (2, 2,071
+                               and 4 times)
+resampler_steps         2, 2   tones, a forward step of 5.3 inputs, a step back of 3.7   1,040    pass
+                               (within the history) and one of 25.2 (beyond it)
+resampler_delays        2, 2   r = 1, group delays 0, 0x07FFFF and random, B phase       800      pass
+                               offset 399, trims up to +/-2^26
+resampler_generation    2, 2   three generations (r = 0, 2, 1) with re-base, phase       1,480    pass
+                               offsets and group delays per generation, catch-up from
+                               n = -12 and -20 paced by the framer, two ``last`` tokens
+resampler_restart       2, 2   a start of generation 0 at P0 = 0x90000000, then a stop   1,280    pass
+                               and a new start on the same bit with a new P0, whose
+                               first tokens (from n = -60) are offered while the old
+                               start's inputs still arrive, then generation 1, whose
+                               start period is more than 2^31 periods old until its
+                               tokens have waited
+resampler_backpressure  2, 2   as ratio with tones, out_ready_i high 30 %, pacing        2,400    pass
+resampler_reset         2, 2   reset in mid-traffic, then a fresh start                  668      pass
+resampler_c3m1          3, 1   as generation with one modulator per channel              1,110    pass
+======================  =====  ========================================================  =======  ======
+
+Deliberate faults were applied to a copy of the RTL to check that the tests see them. Dropping the
+carry of the 14 dropped columns in the coefficient interpolation, or using one tap fewer than the last
+held tap, makes resampler_ratio fail. The first was missed while the test tokens had only 10 fraction
+bits of position, which is why the tokens now carry full resolution. Three faults make
+resampler_restart fail: keeping the per-stream start flops when the start period changes (the checker
+finds the old count), dropping the wait on a new start period (the checker, and with it disabled for
+generation 1 the model, which finds a token started before its input 28), and reading the old count
+for a stream that has no input of the new start yet (the checker, and with it disabled the model,
+which finds a token started before input 0).
+The first designer's RTL, without any of the restart logic, fails resampler_restart with an output
+computed from the old start's inputs. The tests run at C = 2 and 3 only, and the full size was
+synthesized but not simulated.
 
 Trial synthesis
 ---------------
