@@ -89,12 +89,14 @@ rules of the testbench model.
 
 The wait on a new start period is needed in two cases. After a stop and a start that bring the same
 generation bit back, the old start period and counts would place the first tokens of the new start on
-inputs of the old start. A start period more than 2^31 periods (about 35 minutes at r = 0) older than
-the token turns u_s negative, so with a count of 0 the window of a token of the other generation would
+inputs of the old start. A start period more than 2^31 periods (about 35 minutes) older than the
+token turns u_s negative, so with a count of 0 the window of a token of the other generation would
 appear complete, and the token would start with INVALID zeros instead of waiting for its inputs. The
 rule relies on every start of a generation reporting a start period that differs from the previous
-start of that generation, which holds because the start period increases between uses of one
-generation bit and wraps only after 2^32 periods.
+start of that generation. The start period is a multiple of 1,024 periods modulo 2^32, so this fails
+only for a start that lands a whole multiple of 2^32 periods (about 70 minutes) after the previous start
+of its generation. Such a start would leave its tokens waiting, as it would leave the input counts
+running on under "Grid time".
 
 Check pass
 ----------
