@@ -333,11 +333,12 @@ Trial synthesis
 ====================  ===============================================
 Figure                Value
 ====================  ===============================================
-standard cells        73,859
-flops                 11,778 (7,168 of them hold the input counts)
+standard cells        76,741
+flops                 12,100 (7,168 of them hold the input counts, 512 mark the streams of each
+                      generation's current start)
 macros                8 x ``fakeram7_2048x39``, 4 x ``fakeram7_256x34``
-area                  38,455 um^2, of which about 28,300 um^2 macros
-setup slack (SS)      957 ps, worst path 1,475 ps against 2,441 ps
+area                  38,790 um^2, of which about 28,300 um^2 macros
+setup slack (SS)      871 ps, worst path 1,551 ps against 2,441 ps
 hold slack (FF)       1 ps
 ====================  ===============================================
 
