@@ -63,8 +63,8 @@ group delay or trim data outside the two cycles after its own request.
 Readings of "Grid time"
 -----------------------
 
-The following points are not fixed by "Grid time" and are implemented as stated. They are also the
-rules of the testbench model.
+The following points either are not fixed by "Grid time" or state how the hardware meets it. They are
+implemented as stated and are also the rules of the testbench model.
 
 * n is taken modulo 2^(26 - r). Input counts are kept modulo 2^26 and compared with n modulo
   2^(26 - r), the range that u_s gives, so a generation may run for any length of time. The test for
