@@ -310,6 +310,7 @@ resampler_restart       2, 2   a start of generation 0 at P0 = 0x90000000, then 
 resampler_backpressure  2, 2   as ratio with tones, out_ready_i high 30 %, pacing        2,400    pass
 resampler_reset         2, 2   reset in mid-traffic, then a fresh start                  668      pass
 resampler_c3m1          3, 1   as generation with one modulator per channel              1,110    pass
+resampler_restart_c3m1  3, 1   as restart with one modulator per channel                 960      pass
 ======================  =====  ========================================================  =======  ======
 
 Deliberate faults were applied to a copy of the RTL to check that the tests see them. Dropping the

@@ -72,3 +72,12 @@ resampler_c3m1_BUILD := resampler_c3m1
 resampler_c3m1_PARAMS := -GNumChannels=3 -GNumModulators=1
 resampler_c3m1_CYCLES := 300000
 resampler_c3m1_ARGS := +test=generation +seed=7 +pace_pct=20 +cycle_limit=$(resampler_c3m1_CYCLES)
+
+# the restart case with one modulator per channel
+TESTS += resampler_restart_c3m1
+resampler_restart_c3m1_TOP := tb_btm_resampler
+resampler_restart_c3m1_SRC := $(RESAMPLER_SRC)
+resampler_restart_c3m1_BUILD := resampler_c3m1
+resampler_restart_c3m1_CYCLES := 300000
+resampler_restart_c3m1_ARGS := +test=restart +seed=9 +pace_pct=30 +ready_pct=80 \
+	+cycle_limit=$(resampler_restart_c3m1_CYCLES)
