@@ -38,7 +38,7 @@ in_ready_o             out   logic                high except in reset and the c
 token_valid_i          in    logic                grid token offered
 token_i                in    ``grid_token_t``     position, tick length, generation, last and tag
 token_ready_o          out   logic                token taken when valid and ready
-gen_start_period_i[2]  in    32 bits              P0 of each generation, from the modulator interface
+gen_start_period_i[2]  in    32 bits              P0 of each generation, a change marks a new start
 gd_rd_en_o             out   logic                group delay read request
 gd_rd_channel_o        out   7 bits               channel of the request
 gd_rd_generation_o     out   logic                generation of the token being checked
