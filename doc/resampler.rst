@@ -112,7 +112,7 @@ input, and the pass issues in the next cycle.
 Cycle  Step of the position pipeline
 =====  =====================================================================================
 0      issue: count, group delay and trim reads
-2      read data arrives, count set to 0 for another generation
+2      read data arrives, count 0 for another generation or a stream not yet restarted
 3      gd x tick length as three partial products (24 x 14, 24 x 13, 24 x 13)
 4      carry-save sum of the partial products
 5      low 32 bits of the product, registered carry
