@@ -153,7 +153,7 @@ module btm_resampler_history
 
   // A new start period of a generation is a new start even when the generation bit is the same
   // as before a stop, so every stream of that generation restarts its count at its next input.
-  // The clear wins over a set in the same cycle; the checker asserts that the two never meet.
+  // The clear wins over a set in the same cycle, and the checker asserts that the two never meet.
   for (genvar g = 0; g < 2; g++) begin : g_start
     assign start_change[g] = start_period_i[g] != start_period_q[g];
 
