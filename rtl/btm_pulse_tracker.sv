@@ -158,7 +158,7 @@ module btm_pulse_tracker
   assign candidate_take = edge_valid_i && (state_q == StateHoldover) && !accept;
   assign enter = stand_in && (state_q == StateTrack) && (misses_q >= miss_limit_less_q);
 
-  // A confirmation less than half a period after a stand-in belongs to the second that the stand-in
+  // A confirmation less than half a period after a stand-in belongs to the interval that the stand-in
   // already took, so it only moves the anchor and is reported to the servo as a late return.
   assign late = accept && (state_q == StateHoldover) && event_predicted_q &&
       (elapsed_q < period_half_q);

@@ -648,6 +648,7 @@ module btm_servo
           end
         end
         StepSlewIn: slew_q <= slew_limited;
+        // a late return's step waits for the next context, so the flag clears only at a push
         StepLock: step_q <= 1'b0;
         default: mode_q <= mode_q;
       endcase
