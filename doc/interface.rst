@@ -65,8 +65,10 @@ two-flop reset synchronizer, so the logic leaves reset on the second rising edge
 
 The first APB transfer may start (``psel`` high) in the first cycle after the synchronizer releases, and
 completes with the timing given under `APB timing`_. A transfer in progress when ``rst_n`` falls is
-abandoned. After reset the data path is stopped (RUN clear) and the state RAMs are cleared by an address
-sweep before the first word is processed, so their power-up contents never reach a record.
+abandoned. After reset the data path is stopped (RUN clear), no transition is in progress, the servo is
+idle with its settings at their defaults (`Time base and servo registers`_), and the state RAMs are
+cleared by an address sweep before the first word is processed, so their power-up contents never reach
+a record. The group delay table reads zero for both generations until it is written and applied.
 
 Registers
 ---------
@@ -75,7 +77,7 @@ The registers form an APB4 slave on ``clk``. Every register is 32 bits wide and 
 address bits 1:0 are ignored. Fields not listed read as zero and ignore writes. The map is given in
 `Register map`_ below and, for software, in ``sw/btm_regs.h``. A reset returns every register to its reset
 value, disarms the apply, marks every coefficient target invalid, deselects the coefficient port and
-clears the group delay table.
+clears the group delay table, its shadow copy and the previous values of `Group delays`_.
 
 APB timing
 ^^^^^^^^^^
@@ -123,9 +125,9 @@ Offset    Name                 Access   Reset       Fields
 0x024     ACTIVE0              RO       0x03E80000  0 RUN, 6:4 rate, 8 bank, 12 generation, 25:16 pulse period
 0x028     ACTIVE1              RO       200         8:0 phase offset
 0x030     STATUS               RO       0           see `Status register`_
-0x034     IRQ_STATUS           W1C      0           11:0 one bit per interrupt source, see `Interrupts`_
-0x038     IRQ_ENABLE           RW       0           11:0 one bit per interrupt source
-0x03C     ERROR_INFO           W1C      0           6:0 sticky internal overrun per unit
+0x034     IRQ_STATUS           W1C      0           12:0 one bit per interrupt source, see `Interrupts`_
+0x038     IRQ_ENABLE           RW       0           12:0 one bit per interrupt source
+0x03C     ERROR_INFO           W1C      0           8:0 sticky internal overrun per unit
 0x040     CYCLE_LO             RO       counter     31:0 of the cycle counter, bits 63:32 are latched into CYCLE_HI by this read
 0x044     CYCLE_HI             RO       0           upper half latched by the last CYCLE_LO read
 0x048     TIMESTAMP_LO         RO       0           31:0 of the last pulse timestamp
@@ -136,7 +138,12 @@ Offset    Name                 Access   Reset       Fields
 0x05C     MISS_LIMIT           RW       3           7:0 missed pulses before holdover
 0x060     GLITCH_COUNT         RO       0           pulses outside the window, saturating
 0x064     MISSED_COUNT         RO       0           missed pulses, saturating
-0x068     TIME_STATUS          RO       0           0 tracking, 1 holdover, 2 locked, 3 slewing (2 and 3 read 0 until the servo is built)
+0x068     TIME_STATUS          RO       0           0 TRACKING, 1 HOLDOVER, 2 LOCKED, 3 SLEWING, 5:4 servo mode (0 idle, 1 acquire, 2 track, 3 holdover)
+0x06C     LOCAL_START          RO       input       31:0 modulator period at which the local stages' current generation began
+0x070     PHASE_ERROR          RO       input       31:0 servo phase error, signed, 2^-24 periods
+0x074     FREQ_ERROR           RO       input       31:0 tick length minus 64 periods, signed, 2^-36 periods per base tick
+0x078     DRIFT                RO       input       31:0 drift, signed, 2^-48 periods per base tick per pulse interval
+0x07C     SLEW_REMAINING       RO       input       31:0 remaining slew, signed, 2^-24 periods
 0x080     CAPTURE              RW       100, 100    8:0 capture cycle A, 24:16 capture cycle B (0 to 399)
 0x084     INST_RUN_LIMIT       RW       64          15:0 longest allowed run of equal bits
 0x088     INST_DENSITY_WINDOW  RW       16          7:0 density window in words, 1 to 255
@@ -156,7 +163,7 @@ Offset    Name                 Access   Reset       Fields
 0x10C     BANK1_DELAY          RW       0           as BANK0_DELAY
 0x110     COEF_SELECT          RW       3           1:0 target (0 bank 0, 1 bank 1, 2 resampler prototype, 3 none)
 0x114     COEF_DATA            WO       0           23:0 coefficient, written at COEF_ADDR, which then increments
-0x118     COEF_ADDR            RO       0           13:0 next coefficient index
+0x118     COEF_ADDR            RO       0           13:0 next coefficient index (0 to 8,192)
 0x11C     COEF_CRC             RW       0           expected CRC-32 of the load
 0x120     COEF_CHECK           WO       0           0 compare the running CRC with COEF_CRC
 0x124     COEF_CRC_ACTUAL      RO       0           CRC-32 of the words loaded since COEF_SELECT
@@ -164,7 +171,19 @@ Offset    Name                 Access   Reset       Fields
 0x144     CONFIG_ERROR_COUNT   RO       0           refused applies, saturating
 0x148     RECORD_COUNT         RO       0           records written into the FIFO, wrapping
 0x14C     COUNTER_CLEAR        WO       0           0 clears every count register
-0x400+4c  GROUP_DELAY[c]       SH, RAM  0           23:0 group delay of channel c < C in ticks, 16 fraction bits
+0x180     GAIN_TRACK_PHASE     RW       0x001270A4  21:16 shift, 15:0 mantissa, see `Time base and servo registers`_
+0x184     GAIN_TRACK_FREQ      RW       0x0025CAF5  as GAIN_TRACK_PHASE
+0x188     GAIN_TRACK_DRIFT     RW       0x002AB2AC  as GAIN_TRACK_PHASE
+0x18C     GAIN_ACQ_PHASE       RW       0x00108000  as GAIN_TRACK_PHASE
+0x190     GAIN_ACQ_FREQ        RW       0x00208000  as GAIN_TRACK_PHASE
+0x194     GAIN_ACQ_DRIFT       RW       0x00238000  as GAIN_TRACK_PHASE
+0x198     SETTLE_LIMIT         RW       87960930    31:0 settling bound on the phase error, 2^-32 periods
+0x19C     SETTLE_COUNT         RW       16          7:0 pulses within SETTLE_LIMIT before track
+0x1A0     STEP_THRESHOLD       RW       671089      31:0 largest error slewed at a return, 2^-16 periods
+0x1A4     SLEW_RATE            RW       7036874     31:0 slew per base tick, 2^-40 periods
+0x1A8     SLEW_LIMIT           RW       3518437     21:0 slew above which records are SLEWING, 2^-32 periods, at most 3,518,437
+0x1AC     BIAS_LIMIT           RW       6596820     31:0 tracking bias bound, 2^-32 periods
+0x400+4c  GROUP_DELAY[c]       SH, RAM  0           23:0 group delay of channel c < C in ticks, 16 fraction bits, at most 0x07FFFF
 ========  ===================  =======  ==========  ============================================================================================
 
 
@@ -173,13 +192,84 @@ its input strobe is high (GLITCH_COUNT ``glitch_i``, MISSED_COUNT ``missed_i``, 
 ``instability_i``, GAP_COUNT ``gap_i``, RECORD_COUNT ``record_i``, CONFIG_ERROR_COUNT a refused apply).
 Writing COUNTER_CLEAR bit 0 clears all six. INSTABILITY_LAST takes ``instability_stream_i`` with each
 detection. TIMESTAMP_LO, TIMESTAMP_HI and LAST_LABEL take ``pulse_i`` at every ``pulse_valid_i`` and
-change together, so they are read consistently within one pulse interval. TIME_STATUS shows
-``tracking_i`` and ``holdover_i`` directly.
+change together, so they are read consistently within one pulse interval.
 
 A write to NEXT_LABEL strobes ``next_label_valid_o`` for one cycle, in the cycle after the access cycle,
 with the written value on ``next_label_o``. A write to RESET_PULSE strobes ``reset_pulse_valid_o`` in the
 same way, with the stream on ``reset_pulse_stream_o``. WINDOW, MISS_LIMIT, CAPTURE, the INST registers,
 RESET_WIDTH, BLANKING, RESET_CTRL, the PAIR registers and the BANK registers drive their outputs directly.
+
+Time base and servo registers
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The servo settings at 0x180 to 0x1AC are ordinary RW registers. They drive ``servo_cfg_o``
+(``servo_cfg_t``) directly, so a write reaches the port in the cycle after its access cycle and is used
+by the servo from its next pulse event on. SLEW_RATE and SLEW_LIMIT are also copied into the interval
+context that the servo pushes after each pulse, so a change acts on the grid from the next interval. The
+units are those of the grid time specification: a modulator period is 976.5625 ns nominal and a base
+tick is 62.5 us (16,000 per second). The defaults are set for 1 s pulses, because every gain acts once
+per pulse. A gain is mantissa x 2^-shift, and the servo applies it to the phase error e of an accepted
+pulse.
+
+==================  ==========================================  ===============================  ==================================================================
+Register            Unit of the value                           Default                          Meaning
+==================  ==========================================  ===============================  ==================================================================
+GAIN_TRACK_PHASE    mantissa x 2^-shift                         28836 x 2^-18 (0.110)            fraction of e added to the phase estimate in track
+GAIN_TRACK_FREQ     periods per base tick, per period of e      51957 x 2^-37 (3.78e-7)          change of the tick length in track
+GAIN_TRACK_DRIFT    periods per base tick and interval,         45740 x 2^-42 (1.04e-8)          change of the drift in track
+                    per period of e
+GAIN_ACQ_PHASE      as GAIN_TRACK_PHASE                         32768 x 2^-16 (0.5)              as GAIN_TRACK_PHASE, in acquire
+GAIN_ACQ_FREQ       as GAIN_TRACK_FREQ                          32768 x 2^-32 (7.63e-6)          as GAIN_TRACK_FREQ, in acquire
+GAIN_ACQ_DRIFT      as GAIN_TRACK_DRIFT                         32768 x 2^-35 (9.54e-7)          as GAIN_TRACK_DRIFT, in acquire
+SETTLE_LIMIT        2^-32 periods                               87,960,930 (20.0 ns)             largest abs(e) that counts towards settling in acquire
+SETTLE_COUNT        pulses                                      16                               consecutive settled pulses before track (0 acts as 1)
+STEP_THRESHOLD      2^-16 periods                               671,089 (10.0 us)                largest abs(e) at a holdover return that is slewed, larger steps
+SLEW_RATE           2^-40 periods per base tick                 7,036,874 (6.25 ps a tick,       rate at which a slewed error is removed
+                                                                100 ns/s)
+SLEW_LIMIT          2^-32 periods                               3,518,437 (0.80 ns)              remaining slew above which the time base is slewing, not locked
+BIAS_LIMIT          2^-32 periods                               6,596,820 (1.50 ns)              largest filtered error in track before the servo returns to acquire
+==================  ==========================================  ===============================  ==================================================================
+
+The readouts take ``servo_status_i`` (``servo_status_t``) in the setup cycle of the read, as every
+register does. The servo scales and saturates the fields and changes them together once per pulse
+event, so a read after the PULSE interrupt and before the next pulse gives a consistent set. All four
+are signed two's complement.
+
+==============  =====================================  ========================================================================
+Register        LSB                                    Value
+==============  =====================================  ========================================================================
+PHASE_ERROR     2^-24 periods (58.2 fs)                e of the last accepted pulse (pulse position minus prediction)
+FREQ_ERROR      2^-36 periods per base tick            v - 64 periods, so the oscillator's relative error is FREQ_ERROR x 2^-42
+                                                       (1 ppm is 4,398,047)
+DRIFT           2^-48 periods per base tick per pulse  the drift estimate a, the change of v per pulse interval
+SLEW_REMAINING  2^-24 periods                          the remaining slew O
+==============  =====================================  ========================================================================
+
+TIME_STATUS shows ``tracking_i`` (bit 0) and ``holdover_i`` (bit 1) of the time base front end, and
+``servo_status_i.locked`` (bit 2), ``servo_status_i.slewing`` (bit 3) and ``servo_status_i.mode``
+(bits 5:4). The servo reports LOCKED in track while abs(O) <= SLEW_LIMIT x 2^8 and SLEWING while
+abs(O) > SLEW_LIMIT x 2^8, both in the units of O (2^-40 periods). LOCAL_START shows ``local_start_i``,
+the modulator period P0 at which the words of the local stages' current generation began. Output i of
+H(r + 1) of that generation, which is input i of the resampler, represents the local position
+LOCAL_START + i x 64 x 2^r + 1.5 - 512 x 2^r periods, so a testbench places the resampler's inputs from
+it.
+
+The register unit takes these inputs from the time base, the servo and the local stages:
+
+=================================  =====  ==============  ==============================================================
+Input                              Width  Kind            Effect
+=================================  =====  ==============  ==============================================================
+``servo_status_i``                 132    level           PHASE_ERROR, FREQ_ERROR, DRIFT, SLEW_REMAINING, TIME_STATUS 5:2
+``step_i``                         1      one cycle       sets IRQ_STATUS bit 7 (STEP) in the next cycle
+``lock_lost_i``                    1      one cycle       sets IRQ_STATUS bit 12 (LOCK_LOST) in the next cycle
+``local_start_i``                  32     level           LOCAL_START
+``local_run_i``                    1      level           high while the local stages run, see `Configuration apply`_
+``group_delay_rd_generation_i``    1      with the read   generation of an engine read, see `Group delays`_
+=================================  =====  ==============  ==============================================================
+
+A strobe counts once per cycle in which it is high. ``local_run_i`` rises when the local stages start a
+running generation and falls when they halt, which after a stop is once the resampler has finished the
+last tick of the running generation.
 
 Refused writes
 ^^^^^^^^^^^^^^
@@ -201,7 +291,8 @@ BANKn_DELAY          bank n is protected
 COEF_SELECT          the target is bank n and bank n is protected, or the target is the prototype and the prototype is protected
 COEF_DATA            PSTRB is not 0xF, no target is selected, the target is protected, or COEF_ADDR has reached the target's word count
 COEF_CHECK           bit 0 is written 1 and no target is selected or the target is protected
-GROUP_DELAY[c]       PSTRB bits 2:0 are not all set
+SLEW_LIMIT           the value (bits 21:0) is above 3,518,437 (``MaxSlewLimit``)
+GROUP_DELAY[c]       PSTRB bits 2:0 are not all set, the value (bits 23:0) is above 0x07FFFF (``MaxGroupDelay``), or a transition is in progress
 ===================  ==================================================================================================================
 
 
@@ -213,13 +304,13 @@ Status register
 Bit  Name                 Meaning
 ===  ===================  ================================================================================
 0    APPLY_ARMED          an apply is armed (same as CTRL bit 0)
-1    TRANSITION           a transition is in progress, see `Configuration apply`_
+1    TRANSITION           samples of the previous generation may be in flight, see `Configuration apply`_
 2    BANK0_VALID          bank 0 passed its check and has not been selected, written or reconfigured since
 3    BANK1_VALID          as bit 2, bank 1
 4    PROTOTYPE_VALID      as bit 2, resampler prototype
 5    BANK0_PROTECTED      bank 0 is protected
 6    BANK1_PROTECTED      bank 1 is protected
-7    PROTOTYPE_PROTECTED  the prototype is protected (RUN active)
+7    PROTOTYPE_PROTECTED  the prototype is protected (RUN active or the local stages running)
 8    GROUP_DELAY_INIT     the group delay table is being cleared after reset
 9    FRAMER_GENERATION    generation of the record the framer started last
 16   REFUSED_NOT_WHOLE    last apply outcome: records per pulse not whole
@@ -239,7 +330,9 @@ Interrupts
 Each source sets its IRQ_STATUS bit in the cycle after its event. A bit stays set until the host writes
 one to it. ``irq_o`` is registered and is high in the cycle after one in which IRQ_STATUS AND IRQ_ENABLE is
 nonzero. ERROR_INFO holds one sticky bit per overrun source (bit n for ``overrun_i[n]``, in the order of
-``overrun_source_e``), cleared by writing one, and every overrun also sets INTERNAL_ERROR.
+``overrun_source_e``: 0 modulator interface, 1 sinc, 2 droop, 3 halfband, 4 pair unit, 5 final filter,
+6 framer, 7 resampler, 8 token generator), cleared by writing one, and every overrun also sets
+INTERNAL_ERROR.
 
 
 ===  ==============  =======================================
@@ -251,12 +344,13 @@ Bit  Source          Set by
 3    CRC_ERROR       a COEF_CHECK failed
 4    GLITCH          a pulse outside the acceptance window
 5    MISSED_PULSE    a missed pulse
-6    HOLDOVER        the time base entered holdover
-7    STEP            never set until the servo is built
+6    HOLDOVER        the time base entered holdover (``holdover_enter_i``)
+7    STEP            the servo stepped the grid at a holdover return (``step_i``)
 8    INSTABILITY     a modulator instability detection
 9    PAIR_FALLBACK   the combiner fell back to one stream
 10   GAP             a record was dropped
 11   INTERNAL_ERROR  any internal queue overrun (ERROR_INFO)
+12   LOCK_LOST       the servo's lock fell (``lock_lost_i``)
 ===  ==============  =======================================
 
 
@@ -289,11 +383,19 @@ the first cycle of the new configuration. A refused apply changes no configurati
 raises CONFIG_ERROR and counts in CONFIG_ERROR_COUNT. After reset ``cfg_o`` and ``cfg_gen_o[0]`` hold the
 reset values of the shadow registers with generation 0, and ``cfg_gen_o[1]`` the same with generation 1.
 
-A transition is in progress while RUN is active and the framer has not yet started a record of the active
-generation. The unit takes this as ``framer_generation_i`` differing from the active generation. The
-generation is one bit, so an apply whose new generation already equals ``framer_generation_i`` (two
+A transition is in progress while samples of the previous generation may still be in flight:
+
+* RUN is active and the framer has not yet started a record of the active generation, which the unit
+  takes as ``framer_generation_i`` differing from the active generation;
+* RUN is clear and ``local_run_i`` is high, which is the tail of a stop, while the old generation's
+  ticks up to the stop pulse are still computed.
+
+The generation is one bit, so an apply whose new generation already equals ``framer_generation_i`` (two
 applies with no record between them, as in a stop followed by a start) counts as in transition until
-``record_i`` or ``gap_i`` arrives with ``framer_generation_i`` equal to the active generation.
+``record_i`` or ``gap_i`` arrives with ``framer_generation_i`` equal to the active generation. An apply
+in the tail of a stop is refused, because it would give the running generation's bit to a new
+configuration. During a transition the previous generation's bank is protected and GROUP_DELAY writes
+are refused, because old-generation samples still use them.
 
 Coefficient targets are protected as follows, so that the host never writes a bank or the prototype that
 an engine may read.
@@ -303,7 +405,7 @@ an engine may read.
 Target     Protected while
 =========  ===========================================================================================================
 Bank n     RUN is active and ACTIVE0 bank is n, or a transition is in progress and the previous generation's bank is n
-Prototype  RUN is active (a transition implies RUN)
+Prototype  RUN is active, or ``local_run_i`` is high (the resampler runs every tick of a running generation)
 =========  ===========================================================================================================
 
 
@@ -321,8 +423,9 @@ first writes BANKn_CFG, then:
 A target holds L / 2 words for a linear-phase bank (the first half of the symmetric taps), L words for a
 minimum-phase bank and 8,192 words for the resampler prototype. Each accepted COEF_DATA write puts the
 coefficient (bits 23:0) on ``coef_write_o`` with ``coef_write_valid_o`` in the cycle after its access cycle,
-with ``target`` from COEF_SELECT and ``addr`` = COEF_ADDR, and then increments COEF_ADDR. ``coef_write_o``
-has an 8-bit address, so for the prototype it carries only bits 7:0 of the index.
+with ``target`` from COEF_SELECT and ``addr`` = COEF_ADDR, and then increments COEF_ADDR. ``addr`` has
+``CoefPortAddrW`` = 13 bits and carries the whole index (0 to 8,191), so every prototype entry is
+addressed. The final filter uses the low 8 bits.
 
 The CRC is CRC-32 as in zlib (reflected polynomial 0xEDB88320, initial value 0xFFFFFFFF, final inversion),
 over the four bytes of every accepted COEF_DATA word, bits 7:0 first and bits 31:24 last, in load order.
@@ -337,20 +440,37 @@ write leaves it valid. After reset no target is selected and every target is inv
 Group delays
 ^^^^^^^^^^^^
 
-GROUP_DELAY[c] is the shadow copy of channel c's group delay. The active copy is read by the resampler on
-the engine port: ``group_delay_rd_channel_i`` with ``group_delay_rd_en_i`` in cycle t gives the value on
-``group_delay_rd_data_o`` in cycle t+2.
+GROUP_DELAY[c] is the shadow copy of channel c's group delay, in ticks with 16 fraction bits, at most
+0x07FFFF (just under 8 ticks). The resampler reads it on the engine port for the generation of the tick
+it computes: ``group_delay_rd_channel_i`` and ``group_delay_rd_generation_i`` with ``group_delay_rd_en_i``
+in cycle t give the value on ``group_delay_rd_data_o`` in cycle t+2.
 
-The table is held in two RAM halves of C x 24 bits with an owner bit and a dirty bit per channel. The
-active value of channel c sits in half owner[c]. A host write goes to the other half and sets dirty[c], and
-a host read returns half owner[c] XOR dirty[c], which is the shadow value. An apply inverts owner[c] for
-every dirty channel and clears every dirty bit at one clock edge, so the shadow copy becomes active
-atomically and still reads the same afterwards. An engine read issued in the pulse cycle of an apply
-returns the old value.
+Each channel has an active value A[c] and a previous value P[c]. A read issued in cycle t returns A[c]
+when its generation equals the active generation (ACTIVE0 bit 12) in cycle t, and P[c] otherwise. Both
+are taken as they stand in cycle t, before the edge that ends it, so the rule is:
 
-The engine port has priority on each half's read port. A host read whose half is being read by the engine
-waits for the next cycle in which it is not. After reset half 0 is cleared by a sweep of C cycles, during
-which host accesses to GROUP_DELAY wait and the engine port returns zero.
+* an apply that takes effect sets P[c] = A[c] and then A[c] = GROUP_DELAY[c] for every channel at the
+  edge that ends its pulse cycle, so P[c] and A[c] are equal for a channel not written since the
+  previous apply;
+* an accepted GROUP_DELAY write of channel c sets P[c] = A[c] at its edge unless an apply takes effect
+  at the same edge, so from then on both generations read the active value of that channel;
+* a reset clears A, P and the shadow copy.
+
+GROUP_DELAY writes are refused during a transition, so the ticks of the old generation read the values
+that were active before the apply for as long as they can run. The new generation reads the applied
+values from its first tick on.
+
+The table is held in two RAM halves of C x 24 bits with an owner, a dirty and a changed bit per channel.
+A[c] sits in half owner[c]. A host write goes to the other half and sets dirty[c], and a host read
+returns half owner[c] XOR dirty[c], which is the shadow value. An apply inverts owner[c] for every dirty
+channel, copies dirty into changed and clears dirty, all at one edge, so the shadow copy becomes active
+atomically and still reads the same afterwards. A host write clears changed[c] at its edge, unless an
+apply takes effect at the same edge. An engine read of the active generation reads half owner[c], and
+one of the other generation reads half owner[c] XOR changed[c], where P[c] is held.
+
+The engine port has priority on each half's read port. A host read whose half is being read by the
+engine waits for the next cycle in which it is not. After reset half 0 is cleared by a sweep of C cycles,
+during which host accesses to GROUP_DELAY wait and the engine port returns zero.
 
 Where requests meet
 ^^^^^^^^^^^^^^^^^^^
@@ -373,22 +493,34 @@ A write and an apply that protects its target                               Prot
 COEF_CHECK and COEF_DATA                                                    Never in one cycle, because APB has one transfer at a time. A check covers exactly the data writes completed before it.
 A host GROUP_DELAY access and the clear sweep after reset                   The access waits until the sweep ends.
 A host GROUP_DELAY read and an engine read of the same RAM half             The engine read is served and the host read waits.
-A host GROUP_DELAY write and an engine read                                 They never meet: writes use the write port of a half, engine reads its read port.
-An engine read and an apply                                                 A read issued in the pulse cycle returns the old value, later reads the new one.
+A host GROUP_DELAY write and an engine read of the same channel             The read returns the value before the write. For the other generation that is P[c], and later reads of it return A[c].
+A host GROUP_DELAY write and an apply that takes effect                     The written value is part of the applied configuration, and P[c] is the value active before the apply.
+An engine read of the active generation in the pulse cycle of an apply      It returns the value active before the apply.
+An engine read of the other generation in the pulse cycle of an apply       It returns P[c] as it stood before the apply.
+An engine read of the new generation from the first cycle after the pulse   It returns the applied value (the shadow copy at the apply edge).
+An engine read of the old generation from the first cycle after the pulse   It returns the value active before the apply, until the next accepted write of that channel.
+A GROUP_DELAY write and the end of a transition in one cycle                The transition is judged before the edge, so the write is refused.
+``local_run_i`` falling and an apply, a GROUP_DELAY or a prototype write    Judged before the edge: the apply and the write are refused in that cycle.
 ``record_i`` or ``gap_i`` that ends a transition, and an apply pulse        The apply is judged with the transition still in progress and is refused. A ``framer_generation_i`` that already equals the active generation in the pulse cycle counts as caught up.
-A coefficient write and an engine read of that bank                         They never meet, see below.
+``step_i`` or ``lock_lost_i`` and a write one to clear of its bit           The bit stays set.
+A coefficient write and an engine read of that bank                         They never meet during a run. After a stop, see below.
 A CYCLE_LO read and a carry into the upper half                             Both halves are taken at the same edge, so the pair is coherent.
 A read and an event                                                         The read returns the value before the event's edge.
 ==========================================================================  =====================================================================================================================================================================================
 
 
-A coefficient write and an engine read of the same target cannot meet. The final filter reads only the
-bank of ``cfg_gen_o[g]`` for samples of generation g, while RUN is active. Writes are refused to the
-active bank while RUN is active, and to the previous generation's bank until the framer has started a
-record of the new generation. By then every sample of the old generation has left the final filter,
-because every engine keeps stream order. The prototype is protected for as long as RUN is active. After
-an apply that clears RUN, the engines discard their inputs, so a write to a bank can only coincide with a
-read whose result is discarded.
+A coefficient write and an engine read of the same target cannot meet while a run goes on. The final
+filter reads only the bank of ``cfg_gen_o[g]`` for samples of generation g. Writes are refused to the
+active bank while RUN is active, and to the previous generation's bank during a transition. After a
+change of configuration the transition lasts until the framer has started a record of the new
+generation, and by then every sample of the old generation has left the final filter, because every
+engine keeps stream order. The prototype is protected while RUN is active or the local stages run, which
+covers every tick that the resampler computes.
+
+After a stop the previous generation's bank stays protected until ``local_run_i`` falls, which is at
+least as late as the resampler's last tick. The last samples of that tick reach the final filter a few
+microseconds later, so software that reloads the stopped bank must first see the last record of the
+interval before the stop pulse written (RECORD_COUNT).
 
 Output records
 --------------
@@ -418,22 +550,48 @@ c / 2
 ``tkeep`` is 0xFF on every beat except the last sample beat when C is odd, where it is 0x0F and the upper
 half of ``tdata`` is zero. Status bytes beyond channel C - 1 are zero.
 
-When the first record of a configuration is itself dropped, the next record written carries the new
-generation bit and the GAP flag, but not the EPOCH flag, and its index counts on from the dropped
-ones. The host recognizes the epoch from the change of the generation bit.
+Time tag
+^^^^^^^^
 
-=====  ============  ==============================================================================
+The time tag comes from the grid tokens of the time base. Ticks of a pulse interval run at 4 fs and are
+numbered m = 0 to 4N - 1, and the tag of tick m of the interval that begins at the pulse labelled L is
+(L, m >> 2). A record of index i is made from the outputs of ticks up to 4i + 3, and every channel sample
+of it carries the tag of tick 4i + 3, so beat 1 holds L and i. The record represents the grid instant of
+its tag, the GPS time of pulse L plus i x 0.25 ms x 2^r, when the bank delay register holds the bank's
+group delay in ticks. Each channel is evaluated GROUP_DELAY[c] ticks later than that instant, which
+compensates the analog delay ahead of its modulators.
+
+Every pulse interval of a running configuration yields exactly N records, with indices 0 to N - 1, whatever
+the oscillator does. A record lost to the FIFO is counted as a gap and never renumbered. A missing pulse
+is replaced by the predicted one, which carries the next label.
+
+Record flags
+^^^^^^^^^^^^
+
+The LOCKED, HOLDOVER, SLEWING and STEP flags are those of the tag of tick m = 4i + 3, taken from the
+interval context j that the servo pushed at pulse L:
+
+=====  ============  =========================================================================================
 Bit    Record flag   Set when
-=====  ============  ==============================================================================
+=====  ============  =========================================================================================
 0      GAP           one or more records were dropped just before this one (count in bits 31:16)
-1      SETTLING      the chain has not refilled since the last epoch or start
-2      EPOCH         first record of a configuration (index 0 after an apply)
-3      LOCKED        the time base reports lock
-4      HOLDOVER      the time base is in holdover
-5      SLEWING       the remaining slew exceeds the slew limit
-6      STEP          the record's window spans a time step
+1      SETTLING      the record lies between the first record of its generation and the first record of that
+                     generation whose INVALID flag is clear, this one excluded
+2      EPOCH         first record of a configuration (index 0 of the interval of APPLY_LABEL)
+3      LOCKED        the servo was locked after pulse L and the record is not SLEWING
+4      HOLDOVER      the servo was in holdover after pulse L
+5      SLEWING       abs(slew_j(m x 2^r)) > slew_limit_j x 2^8, the slew left at tick m above SLEW_LIMIT
+6      STEP          tick m is one of the 48 + 2 L_b ticks from the first tick whose projected instant lies
+                     in an interval that the servo stepped (L_b is the bank length of the generation)
 7      INVALID       any channel's sample is invalid
-=====  ============  ==============================================================================
+=====  ============  =========================================================================================
+
+The slew of context j at base tick k is slew_j(k) = sign(slew_j) x max(abs(slew_j) - k x SLEW_RATE, 0),
+with the slew, SLEW_RATE and SLEW_LIMIT that the servo stored in the context at pulse L. SETTLING is
+clear on every later record of the generation, including INVALID records after a backward step.
+
+Channel status
+^^^^^^^^^^^^^^
 
 =====  ============  ==============================================================================
 Bit    Status        Set when
@@ -441,8 +599,38 @@ Bit    Status        Set when
 0      CLIP          a stage saturated an input of this sample
 1      UNSTABLE      a modulator feeding this sample was flagged unstable
 2      TEST          a test signal replaced an input of this sample
-3      INVALID       the sample was computed from incomplete input
+3      INVALID       the sample was computed from incomplete input (below)
 5:4    SOURCE        combiner source: 0 A alone, 1 B alone, 2 average, 3 crossfade
 6      SETTLING      the pair is settling (A alone until the pair loop converges)
 7      zero
 =====  ============  ==============================================================================
+
+The resampler computes the output of stream s for a tick from inputs n - 7 to n + 8 of the stream's
+generation. The output is invalid when any of these inputs precedes the first complete input of the
+generation (an index below 17) or is no longer held in the stream's history of 32 inputs, which happens
+after a backward step. Every later stage marks its output invalid when any input in its window was, so a
+channel sample is INVALID when any resampler output that reached it was.
+
+Epochs, starts and stops
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+An apply that takes effect at pulse L switches the grid side at the epoch token, the first tick of the
+interval that begins at L. The first record of the new configuration has label L, index 0, the new
+generation bit (beat 0 bit 44) and the EPOCH flag, and every record of the old configuration is sent
+before it. The local stages keep the old configuration until the resampler has finished the last tick of
+the old generation, because those ticks still need old inputs from after the pulse. They then start the
+new generation at the next period that is a multiple of 1,024 (a word index that is a multiple of 64),
+which LOCAL_START shows. The first records of the new generation are made from ticks whose windows reach
+before its first complete input, so they carry INVALID and SETTLING. The resampler starts such a tick
+only while the framer has at least 4 free record slots, so the catch-up does not fill the FIFO by
+itself. How many records settle depends on the rate, the bank and the lead between a tick and the arrival
+of its inputs.
+
+A start is an apply that sets RUN, and its records begin with the epoch above. A stop at pulse L ends the
+run after the interval before L, whose records are all computed and sent. Intervals from L on yield no
+records, and records already in the FIFO are still sent whole. The local stages halt after the last tick
+of the stopped generation (``local_run_i`` falls), and until then the stop counts as a transition.
+
+When the first record of a configuration is itself dropped, the next record written carries the new
+generation bit and the GAP flag, but not the EPOCH flag, and its index counts on from the dropped
+ones. The host recognizes the epoch from the change of the generation bit.
