@@ -827,7 +827,11 @@ module tb_btm_regs;
         // writes with side effects are left to the directed tests
         if (r.mapped && !r.read_only && !r.stored) continue;
         value = $urandom;
-        strb  = ($urandom_range(0, 3) == 0) ? 4'hf : 4'($urandom);
+        // keep half of the group delays and slew limits in range, so both outcomes are frequent
+        if ((word >= RegGroupDelayBase || word == RegSlewLimit) && $urandom_range(0, 1) == 0) begin
+          value = value & 32'hff07_ffff & ((word == RegSlewLimit) ? 32'hffdf_ffff : 32'hffff_ffff);
+        end
+        strb = ($urandom_range(0, 3) == 0) ? 4'hf : 4'($urandom);
         if (strb == 0) strobe_zero++;
         apb(1'b1, addr, value, strb, data, error, waits, aborted);
         if (!r.mapped || r.read_only) begin
