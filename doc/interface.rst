@@ -171,14 +171,14 @@ Offset    Name                 Access   Reset       Fields
 0x144     CONFIG_ERROR_COUNT   RO       0           refused applies, saturating
 0x148     RECORD_COUNT         RO       0           records written into the FIFO, wrapping
 0x14C     COUNTER_CLEAR        WO       0           0 clears every count register
-0x180     GAIN_TRACK_PHASE     RW       0x001270A4  21:16 shift, 15:0 mantissa, see `Time base and servo registers`_
-0x184     GAIN_TRACK_FREQ      RW       0x0025CAF5  as GAIN_TRACK_PHASE
-0x188     GAIN_TRACK_DRIFT     RW       0x002AB2AC  as GAIN_TRACK_PHASE
-0x18C     GAIN_ACQ_PHASE       RW       0x00108000  as GAIN_TRACK_PHASE
-0x190     GAIN_ACQ_FREQ        RW       0x00208000  as GAIN_TRACK_PHASE
-0x194     GAIN_ACQ_DRIFT       RW       0x00238000  as GAIN_TRACK_PHASE
-0x198     SETTLE_LIMIT         RW       87960930    31:0 settling bound on the phase error, 2^-32 periods
-0x19C     SETTLE_COUNT         RW       16          7:0 pulses within SETTLE_LIMIT before track
+0x180     GAIN_TRACK_PHASE     RW       0x0013A5E3  21:16 shift, 15:0 mantissa, see `Time base and servo registers`_
+0x184     GAIN_TRACK_FREQ      RW       0x0026CBD7  as GAIN_TRACK_PHASE
+0x188     GAIN_TRACK_DRIFT     RW       0x002BC3B0  as GAIN_TRACK_PHASE
+0x18C     GAIN_ACQ_PHASE       RW       0x0012CCCD  as GAIN_TRACK_PHASE
+0x190     GAIN_ACQ_FREQ        RW       0x0023A7C6  as GAIN_TRACK_PHASE
+0x194     GAIN_ACQ_DRIFT       RW       0x00278638  as GAIN_TRACK_PHASE
+0x198     SETTLE_LIMIT         RW       263882791   31:0 settling bound on the phase error, 2^-32 periods
+0x19C     SETTLE_COUNT         RW       32          7:0 pulses within SETTLE_LIMIT before track
 0x1A0     STEP_THRESHOLD       RW       671089      31:0 largest error slewed at a return, 2^-16 periods
 0x1A4     SLEW_RATE            RW       7036874     31:0 slew per base tick, 2^-40 periods
 0x1A8     SLEW_LIMIT           RW       3518437     21:0 slew above which records are SLEWING, 2^-32 periods, at most 3,518,437
@@ -214,15 +214,15 @@ pulse.
 ==================  ==========================================  ===============================  ==================================================================
 Register            Unit of the value                           Default                          Meaning
 ==================  ==========================================  ===============================  ==================================================================
-GAIN_TRACK_PHASE    mantissa x 2^-shift                         28836 x 2^-18 (0.110)            fraction of e added to the phase estimate in track
-GAIN_TRACK_FREQ     periods per base tick, per period of e      51957 x 2^-37 (3.78e-7)          change of the tick length in track
-GAIN_TRACK_DRIFT    periods per base tick and interval,         45740 x 2^-42 (1.04e-8)          change of the drift in track
+GAIN_TRACK_PHASE    mantissa x 2^-shift                         42467 x 2^-19 (0.0810)           fraction of e added to the phase estimate in track
+GAIN_TRACK_FREQ     periods per base tick, per period of e      52183 x 2^-38 (1.90e-7)          change of the tick length in track
+GAIN_TRACK_DRIFT    periods per base tick and interval,         50096 x 2^-43 (5.70e-9)          change of the drift in track
                     per period of e
-GAIN_ACQ_PHASE      as GAIN_TRACK_PHASE                         32768 x 2^-16 (0.5)              as GAIN_TRACK_PHASE, in acquire
-GAIN_ACQ_FREQ       as GAIN_TRACK_FREQ                          32768 x 2^-32 (7.63e-6)          as GAIN_TRACK_FREQ, in acquire
-GAIN_ACQ_DRIFT      as GAIN_TRACK_DRIFT                         32768 x 2^-35 (9.54e-7)          as GAIN_TRACK_DRIFT, in acquire
-SETTLE_LIMIT        2^-32 periods                               87,960,930 (20.0 ns)             largest abs(e) that counts towards settling in acquire
-SETTLE_COUNT        pulses                                      16                               consecutive settled pulses before track (0 acts as 1)
+GAIN_ACQ_PHASE      as GAIN_TRACK_PHASE                         52429 x 2^-18 (0.200)            as GAIN_TRACK_PHASE, in acquire
+GAIN_ACQ_FREQ       as GAIN_TRACK_FREQ                          42950 x 2^-35 (1.25e-6)          as GAIN_TRACK_FREQ, in acquire
+GAIN_ACQ_DRIFT      as GAIN_TRACK_DRIFT                         34360 x 2^-39 (6.25e-8)          as GAIN_TRACK_DRIFT, in acquire
+SETTLE_LIMIT        2^-32 periods                               263,882,791 (60.0 ns)            largest abs(e) that counts towards settling in acquire
+SETTLE_COUNT        pulses                                      32                               consecutive settled pulses before track (0 acts as 1)
 STEP_THRESHOLD      2^-16 periods                               671,089 (10.0 us)                largest abs(e) at a holdover return that is slewed, larger steps
 SLEW_RATE           2^-40 periods per base tick                 7,036,874 (6.25 ps a tick,       rate at which a slewed error is removed
                                                                 100 ns/s)

@@ -272,6 +272,7 @@ module btm_dfe
       .lock_lost_i                (timebase_regs_lock_lost),
       .step_i                     (timebase_regs_step),
       .local_run_i                (local_regs_run),
+      .local_generation_i         (local_cfg.generation),
       .local_start_i              (modif_resampler_gen_start[local_cfg.generation]),
       .test_req_o                 (regs_test_req),
       .test_rdata_i               (test_regs_rdata),

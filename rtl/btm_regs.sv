@@ -33,6 +33,7 @@ module btm_regs #(
     input logic lock_lost_i,
     input logic [31:0] local_start_i,
     input logic local_run_i,
+    input logic local_generation_i,
 
     output logic [31:0] window_o,
     output logic [ 7:0] miss_limit_o,
@@ -731,6 +732,7 @@ module btm_regs #(
       .record_i             (record_i),
       .gap_i                (gap_i),
       .local_run_i          (local_run_i),
+      .local_generation_i   (local_generation_i),
       .pulse_valid_i        (pulse_valid_i),
       .pulse_label_i        (pulse_i.label),
       .armed_o              (armed),

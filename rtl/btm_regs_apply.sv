@@ -16,6 +16,7 @@ module btm_regs_apply (
     input logic                             record_i,
     input logic                             gap_i,
     input logic                             local_run_i,
+    input logic                             local_generation_i,
 
     input logic                       pulse_valid_i,
     input logic [btm_pkg::LabelW-1:0] pulse_label_i,
@@ -63,9 +64,10 @@ module btm_regs_apply (
   // the framer's generation is one bit, so after two applies without a record it already shows
   // the new generation. Such an apply waits for a record or gap of that generation instead.
   // After a stop the old generation's ticks still run until the local stages halt, and an apply
-  // then would hand their generation bit to a new configuration.
-  assign transition_o = cfg_q.run ? ((framer_generation_i != cfg_q.generation) | stale_q) :
-                                    local_run_i;
+  // then would hand their generation bit to a new configuration. The local stages follow an apply
+  // only at their next switch point, and an apply before that would never reach them.
+  assign transition_o = (cfg_q.run ? ((framer_generation_i != cfg_q.generation) | stale_q) :
+                                     local_run_i) | (local_generation_i != cfg_q.generation);
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin

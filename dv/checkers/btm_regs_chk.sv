@@ -10,6 +10,7 @@ module btm_regs_chk
     input logic                       epoch_o,
     input logic                       framer_generation_i,
     input logic                       local_run_i,
+    input logic                       local_generation_i,
     input servo_cfg_t                 servo_cfg_o,
     input logic                       coef_write_valid_o,
     input coef_write_t                coef_write_o,
@@ -67,7 +68,8 @@ module btm_regs_chk
   assert property (@(posedge clk) disable iff (!rst_ni) transition_seen |-> in_transition);
 
   a_transition_needs_run :
-  assert property (@(posedge clk) disable iff (!rst_ni) in_transition |-> cfg_o.run || local_run_i);
+  assert property (@(posedge clk) disable iff (!rst_ni) in_transition |-> cfg_o.run || local_run_i ||
+                  (local_generation_i != cfg_o.generation));
 
   a_stop_tail_is_transition :
   assert property (@(posedge clk) disable iff (!rst_ni) !cfg_o.run && local_run_i |-> in_transition);
@@ -174,6 +176,7 @@ bind btm_regs btm_regs_chk #(
     .epoch_o                 (epoch_o),
     .framer_generation_i     (framer_generation_i),
     .local_run_i             (local_run_i),
+    .local_generation_i      (local_generation_i),
     .servo_cfg_o             (servo_cfg_o),
     .coef_write_valid_o      (coef_write_valid_o),
     .coef_write_o            (coef_write_o),

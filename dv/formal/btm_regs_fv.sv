@@ -102,6 +102,7 @@ module btm_regs_fv
       .lock_lost_i                (lock_lost),
       .local_start_i              (local_start),
       .local_run_i                (local_run),
+      .local_generation_i         (cfg.generation),
       .window_o                   (window),
       .miss_limit_o               (miss_limit),
       .next_label_valid_o         (next_label_valid),

@@ -113,6 +113,7 @@ module tb_btm_regs;
       .lock_lost_i                (lock_lost),
       .local_start_i              (local_start),
       .local_run_i                (local_run),
+      .local_generation_i         (cfg.generation),
       .window_o                   (window),
       .miss_limit_o               (miss_limit),
       .next_label_valid_o         (next_label_valid),
@@ -373,14 +374,14 @@ module tb_btm_regs;
     end
     // servo settings: gains are shift in 21:16 and mantissa in 15:0
     case (word)
-      RegGainTrackPhase: return '{1, 0, 1, 32'h3f_ffff, (18 << 16) | 28836};
-      RegGainTrackFreq: return '{1, 0, 1, 32'h3f_ffff, (37 << 16) | 51957};
-      RegGainTrackDrift: return '{1, 0, 1, 32'h3f_ffff, (42 << 16) | 45740};
-      RegGainAcqPhase: return '{1, 0, 1, 32'h3f_ffff, (16 << 16) | 32768};
-      RegGainAcqFreq: return '{1, 0, 1, 32'h3f_ffff, (32 << 16) | 32768};
-      RegGainAcqDrift: return '{1, 0, 1, 32'h3f_ffff, (35 << 16) | 32768};
-      RegSettleLimit: return '{1, 0, 1, 32'hffff_ffff, 87_960_930};
-      RegSettleCount: return '{1, 0, 1, 32'hff, 16};
+      RegGainTrackPhase: return '{1, 0, 1, 32'h3f_ffff, (19 << 16) | 42467};
+      RegGainTrackFreq: return '{1, 0, 1, 32'h3f_ffff, (38 << 16) | 52183};
+      RegGainTrackDrift: return '{1, 0, 1, 32'h3f_ffff, (43 << 16) | 50096};
+      RegGainAcqPhase: return '{1, 0, 1, 32'h3f_ffff, (18 << 16) | 52429};
+      RegGainAcqFreq: return '{1, 0, 1, 32'h3f_ffff, (35 << 16) | 42950};
+      RegGainAcqDrift: return '{1, 0, 1, 32'h3f_ffff, (39 << 16) | 34360};
+      RegSettleLimit: return '{1, 0, 1, 32'hffff_ffff, 263_882_791};
+      RegSettleCount: return '{1, 0, 1, 32'hff, 32};
       RegStepThreshold: return '{1, 0, 1, 32'hffff_ffff, 671_089};
       RegSlewRate: return '{1, 0, 1, 32'hffff_ffff, 7_036_874};
       RegSlewLimit: return '{1, 0, 1, 32'h3f_ffff, 3_518_437};
@@ -1626,15 +1627,15 @@ module tb_btm_regs;
 
     // defaults on the port, as given in ns and ns/s by the register map
     check(
-        servo_cfg.track_phase == {6'd18, 16'd28836} &&
-          servo_cfg.track_freq == {6'd37, 16'd51957} &&
-          servo_cfg.track_drift == {6'd42, 16'd45740} &&
-          servo_cfg.acq_phase == {6'd16, 16'd32768} &&
-          servo_cfg.acq_freq == {6'd32, 16'd32768} &&
-          servo_cfg.acq_drift == {6'd35, 16'd32768},
+        servo_cfg.track_phase == {6'd19, 16'd42467} &&
+          servo_cfg.track_freq == {6'd38, 16'd52183} &&
+          servo_cfg.track_drift == {6'd43, 16'd50096} &&
+          servo_cfg.acq_phase == {6'd18, 16'd52429} &&
+          servo_cfg.acq_freq == {6'd35, 16'd42950} &&
+          servo_cfg.acq_drift == {6'd39, 16'd34360},
         "servo gains after reset");
     check(
-        servo_cfg.settle_limit == 32'd87_960_930 && servo_cfg.settle_count == 8'd16 &&
+        servo_cfg.settle_limit == 32'd263_882_791 && servo_cfg.settle_count == 8'd32 &&
           servo_cfg.step_threshold == 32'd671_089 && servo_cfg.slew_rate == 32'd7_036_874 &&
           servo_cfg.slew_limit == 22'd3_518_437 && servo_cfg.bias_limit == 32'd6_596_820,
         "servo limits after reset");
