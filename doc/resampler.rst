@@ -296,6 +296,10 @@ resampler_ratio         2, 2   ratio 1 + 50 ppm, then 1 - 50 ppm in a second    
                                and 4 times)
 resampler_steps         2, 2   tones, a forward step of 5.3 inputs, a step back of 3.7   1,040    pass
                                (within the history) and one of 25.2 (beyond it)
+resampler_held          2, 2   tones, steps back of 14.6, 15.5 and 16.4 inputs, each     960      pass
+                               undone by a step forward, so windows are read with their
+                               oldest input at age 30 (held, 6 outputs) and 31 (not
+                               held, INVALID, 4 outputs)
 resampler_delays        2, 2   r = 1, group delays 0, 0x07FFFF and random, B phase       800      pass
                                offset 399, trims up to +/-2^26
 resampler_generation    2, 2   three generations (r = 0, 2, 1) with re-base, phase       1,480    pass
@@ -313,7 +317,8 @@ resampler_c3m1          3, 1   as generation with one modulator per channel     
 resampler_restart_c3m1  3, 1   as restart with one modulator per channel                 960      pass
 ======================  =====  ========================================================  =======  ======
 
-Deliberate faults were applied to a copy of the RTL to check that the tests see them. Dropping the
+Deliberate faults were applied to a copy of the RTL to check that the tests see them. Holding 32
+inputs instead of 31 makes resampler_held fail. Dropping the
 carry of the 14 dropped columns in the coefficient interpolation, or using one tap fewer than the last
 held tap, makes resampler_ratio fail. The first was missed while the test tokens had only 10 fraction
 bits of position, which is why the tokens now carry full resolution. Three faults make

@@ -122,6 +122,17 @@ module tb_btm_resampler;
     if (cycle > cycle_limit) $fatal(1, "watchdog: %0d cycles", cycle);
   end
 
+  // windows read with the oldest tap just past the held inputs (d = 16) or further
+  int unsigned unheld_first = 0;
+  int unsigned held_edge = 0;
+  int unsigned unheld_more = 0;
+  always @(posedge clk) begin
+    if (rst_ni && u_dut.u_mac.valid_q[1] && u_dut.u_mac.tap_q[1] == '0) begin
+      if (u_dut.u_mac.setup.last_tap == 5'd14) unheld_first++;
+      if (u_dut.u_mac.setup.last_tap < 5'd14 || u_dut.u_mac.setup.last_tap == 5'h1f) unheld_more++;
+    end
+  end
+
   // cycles in which a checked token waits for the framer
   always @(posedge clk) begin
     if (rst_ni && 32'(u_dut.pass_q) == 4 && u_dut.pass_arrived_q && !u_dut.pace_ok) begin
@@ -309,6 +320,10 @@ module tb_btm_resampler;
           if (y == out_data.sample && fl == out_data.flags) match = 1'b1;
           else if (!first) ambiguous++;
           first = 1'b0;
+        end
+        if (pending[0].accept_count[s] == pending[0].first_count[s] &&
+            pending[0].first_count[s] - 9 - n == 15) begin
+          held_edge++;
         end
         if (pending[0].first_count[s] - 9 - n < 0) begin
           $error("stream %0d: token started before input %0d arrived (count %0d)", s, n + 8,
@@ -526,6 +541,21 @@ module tb_btm_resampler;
         make_tokens(0, 260, 1.00003, 30.4, 1'b0, steps, step_by);
         run_inputs(0, 0, 300, gap);
         wait_drain(20000);
+      end
+      // steps back that leave the window's oldest input at the edge of the held inputs
+      "held": begin
+        steps   = '{50, 80, 110, 140, 170, 200};
+        step_by = '{-14.6, 14.6, -15.5, 15.5, -16.4, 16.4};
+        make_tokens(0, 240, 1.00001, 30.3, 1'b0, steps, step_by);
+        run_inputs(0, 0, 280, gap);
+        wait_drain(20000);
+        $display(
+            "windows with the oldest input held at d = 15: %0d, unheld at d = 16: %0d, beyond: %0d",
+            held_edge, unheld_first, unheld_more);
+        if (held_edge == 0 || unheld_first == 0) begin
+          $error("no window at the edge of the held inputs");
+          errors++;
+        end
       end
       // group delays up to 0x07FFFF, B phase offsets and a nonzero trim
       "delays": begin

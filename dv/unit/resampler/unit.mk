@@ -21,6 +21,14 @@ resampler_steps_BUILD := resampler_c2m2
 resampler_steps_CYCLES := 200000
 resampler_steps_ARGS := +test=steps +seed=2 +tones +cycle_limit=$(resampler_steps_CYCLES)
 
+# steps back of 14.6, 15.5 and 16.4 inputs, windows at the edge of the 31 held inputs
+TESTS += resampler_held
+resampler_held_TOP := tb_btm_resampler
+resampler_held_SRC := $(RESAMPLER_SRC)
+resampler_held_BUILD := resampler_c2m2
+resampler_held_CYCLES := 200000
+resampler_held_ARGS := +test=held +seed=10 +tones +cycle_limit=$(resampler_held_CYCLES)
+
 # group delays 0 to 0x07FFFF, B phase offset 399, trims up to 2^26 at r = 1
 TESTS += resampler_delays
 resampler_delays_TOP := tb_btm_resampler
