@@ -318,7 +318,8 @@ resampler_restart_c3m1  3, 1   as restart with one modulator per channel        
 ======================  =====  ========================================================  =======  ======
 
 Deliberate faults were applied to a copy of the RTL to check that the tests see them. Holding 32
-inputs instead of 31 makes resampler_held fail. Dropping the
+inputs instead of 31 makes resampler_held fail, because no window then leaves out its oldest input
+(the value of such an INVALID output hardly changes, since the outermost taps are small). Dropping the
 carry of the 14 dropped columns in the coefficient interpolation, or using one tap fewer than the last
 held tap, makes resampler_ratio fail. The first was missed while the test tokens had only 10 fraction
 bits of position, which is why the tokens now carry full resolution. Three faults make
