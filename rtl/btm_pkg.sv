@@ -118,7 +118,6 @@ package btm_pkg;
 
   // grid time: positions in local modulator periods, the base tick is 62.5 us (16 kHz)
   localparam int unsigned GridPosW = 64;
-  localparam int unsigned GridPosFracW = 32;
   localparam int unsigned TickLenW = 56;
   localparam int unsigned TickLenFracW = 48;
   localparam int unsigned TokenTickLenW = 40;
@@ -198,14 +197,14 @@ package btm_pkg;
   } servo_status_t;
 
   // servo register defaults, for 1 s pulses
-  localparam servo_gain_t DefaultTrackPhase = '{shift: 6'd18, mantissa: 16'd28836};
-  localparam servo_gain_t DefaultTrackFreq = '{shift: 6'd37, mantissa: 16'd51957};
-  localparam servo_gain_t DefaultTrackDrift = '{shift: 6'd42, mantissa: 16'd45740};
-  localparam servo_gain_t DefaultAcqPhase = '{shift: 6'd16, mantissa: 16'd32768};
-  localparam servo_gain_t DefaultAcqFreq = '{shift: 6'd32, mantissa: 16'd32768};
-  localparam servo_gain_t DefaultAcqDrift = '{shift: 6'd35, mantissa: 16'd32768};
-  localparam logic [31:0] DefaultSettleLimit = 32'd87_960_930;
-  localparam logic [7:0] DefaultSettleCount = 8'd16;
+  localparam servo_gain_t DefaultTrackPhase = '{shift: 6'd19, mantissa: 16'd42467};
+  localparam servo_gain_t DefaultTrackFreq = '{shift: 6'd38, mantissa: 16'd52183};
+  localparam servo_gain_t DefaultTrackDrift = '{shift: 6'd43, mantissa: 16'd50096};
+  localparam servo_gain_t DefaultAcqPhase = '{shift: 6'd18, mantissa: 16'd52429};
+  localparam servo_gain_t DefaultAcqFreq = '{shift: 6'd35, mantissa: 16'd42950};
+  localparam servo_gain_t DefaultAcqDrift = '{shift: 6'd39, mantissa: 16'd34360};
+  localparam logic [31:0] DefaultSettleLimit = 32'd263_882_791;
+  localparam logic [7:0] DefaultSettleCount = 8'd32;
   localparam logic [31:0] DefaultStepThreshold = 32'd671_089;
   localparam logic [SlewRateW-1:0] DefaultSlewRate = 32'd7_036_874;
   localparam logic [SlewLimitW-1:0] DefaultSlewLimit = 22'd3_518_437;
@@ -335,6 +334,7 @@ package btm_pkg;
   localparam logic [AddrW-1:0] RegGlitchCount = 12'h060;
   localparam logic [AddrW-1:0] RegMissedCount = 12'h064;
   localparam logic [AddrW-1:0] RegTimeStatus = 12'h068;
+  localparam logic [AddrW-1:0] RegLocalStart = 12'h06c;
   localparam logic [AddrW-1:0] RegPhaseError = 12'h070;
   localparam logic [AddrW-1:0] RegFreqError = 12'h074;
   localparam logic [AddrW-1:0] RegDrift = 12'h078;
@@ -378,6 +378,7 @@ package btm_pkg;
   localparam logic [AddrW-1:0] RegSlewRate = 12'h1a4;
   localparam logic [AddrW-1:0] RegSlewLimit = 12'h1a8;
   localparam logic [AddrW-1:0] RegBiasLimit = 12'h1ac;
+  localparam logic [AddrW-1:0] RegTestBase = 12'h200;
   localparam logic [AddrW-1:0] RegGroupDelayBase = 12'h400;
 
   localparam logic [31:0] BlockId = 32'h4254_4d01;

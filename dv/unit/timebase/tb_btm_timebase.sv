@@ -13,8 +13,11 @@ module tb_btm_timebase #(
   typedef struct {
     bit valid;
     longint unsigned stamp;
+    int unsigned period;
+    int unsigned phase;
     bit predicted;
     int unsigned label;
+    bit late;
     bit glitch;
     bit missed;
     bit enter;
@@ -35,6 +38,9 @@ module tb_btm_timebase #(
     int unsigned miss_limit;
     model_state_e state;
     longint unsigned anchor;
+    int unsigned anchor_period;
+    int unsigned anchor_phase;
+    bit anchor_predicted;
     longint unsigned close_end;
     longint unsigned candidate;
     bit candidate_valid;
@@ -43,6 +49,7 @@ module tb_btm_timebase #(
     function void reset();
       state = ModelAcquire;
       anchor = 0;
+      anchor_predicted = 0;
       close_end = 0;
       candidate = 0;
       candidate_valid = 0;
@@ -75,10 +82,17 @@ module tb_btm_timebase #(
         default: accept = 0;
       endcase
       if (accept) begin
-        result.valid = 1;
+        // a confirmation less than P / 2 after a stand-in is a late return, seen only by the servo
+        if (state == ModelHoldover && anchor_predicted && elapsed < period / 2) result.late = 1;
+        else result.valid = 1;
         result.stamp = stamp;
+        result.period = 32'((stamp - CycleStart) / 400);
+        result.phase = int'((stamp - CycleStart) % 400);
+        anchor_period = result.period;
+        anchor_phase = result.phase;
         close_end = (state == ModelTrack) ? anchor + high() : stamp;
         anchor = stamp;
+        anchor_predicted = 0;
         misses = 0;
         state = ModelTrack;
         candidate_valid = 0;
@@ -92,11 +106,15 @@ module tb_btm_timebase #(
         end
         if (late && !rise_next) begin
           anchor = anchor + period;
+          anchor_predicted = 1;
           close_end = anchor;
           result.valid = 1;
           result.predicted = 1;
           result.missed = 1;
           result.stamp = anchor;
+          anchor_period = anchor_period + 1024 * int'(period / CyclesPerMsTb);
+          result.period = anchor_period;
+          result.phase = anchor_phase;
           if (misses < 255) misses++;
           if (state == ModelTrack && misses >= limit) begin
             state = ModelHoldover;
@@ -130,6 +148,12 @@ module tb_btm_timebase #(
   logic holdover;
   logic tracking;
   logic holdover_enter;
+  servo_cfg_t servo_cfg = '0;
+  logic ctx_valid;
+  interval_ctx_t ctx;
+  servo_status_t servo_status;
+  logic lock_lost;
+  logic step;
 
   always #1.221 clk = ~clk;
 
@@ -153,7 +177,14 @@ module tb_btm_timebase #(
       .missed_o          (missed),
       .holdover_o        (holdover),
       .tracking_o        (tracking),
-      .holdover_enter_o  (holdover_enter)
+      .holdover_enter_o  (holdover_enter),
+      .epoch_i           (1'b0),
+      .servo_cfg_i       (servo_cfg),
+      .ctx_valid_o       (ctx_valid),
+      .ctx_o             (ctx),
+      .servo_status_o    (servo_status),
+      .lock_lost_o       (lock_lost),
+      .step_o            (step)
   );
 
   // bench state
@@ -184,6 +215,10 @@ module tb_btm_timebase #(
   longint glitch_edges[$];
   longint missed_edges[$];
   longint enter_edges[$];
+  longint late_edges[$];
+  interval_ctx_t contexts[$];
+  int step_strobes = 0;
+  longint unsigned late_stamps[$];
   longint unsigned driven_stamps[$];
 
   function automatic longint now_ps();
@@ -289,7 +324,8 @@ module tb_btm_timebase #(
         if (cycle !== CycleStart || mod_phase !== '0 || mod_period !== '0)
           fail("counters not at their reset values during reset");
         if (pulse_valid !== 1'b0 || glitch !== 1'b0 || missed !== 1'b0 ||
-            holdover_enter !== 1'b0 || tracking !== 1'b0 || holdover !== 1'b0 || pulse !== '0)
+            holdover_enter !== 1'b0 || tracking !== 1'b0 || holdover !== 1'b0 || pulse !== '0 ||
+            ctx_valid !== 1'b0 || lock_lost !== 1'b0 || step !== 1'b0)
           fail("outputs not at their reset values during reset");
         cycle_prev = cycle;
       end else begin
@@ -324,14 +360,37 @@ module tb_btm_timebase #(
                e.tracking,
                e.holdover
                ));
-        if (pulse_valid === 1'b1 && e.valid &&
-            (pulse.timestamp !== e.stamp || pulse.predicted !== e.predicted || pulse.label !== e.label))
+        if (dut.late_valid_q !== e.late)
+          fail($sformatf("late return %b, expected %b", dut.late_valid_q, e.late));
+        if (dut.late_valid_q === 1'b1 && e.late &&
+            (dut.late_pulse_q.timestamp !== e.stamp || dut.late_pulse_q.period !== e.period ||
+             dut.late_pulse_q.phase !== PhaseW'(e.phase)))
           fail($sformatf(
-               "pulse stamp %h predicted %b label %h, expected %h %b %h",
+               "late return stamp %h period %0d phase %0d, expected %h %0d %0d",
+               dut.late_pulse_q.timestamp,
+               dut.late_pulse_q.period,
+               dut.late_pulse_q.phase,
+               e.stamp,
+               e.period,
+               e.phase
+               ));
+        if (dut.late_valid_q === 1'b1) begin
+          late_edges.push_back(n);
+          late_stamps.push_back(dut.late_pulse_q.timestamp);
+        end
+        if (pulse_valid === 1'b1 && e.valid &&
+            (pulse.timestamp !== e.stamp || pulse.predicted !== e.predicted || pulse.label !== e.label ||
+             pulse.period !== e.period || pulse.phase !== PhaseW'(e.phase)))
+          fail($sformatf(
+               "pulse stamp %h period %0d phase %0d predicted %b label %h, expected %h %0d %0d %b %h",
                pulse.timestamp,
+               pulse.period,
+               pulse.phase,
                pulse.predicted,
                pulse.label,
                e.stamp,
+               e.period,
+               e.phase,
                e.predicted,
                e.label
                ));
@@ -343,6 +402,8 @@ module tb_btm_timebase #(
           ev_label.push_back(pulse.label);
         end
         if (glitch === 1'b1) glitch_edges.push_back(n);
+        if (ctx_valid === 1'b1) contexts.push_back(ctx);
+        if (step === 1'b1) step_strobes++;
         if (missed === 1'b1) missed_edges.push_back(n);
         if (holdover_enter === 1'b1) enter_edges.push_back(n);
       end
@@ -406,6 +467,10 @@ module tb_btm_timebase #(
     glitch_edges.delete();
     missed_edges.delete();
     enter_edges.delete();
+    late_edges.delete();
+    contexts.delete();
+    step_strobes = 0;
+    late_stamps.delete();
     driven_stamps.delete();
   endtask
 
@@ -448,6 +513,18 @@ module tb_btm_timebase #(
       fail($sformatf("pulse at edge %0d not rejected as a glitch", k));
   endtask
 
+  task automatic expect_late(longint k);
+    bit found = 0;
+    foreach (late_stamps[i])
+      if (late_stamps[i] == CycleStart + longint'(k)) begin
+        found = 1;
+        if (late_edges[i] != k + PulseLatencyTb)
+          fail($sformatf("late return at edge %0d reported at edge %0d", k, late_edges[i]));
+      end
+    if (!found || find_stamp(CycleStart + longint'(k)) >= 0)
+      fail($sformatf("pulse at edge %0d not taken as a late return", k));
+  endtask
+
   task automatic expect_stand_in(longint stamp_edge, longint emit_edge);
     int i = find_stamp(CycleStart + longint'(stamp_edge));
     if (i < 0 || !ev_predicted[i] || ev_edge[i] != emit_edge)
@@ -478,6 +555,9 @@ module tb_btm_timebase #(
       "glitch": case_glitch();
       "missing": case_missing();
       "holdover": case_holdover();
+      "return": case_return();
+      "servo_glitch": case_servo_glitch();
+      "servo_return": case_servo_return();
       "labels": case_labels();
       "wrap": case_wrap();
       "reset": case_reset();

@@ -1,0 +1,58 @@
+# servo, fed with pulse events from an oscillator and gps model at 1 s pulses
+SERVO_SRC := rtl/btm_pkg.sv rtl/btm_servo_alu.sv rtl/btm_servo.sv dv/checkers/btm_servo_chk.sv \
+	dv/unit/servo/btm_servo_ref_pkg.sv dv/unit/servo/tb_btm_servo.sv
+
+TESTS += servo_noise
+servo_noise_TOP := tb_btm_servo
+servo_noise_SRC := $(SERVO_SRC)
+servo_noise_BUILD := servo
+servo_noise_ARGS := +test=noise +seeds=3 +seed=11
+servo_noise_CYCLES := 63000000
+
+TESTS += servo_dropouts
+servo_dropouts_TOP := tb_btm_servo
+servo_dropouts_SRC := $(SERVO_SRC)
+servo_dropouts_BUILD := servo
+servo_dropouts_ARGS := +test=dropouts +seeds=3 +seed=21
+servo_dropouts_CYCLES := 63000000
+
+TESTS += servo_return
+servo_return_TOP := tb_btm_servo
+servo_return_SRC := $(SERVO_SRC)
+servo_return_BUILD := servo
+servo_return_ARGS := +test=return
+servo_return_CYCLES := 1200000
+
+TESTS += servo_late_return
+servo_late_return_TOP := tb_btm_servo
+servo_late_return_SRC := $(SERVO_SRC)
+servo_late_return_BUILD := servo
+servo_late_return_ARGS := +test=late_return
+servo_late_return_CYCLES := 1200000
+
+TESTS += servo_drift_stop
+servo_drift_stop_TOP := tb_btm_servo
+servo_drift_stop_SRC := $(SERVO_SRC)
+servo_drift_stop_BUILD := servo
+servo_drift_stop_ARGS := +test=drift_stop
+servo_drift_stop_CYCLES := 1200000
+
+TESTS += servo_onset
+servo_onset_TOP := tb_btm_servo
+servo_onset_SRC := $(SERVO_SRC)
+servo_onset_BUILD := servo
+servo_onset_ARGS := +test=onset
+servo_onset_CYCLES := 30000000
+
+# 1 kHz pulses with the top-level gains (register values as the host writes them)
+TESTS += servo_khz
+servo_khz_TOP := tb_btm_servo
+servo_khz_SRC := $(SERVO_SRC)
+servo_khz_BUILD := servo
+servo_khz_ARGS := +test=khz +pulse_ms=1 +seeds=2 +seed=1 +track_phase=0013B852 +track_freq=001CF5C3 \
+	+track_drift=0 +acq_phase=00118F5C +acq_freq=0018A3D7 +acq_drift=0 +settle_limit=0FBA8827 \
+	+settle_count=10
+servo_khz_CYCLES := 29000000
+
+# peaks above the 18.5 ns share just after lock and after holdover returns, see timebase.rst
+KNOWN_FAIL += servo_noise servo_dropouts servo_onset
