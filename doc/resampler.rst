@@ -350,5 +350,5 @@ hold slack (FF)       1 ps
 ====================  ===============================================
 
 The worst path runs from the held token's tick length through the 24 x 14 partial product of gd x tick
-length. No path fails, so no stage was added. The resampler is not yet in ``rtl/btm_dfe.f``, so the run
-used a copy of the tree with the five resampler files appended to the list.
+length. No path fails, so no stage was added. The run was made before the unit joined ``rtl/btm_dfe.f``,
+on a copy of the tree with the five resampler files appended to the list.
