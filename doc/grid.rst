@@ -257,7 +257,12 @@ clip flag. The output's flags are the OR of the flags of x[n - 7] to x[n + 8], a
 when any of these indices is below ``PreSpan`` (17) or was no longer held. The output carries the
 token's generation and tag.
 
-The resampler starts a token when every stream has received input n + 8 of the token's generation. A
+The resampler starts a token when every stream has received input n + 8 of the token's generation. An
+input i is held for the token when c - 31 <= i <= c - 1, where c is the stream's input count read by the
+check that starts the token. A tap whose input is not held, or whose index is below 0, contributes neither
+value nor flags. After the token with ``last`` set of generation g has started, a token of generation g
+waits until ``gen_start_period_i[g]`` changes, and after reset both generations wait for their first start
+period, so a token is never evaluated against the start of an earlier use of its generation bit. A
 token whose window is incomplete for any stream (an index below 17) is started only while the framer
 reports at least 4 free record slots, which paces the catch-up ticks after an epoch. Each stream's
 history holds its last 32 inputs. Its input count restarts at its first input of a new generation start:
