@@ -12,10 +12,10 @@ Data path
 
 .. code-block:: text
 
-   mod_data --> modif --> sinc5 /16 --> droop /2 --> H1..H(r+1) --+--> H6 /2 --> pair --> final /2 --> framer --> AXI4-Stream
-                 |  1.024 MHz    64 kHz       32 kHz      4 fs       |     2 fs       2 fs       fs
-                 |                                                   |
-                 +-- instability, reset pulses      resampler slot --+  (H(r+1) feeds H6 directly for now)
+   mod_data --> modif --> sinc5 /16 --> droop /2 --> H1..H(r+1) --> resampler --> H6 /2 --> pair --> final /2 --> framer --> AXI4-Stream
+                 |  1.024 MHz    64 kHz       32 kHz      4 fs local     4 fs grid     2 fs       2 fs       fs
+                 |                                                          ^
+                 +-- instability, reset pulses          timepulse --> time base, servo --> grid tokens
 
 =====================  =====================  ==============  =============  ==================
 Stage                  Unit                   Input rate      Output rate    Document
@@ -24,14 +24,17 @@ capture and packing    ``btm_modif``          1.024 MHz bits  64 kHz words   mod
 sinc5, /16             ``btm_sinc``           64 kHz words    64 kHz         sinc_droop.rst
 droop FIR, /2          ``btm_droop``          64 kHz          32 kHz         sinc_droop.rst
 H1 to H(r+1), /2 each  ``btm_halfband``       32 kHz          4 fs           halfband.rst
+resampler              ``btm_resampler``      4 fs local      4 fs grid      resampler.rst
 H6, /2                 ``btm_halfband``       4 fs            2 fs           halfband.rst
 combiner               ``btm_pair``           2 fs            2 fs           pair.rst
 final FIR, /2          ``btm_final_fir``      2 fs            fs             final_fir.rst
 framer and FIFO        ``btm_framer``         fs              records        framer.rst
 =====================  =====================  ==============  =============  ==================
 
-The registers (``btm_regs``, described in interface.rst) and the time base (``btm_timebase``,
-timebase.rst) complete the block. The fixed coefficient sets and the response they achieve are in
+The registers (``btm_regs``, described in interface.rst), the time base and servo (``btm_timebase``,
+timebase.rst), the grid token generator (``btm_token_gen``, tokens.rst), the local configuration switch
+(``btm_local_cfg``, modif.rst) and the test unit (``btm_test``, test.rst) complete the block. Grid time,
+the arithmetic that the servo, the token generator and the resampler share, is defined in grid.rst. The fixed coefficient sets and the response they achieve are in
 response.rst.
 
 Engines are joined by valid/ready streams that carry the stream or channel number, the sample, its
@@ -46,25 +49,14 @@ Configuration and time tags
 
 Configuration that must change together is applied at a commanded timepulse, so every node of an array
 changes on the same sample. The apply toggles the configuration generation, which travels with every
-sample. Units in local time take the new configuration at once, and units on the grid side take it with
-the first sample of the new generation, reading the configuration of that generation from the
-registers. The framer tags records by counting from the epoch: the first record of a generation has
-index 0 and the label of the epoch pulse, and the index wraps at N records per pulse interval, when the
-label increments.
+sample. Units on the grid side take the new configuration with the first tick of the pulse interval of
+the apply (the epoch), reading the configuration of that generation from the registers. Units in local
+time (modulator interface, sinc, droop, H1 to H5) take it only when the resampler has finished the last
+tick of the old configuration, at the next 1,024-period block. Each record carries the label of its pulse
+interval and its index in that interval, and it represents the grid instant of that tag.
 
 Not built yet
 -------------
 
-The servo loop, the interval context FIFO and grid tokens, the fractional-delay resampler, the LMS pair
-estimator and the test and statistics unit are later work. Until they exist, samples are not moved onto
-the GPS grid, the output of H(r+1) feeds H6 directly, the combiner never enters the average on its own,
-and ``test_dac_o`` stays low. The following rules are settled for that work.
-
-* When a configuration with a shorter lead follows one with a longer lead, the first new ticks would need
-  inputs that were never made in the new configuration. Every output whose window reaches back before the
-  first new-generation input is marked invalid, the settling flag is held until every downstream window
-  holds valid data, and the catch-up ticks are paced by the room in the record FIFO.
-* Final filter banks are protected from the check at the pulse until the framer has started a record of
-  the new generation (registers, bank protection). The resampler prototype counts as running until the
-  last old tick has been resampled.
-* The time base rules for holdover return, drift onset and the lock criterion are in timebase.rst.
+The LMS pair estimator, which sets B's delay trim and gain, is later work. Until it exists, the trim read
+by the resampler is zero and the combiner never enters the average on its own.
