@@ -13,7 +13,8 @@ module btm_servo_chk
     input logic          lock_lost_o,
     input logic          step_o,
     input logic          inbox_valid_i,
-    input logic          take_i
+    input logic          take_i,
+    input logic          event_run_i
 );
 
   localparam int unsigned CountW = 8;
@@ -131,6 +132,9 @@ module btm_servo_chk
   slewing_is_unlocked :
   assert property (@(posedge clk) disable iff (!rst_ni) status_o.slewing |-> !status_o.locked);
 
+  // reset state of the event register
+  assert property (@(posedge clk) !rst_ni |-> !inbox_valid_i && !event_run_i);
+
 endmodule
 
 bind btm_servo btm_servo_chk u_servo_chk (
@@ -146,5 +150,6 @@ bind btm_servo btm_servo_chk u_servo_chk (
     .lock_lost_o     (lock_lost_o),
     .step_o          (step_o),
     .inbox_valid_i   (inbox_valid_q),
-    .take_i          (event_take)
+    .take_i          (event_take),
+    .event_run_i     (event_run_q)
 );

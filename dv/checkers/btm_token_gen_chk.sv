@@ -114,6 +114,9 @@ module btm_token_gen_chk
   cover_stall :
   cover property (@(posedge clk) disable iff (!rst_ni) token_valid_o && !token_ready_i);
 
+  // the walks hold no context in reset
+  assert property (@(posedge clk) !rst_ni |-> !tick_valid_i && !proj_valid_i);
+
 endmodule
 
 bind btm_token_gen btm_token_gen_chk #(

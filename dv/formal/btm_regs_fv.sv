@@ -129,7 +129,10 @@ module btm_regs_fv
       .group_delay_rd_en_i        (group_delay_rd_en),
       .group_delay_rd_channel_i   (group_delay_rd_channel),
       .group_delay_rd_generation_i(group_delay_rd_generation),
-      .group_delay_rd_data_o      (group_delay_rd_data)
+      .group_delay_rd_data_o      (group_delay_rd_data),
+      .test_req_o                 (),
+      .test_rdata_i               ('0),
+      .test_error_i               (1'b1)
   );
 
   function automatic logic [31:0] merge_bytes(input logic [31:0] stored, input logic [31:0] data,

@@ -140,7 +140,11 @@ module tb_btm_regs;
       .group_delay_rd_en_i        (group_delay_rd_en),
       .group_delay_rd_channel_i   (group_delay_rd_channel),
       .group_delay_rd_generation_i(group_delay_rd_generation),
-      .group_delay_rd_data_o      (group_delay_rd_data)
+      .group_delay_rd_data_o      (group_delay_rd_data),
+      // the test unit's window is answered by a stub that refuses every access
+      .test_req_o                 (),
+      .test_rdata_i               ('0),
+      .test_error_i               (1'b1)
   );
 
   int errors = 0;
