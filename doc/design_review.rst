@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the requirements and the plan. Each
 finding below is a failing case they could show, the fix now in the design, and the test or run that
-covers it. A second review of the plan added the cases R1 to R5. Where the covering test does not exist
+covers it. A second review of the plan added the cases R1 to R5, and the cases R6 to R11 were found while
+the servo, the token generator and the resampler were designed. Where the covering test does not exist
 yet, the row says so.
 
 Severity is High where records would carry wrong data or wrong time without a flag, or the data path
@@ -24,12 +25,17 @@ would hang, and Medium where a target or a budget would be missed.
      - High
      - Grid delays (H6, bank delay, group delay) are kept in ticks and converted through the estimated
        tick length. Local delays stay local.
-     - Not built yet: needs the resampler and servo. Planned: tone-phase test at +/-50 ppm.
+     - ``top_timing_p50_r0_l64`` (fast tier), ``top_timing_m50_r0_l64``, ``top_timing_p50_r0_l256`` and
+       the other ``top_timing_*`` runs in ``make test-long``: tone phase against the true grid instants
+       at +/-50 ppm with 64- and 256-tap banks (verification.rst). The r = 2 runs were not run yet.
+       ``resampler_delays`` checks the group-delay conversion bit-exactly.
    * - 2
      - One servo state for all ticks tags the last ticks of an interval with the next pulse's label.
      - High
      - Interval context FIFO popped after the interval's last projected tick.
-     - Not built yet: needs the servo and token generator.
+     - ``token_rate0`` to ``token_rate4`` (every tag against the model, the shortest legal pulse period
+       at every rate, both bank lengths), ``token_deep`` (the deepest lead, 1 ms pulses at r = 2), and
+       every top-level test, whose scoreboard checks the label and index of each record.
    * - 3
      - The halfband engine feeds its own bounded queue and hangs at r = 1, C = 128, M = 2.
      - High
@@ -57,8 +63,10 @@ would hang, and Medium where a target or a budget would be missed.
      - Local stages switching at the pulse feed new-configuration samples to old ticks.
      - High
      - Local stages switch after the last old tick, and a generation bit travels with every sample.
-     - Partly built: the generation bit travels and grid units take their configuration by generation.
-       The deferred switch needs the resampler.
+     - ``local_cfg_switch`` and ``local_cfg_random`` (switch only after the old generation's last tick),
+       ``modif_switch_*`` (first word of a generation at the switch for every capture cycle and offset),
+       ``top_reconfigure``, ``top_rate_epoch_two`` and ``top_rate_epoch_none`` (rate changes, records against
+       the model), ``top_stop_protect`` (stop and restart).
    * - 7
      - The final filter takes one channel per 128 cycles, so a tick backs up into the holding buffer.
      - High
@@ -78,12 +86,17 @@ would hang, and Medium where a target or a budget would be missed.
      - A holdover return just under the step threshold is slewed for seconds with no flag.
      - Medium
      - Slewing flag and no lock while the remaining slew exceeds the slew limit.
-     - Not built yet: needs the servo.
+     - ``servo_return`` (returns 9.9 us and 10.1 us off with a 10 us threshold: slewed at the programmed
+       rate with the slewing flag, or stepped with the step flag and interrupt), ``top_holdover_under`` and
+       ``top_holdover_over`` in the long tier (record flags).
    * - 10
      - The servo budget leaves only 2.56 sigma, and the triangular drift test peaks at 132 ns.
      - High
      - Fixed bounds plus 3.5 sigma, interval-mean tick length, jerk-limited drift onset.
-     - Not built yet: needs the servo bench.
+     - ``servo_noise``, ``servo_dropouts`` and ``servo_onset`` (1 s pulses, hours of simulated time,
+       +/-50 ppm, 0.01 ppm/s, 15 ns jitter): loop noise 4.25 ns rms against 4.4 ns, but peaks above the
+       servo's 18.5 ns share just after lock and after holdover returns. Listed in the README's known
+       issues.
    * - 11
      - Halfbands of 11 and 23 taps reach only about 100 and 117 dB.
      - Medium
@@ -102,7 +115,8 @@ would hang, and Medium where a target or a budget would be missed.
      - Medium
      - Carry-save accumulators, a two-stage interpolation multiply and a look-ahead carry counter.
      - ``timebase_wrap`` (counter across the half wrap) with the every-cycle increment assertion, and
-       the timing runs in synthesis.rst. The resampler's multiply is not built yet.
+       the timing runs in synthesis.rst, including the resampler's trial synthesis (two-stage
+       interpolation multiply, carry-save accumulation, 871 ps of setup slack at full size).
    * - R1
      - A change to a configuration with a shorter lead makes new ticks whose inputs were never made in
        the new configuration, and most of those records carry no settling flag.
@@ -110,22 +124,27 @@ would hang, and Medium where a target or a budget would be missed.
      - Rule for the resampler: mark invalid every output whose window precedes the first
        new-generation input, hold settling until every downstream window is valid, and pace catch-up
        ticks by the record FIFO's room (overview.rst).
-     - Not built yet: needs the resampler and grid tokens.
+     - ``resampler_generation`` (catch-up pacing, INVALID outputs before the first complete input),
+       ``top_bank_shorten`` (256 to 64 taps at the top level: INVALID and SETTLING records, N records per
+       interval) and the SETTLING rule of grid.rst, which the framer holds for L / 2 + 7 records at
+       least (``framer_*``).
    * - R2
      - After a long holdover the returning pulses lie outside the acceptance window and are ignored
        for ever.
      - High
      - In holdover the window does not apply. A pulse at any phase is a candidate, and the next pulse
        at the expected spacing confirms it and re-anchors the time base.
-     - ``timebase_holdover`` (return 0.37 of a period away from the prediction). The servo's slew or
-       step after the return is not built yet.
+     - ``timebase_holdover`` (return 0.37 of a period away from the prediction), ``servo_drift_stop``
+       (drift stops in a ten-minute holdover, return stepped), ``timebase_servo_return`` (the same through
+       the time base at 1 kHz pulses, stepped and slewed).
    * - R3
      - A third-order loop tuned for the noise budget cannot follow the onset of a 0.01 ppm/s drift
        within its 1 ns share, and it stays locked far outside 20 ns.
      - High
      - The drift onset to be covered is stated (timebase.rst), the gains are set against it, and lock
        is cleared back to the wide gains when the filtered phase error shows a tracking bias.
-     - Not built yet: needs the servo bench.
+     - ``servo_onset`` (24 h onset up to 0.01 ppm/s): no lock loss, peak 19.35 ns against the servo's
+       18.5 ns share. Listed in the known issues.
    * - R4
      - Between the check at the pulse and the filter's switch to the new bank, a host write can
        corrupt the bank in use or the bank just checked.
@@ -133,9 +152,53 @@ would hang, and Medium where a target or a budget would be missed.
      - From the apply until the framer has started a record of the new generation, both banks are
        protected, and the resampler prototype counts as running until the last old tick.
      - ``regs_apply`` (protection through a transition) and ``top_crc`` (writes to the active bank
-       refused). The prototype part needs the resampler.
+       refused), ``regs_prototype`` (protection while the local stages still run) and
+       ``top_stop_protect`` (writes refused in the window after a stop, then a reload).
    * - R5
      - Lock is reported with up to 20 ns of slew left, which alone uses the whole timing target.
      - Medium
      - The slew limit default is 0.8 ns, inside the 20 ns budget (timebase.rst).
-     - Not built yet: needs the servo.
+     - ``servo_return`` (lock and slewing flag change only below the slew limit), ``regs_servo``
+       (SLEW_LIMIT above 0.8 ns refused).
+   * - R6
+     - The slot edge comes on average half a cycle after the true pulse, which biases every grid position
+       by 1.2 ns.
+     - Medium
+     - The pulse position is taken half a cycle before the slot (grid.rst).
+     - ``servo_noise`` (mean error), and the top-level tests, whose records match the model only with
+       the correction.
+   * - R7
+     - At a positive offset the stand-ins fall behind the true pulses, so after a few seconds of
+       holdover the confirming pulse comes after the stand-in of its own second, is counted as the next
+       interval and steps the grid by a whole second.
+     - High
+     - A confirming edge less than half a period after the last stand-in is a late return: it starts
+       no interval and only corrects the servo's phase (grid.rst).
+     - ``timebase_return``, ``servo_late_return`` and ``servo_dropouts`` (no step in any run).
+   * - R8
+     - After a start or a switch to a longer lead the first resampler windows are complete, so no record
+       is INVALID while H6 and the final filter still refill from cleared windows.
+     - High
+     - SETTLING is held for at least L / 2 + 7 records of a generation (grid.rst).
+     - ``framer_*`` (random spans against the model) and every top-level test (SETTLING against the model).
+   * - R9
+     - Two applies before the local stages follow the first one flip the generation bit back, so the local
+       stages never see the second configuration.
+     - High
+     - A transition lasts until the local configuration has followed the apply, and applies and group
+       delay writes are refused during it.
+     - ``regs_apply`` and ``regs_group_delay`` (refusals during a transition), ``top_reconfigure``.
+   * - R10
+     - A stop and a start on the same generation bit leave the resampler's input counts running from the
+       old start, so the new start's first ticks use old inputs.
+     - High
+     - Counts restart when the generation's start period changes, and tokens of a finished generation
+       wait for a new start period (grid.rst).
+     - ``resampler_restart`` and ``resampler_restart_c3m1``, ``top_stop_protect``.
+   * - R11
+     - The tracker spaces stand-ins by the nominal pulse period, so above about 33 ppm two missed pulses
+       move the prediction out of the 100 us window and end in holdover.
+     - Medium
+     - Not fixed: the tracker should take its spacing from the servo's estimate. Listed in the README's
+       known issues.
+     - ``servo_dropouts`` shows the holdover entries.
