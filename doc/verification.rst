@@ -37,14 +37,45 @@ timepulse              pulses at multiples of the pulse period in GPS time, 10 u
                        pulse. Edges are kept clear of clock edges, so the synchronizer outcome is
                        defined.
 time base model        the acceptance window, stand-ins, holdover return and labels of the pulse
-                       front end, fed with the sampling edge of every rise. It tells the model in
-                       which cycle an armed apply takes effect.
+                       front end, fed with the sampling edge of every rise and advanced every
+                       40,960 cycles so that stand-ins are emitted when due. Every emitted pulse
+                       goes to the model in order, with the cycle of an armed apply first, and its
+                       label is mapped to its GPS instant (a stand-in to its predecessor's plus one
+                       period).
+timing meter           least-squares fit of amplitude and phase of the known tone over blocks of
+                       records (8 unless stated), against the true grid instants of the records,
+                       below
 APB host               read, write and check tasks with the expected PSLVERR of each access
 AXI4-Stream sink       random or scheduled backpressure, payload stability and tvalid checks,
                        record assembly and parsing of every field of the record format
 scoreboard             invariants listed below
 model                  bit-exact transaction-level model of the chain, below
 =====================  ==========================================================================
+
+Every test that runs the data path loads the resampler prototype after reset
+(``dv/tests/cases/btm_prototype.hex``, 8,192 COEF_DATA writes with target 2, COEF_ADDR and
+COEF_CRC_ACTUAL checked against the testbench's own CRC-32, then COEF_CRC and COEF_CHECK, with
+PROTOTYPE_VALID set and no CRC_ERROR) and programs the servo for its pulse period. At 1 ms pulses the
+gains are second order:
+
+=================  ==========  =====  ==========================================
+Register           Mantissa    Shift  Per pulse
+=================  ==========  =====  ==========================================
+GAIN_TRACK_PHASE   47,186      19     0.09
+GAIN_TRACK_FREQ    62,915      28     0.00375 over the 16 base ticks of a pulse
+GAIN_ACQ_PHASE     36,700      17     0.28
+GAIN_ACQ_FREQ      41,943      24     0.04 over the 16 base ticks of a pulse
+GAIN_*_DRIFT       0           0      none
+SETTLE_LIMIT       263,882,791        60 ns
+SETTLE_COUNT       16
+=================  ==========  =====  ==========================================
+
+The frequency gains act per base tick, so at 2 ms and 4 ms pulses their shifts grow by one and two.
+STEP_THRESHOLD, SLEW_RATE, SLEW_LIMIT and BIAS_LIMIT keep their reset values unless a test states
+otherwise. The same values go to the model. LOCAL_START is read every 50,000 cycles while the data path
+runs, and each new value is passed to the model with the generation of the last apply. The bank delay
+of a linear bank of L taps is written as L - 1 ticks (``(L - 1) << 16``), and that of a minimum-phase
+bank as zero.
 
 The modulator model was checked on its own (``tb_selftest``): the ones density of DC inputs of 0,
 0.25, -0.5 and 0.55 is within 2e-4 of (1 + x) / 2, a 0.5 amplitude tone comes out with amplitude 0.5000
@@ -72,17 +103,20 @@ Transaction-level model
   is unstable, restart to A when a stored unstable flag clears, and the A-only pass-through when M = 1;
 * final filter (``final_fir.rst``): exact 56-bit accumulation, linear phase from the loaded half, rounding
   with ties upward, saturation, flags over the window, and the bank of the input's generation;
-* framer (``framer.rst``): records numbered from the epoch, N per label, the EPOCH flag, and
-  SettleChain(r) + 128 = 145 settling records after each epoch.
+* grid time (``grid.rst``): the servo per pulse event with the programmed gains, the interval
+  contexts, the token walk with its projected instants, and the resampler's positions, prototype
+  interpolation, rounding and flags. Its input index starts at the LOCAL_START of each generation;
+* framer (``framer.rst``): the tag and the LOCKED, HOLDOVER, SLEWING and STEP flags from the tick, and
+  SETTLING from the first record of a generation up to the first record without INVALID.
 
 ``tb_selftest`` checks the model's stages against the properties the documents state: the droop
 result equals the exactly rounded sum on 96 % of random full-scale windows and is never more than one
 LSB away, the halfband results stay within 0.6 LSB of the exact sum, and the sinc equals the direct
 convolution of the +1/-1 bits.
 
-The model compares every sample and every status byte of every record. A record is matched to the
-model's output by its configuration and its place counted from the epoch, so a dropped record only
-skips outputs.
+The model compares every sample and every status byte of every record, and the record flags. A record
+is matched to the model's output by its generation, label and index, so a dropped record only skips
+outputs. A sample marked INVALID is not compared, but the model must hold it invalid as well.
 
 Invariants
 ----------
@@ -93,12 +127,17 @@ The scoreboard checks on every record:
 * tags contiguous from the epoch, with exactly N = 4 x period / 2^r records per label and the label of
   the commanded pulse on the epoch record;
 * the gap flag together with a nonzero gap count, and the tags advanced by exactly that count;
-* the EPOCH flag on the first record of a generation only, and the rate and generation fields;
-* SETTLING set on exactly the first 145 records of each generation;
-* no sample lost or repeated: once a channel's window holds only steady-state data (17 + L/2 records
-  after the epoch), each pure-tone channel must satisfy x[n] - 2 cos(wT) x[n - 1] + x[n - 2] = 0 within
-  1e-4 of the tone amplitude on every gap-free run. A lost or repeated sample breaks it by several
-  percent.
+* the EPOCH flag on the first record of a generation only, and the rate and generation fields (a stop
+  and a restart with no record between them bring the same generation bit back, so an EPOCH record
+  also starts the next expected generation);
+* SETTLING on one run of records at the start of each generation (its length is the model's);
+* the tag of every record names a pulse that the timepulse model sent, and its true instant, the GPS
+  time of that pulse plus the index times the output interval, lies exactly one interval after that of
+  the previous record unless a gap or an epoch lies between them;
+* no sample lost or repeated: on records without SETTLING, INVALID or STEP, each pure-tone channel must
+  satisfy x[n] - 2 cos(wT) x[n - 1] + x[n - 2] = 0 within 1e-4 of the tone amplitude on every gap-free
+  run. A lost or repeated sample breaks it by several percent, and a time error of 20 ns by less than
+  1e-4 at the test tones.
 
 The register side is checked where a test makes it observable: ACTIVE0 and ACTIVE1 after each apply,
 GAP_COUNT against the gap counts in the records, CONFIG_ERROR_COUNT and the interrupt status after a
@@ -111,6 +150,14 @@ while records are awaited.
 
 Reset checks
 ^^^^^^^^^^^^
+
+At power-up the reset synchronizer can already hold its output low, and then the fall of ``rst_n`` is
+no event for the units, which keep their power-up state until the first clock edge. The testbench
+therefore holds ``rst_n`` high for four clock edges with assertions off (``$assertoff``), so the
+synchronizer releases from any power-up state, and then drops it between two edges. The checkers are
+switched on just after the fall, once the asynchronous reset has acted. Three tests (``top_power5``,
+``top_power7``, ``top_power11``) run from fixed power-up seeds (``+verilator+seed``) that start the
+synchronizer in reset.
 
 Every test starts with a reset in which an APB read is held in its access phase. While ``rst_n`` is low
 and until the synchronizer has released, ``pready``, ``pslverr``, ``tvalid``, ``tlast``, ``irq_o`` and
@@ -256,6 +303,27 @@ running.
      - 12 M
      - 90 s
      - fast
+   * - top_power5, top_power7, top_power11
+     - C1 M2, C2 M2
+     - power-up seeds 5, 7 and 11: r = 0 with 64 taps (8 records), r = 2 (4 records), 256 taps at
+       C = 2 (8 records)
+     - 3 M, 4 M, 3 M
+     - WALL_POWER
+     - fast
+   * - top_timing_p50_r0_l64
+     - C1 M2
+     - timing target at +50 ppm, 0.01 ppm/s, 15 ns rms jitter, 1 kHz pulses, r = 0, 64-tap linear
+       bank, 500 Hz tone, 200 records
+     - 24 M
+     - WALL_T1
+     - fast
+   * - top_stop_protect
+     - C1 M2
+     - RUN cleared at an epoch: while STATUS bit 7 stays set, selecting the prototype and writing
+       BANK0_DELAY are refused; then the prototype and bank are reloaded and the path restarted
+     - 12 M
+     - WALL_STOP
+     - fast
    * - top_c4
      - C4 M2
      - 256-tap linear at r = 0, 170 records, past settling with the tone checks
@@ -293,6 +361,72 @@ running.
      - 45 M
      - 1,068 s
      - long
+   * - top_timing_m50_r0_l64
+     - C1 M2
+     - as top_timing_p50_r0_l64 at -50 ppm
+     - 24 M
+     - WALL_T2
+     - long
+   * - top_timing_p50_r0_l256, top_timing_m50_r0_l256
+     - C1 M2
+     - timing target at +50 and -50 ppm, r = 0, 256-tap linear bank, 240 records
+     - 28 M
+     - WALL_T3
+     - long
+   * - top_timing_p50_r2_l64, top_timing_m50_r2_l64
+     - C1 M2
+     - timing target at +50 and -50 ppm, r = 2 (one record a pulse), 64 taps, 125 Hz tone, 80 records
+     - 38 M
+     - WALL_T4
+     - long
+   * - top_timing_p50_r2_l256, top_timing_m50_r2_l256
+     - C1 M2
+     - timing target at r = 2 with 256 taps (lead of 71 intervals), 130 records
+     - 58 M
+     - WALL_T5
+     - long
+   * - top_holdover_under, top_holdover_over
+     - C1 M2
+     - +20 ppm, no jitter, STEP_THRESHOLD 16,777 (250 ns) and SLEW_RATE 2^31 (1.9 ns a base tick):
+       locked for 140 records, five pulses missing with a phase hit of 0.95 or 1.05 times the
+       threshold in holdover, then 110 records. Checked: HOLDOVER and STEP interrupts, SLEWING or
+       STEP records, the model's flags on every record, timing within 20 ns before and after
+     - 36 M
+     - WALL_H
+     - long
+   * - top_bank_shorten
+     - C2 M2
+     - -30 ppm, 15 ns jitter: 256-tap linear bank until settled and locked, then an epoch to a
+       64-tap linear bank (shorter lead). The first record of the new generation is SETTLING, INVALID
+       records follow, N records per interval throughout, timing within 20 ns before and after
+     - 40 M
+     - WALL_B
+     - long
+   * - top_rate_epoch_two, top_rate_epoch_none
+     - C1 M2
+     - rate change 0 to 2 after 40 pulses at +50 ppm (two inputs consumed) and -50 ppm (none), no
+       jitter; the station's phase is set before the first pulse so that the first ticks of the new
+       rate cross an input boundary between ticks 0 and 1, and the model checks every record
+     - 36 M
+     - WALL_R
+     - long
+
+Timing target
+-------------
+
+A record stands for the grid instant of its tag, so its true instant is the GPS time of the pulse that
+carries its label plus the index times the output interval. The modulator models sample the tones at the
+GPS instants of their clock edges through the oscillator map, so a record whose sample represents an
+instant d later than its tag shows the tone delayed by d. The timing meter takes blocks of 8 locked,
+settled records without INVALID, STEP or SLEWING, fits a sin(wt) + b cos(wt) at the known tone
+frequency and phase by least squares against their true instants, and turns the phase of (a, b) into
+the block's time error. A block spans one period of the tone (500 Hz at r = 0, 125 Hz at r = 2), so
+the fit is well conditioned, and the rounding of the samples contributes well under 0.1 ns. A test
+fails when any block lies outside +/-20 ns or fewer than 4 blocks were measured (2 per phase in
+``top_bank_shorten``). ``make test-top_timing_p50_r0_l64`` runs the fast-tier case, and ``make
+test-long`` the rest.
+
+TIMING_TABLE
 
 Simulation speed
 ----------------
@@ -342,21 +476,31 @@ resampler and the grid delays exist.
 Not covered
 -----------
 
-The servo, the resampler, the pair loop and the test unit are not built, so the timing target (tone
-phase within 20 ns of the grid), the pair-loop target and the corner cases that need them (holdover
-return at the step threshold, two or no resampler inputs at a rate change, a modulator unstable during
-pair convergence) have no top-level test yet. Records carry zero time-base flags in this build, and
-the tone phase fitted by the script shows the uncompensated delay of the chain.
+The pair loop and the test unit are not built, so the pair-loop target and the corner case of a
+modulator going unstable while its pair trim converges have no top-level test. The timing target is
+measured at C = 1 only and with 1 kHz pulses, at r = 0 and r = 2, and the slower rates r = 3 and 4
+keep only their bit-exact checks. A late holdover return (the confirming edge less than half a period
+after the last stand-in) is recognized by the time base model but made by no test, and the model has no
+call for it yet. MISS_LIMIT and GROUP_DELAY keep their reset values in every test, and the step
+threshold and slew rate are set to 250 ns and 2^31 in the holdover tests, so that a slew finishes in
+8 ms of simulated time, and are not exercised at their reset values at the top level.
+
+In ``top_rate_epoch_two`` and ``top_rate_epoch_none`` the station's phase is set from the true local
+instants, so the input boundary falls between the first two ticks of the new rate only when the
+servo's position error is below a quarter of a tick's drift (3 ns at r = 2). The test prints the true
+input positions of those ticks, and the model checks the records whichever tick takes the two inputs
+or none.
 
 Known failures
 --------------
 
-``top_smoke`` fails its check that ``mod_clk_a_o`` rises at phase 0 of the time base: after the
-power-on reset the first rise comes one cycle later than the modulator interface document states,
-and after a reset in mid-traffic the counter origin that TIMESTAMP_LO gives moves one cycle earlier
-for the same ``rst_n`` sequence. Every other check of the fast and long tiers passes.
+``top_smoke`` and ``top_reset_phase`` check the counter origin three ways, each as the documents define
+it: from ``rst_n`` (``cycle_o`` is zero in the cycle that begins at the second rising edge after
+``rst_n`` rises), from TIMESTAMP_LO of the first pulse (the counter value at the sampling edge), and
+from a CYCLE_LO read (the value of the setup cycle). After the power-on reset the first two agree and
+CYCLE_LO reads one less, and ``mod_clk_a_o`` rises one cycle after phase 0 by the timestamp. After a
+reset in mid-traffic with the same ``rst_n`` sequence, the reset and CYCLE_LO agree and the timestamp
+puts the origin one cycle earlier. The documents require all three to agree and the clock to rise at
+phase 0, so both tests stay in and are listed as known failures in ``dv/tb/top.mk``.
 
-With some power-up states (``+verilator+seed+5``, for one) the reset synchronizer's output starts low,
-so no asynchronous reset acts before the first clock edge and the unit checkers fail on the
-unreset values at that edge. The regression uses the Makefile's default seed, where this does not
-happen.
+KNOWN_MORE

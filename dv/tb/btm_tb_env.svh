@@ -238,6 +238,7 @@ endtask
 localparam bit [11:0] LocalStartAddr = 12'h06c;
 bit polling = 0;
 bit [31:0] local_start_last;
+longint unsigned apply_cycle = 0;
 
 task automatic poll_local_start();
   bit [31:0] value;
@@ -246,7 +247,11 @@ task automatic poll_local_start();
 `ifdef BTM_GRID
     if (polling) begin
       read_register(LocalStartAddr, value);
-      if (polling && value != local_start_last) begin
+
+      // the register keeps the previous start of a generation until its words begin, so only a
+      // start after the last apply is new
+      if (polling && value != local_start_last &&
+          longint'(value) * 400 + longint'(period0_cycle) > longint'(apply_cycle)) begin
         local_start_last = value;
         model.local_start(active_generation, value);
       end
@@ -266,6 +271,7 @@ function automatic real true_instant(input btm_record record);
   return label_gps[record.label] + real'(record.index) * output_interval_s(record.rate);
 endfunction
 
+int unsigned untimed_records = 0;
 int unsigned step_records = 0;
 int unsigned slewing_records = 0;
 int unsigned invalid_records = 0;
@@ -282,7 +288,8 @@ function automatic void time_record(input btm_record record);
   if (record.flags[FlagSlewing]) slewing_records++;
   if (record.flags[FlagInvalid]) invalid_records++;
   if (!label_gps.exists(record.label)) begin
-    fail($sformatf("%s: no pulse of this label was sent", record.describe()));
+    if (untimed_records++ < 4) fail($sformatf("%s: no pulse of this label was sent", record.describe()));
+    else errors++;
     previous_instant_valid = 0;
     return;
   end
@@ -290,7 +297,8 @@ function automatic void time_record(input btm_record record);
   if (previous_instant_valid && !record.flags[FlagGap] && !record.flags[FlagEpoch]) begin
     real step;
     step = instant - previous_instant - output_interval_s(record.rate);
-    if (step > 1e-9 || step < -1e-9)
+    if ((step > 1e-9 || step < -1e-9) && untimed_records++ >= 4) errors++;
+    else if (step > 1e-9 || step < -1e-9)
       fail($sformatf(
            "%s: tag lies %.3f us after the previous one, expected %.3f us",
            record.describe(),
@@ -320,6 +328,9 @@ endtask
 // rms and peak of the block errors, against the limit, with a minimum number of blocks
 task automatic report_timing(input real limit_ns, input int unsigned minimum_blocks);
   measure_timing = 0;
+`ifdef BTM_GRID
+  show_servo();
+`endif
   foreach (meters[c]) begin
     $display(
         "timing channel %0d: %0d blocks of %0d records at %.3f Hz, mean %.2f ns, rms %.2f ns, peak %.2f ns, amplitude %.6f",
@@ -411,7 +422,7 @@ task automatic arm_apply(input bit [31:0] label, input bit run, input int unsign
 `ifdef BTM_GRID
       // the model judges settling by the first record without INVALID, and tones are checked
       // from the first settled record on
-      epoch = new(next_generation, rate, period_ms, label, -1, 0);
+      epoch = new(next_generation, rate, period_ms, label, -1, plusarg_int("tone_start", 0));
 `else
       epoch = new(
           next_generation,
@@ -429,6 +440,19 @@ task automatic arm_apply(input bit [31:0] label, input bit run, input int unsign
     armed_period_ms = period_ms;
     armed_valid = 1;
   end
+endtask
+
+// servo readouts, phase error and slew in 2^-24 periods, frequency error in 2^-36 periods a tick
+task automatic show_servo();
+  bit [31:0] status, phase_error, freq_error, slew;
+  read_register(RegTimeStatus, status);
+  read_register(RegPhaseError, phase_error);
+  read_register(RegFreqError, freq_error);
+  read_register(RegSlewRemaining, slew);
+  $display("servo: TIME_STATUS %02h, phase error %.2f ns, frequency %.4f ppm, slew %.2f ns", status,
+           real'(signed'(phase_error)) / 16777216.0 / ModulatorHz * 1e9,
+           real'(signed'(freq_error)) / 4398047.0,
+           real'(signed'(slew)) / 16777216.0 / ModulatorHz * 1e9);
 endtask
 
 task automatic show_time_status();

@@ -967,6 +967,7 @@ package btm_tb_pkg;
     longint candidate;
     int unsigned glitches;
     int unsigned missed;
+    int unsigned late_returns;
     emitted_t emitted[$];
 
     function new();
@@ -980,6 +981,7 @@ package btm_tb_pkg;
       misses = 0;
       glitches = 0;
       missed = 0;
+      late_returns = 0;
       have_candidate = 0;
       window = 40960;
       miss_limit = 3;
@@ -1045,10 +1047,17 @@ package btm_tb_pkg;
           if (have_candidate && t - candidate >= low() && t - candidate <= high()) begin
             have_candidate = 0;
             window_end = candidate + high();
-            anchor = t;
             misses = 0;
             state = Tracking;
-            emit(t, t + 4, 0);
+
+            // an edge less than half a period after the last stand-in starts no interval
+            if (t - anchor < period / 2) begin
+              late_returns++;
+              anchor = t;
+            end else begin
+              anchor = t;
+              emit(t, t + 4, 0);
+            end
           end else begin
             have_candidate = 1;
             candidate = t;

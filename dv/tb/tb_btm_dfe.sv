@@ -189,6 +189,7 @@ module tb_btm_dfe #(
       if (armed_valid && pulse.label == armed_label) begin
         armed_valid = 0;
         model.applied(armed_label, pulse.emit_cycle + apply_latency);
+        apply_cycle = pulse.emit_cycle + apply_latency;
         epoch_gps = gps;
         tracker.period = longint'(armed_period_ms) * 409600;
         ->apply_event;
