@@ -131,6 +131,16 @@ task automatic test_run();
   model.set_capture(plusarg_int("capture_a", 0), plusarg_int("capture_b", 0));
   prepare_bank(0, taps, minimum_phase);
   start_first(rate, 0, phase, period_ms);
+`ifdef BTM_GRID
+  if ($test$plusargs("servo_trace"))
+    fork
+      forever begin
+        @(pulse_event);
+        repeat (8000) @(posedge clk);
+        show_servo();
+      end
+    join_none
+`endif
   if ($test$plusargs("timing")) start_timing(plusarg_int("timing_block", 8));
   run_records(records);
   if ($test$plusargs("timing"))
