@@ -377,8 +377,686 @@ module tb_btm_tb_selftest;
     if (out.value != 0) fail($sformatf("sinc of the alternating history gives %0d", out.value));
   endtask
 
+
+  // chain offset against the tap counts, and against the centre of the model's own impulse response
+  task automatic check_chain_offset();
+    for (int r = 0; r <= 4; r++) begin
+      logic [63:0] expected;
+      longint centre_twice, newest;
+      btm_sinc_stream sinc;
+      btm_droop_stream droop;
+      btm_halfband_stream halfband[5];
+      model_sample_t sample, out;
+      real moment, mass, centre, predicted;
+      int unsigned outputs;
+      longint pulse_word;
+      expected = 64'(((wide_t'(3) - (wide_t'(1024) <<< r)) <<< 31));
+      if (chain_offset(r) != expected)
+        fail($sformatf("chain offset of rate %0d is %016h, expected %016h", r, chain_offset(r),
+                       expected));
+
+      // output i is made with the last bit of word 2^(r + 2) (i + 1) - 1, so its centre lies the
+      // chain's group delay before that bit
+      newest = 64 * (1 << r) - 1;
+      centre_twice = 2 * newest - chain_delay_twice(r);
+      if (centre_twice != 3 - 1024 * (1 << r))
+        fail($sformatf("rate %0d: centre of output 0 at %0d half periods from the tap counts, grid says %0d",
+                       r, centre_twice, 3 - 1024 * (1 << r)));
+
+      // a word of ones among alternating bits, its even bits centred at word 40 plus 7 bits
+      sinc = new();
+      droop = new();
+      for (int k = 0; k < 5; k++) halfband[k] = new(0);
+      pulse_word = 40 * (1 << r);
+      moment = 0.0;
+      mass = 0.0;
+      outputs = 0;
+      for (longint w = 0; w < pulse_word + 80 * (1 << r); w++) begin
+        sample = sinc.push((w == pulse_word) ? 16'hffff : 16'haaaa, 0, 0);
+        if (!droop.push(sample, out)) continue;
+        sample = out;
+        begin
+          bit made;
+          made = 1;
+          for (int k = 0; k <= r && made; k++) begin
+            made = halfband[k].push(sample, out);
+            sample = out;
+          end
+          if (!made) continue;
+        end
+        moment += real'(outputs) * real'(sample.value);
+        mass += real'(sample.value);
+        outputs++;
+      end
+      centre = moment / mass;
+      predicted = (16.0 * pulse_word + 7.0 - (1.5 - 512.0 * (1 << r))) / (64.0 * (1 << r));
+      $display("chain rate %0d: impulse centre at input %f, grid time says %f", r, centre, predicted);
+      if (centre - predicted > 0.01 || predicted - centre > 0.01)
+        fail($sformatf("rate %0d: impulse centre %f, expected %f", r, centre, predicted));
+    end
+  endtask
+
+  // exact pulses at 1 s with a fixed offset: the servo acquires, tracks and locks
+  task automatic check_servo();
+    btm_servo_model servo;
+    servo_cfg_t cfg;
+    interval_ctx_t last;
+    real offset_ppm, local_cycles, true_position, error_ns, worst_ns, tick_error;
+    longint cycle;
+    logic [63:0] t;
+    int unsigned locked_at;
+    cfg.track_phase = DefaultTrackPhase;
+    cfg.track_freq = DefaultTrackFreq;
+    cfg.track_drift = DefaultTrackDrift;
+    cfg.acq_phase = DefaultAcqPhase;
+    cfg.acq_freq = DefaultAcqFreq;
+    cfg.acq_drift = DefaultAcqDrift;
+    cfg.settle_limit = DefaultSettleLimit;
+    cfg.settle_count = DefaultSettleCount;
+    cfg.step_threshold = DefaultStepThreshold;
+    cfg.slew_rate = DefaultSlewRate;
+    cfg.slew_limit = DefaultSlewLimit;
+    cfg.bias_limit = DefaultBiasLimit;
+    foreach (servo_offsets[o]) begin
+      offset_ppm = servo_offsets[o];
+      servo = new();
+      locked_at = 0;
+      worst_ns = 0.0;
+      for (int k = 0; k < 300; k++) begin
+        local_cycles = 1234567.0 + real'(k) * 409600000.0 * (1.0 + offset_ppm * 1e-6);
+        cycle = longint'($floor(local_cycles));
+        t = {32'(cycle / 400), 32'h0} + 64'(cycle % 400) * 64'(PhaseToFrac);
+        last = servo.update(32'(k), t, 0, 0, cfg, 0, 1, k == 0, 1000);
+        if (servo.locked && locked_at == 0) locked_at = k;
+        // the context position against the true pulse instant
+        true_position = local_cycles / 400.0;
+        error_ns = (real'($signed(last.position - {32'(longint'($floor(true_position))), 32'h0})) /
+                    4294967296.0 - (true_position - $floor(true_position))) * 976.5625;
+        if (k >= 250) begin
+          if (error_ns > worst_ns) worst_ns = error_ns;
+          if (-error_ns > worst_ns) worst_ns = -error_ns;
+        end
+      end
+      tick_error = (real'(last.tick_length) / 281474976710656.0 / 64.0 - 1.0) * 1e6 - offset_ppm;
+      $display("servo at %0.1f ppm: locked after %0d pulses, mode %0d, worst phase error %0.2f ns over the last 50, tick length off by %e ppm",
+               offset_ppm, locked_at, servo.mode, worst_ns, tick_error);
+      if (servo.mode != ServoTrack || !servo.locked) fail($sformatf("servo at %0.1f ppm not locked", offset_ppm));
+      if (worst_ns > 3.0) fail($sformatf("servo at %0.1f ppm: phase error %0.2f ns", offset_ppm, worst_ns));
+      if (tick_error > 1e-3 || tick_error < -1e-3)
+        fail($sformatf("servo at %0.1f ppm: tick length off by %e ppm", offset_ppm, tick_error));
+    end
+  endtask
+
+  real servo_offsets[] = '{0.0, 31.7, -50.0};
+
+  // contexts of 1 ms pulses at 37 ppm, then tokens of every rate: 4N per interval, contiguous indices,
+  // positions one tick apart, the epoch on the first record and last on the tick before the next epoch
+  task automatic check_tokens();
+    btm_servo_model servo;
+    btm_token_model generator;
+    btm_model_config settings[$];
+    btm_model_config setting;
+    btm_model_token made;
+    servo_cfg_t cfg;
+    logic [63:0] t, previous_position;
+    real step, nominal;
+    int unsigned per_interval[int unsigned];
+    int unsigned expected_index, expected_interval, count, lasts;
+    cfg = '0;
+    cfg.acq_phase = DefaultAcqPhase;
+    cfg.acq_freq = DefaultAcqFreq;
+    cfg.slew_limit = DefaultSlewLimit;
+    cfg.settle_count = 200;
+    for (int r = 0; r <= 4; r++) begin
+      servo = new();
+      generator = new();
+      settings.delete();
+      setting = new();
+      setting.rate = r;
+      setting.period_ms = (r <= 2) ? 1 : (r == 3 ? 2 : 4);
+      setting.bank = new();
+      setting.bank.delay = 24'h3f_8000;
+      setting.bank.length = 64;
+      for (int k = 0; k < 60; k++) begin
+        longint cycle;
+        cycle = 800 + longint'($floor(real'(k) * 409600.0 * setting.period_ms * (1.0 + 37e-6)));
+        t = {32'(cycle / 400), 32'h0} + 64'(cycle % 400) * 64'(PhaseToFrac);
+        begin
+          interval_ctx_t ictx;
+          ictx = '0;
+          ictx.position = t;
+          ictx.tick_length = 56'(longint'(64.0 * (1.0 + 37e-6) * 281474976710656.0));
+          ictx.slew_limit = DefaultSlewLimit;
+          ictx.base_ticks = 14'(16 * setting.period_ms);
+          ictx.label = 32'(500 + k);
+          ictx.run = 1;
+          ictx.epoch = (k == 0 || k == 30);
+          ictx.locked = 1;
+          servo.contexts.push_back(ictx);
+        end
+        settings.push_back(setting);
+      end
+      per_interval.delete();
+      expected_index = 0;
+      expected_interval = 0;
+      count = 0;
+      lasts = 0;
+      nominal = 64.0 * (1 << r) * (1.0 + 37e-6);
+      forever begin
+        made = generator.next(servo.contexts, settings);
+        if (made == null) break;
+        if (made.interval != expected_interval || made.token.tag.index != expected_index / 4)
+          fail($sformatf("rate %0d: token of interval %0d index %0d, expected %0d and %0d", r,
+                         made.interval, made.token.tag.index, expected_interval, expected_index / 4));
+        if (made.token.tag.label != 32'(500 + made.interval)) fail("token label");
+        if (made.token.tag.epoch != ((made.interval == 0 || made.interval == 30) && made.tick < 4))
+          fail($sformatf("rate %0d: epoch flag on interval %0d tick %0d", r, made.interval, made.tick));
+        if (made.token.last) begin
+          lasts++;
+          if (made.interval != 29 || made.tick != (16 * setting.period_ms >> r) - 1)
+            fail($sformatf("rate %0d: last on interval %0d tick %0d", r, made.interval, made.tick));
+        end
+        if (count > 0) begin
+          step = real'(made.token.position - previous_position) / 4294967296.0;
+          if (step - nominal > 0.01 || nominal - step > 0.01)
+            fail($sformatf("rate %0d: token step %f periods, nominal %f", r, step, nominal));
+        end
+        previous_position = made.token.position;
+        per_interval[made.interval]++;
+        count++;
+        expected_index++;
+        if (expected_index == (16 * setting.period_ms >> r)) begin
+          expected_index = 0;
+          expected_interval++;
+        end
+      end
+      foreach (per_interval[j])
+      if (j + 1 < per_interval.num() && per_interval[j] != (16 * setting.period_ms >> r))
+        fail($sformatf("rate %0d: interval %0d has %0d tokens", r, j, per_interval[j]));
+      if (lasts != 1) fail($sformatf("rate %0d: %0d tokens with last", r, lasts));
+      $display("tokens at rate %0d: %0d tokens over %0d intervals, %0d per interval", r, count,
+               per_interval.num(), 16 * setting.period_ms >> r);
+    end
+  endtask
+
+  // a pure tone through the resampler at 1 +/- 50 ppm comes out at the token positions: a sine fitted
+  // to the outputs against their positions has the tone's gain and phase, and the rest is small
+  task automatic check_resampler();
+    int h[];
+    longint window[16];
+    logic [63:0] position, u, base;
+    resampler_position_t split;
+    real frequency, amplitude, where, value, s_value, c_value;
+    real ss, cc, sc, ys, yc, det, fit_a, fit_b, gain_error, phase_ns, residual, worst;
+    real wheres[$], values[$];
+    int unsigned consumed[3];
+    longint previous_n;
+    bit clip, loaded;
+    real phase_limit, residual_limit;
+    loaded = btm_read_prototype("dv/tests/cases/btm_prototype.hex", h);
+    if (loaded) begin
+      $display("resampler: prototype from dv/tests/cases/btm_prototype.hex");
+      phase_limit = 0.1;
+      residual_limit = 8.0;
+    end else begin
+      // the windowed sinc of the model is coarser than the designed prototype
+      $display("resampler: no dv/tests/cases/btm_prototype.hex, the model's own prototype is used");
+      btm_default_prototype(h);
+      phase_limit = 4.0;
+      residual_limit = 250.0;
+    end
+    for (int p = 0; p < 512; p++) begin
+      longint sum;
+      sum = 0;
+      for (int t = 0; t < 16; t++) sum += h[512*t+p];
+      if (sum < 4194300 || sum > 4194310) fail($sformatf("prototype phase %0d sums to %0d", p, sum));
+    end
+    frequency = 0.0371;
+    amplitude = 0.5 * 8388608.0;
+    for (int r = 0; r <= 4; r += 2) begin
+      foreach (resampler_ratios[q]) begin
+        consumed = '{0, 0, 0};
+        previous_n = 0;
+        wheres.delete();
+        values.delete();
+        base = {32'd4096, 32'h0} + chain_offset(r);
+        position = base + 64'(longint'(1000.37 * 64.0 * (1 << r) * 4294967296.0));
+        for (int k = 0; k < 24000; k++) begin
+          u = resampler_u(position, 40'(longint'(64.0 * (1.0 + resampler_ratios[q]) * 4294967296.0)),
+                          24'h0, 0, 0, 0, 4096, r);
+          split = resampler_split(u, r);
+          for (int t = 0; t < 16; t++)
+          window[t] = longint'($floor(amplitude * $sin(2.0 * Pi * frequency * real'(split.n + 8 - t)) + 0.5));
+          values.push_back(real'(resampler_sum(h, split.phase, split.lambda, window, clip)));
+          wheres.push_back(real'($signed(u)) / real'(64'd1 << (38 + r)));
+          if (k > 0 && split.n - previous_n >= 0 && split.n - previous_n <= 2)
+            consumed[split.n-previous_n]++;
+          else if (k > 0) fail($sformatf("resampler consumed %0d inputs", split.n - previous_n));
+          previous_n = split.n;
+          position += 64'(longint'(64.0 * (1 << r) * (1.0 + resampler_ratios[q]) * 4294967296.0));
+        end
+        ss = 0.0;
+        cc = 0.0;
+        sc = 0.0;
+        ys = 0.0;
+        yc = 0.0;
+        foreach (values[k]) begin
+          s_value = $sin(2.0 * Pi * frequency * wheres[k]);
+          c_value = $cos(2.0 * Pi * frequency * wheres[k]);
+          ss += s_value * s_value;
+          cc += c_value * c_value;
+          sc += s_value * c_value;
+          ys += values[k] * s_value;
+          yc += values[k] * c_value;
+        end
+        det = ss * cc - sc * sc;
+        fit_a = (ys * cc - yc * sc) / det;
+        fit_b = (yc * ss - ys * sc) / det;
+        gain_error = $sqrt(fit_a * fit_a + fit_b * fit_b) / amplitude - 1.0;
+        // one input is 64 x 2^r periods of 976.5625 ns
+        phase_ns = $atan2(fit_b, fit_a) / (2.0 * Pi * frequency) * 64.0 * (1 << r) * 976.5625;
+        worst = 0.0;
+        foreach (values[k]) begin
+          residual = values[k] - fit_a * $sin(2.0 * Pi * frequency * wheres[k]) -
+              fit_b * $cos(2.0 * Pi * frequency * wheres[k]);
+          if (residual < 0.0) residual = -residual;
+          if (residual > worst) worst = residual;
+        end
+        $display("resampler r %0d ratio %0.0f ppm: gain error %e, phase %0.3f ns, worst residual %0.2f lsb, consumed 0/1/2: %0d/%0d/%0d",
+                 r, resampler_ratios[q] * 1e6, gain_error, phase_ns, worst, consumed[0],
+                 consumed[1], consumed[2]);
+        if (gain_error > 1e-4 || gain_error < -1e-4) fail("resampler gain strays");
+        if (phase_ns > phase_limit || phase_ns < -phase_limit)
+          fail("resampler places the tone off its positions");
+        if (worst > residual_limit) fail("resampler output strays from the fitted tone");
+        if (resampler_ratios[q] > 0.0 && consumed[2] == 0) fail("no tick consumed two inputs");
+        if (resampler_ratios[q] < 0.0 && consumed[0] == 0) fail("no tick consumed no input");
+      end
+    end
+  endtask
+
+  real resampler_ratios[] = '{50e-6, -50e-6};
+
+  // the whole model on modulator bits and exact pulses: n records per label with contiguous indices,
+  // settling up to the first valid record, and a tone whose phase matches the record tags
+  task automatic check_chain_model(input real offset_ppm, input int unsigned taps,
+                                   input bit [23:0] group_delay, input int unsigned rate,
+                                   input longint periods, input int switch_label = -1,
+                                   input int unsigned switch_rate = 0);
+    btm_chain_model model;
+    btm_oscillator oscillator;
+    btm_modulator modulator[2];
+    int coefficients[];
+    real values[], sum, center, x, gps, next_pulse_local, frequency, amplitude;
+    real sin_sum, cos_sum, sin_sin, cos_cos, sin_cos, fit_a, fit_b, phase_error_ns, residual, worst;
+    longint pulse_cycle;
+    int pulse_index;
+    bit [31:0] label;
+    int unsigned valid_records, settling_records, expected_index, errors_before, locked_records;
+    int unsigned serial, first_record;
+    bit [31:0] expected_label;
+    bit seen_valid;
+    servo_cfg_t cfg;
+
+    errors_before = failures;
+    frequency = 37.0 / (1 << rate);
+    amplitude = 0.25;
+    oscillator = new(offset_ppm, 0.0, 0.0);
+    for (int g = 0; g < 2; g++) begin
+      modulator[g] = new();
+      modulator[g].tones.add(amplitude, frequency, 0.0);
+    end
+    model = new(1, 2, 256);
+    model.calibrate(0);
+    model.auto_local_start = 1;
+    begin
+      int h[];
+      if (btm_read_prototype("dv/tests/cases/btm_prototype.hex", h)) model.set_prototype(h);
+    end
+    model.keep_tokens = 1;
+
+    // 1 kHz gains (second-order loop)
+    cfg.track_phase = '{shift: 6'd19, mantissa: 16'd47186};
+    cfg.track_freq = '{shift: 6'd28, mantissa: 16'd62915};
+    cfg.track_drift = '0;
+    cfg.acq_phase = '{shift: 6'd17, mantissa: 16'd36700};
+    cfg.acq_freq = '{shift: 6'd24, mantissa: 16'd41943};
+    cfg.acq_drift = '0;
+    cfg.settle_limit = 32'd263_882_791;
+    cfg.settle_count = 16;
+    cfg.step_threshold = DefaultStepThreshold;
+    cfg.slew_rate = DefaultSlewRate;
+    cfg.slew_limit = DefaultSlewLimit;
+    cfg.bias_limit = DefaultBiasLimit;
+    model.set_servo(cfg);
+
+    // linear-phase lowpass, delay register L - 1 ticks
+    values = new[taps];
+    coefficients = new[taps];
+    center = (taps - 1) / 2.0;
+    sum = 0.0;
+    for (int i = 0; i < taps; i++) begin
+      x = i - center;
+      values[i] = ((x == 0.0) ? 0.45 : $sin(Pi * 0.45 * x) / (Pi * x)) *
+          (0.42 - 0.5 * $cos(2.0 * Pi * i / (taps - 1)) + 0.08 * $cos(4.0 * Pi * i / (taps - 1)));
+      sum += values[i];
+    end
+    foreach (coefficients[i]) coefficients[i] = int'($floor(values[i] / sum * 8388608.0 + 0.5));
+    model.set_bank(0, coefficients, 0, taps, 24'((taps - 1) << 16), 1);
+    model.set_group_delay(0, group_delay);
+    model.expect_epoch(32'd1000, 1, rate, 0, 200, 1, 1);
+
+    pulse_index = 0;
+    next_pulse_local = oscillator.local_of_gps(0.0) / CycleSeconds + 5000.0;
+    for (longint n = 0; n < periods; n++) begin
+      for (int g = 0; g < 2; g++) begin
+        longint at;
+        logic [127:0] bits;
+        at = 400 * n + 200 * g;
+        while (real'(at) >= next_pulse_local) begin
+          pulse_cycle = longint'($ceil(next_pulse_local));
+          label = 32'(1000 + pulse_index);
+          if (switch_label >= 0 && pulse_index == switch_label - 1002)
+            model.expect_epoch(32'(switch_label), 1, switch_rate, 0, 200, 1, 0);
+          if (pulse_index == 0 || label == 32'(switch_label)) model.applied(label, pulse_cycle + 7);
+          model.pulse(label, pulse_cycle, 0, 0);
+          pulse_index++;
+          next_pulse_local = oscillator.local_of_gps(real'(pulse_index) * 1e-3) / CycleSeconds + 5000.0;
+        end
+        gps = oscillator.gps_of_cycle(real'(at)) - 5000.0 * CycleSeconds;
+        bits = '0;
+        bits[0] = modulator[g].step(gps);
+        model.push_bits(g, n, at, bits);
+      end
+    end
+
+    begin
+      btm_local_generation generation;
+      real where, want;
+      real num, den, slope;
+      generation = model.local_gens[0];
+      num = 0.0;
+      den = 0.0;
+      for (int i = 100; i < 900; i++) begin
+        where = real'(generation.start_period) + 64.0 * i + 1.5 - 512.0;
+        want = amplitude * $sin(2.0 * Pi * frequency * (where * 400.0 - 5000.0) * CycleSeconds);
+        slope = amplitude * 2.0 * Pi * frequency * $cos(2.0 * Pi * frequency * (where * 400.0 - 5000.0) * CycleSeconds);
+        num += (real'(generation.inputs[0][i].value) / 8388608.0 - want) * slope;
+        den += slope * slope;
+      end
+      if (offset_ppm == 0.0 && rate == 0) begin
+        $display("local inputs against T(i): %0.3f ns", num / den * 1e9);
+        if (num / den * 1e9 > 1.0 || num / den * 1e9 < -1.0)
+          fail("local inputs are off their instants");
+      end
+    end
+
+    begin
+      real num, den, slope, want, where;
+      num = 0.0;
+      den = 0.0;
+      foreach (model.done_tokens[k]) begin
+        btm_model_token made;
+        made = model.done_tokens[k];
+
+        if (!made.token.tag.locked || made.setting.serial != 1) continue;
+        where = real'(made.interval) * 1e-3 + (real'(made.tick) + 12.0 + real'(taps - 1) +
+            real'(group_delay) / 65536.0) * 62.5e-6 * (1 << rate);
+        want = amplitude * $sin(2.0 * Pi * frequency * where);
+        slope = amplitude * 2.0 * Pi * frequency * $cos(2.0 * Pi * frequency * where);
+        num += (real'(made.first_value) / 8388608.0 - want) * slope;
+        den += slope * slope;
+      end
+      $display("resampler outputs against their grid instants: %0.3f ns", num / den * 1e9);
+      if (switch_label < 0 && (num / den * 1e9 > 5.0 || num / den * 1e9 < -5.0))
+        fail("resampler outputs are off their grid instants");
+    end
+
+    // records in order with their tags
+    valid_records = 0;
+    locked_records = 0;
+    settling_records = 0;
+    first_record = 0;
+    expected_label = 1000;
+    expected_index = 0;
+    seen_valid = 0;
+    sin_sum = 0.0;
+    cos_sum = 0.0;
+    sin_sin = 0.0;
+    cos_cos = 0.0;
+    sin_cos = 0.0;
+    fit_a = 0.0;
+    fit_b = 0.0;
+    serial = 1;
+    foreach (model.expected[i]) begin
+      btm_expected_tick record;
+      model_sample_t sample;
+      real tag_gps, s_value, c_value, value;
+      record = model.expected[i];
+      if (!record.filled[0]) continue;
+      sample = record.sample[0];
+      if (record.serial != serial) begin
+        serial = record.serial;
+        $display("chain model: %0d records of configuration 1, %0d settling, %0d valid", i,
+                 settling_records, valid_records);
+        rate = switch_rate;
+        expected_label = 32'(switch_label);
+        expected_index = 0;
+        first_record = i;
+        seen_valid = 0;
+        valid_records = 0;
+        locked_records = 0;
+        settling_records = 0;
+        sin_sum = 0.0;
+        cos_sum = 0.0;
+        sin_sin = 0.0;
+        cos_cos = 0.0;
+        sin_cos = 0.0;
+        fit_a = 0.0;
+        fit_b = 0.0;
+      end
+      if (record.tag.label != expected_label || record.tag.index != expected_index)
+        fail($sformatf("model record %0d has tag %0d/%0d, expected %0d/%0d", i, record.tag.label,
+                       record.tag.index, expected_label, expected_index));
+      if (record.tag.epoch != (i == first_record))
+        fail($sformatf("model record %0d epoch flag", i));
+      expected_index++;
+      if (expected_index == (4 >> rate)) begin
+        expected_index = 0;
+        expected_label++;
+      end
+      if (sample.flags[FlagInvalidBit]) begin
+        if (seen_valid) fail($sformatf("model record %0d invalid after a valid one", i));
+        settling_records++;
+        continue;
+      end
+      seen_valid = 1;
+      valid_records++;
+      tag_gps = real'(record.tag.label - 1000) * 1e-3 + real'(record.tag.index) * 0.25e-3 * (1 << rate);
+      s_value = $sin(2.0 * Pi * frequency * tag_gps);
+      c_value = $cos(2.0 * Pi * frequency * tag_gps);
+      value = real'(sample.value) / 8388608.0;
+      if (record.tag.locked) locked_records++;
+      if (valid_records > 40 && record.tag.locked) begin
+        sin_sin += s_value * s_value;
+        cos_cos += c_value * c_value;
+        sin_cos += s_value * c_value;
+        fit_a += value * s_value;
+        fit_b += value * c_value;
+      end
+    end
+    begin
+      real det, a, b;
+      det = sin_sin * cos_cos - sin_cos * sin_cos;
+      a = (fit_a * cos_cos - fit_b * sin_cos) / det;
+      b = (fit_b * sin_sin - fit_a * sin_cos) / det;
+      phase_error_ns = $atan2(b, a) / (2.0 * Pi * frequency) * 1e9;
+      // the group delay moves the samples later by gd ticks, so the tone leads by it
+      phase_error_ns -= real'(group_delay) / 65536.0 * 62.5e3 * (1 << rate);
+      residual = $sqrt(a * a + b * b) / amplitude - 1.0;
+    end
+    $display("chain model at %0.1f ppm, rate %0d, %0d taps, group delay %06h: %0d records, %0d settling, %0d valid, %0d locked, %0d tokens, servo mode %0d; tone %0.2f ns, gain error %e",
+             offset_ppm, rate, taps, group_delay, model.expected.size(), settling_records, valid_records,
+             locked_records, model.token_generator.made, model.servo.mode, phase_error_ns, residual);
+    if (model.errors != 0) fail($sformatf("chain model reported %0d errors", model.errors));
+    if (valid_records < 20) fail("chain model made too few valid records");
+    if (phase_error_ns > 5.0 || phase_error_ns < -5.0)
+      fail($sformatf("chain model tone off its tags by %0.2f ns", phase_error_ns));
+    if (residual > 2e-3 || residual < -2e-3) fail($sformatf("chain model gain error %e", residual));
+  endtask
+
+  task automatic check_chain_tone();
+    btm_modulator modulator;
+    btm_sinc_stream sinc;
+    btm_droop_stream droop;
+    btm_halfband_stream halfband;
+    model_sample_t sample, out;
+    logic [15:0] word;
+    real num, den, slope, want, where;
+    int unsigned i;
+    modulator = new();
+    modulator.tones.add(0.25, 37.0, 0.0);
+    sinc = new();
+    droop = new();
+    halfband = new(0);
+    num = 0.0;
+    den = 0.0;
+    i = 0;
+    for (int w = 0; w < 4000; w++) begin
+      for (int j = 0; j < 16; j++) word[j] = modulator.step(real'(16 * w + j) / ModulatorHz);
+      sample = sinc.push(word, 0, 0);
+      if (!droop.push(sample, out)) continue;
+      if (!halfband.push(out, sample)) continue;
+      where = 64.0 * i + 1.5 - 512.0;
+      want = 0.25 * $sin(2.0 * Pi * 37.0 * where / ModulatorHz);
+      slope = 0.25 * 2.0 * Pi * 37.0 * $cos(2.0 * Pi * 37.0 * where / ModulatorHz);
+      if (i > 100) begin
+        num += (real'(sample.value) / 8388608.0 - want) * slope;
+        den += slope * slope;
+      end
+      i++;
+    end
+    $display("chain tone against T(i): %f ns", num / den * 1e9);
+  endtask
+
+  // lock, three missing pulses into holdover, return 3 us or 15 us away: a slew that keeps the grid
+  // continuous and flags slewing until it is used up, or a step flagged on 48 + 2L ticks
+  task automatic check_holdover(input real shift_us);
+    btm_servo_model servo;
+    btm_token_model generator;
+    btm_model_config settings[$];
+    btm_model_config setting;
+    btm_model_token made;
+    servo_cfg_t cfg;
+    interval_ctx_t last;
+    logic [63:0] t, previous_position;
+    longint cycle, period;
+    int unsigned phase, step_ticks, slewing_ticks, first_step, jumps, return_interval, index;
+    bit over, holdover_seen, locked_after;
+    real step;
+    over = shift_us > 10.0;
+    cfg.track_phase = '{shift: 6'd19, mantissa: 16'd47186};
+    cfg.track_freq = '{shift: 6'd28, mantissa: 16'd62915};
+    cfg.track_drift = '0;
+    cfg.acq_phase = '{shift: 6'd17, mantissa: 16'd36700};
+    cfg.acq_freq = '{shift: 6'd24, mantissa: 16'd41943};
+    cfg.acq_drift = '0;
+    cfg.settle_limit = 32'd263_882_791;
+    cfg.settle_count = 16;
+    cfg.step_threshold = DefaultStepThreshold;
+    cfg.slew_rate = 32'h8000_0000;
+    cfg.slew_limit = DefaultSlewLimit;
+    cfg.bias_limit = DefaultBiasLimit;
+    servo = new();
+    setting = new();
+    setting.rate = 0;
+    setting.period_ms = 1;
+    setting.bank = new();
+    setting.bank.length = 64;
+    setting.bank.delay = 24'(63 << 16);
+    holdover_seen = 0;
+    return_interval = 0;
+    for (int k = 0; k < 260; k++) begin
+      bit predicted, enters;
+      predicted = (k >= 40 && k <= 43);
+      enters = (k == 42);
+      if (predicted) begin
+        period = period + 1024;
+      end else begin
+        cycle = 5000 + 409600 * longint'(k) + ((k > 43) ? longint'(shift_us * 409.6) : 0);
+        period = cycle / 400;
+        phase = cycle % 400;
+      end
+      t = {32'(period), 32'h0} + 64'(phase) * 64'(PhaseToFrac);
+      last = servo.update(32'(k), t, predicted, enters, cfg, 0, 1, k == 0, 1);
+      settings.push_back(setting);
+      if (servo.mode == ServoHoldover) holdover_seen = 1;
+      if (k == 44) begin
+        return_interval = k;
+        if (last.step != over) fail($sformatf("return %0.1f us: step %0d", shift_us, last.step));
+        if (servo.mode != ServoTrack) fail("no track after the return");
+      end
+    end
+    if (!holdover_seen) fail("servo never entered holdover");
+    locked_after = servo.locked;
+
+    generator = new();
+    step_ticks = 0;
+    slewing_ticks = 0;
+    first_step = 0;
+    jumps = 0;
+    index = 0;
+    forever begin
+      made = generator.next(servo.contexts, settings);
+      if (made == null) break;
+      if (made.token.tag.step) begin
+        if (step_ticks == 0) first_step = index;
+        step_ticks++;
+      end
+      if (made.token.tag.slewing) begin
+        slewing_ticks++;
+        if (made.token.tag.locked) fail("a slewing tick is locked");
+      end
+      if (index > 0) begin
+        step = real'($signed(made.token.position - previous_position)) / 4294967296.0;
+        if (step - 64.0 > 0.02 || 64.0 - step > 0.02) jumps++;
+        if (over && index == first_step && step_ticks == 1 &&
+            (step - 64.0 - shift_us / 0.9765625 > 0.5 || step - 64.0 - shift_us / 0.9765625 < -0.5))
+          fail($sformatf("step of %f periods at the first step tick", step - 64.0));
+      end
+      previous_position = made.token.position;
+      index++;
+    end
+    $display("holdover return %0.1f us: %0d step ticks from tick %0d, %0d slewing ticks, %0d position jumps, locked at the end %0d, %0d steps",
+             shift_us, step_ticks, first_step, slewing_ticks, jumps, locked_after, servo.steps);
+    if (over) begin
+      if (step_ticks != 48 + 2 * 64) fail($sformatf("%0d step ticks", step_ticks));
+      if (first_step != (return_interval * 16 - 75))
+        fail($sformatf("first step tick %0d, expected %0d", first_step, return_interval * 16 - 75));
+      if (slewing_ticks != 0) fail("slewing after a step");
+      if (jumps != 1) fail($sformatf("%0d position jumps around a step", jumps));
+    end else begin
+      if (step_ticks != 0) fail("step flags on a slew");
+      if (slewing_ticks == 0) fail("no slewing ticks");
+      if (jumps != 0) fail($sformatf("%0d position jumps in a slew", jumps));
+    end
+    if (!locked_after) fail("servo not locked at the end");
+  endtask
+
   initial begin
+    check_holdover(3.0);
+    check_holdover(15.0);
+    check_chain_tone();
     check_model_stages();
+    check_chain_model(0.0, 64, 24'h0, 0, 64 * 1024);
+    check_chain_model(31.0, 64, 24'h1_8000, 0, 96 * 1024);
+    check_chain_model(-47.0, 64, 24'h0_4000, 2, 160 * 1024);
+    check_chain_model(12.0, 64, 24'h0, 0, 160 * 1024, 1060, 2);
+    check_chain_model(-20.0, 64, 24'h0, 2, 160 * 1024, 1080, 0);
+    check_chain_offset();
+    check_servo();
+    check_tokens();
+    check_resampler();
     check_oscillator();
     check_crc();
     check_parser_errors();
