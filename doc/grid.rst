@@ -211,8 +211,10 @@ its own and either ``cfg_local.run`` is clear or the resampler has finished the 
 for generation ``cfg_local.generation`` (``gen_done``). Every generation therefore starts its words at
 a word index W0 that is a multiple of 64, and the decimation phases of every stage follow from it: the
 droop pairs words (2i, 2i + 1) and H1 to H(r + 1) pair their inputs from the start of the generation.
-The modulator interface starts packing after RUN rises at the first word whose index is a multiple of
-64, and it reports the start period P0_g = 16 x W0 of each generation g on ``gen_start_period_o[g]``.
+When RUN rises, the modulator interface first clears its state and then starts packing at the next word
+whose index is a multiple of 64, one block of 1,024 periods after the switch. It reports the start period
+P0_g = 16 x W0 of each generation g on ``gen_start_period_o[g]``, and the registers show it in
+LOCAL_START.
 
 Input instants
 ^^^^^^^^^^^^^^
@@ -286,6 +288,12 @@ Records and settling
 --------------------
 
 Every channel sample of one record carries the tag of the record's last tick. The framer takes the
-label, the index and the LOCKED, HOLDOVER, SLEWING and STEP flags from it. SETTLING is set on the
-records of a generation from its first record up to, and not including, the first record whose INVALID
-flag is clear.
+label, the index and the LOCKED, HOLDOVER, SLEWING and STEP flags from it.
+
+H6 and the final filter start a generation from windows that hold nothing of it. H6 output m of a
+generation (made at tick 2m + 1) has a complete window for m >= 15, and final filter output p (record p)
+for 2p + 1 - (L - 1) >= 15, that is p >= L / 2 + 7 = ``GridSpan(L)`` for a bank of L taps. SETTLING is
+therefore set on the records of a generation from its first record up to, and not including, the first
+record that is at least ``GridSpan(L)`` records after the first one (dropped records count) and whose
+INVALID flag is clear. INVALID covers the part of the lead and the refill of the local stages that the
+resampler sees.
