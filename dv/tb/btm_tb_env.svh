@@ -593,6 +593,8 @@ task automatic finish_test();
   value = value & 32'h7f;
 `endif
   if (value != 0) fail($sformatf("ERROR_INFO %08h: an internal queue overran", value));
+  $display("errors: testbench %0d, scoreboard %0d, sink %0d, apb %0d, model %0d", errors,
+           board.errors, sink.errors, host.errors, model.errors);
   errors += board.errors + sink.errors + host.errors + model.errors;
   if (errors == 0) $display("TEST PASSED");
   else $display("TEST FAILED (%0d errors)", errors);
