@@ -503,10 +503,15 @@ task automatic check_active(input bit run, input int unsigned rate, input bit ba
   if (value[8:0] != phase) fail($sformatf("ACTIVE1 %08h, expected phase %0d", value, phase));
 endtask
 
+// the first record of a generation waits for the lead of its bank, up to 268 ticks
+function automatic longint unsigned first_record_timeout();
+  return 64'd4_000_000 + 64'd300 * 64'd25_600 * (64'd1 << active_rate);
+endfunction
+
 task automatic run_records(input int unsigned count);
   int unsigned target;
   target = board.records + count;
-  record_timeout = 64'd4_000_000;
+  record_timeout = first_record_timeout();
   last_progress = cycle;
   while (board.records < target) @(record_done);
 endtask

@@ -373,7 +373,7 @@ endtask
 task automatic run_until_settled(input int unsigned limit);
   int unsigned target;
   target = board.records + limit;
-  record_timeout = 64'd4_000_000;
+  record_timeout = first_record_timeout();
   last_progress = cycle;
   @(record_done);
   while (board.records < target && !board.settled) @(record_done);

@@ -124,3 +124,8 @@ test-long:
 # cycle, and it moves against rst_n between the first and a later reset
 TESTS += top_reset_phase
 KNOWN_FAIL += top_smoke top_reset_phase
+
+# one long-tier test on its own: make long-NAME
+long-%:
+	@mkdir -p $(BUILD)/log
+	@$(MAKE) --no-print-directory TESTS="$*" test-$*
