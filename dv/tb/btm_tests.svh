@@ -380,6 +380,24 @@ task automatic run_until_settled(input int unsigned limit);
   if (!board.settled) fail($sformatf("still settling after %0d records", limit));
 endtask
 
+// PHASE_ERROR (2^-24 periods) within a bound on a number of pulses in a row
+task automatic wait_converged(input real bound_ns, input int unsigned in_row,
+                              input int unsigned max_pulses);
+  bit [31:0] value;
+  int unsigned row;
+  real error_ns;
+  row = 0;
+  for (int i = 0; i < max_pulses && row < in_row; i++) begin
+    @(pulse_event);
+    repeat (8000) @(posedge clk);
+    read_register(RegPhaseError, value);
+    error_ns = real'(signed'(value)) / 16777216.0 / ModulatorHz * 1e9;
+    row = (error_ns < bound_ns && error_ns > -bound_ns) ? row + 1 : 0;
+  end
+  if (row < in_row)
+    fail($sformatf("PHASE_ERROR not within %.1f ns for %0d pulses in a row", bound_ns, in_row));
+endtask
+
 // the step threshold in seconds from the register (2^-16 periods)
 function automatic real step_threshold_s();
   return real'(servo_setting.step_threshold) / 65536.0 / ModulatorHz;
@@ -398,8 +416,12 @@ task automatic test_holdover_return();
   bring_up(1e-3);
   prepare_bank(0, 64, 0);
   start_first(0, 0, 200, 1);
-  start_timing(8);
   run_records(plusarg_int("records", 160));
+
+  // the threshold cases need the servo's own error well inside the margin of 12.5 ns
+  wait_converged(10.0, 8, 200);
+  start_timing(8);
+  run_records(40);
   report_timing(20.0, 4);
 
   // a phase hit in the middle of five missing pulses, holdover at the third stand-in

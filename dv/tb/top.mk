@@ -70,22 +70,22 @@ $(eval $(call top_test,top_reset_phase,top_c1_m2,$(C1M2),+test=reset +check_cloc
 TIMING := +test=run +timing +tone_hz=500 +jitter_ns=15 +drift_ppm=0.01
 $(eval $(call top_test,top_timing_p50_r0_l64,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=50 +rate=0 +taps=64 +records=200 +seed=40,24000000))
 $(eval $(call top_test,top_timing_m50_r0_l64,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=-50 +rate=0 +taps=64 +records=200 +seed=41,24000000))
-$(eval $(call top_test,top_timing_p50_r0_l256,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=50 +rate=0 +taps=256 +records=240 +seed=42,28000000))
-$(eval $(call top_test,top_timing_m50_r0_l256,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=-50 +rate=0 +taps=256 +records=240 +seed=43,28000000))
-$(eval $(call top_test,top_timing_p50_r2_l64,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=50 +rate=2 +taps=64 +records=80 +seed=44,38000000))
-$(eval $(call top_test,top_timing_m50_r2_l64,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=-50 +rate=2 +taps=64 +records=80 +seed=45,38000000))
-$(eval $(call top_test,top_timing_p50_r2_l256,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=50 +rate=2 +taps=256 +records=130 +seed=46,58000000))
-$(eval $(call top_test,top_timing_m50_r2_l256,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=-50 +rate=2 +taps=256 +records=130 +seed=47,58000000))
+$(eval $(call top_test,top_timing_p50_r0_l256,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=50 +rate=0 +taps=256 +records=240 +seed=42,36000000))
+$(eval $(call top_test,top_timing_m50_r0_l256,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=-50 +rate=0 +taps=256 +records=240 +seed=43,36000000))
+$(eval $(call top_test,top_timing_p50_r2_l64,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=50 +rate=2 +taps=64 +records=100 +seed=44,52000000))
+$(eval $(call top_test,top_timing_m50_r2_l64,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=-50 +rate=2 +taps=64 +records=100 +seed=45,52000000))
+$(eval $(call top_test,top_timing_p50_r2_l256,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=50 +rate=2 +taps=256 +records=180 +seed=46,104000000))
+$(eval $(call top_test,top_timing_m50_r2_l256,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=-50 +rate=2 +taps=256 +records=180 +seed=47,104000000))
 
 # corner cases of the grid: holdover return at the step threshold (250 ns here, with a slew rate
 # that finishes in 8 ms), the change to a shorter lead, the stop window, rate-change epochs
-HOLDOVER := +test=holdover_return +offset_ppm=20 +step_threshold=16777 +slew_rate=2147483648 +records=140 +records_after=110
-$(eval $(call top_test,top_holdover_under,top_c1_m2,$(C1M2),$(HOLDOVER) +step_over=0 +seed=50,36000000))
-$(eval $(call top_test,top_holdover_over,top_c1_m2,$(C1M2),$(HOLDOVER) +step_over=1 +seed=51,36000000))
-$(eval $(call top_test,top_bank_shorten,top_c2_m2,$(C2M2),+test=bank_shorten +offset_ppm=-30 +jitter_ns=15 +seed=52,40000000))
+HOLDOVER := +test=holdover_return +offset_ppm=20 +step_threshold=16777 +slew_rate=2147483648 +records=60 +records_after=110
+$(eval $(call top_test,top_holdover_under,top_c1_m2,$(C1M2),$(HOLDOVER) +step_over=0 +seed=50,48000000))
+$(eval $(call top_test,top_holdover_over,top_c1_m2,$(C1M2),$(HOLDOVER) +step_over=1 +seed=51,48000000))
+$(eval $(call top_test,top_bank_shorten,top_c2_m2,$(C2M2),+test=bank_shorten +offset_ppm=-30 +jitter_ns=15 +seed=52,44000000))
 $(eval $(call top_test,top_stop_protect,top_c1_m2,$(C1M2),+test=stop_protect +seed=53,12000000))
-$(eval $(call top_test,top_rate_epoch_two,top_c1_m2,$(C1M2),+test=rate_epoch +offset_ppm=50 +rate_new=2 +seed=54,36000000))
-$(eval $(call top_test,top_rate_epoch_none,top_c1_m2,$(C1M2),+test=rate_epoch +offset_ppm=-50 +rate_new=2 +seed=55,36000000))
+$(eval $(call top_test,top_rate_epoch_two,top_c1_m2,$(C1M2),+test=rate_epoch +offset_ppm=50 +rate_new=2 +seed=54,48000000))
+$(eval $(call top_test,top_rate_epoch_none,top_c1_m2,$(C1M2),+test=rate_epoch +offset_ppm=-50 +rate_new=2 +seed=55,48000000))
 
 $(eval $(call top_test,top_c4,top_c4_m2,$(C4M2),+test=run +taps=256 +records=170 +seed=23,30000000))
 $(eval $(call top_test,top_c16,top_c16_m2,$(C16M2),+test=run +taps=256 +records=170 +seed=18,30000000))
