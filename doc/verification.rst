@@ -168,8 +168,9 @@ a record on the stream.
 Tests
 -----
 
-Tests are registered in ``dv/tb/top.mk``. ``make test-NAME`` runs one, ``make test`` runs the fast tier
-with the rest of the suite, and ``make test-long`` runs the long tier. Every test applies its first
+Tests are registered in ``dv/tb/top.mk``. ``make test-NAME`` runs one of the fast tier, ``make
+long-NAME`` one of the long tier, ``make test`` runs the fast tier with the rest of the suite, and
+``make test-long`` runs the long tier. Every test applies its first
 configuration at the first pulse after reset, so the data path starts from the clearing sweeps. Tones
 are at 37 Hz x (1 + 0.37 c) / 2^r for channel c, 0.25 of full scale unless stated, and pulses are at
 1 ms (2 ms at r = 3 and 4 ms at r = 4). Wall times were measured on an 8-core host with other jobs
@@ -308,21 +309,21 @@ running.
      - power-up seeds 5, 7 and 11: r = 0 with 64 taps (8 records), r = 2 (4 records), 256 taps at
        C = 2 (8 records)
      - 3 M, 4 M, 3 M
-     - WALL_POWER
+     - 11 s, 16 s, not run
      - fast
    * - top_timing_p50_r0_l64
      - C1 M2
      - timing target at +50 ppm, 0.01 ppm/s, 15 ns rms jitter, 1 kHz pulses, r = 0, 64-tap linear
        bank, 500 Hz tone, 200 records
      - 24 M
-     - WALL_T1
+     - 248 s
      - fast
    * - top_stop_protect
      - C1 M2
      - RUN cleared at an epoch: while STATUS bit 7 stays set, selecting the prototype and writing
        BANK0_DELAY are refused; then the prototype and bank are reloaded and the path restarted
      - 12 M
-     - WALL_STOP
+     - 131 s
      - fast
    * - top_c4
      - C4 M2
@@ -365,33 +366,34 @@ running.
      - C1 M2
      - as top_timing_p50_r0_l64 at -50 ppm
      - 24 M
-     - WALL_T2
+     - 306 s
      - long
    * - top_timing_p50_r0_l256, top_timing_m50_r0_l256
      - C1 M2
      - timing target at +50 and -50 ppm, r = 0, 256-tap linear bank, 240 records
-     - 28 M
-     - WALL_T3
+     - 36 M
+     - 357 s, not run
      - long
    * - top_timing_p50_r2_l64, top_timing_m50_r2_l64
      - C1 M2
-     - timing target at +50 and -50 ppm, r = 2 (one record a pulse), 64 taps, 125 Hz tone, 80 records
-     - 38 M
-     - WALL_T4
+     - timing target at +50 and -50 ppm, r = 2 (one record a pulse), 64 taps, 125 Hz tone, 100 records
+     - 52 M
+     - not run
      - long
    * - top_timing_p50_r2_l256, top_timing_m50_r2_l256
      - C1 M2
-     - timing target at r = 2 with 256 taps (lead of 71 intervals), 130 records
-     - 58 M
-     - WALL_T5
+     - timing target at r = 2 with 256 taps (lead of 71 intervals, 135 settling records), 180 records
+     - 104 M
+     - not run
      - long
    * - top_holdover_under, top_holdover_over
      - C1 M2
      - +20 ppm, no jitter, STEP_THRESHOLD 16,777 (250 ns) and SLEW_RATE 2^31 (1.9 ns a base tick):
-       locked for 140 records, five pulses missing with a phase hit of 0.95 or 1.05 times the
-       threshold in holdover, then 110 records. Checked: HOLDOVER and STEP interrupts, SLEWING or
-       STEP records, the model's flags on every record, timing within 20 ns before and after
-     - 36 M
+       60 records, then until PHASE_ERROR stays within 10 ns for 8 pulses, 40 records measured,
+       five pulses missing with a phase hit of 0.95 or 1.05 times the threshold in holdover, then
+       110 records. Checked: HOLDOVER and STEP interrupts, SLEWING or STEP records, the model's flags
+       on every record, timing within 20 ns before and after
+     - 48 M
      - WALL_H
      - long
    * - top_bank_shorten
@@ -399,16 +401,16 @@ running.
      - -30 ppm, 15 ns jitter: 256-tap linear bank until settled and locked, then an epoch to a
        64-tap linear bank (shorter lead). The first record of the new generation is SETTLING, INVALID
        records follow, N records per interval throughout, timing within 20 ns before and after
-     - 40 M
-     - WALL_B
+     - 44 M
+     - 440 s
      - long
    * - top_rate_epoch_two, top_rate_epoch_none
      - C1 M2
      - rate change 0 to 2 after 40 pulses at +50 ppm (two inputs consumed) and -50 ppm (none), no
        jitter; the station's phase is set before the first pulse so that the first ticks of the new
        rate cross an input boundary between ticks 0 and 1, and the model checks every record
-     - 36 M
-     - WALL_R
+     - 48 M
+     - 478 s, not run
      - long
 
 Timing target
@@ -426,7 +428,49 @@ fails when any block lies outside +/-20 ns or fewer than 4 blocks were measured 
 ``top_bank_shorten``). ``make test-top_timing_p50_r0_l64`` runs the fast-tier case, and ``make
 test-long`` the rest.
 
-TIMING_TABLE
+The figures below come from the design as integrated at the time of writing (servo, token generator,
+resampler and local switch), with the 1 kHz gains above. Blocks are 8 records (2 ms at r = 0). Every
+run below also failed on the model, which still ends SETTLING at the first record without INVALID
+while the design holds it for the L / 2 + 7 records that ``grid.rst`` now requires, so only the timing
+and the scoreboard results are taken from them.
+
+=========================  ===========================================  ======  =======  ======  =======
+Test                       Stimulus                                     Blocks  Mean     Rms     Peak
+=========================  ===========================================  ======  =======  ======  =======
+top_timing_p50_r0_l64      +50 ppm, 0.01 ppm/s, 15 ns jitter, 64 taps   6       5.1 ns   5.8 ns  9.6 ns
+top_timing_m50_r0_l64      -50 ppm, 0.01 ppm/s, 15 ns jitter, 64 taps   5       -16.8 ns 17.0 ns 18.9 ns
+top_timing_p50_r0_l256     +50 ppm, 0.01 ppm/s, 15 ns jitter, 256 taps  12      8.8 ns   10.3 ns 16.2 ns
+top_holdover_over, before  +20 ppm, no jitter, 64 taps, first lock      9       40.4 ns  41.2 ns 48.3 ns
+top_holdover_over, after   the same after the step                      8       25.2 ns  25.5 ns 29.2 ns
+=========================  ===========================================  ======  =======  ======  =======
+
+The three timing runs at +/-50 ppm stay within +/-20 ns (make long-NAME for the long ones, make
+test-top_timing_p50_r0_l64 for the fast one), but with little margin at -50 ppm. The servo declares its
+first lock while its frequency estimate is still several ppm off: at +20 ppm without jitter it locks at
+13.8 ppm with a phase error of 28 to 33 ns, which grows to 54 ns before the bias filter drops lock
+about 32 pulses later, after which the acquisition gains converge within about 8 pulses (0.5 ns, 20.29
+ppm) and lock again. The records of that first lock are 40 to 48 ns off, and after the step of the
+holdover case, which keeps the frequency estimate, 25 to 29 ns. This is reported as a design fault of
+the 1 kHz servo settings (settle limit of 60 ns). The holdover cases now wait until PHASE_ERROR stays
+within 10 ns for 8 pulses before the phase hit, so that the threshold cases are decided by the hit
+alone.
+
+``top_bank_shorten`` (C = 2, -30 ppm, 15 ns jitter) measured -11.1 ns mean and 14.8 ns peak with the
+256-tap bank (4 blocks on each channel) and -5.8 ns mean and 7.3 ns peak after the change to 64 taps
+(5 blocks). After the change, 97 records carried SETTLING and INVALID, every interval held its N
+records with contiguous indices, and the tone recurrence held on every settled record (worst residual
+2.0e-5 of the amplitude). ``top_stop_protect`` saw the prototype protected for 641 polls (about 2.6 M
+cycles) after the stop, with every probe of COEF_SELECT and BANK0_DELAY refused, and then a reload and
+restart.
+
+``top_rate_epoch_two`` placed the first ticks of r = 2 at true input positions 238.999975 and
+240.000025, so tick 1 consumes two inputs (by the true instants, the servo's error of a few
+nanoseconds aside). Apart from the model's SETTLING rule, all 208 records agreed with the model, N
+records per interval held across both epochs, and the tone recurrence held on the settled records.
+``top_rate_epoch_none`` was not run.
+
+The runs at r = 2 (``top_timing_*_r2_*``) and ``top_timing_m50_r0_l256`` were not run in the
+time available.
 
 Simulation speed
 ----------------
@@ -444,9 +488,13 @@ C (M = 2)  Cycles per wall second  Wall time of 1 ms signal
 128        51,000                 8.0 s
 =========  =====================  ========================
 
-Under a heavier load (about 25) the same binaries ran at 24,000 to 45,000 cycles per second. Every
-output instant costs 102,400 x 2^r cycles, and a new configuration is flagged settling for 145 records,
-so a run past settling takes 15 M cycles at r = 0 and 123 M cycles at r = 3. The fast tier therefore
+Under a heavier load (about 25) the same binaries ran at 24,000 to 45,000 cycles per second. With the
+servo, token generator and resampler in the design, the C = 1 build ran at about 93,000 cycles per
+second at a load of about 12 (24 M cycles in 248 s). Every output instant costs 102,400 x 2^r cycles.
+The first record of a generation waits for the lead (D0 = 12 + L - 1 ticks, 7 M cycles with 256 taps
+at r = 0 and 27 M cycles at r = 2), SETTLING then holds for at least L / 2 + 7 records, and the servo
+needs about 20 to 60 pulses to lock, so a timing run at r = 0 with 64 taps takes 24 M cycles and one
+at r = 2 with 256 taps about 100 M cycles. The record watchdog allows 4 M cycles plus 300 ticks. The fast tier therefore
 checks r = 1 to 4 bit-exactly on records that are still settling, keeps C = 128 and the runs past
 settling at slow rates in the long tier, and checks the settling count at r = 0 (``top_c4``,
 ``top_c16``) and r = 3. The fast tier ran in 6 min 16 s on 8 cores, its four builds included, and 26
@@ -503,4 +551,8 @@ reset in mid-traffic with the same ``rst_n`` sequence, the reset and CYCLE_LO ag
 puts the origin one cycle earlier. The documents require all three to agree and the clock to rise at
 phase 0, so both tests stay in and are listed as known failures in ``dv/tb/top.mk``.
 
-KNOWN_MORE
+``top_timing_m50_r0_l64``, ``top_holdover_over`` and ``top_holdover_under`` fail the +/-20 ns target
+in some runs because of the early first lock described under `Timing target`_. Every test that runs the
+data path also fails on the model's SETTLING rule until the model follows the GridSpan rule of
+``grid.rst``, and the model counts its flag mismatches without printing them, so ``top_bank_shorten``
+ends with 16 model errors whose text is not shown.
