@@ -308,8 +308,8 @@ running.
      - C1 M2, C2 M2
      - power-up seeds 5, 7 and 11: r = 0 with 64 taps (8 records), r = 2 (4 records), 256 taps at
        C = 2 (8 records)
-     - 3 M, 4 M, 3 M
-     - 11 s, 16 s, not run
+     - 5 M, 11 M, 10 M
+     - 49 s, not run, not run
      - fast
    * - top_timing_p50_r0_l64
      - C1 M2
@@ -523,6 +523,12 @@ resampler and the grid delays exist.
 
 Not covered
 -----------
+
+The budgets of the tests that existed before the grid units were raised by the lead of their bank
+(D0 ticks before the first record), and apart from ``top_smoke`` and ``top_power5`` they were not run
+again on the integrated design, so their wall times in the table are those of the build without the
+servo and resampler. ``top_power5`` passed every check of the testbench and the scoreboard from
+power-up seed 5 (the model's SETTLING rule aside).
 
 The pair loop and the test unit are not built, so the pair-loop target and the corner case of a
 modulator going unstable while its pair trim converges have no top-level test. The timing target is

@@ -42,29 +42,29 @@ TOP_LONG := top_c4 top_c16 top_c128 top_rate3_settled top_rate4_settled top_prec
 	top_timing_m50_r2_l64 top_timing_p50_r2_l256 top_timing_m50_r2_l256 top_holdover_under \
 	top_holdover_over top_bank_shorten top_rate_epoch_two top_rate_epoch_none
 
-$(eval $(call top_test,top_smoke,top_c1_m2,$(C1M2),+test=smoke +check_clock_phase +seed=1,6000000))
+$(eval $(call top_test,top_smoke,top_c1_m2,$(C1M2),+test=smoke +check_clock_phase +seed=1,9000000))
 $(eval $(call top_test,top_rate1,top_c1_m2,$(C1M2),+test=run +rate=1 +taps=64 +minimum=1 +records=24 +seed=2,8000000))
-$(eval $(call top_test,top_rate2,top_c1_m2,$(C1M2),+test=run +rate=2 +taps=64 +records=12 +seed=3,8000000))
-$(eval $(call top_test,top_rate3,top_c1_m2,$(C1M2),+test=run +rate=3 +taps=64 +records=8 +seed=4,10000000))
-$(eval $(call top_test,top_rate4,top_c1_m2,$(C1M2),+test=run +rate=4 +taps=64 +minimum=1 +records=5 +seed=5,14000000))
-$(eval $(call top_test,top_lin256_c2,top_c2_m2,$(C2M2),+test=run +taps=256 +records=40 +amplitude=0.55 +seed=6,8000000))
+$(eval $(call top_test,top_rate2,top_c1_m2,$(C1M2),+test=run +rate=2 +taps=64 +records=12 +seed=3,16000000))
+$(eval $(call top_test,top_rate3,top_c1_m2,$(C1M2),+test=run +rate=3 +taps=64 +records=8 +seed=4,27000000))
+$(eval $(call top_test,top_rate4,top_c1_m2,$(C1M2),+test=run +rate=4 +taps=64 +minimum=1 +records=5 +seed=5,20000000))
+$(eval $(call top_test,top_lin256_c2,top_c2_m2,$(C2M2),+test=run +taps=256 +records=40 +amplitude=0.55 +seed=6,14000000))
 $(eval $(call top_test,top_min256_c2,top_c2_m2,$(C2M2),+test=run +taps=256 +minimum=1 +records=40 +capture_a=399 +capture_b=0 +phase=399 +seed=7,8000000))
-$(eval $(call top_test,top_c5,top_c5_m2,$(C5M2),+test=run +taps=64 +records=30 +ready=0.5 +seed=8,8000000))
+$(eval $(call top_test,top_c5,top_c5_m2,$(C5M2),+test=run +taps=64 +records=30 +ready=0.5 +seed=8,9000000))
 $(eval $(call top_test,top_m1_c3,top_c3_m1,$(C3M1),+test=run +taps=64 +minimum=1 +records=30 +seed=9,8000000))
-$(eval $(call top_test,top_reconfigure,top_c1_m2,$(C1M2),+test=reconfigure +records=12 +seed=10,24000000))
-$(eval $(call top_test,top_backpressure,top_c2_m2,$(C2M2),+test=backpressure +seed=11,24000000))
-$(eval $(call top_test,top_crc,top_c1_m2,$(C1M2),+test=crc +seed=12,14000000))
-$(eval $(call top_test,top_unstable,top_c2_m2,$(C2M2),+test=unstable +seed=13,24000000))
-$(eval $(call top_test,top_reset,top_c1_m2,$(C1M2),+test=reset +seed=14,12000000))
-$(eval $(call top_test,top_timepulse,top_c1_m2,$(C1M2),+test=timepulse +seed=15,24000000))
-$(eval $(call top_test,top_ppm_plus,top_c1_m2,$(C1M2),+test=run +offset_ppm=50 +drift_ppm=0.01 +jitter_ns=15 +records=60 +seed=16,12000000))
-$(eval $(call top_test,top_ppm_minus,top_c1_m2,$(C1M2),+test=run +offset_ppm=-50 +jitter_ns=15 +records=60 +seed=17,12000000))
+$(eval $(call top_test,top_reconfigure,top_c1_m2,$(C1M2),+test=reconfigure +records=12 +seed=10,36000000))
+$(eval $(call top_test,top_backpressure,top_c2_m2,$(C2M2),+test=backpressure +seed=11,28000000))
+$(eval $(call top_test,top_crc,top_c1_m2,$(C1M2),+test=crc +seed=12,20000000))
+$(eval $(call top_test,top_unstable,top_c2_m2,$(C2M2),+test=unstable +seed=13,27000000))
+$(eval $(call top_test,top_reset,top_c1_m2,$(C1M2),+test=reset +seed=14,16000000))
+$(eval $(call top_test,top_timepulse,top_c1_m2,$(C1M2),+test=timepulse +seed=15,27000000))
+$(eval $(call top_test,top_ppm_plus,top_c1_m2,$(C1M2),+test=run +offset_ppm=50 +drift_ppm=0.01 +jitter_ns=15 +records=60 +seed=16,15000000))
+$(eval $(call top_test,top_ppm_minus,top_c1_m2,$(C1M2),+test=run +offset_ppm=-50 +jitter_ns=15 +records=60 +seed=17,15000000))
 
 # power-up states that start the reset synchronizer in reset
-$(eval $(call top_test,top_power5,top_c1_m2,$(C1M2),+test=run +taps=64 +records=8 +seed=31 +verilator+seed+5,3000000))
-$(eval $(call top_test,top_power7,top_c1_m2,$(C1M2),+test=run +rate=2 +taps=64 +records=4 +seed=32 +verilator+seed+7,4000000))
-$(eval $(call top_test,top_power11,top_c2_m2,$(C2M2),+test=run +taps=256 +records=8 +seed=33 +verilator+seed+11,3000000))
-$(eval $(call top_test,top_reset_phase,top_c1_m2,$(C1M2),+test=reset +check_clock_phase +seed=34,12000000))
+$(eval $(call top_test,top_power5,top_c1_m2,$(C1M2),+test=run +taps=64 +records=8 +seed=31 +verilator+seed+5,5000000))
+$(eval $(call top_test,top_power7,top_c1_m2,$(C1M2),+test=run +rate=2 +taps=64 +records=4 +seed=32 +verilator+seed+7,11000000))
+$(eval $(call top_test,top_power11,top_c2_m2,$(C2M2),+test=run +taps=256 +records=8 +seed=33 +verilator+seed+11,10000000))
+$(eval $(call top_test,top_reset_phase,top_c1_m2,$(C1M2),+test=reset +check_clock_phase +seed=34,16000000))
 
 # timing target: tone phase against the true grid instants at +/-50 ppm, 0.01 ppm/s, 15 ns rms
 TIMING := +test=run +timing +tone_hz=500 +jitter_ns=15 +drift_ppm=0.01
@@ -87,12 +87,12 @@ $(eval $(call top_test,top_stop_protect,top_c1_m2,$(C1M2),+test=stop_protect +se
 $(eval $(call top_test,top_rate_epoch_two,top_c1_m2,$(C1M2),+test=rate_epoch +offset_ppm=50 +rate_new=2 +seed=54,48000000))
 $(eval $(call top_test,top_rate_epoch_none,top_c1_m2,$(C1M2),+test=rate_epoch +offset_ppm=-50 +rate_new=2 +seed=55,48000000))
 
-$(eval $(call top_test,top_c4,top_c4_m2,$(C4M2),+test=run +taps=256 +records=170 +seed=23,30000000))
-$(eval $(call top_test,top_c16,top_c16_m2,$(C16M2),+test=run +taps=256 +records=170 +seed=18,30000000))
-$(eval $(call top_test,top_c128,top_c128_m2,$(C128M2),+test=run +taps=256 +minimum=1 +records=20 +seed=19,8000000))
-$(eval $(call top_test,top_rate3_settled,top_c1_m2,$(C1M2),+test=run +rate=3 +taps=256 +records=150 +seed=20,130000000))
-$(eval $(call top_test,top_rate4_settled,top_c1_m2,$(C1M2),+test=run +rate=4 +taps=64 +records=60 +seed=21,105000000))
-$(eval $(call top_test,top_precision,top_c1_m2,$(C1M2),+test=run +rate=0 +taps=256 +records=400 +amplitude=0.5 +dump=$(BUILD)/log/top_precision.dump +seed=22,45000000))
+$(eval $(call top_test,top_c4,top_c4_m2,$(C4M2),+test=run +taps=256 +records=170 +seed=23,38000000))
+$(eval $(call top_test,top_c16,top_c16_m2,$(C16M2),+test=run +taps=256 +records=170 +seed=18,38000000))
+$(eval $(call top_test,top_c128,top_c128_m2,$(C128M2),+test=run +taps=256 +minimum=1 +records=20 +seed=19,9000000))
+$(eval $(call top_test,top_rate3_settled,top_c1_m2,$(C1M2),+test=run +rate=3 +taps=256 +records=150 +seed=20,180000000))
+$(eval $(call top_test,top_rate4_settled,top_c1_m2,$(C1M2),+test=run +rate=4 +taps=64 +records=60 +seed=21,112000000))
+$(eval $(call top_test,top_precision,top_c1_m2,$(C1M2),+test=run +rate=0 +taps=256 +records=400 +amplitude=0.5 +dump=$(BUILD)/log/top_precision.dump +seed=22,52000000))
 
 TESTS += $(TOP_FAST)
 
