@@ -394,7 +394,7 @@ running.
        110 records. Checked: HOLDOVER and STEP interrupts, SLEWING or STEP records, the model's flags
        on every record, timing within 20 ns before and after
      - 48 M
-     - WALL_H
+     - 523 s
      - long
    * - top_bank_shorten
      - C2 M2
@@ -442,6 +442,7 @@ top_timing_m50_r0_l64      -50 ppm, 0.01 ppm/s, 15 ns jitter, 64 taps   5       
 top_timing_p50_r0_l256     +50 ppm, 0.01 ppm/s, 15 ns jitter, 256 taps  12      8.8 ns   10.3 ns 16.2 ns
 top_holdover_over, before  +20 ppm, no jitter, 64 taps, first lock      9       40.4 ns  41.2 ns 48.3 ns
 top_holdover_over, after   the same after the step                      8       25.2 ns  25.5 ns 29.2 ns
+top_holdover_under, after  +20 ppm, converged, slewed return            7       -4.7 ns  4.7 ns  4.8 ns
 =========================  ===========================================  ======  =======  ======  =======
 
 The three timing runs at +/-50 ppm stay within +/-20 ns (make long-NAME for the long ones, make
@@ -453,7 +454,12 @@ ppm) and lock again. The records of that first lock are 40 to 48 ns off, and aft
 holdover case, which keeps the frequency estimate, 25 to 29 ns. This is reported as a design fault of
 the 1 kHz servo settings (settle limit of 60 ns). The holdover cases now wait until PHASE_ERROR stays
 within 10 ns for 8 pulses before the phase hit, so that the threshold cases are decided by the hit
-alone.
+alone. With that wait, ``top_holdover_under`` (hit of 237.5 ns against 250 ns) raised no STEP
+interrupt, flagged 30 records SLEWING and none STEP, and its locked records after the slew lay within
+4.8 ns. Its only testbench failure was that a single block was measured in the 40 records before the
+holdover, so that phase now takes 60 records and needs 2 blocks (not run again). ``top_holdover_over``
+was run only before the wait was added: it raised STEP, flagged 44 records STEP and none SLEWING, and
+the model agreed on every flag.
 
 ``top_bank_shorten`` (C = 2, -30 ppm, 15 ns jitter) measured -11.1 ns mean and 14.8 ns peak with the
 256-tap bank (4 blocks on each channel) and -5.8 ns mean and 7.3 ns peak after the change to 64 taps
@@ -557,8 +563,10 @@ reset in mid-traffic with the same ``rst_n`` sequence, the reset and CYCLE_LO ag
 puts the origin one cycle earlier. The documents require all three to agree and the clock to rise at
 phase 0, so both tests stay in and are listed as known failures in ``dv/tb/top.mk``.
 
-``top_timing_m50_r0_l64``, ``top_holdover_over`` and ``top_holdover_under`` fail the +/-20 ns target
-in some runs because of the early first lock described under `Timing target`_. Every test that runs the
+``top_holdover_over`` failed the +/-20 ns target before and after its step because of the early first
+lock described under `Timing target`_, and ``top_timing_m50_r0_l64`` passed it with 1.1 ns to spare.
+``top_smoke`` still fails its counter-origin checks on the integrated design (CYCLE_LO and the clock one
+cycle after the timestamp's origin). Every test that runs the
 data path also fails on the model's SETTLING rule until the model follows the GridSpan rule of
 ``grid.rst``, and the model counts its flag mismatches without printing them, so ``top_bank_shorten``
 ends with 16 model errors whose text is not shown.

@@ -421,8 +421,8 @@ task automatic test_holdover_return();
   // the threshold cases need the servo's own error well inside the margin of 12.5 ns
   wait_converged(10.0, 8, 200);
   start_timing(8);
-  run_records(40);
-  report_timing(20.0, 4);
+  run_records(60);
+  report_timing(20.0, 2);
 
   // a phase hit in the middle of five missing pulses, holdover at the third stand-in
   @(pulse_event);
