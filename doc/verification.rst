@@ -37,14 +37,45 @@ timepulse              pulses at multiples of the pulse period in GPS time, 10 u
                        pulse. Edges are kept clear of clock edges, so the synchronizer outcome is
                        defined.
 time base model        the acceptance window, stand-ins, holdover return and labels of the pulse
-                       front end, fed with the sampling edge of every rise. It tells the model in
-                       which cycle an armed apply takes effect.
+                       front end, fed with the sampling edge of every rise and advanced every
+                       40,960 cycles so that stand-ins are emitted when due. Every emitted pulse
+                       goes to the model in order, with the cycle of an armed apply first, and its
+                       label is mapped to its GPS instant (a stand-in to its predecessor's plus one
+                       period).
+timing meter           least-squares fit of amplitude and phase of the known tone over blocks of
+                       records (8 unless stated), against the true grid instants of the records,
+                       below
 APB host               read, write and check tasks with the expected PSLVERR of each access
 AXI4-Stream sink       random or scheduled backpressure, payload stability and tvalid checks,
                        record assembly and parsing of every field of the record format
 scoreboard             invariants listed below
 model                  bit-exact transaction-level model of the chain, below
 =====================  ==========================================================================
+
+Every test that runs the data path loads the resampler prototype after reset
+(``dv/tests/cases/btm_prototype.hex``, 8,192 COEF_DATA writes with target 2, COEF_ADDR and
+COEF_CRC_ACTUAL checked against the testbench's own CRC-32, then COEF_CRC and COEF_CHECK, with
+PROTOTYPE_VALID set and no CRC_ERROR) and programs the servo for its pulse period. At 1 ms pulses the
+gains are second order:
+
+=================  ==========  =====  ==========================================
+Register           Mantissa    Shift  Per pulse
+=================  ==========  =====  ==========================================
+GAIN_TRACK_PHASE   47,186      19     0.09
+GAIN_TRACK_FREQ    62,915      28     0.00375 over the 16 base ticks of a pulse
+GAIN_ACQ_PHASE     36,700      17     0.28
+GAIN_ACQ_FREQ      41,943      24     0.04 over the 16 base ticks of a pulse
+GAIN_*_DRIFT       0           0      none
+SETTLE_LIMIT       263,882,791        60 ns
+SETTLE_COUNT       16
+=================  ==========  =====  ==========================================
+
+The frequency gains act per base tick, so at 2 ms and 4 ms pulses their shifts grow by one and two.
+STEP_THRESHOLD, SLEW_RATE, SLEW_LIMIT and BIAS_LIMIT keep their reset values unless a test states
+otherwise. The same values go to the model. LOCAL_START is read every 50,000 cycles while the data path
+runs, and each new value is passed to the model with the generation of the last apply. The bank delay
+of a linear bank of L taps is written as L - 1 ticks (``(L - 1) << 16``), and that of a minimum-phase
+bank as zero.
 
 The modulator model was checked on its own (``tb_selftest``): the ones density of DC inputs of 0,
 0.25, -0.5 and 0.55 is within 2e-4 of (1 + x) / 2, a 0.5 amplitude tone comes out with amplitude 0.5000
@@ -72,17 +103,20 @@ Transaction-level model
   is unstable, restart to A when a stored unstable flag clears, and the A-only pass-through when M = 1;
 * final filter (``final_fir.rst``): exact 56-bit accumulation, linear phase from the loaded half, rounding
   with ties upward, saturation, flags over the window, and the bank of the input's generation;
-* framer (``framer.rst``): records numbered from the epoch, N per label, the EPOCH flag, and
-  SettleChain(r) + 128 = 145 settling records after each epoch.
+* grid time (``grid.rst``): the servo per pulse event with the programmed gains, the interval
+  contexts, the token walk with its projected instants, and the resampler's positions, prototype
+  interpolation, rounding and flags. Its input index starts at the LOCAL_START of each generation;
+* framer (``framer.rst``): the tag and the LOCKED, HOLDOVER, SLEWING and STEP flags from the tick, and
+  SETTLING from the first record of a generation up to the first record without INVALID.
 
 ``tb_selftest`` checks the model's stages against the properties the documents state: the droop
 result equals the exactly rounded sum on 96 % of random full-scale windows and is never more than one
 LSB away, the halfband results stay within 0.6 LSB of the exact sum, and the sinc equals the direct
 convolution of the +1/-1 bits.
 
-The model compares every sample and every status byte of every record. A record is matched to the
-model's output by its configuration and its place counted from the epoch, so a dropped record only
-skips outputs.
+The model compares every sample and every status byte of every record, and the record flags. A record
+is matched to the model's output by its generation, label and index, so a dropped record only skips
+outputs. A sample marked INVALID is not compared, but the model must hold it invalid as well.
 
 Invariants
 ----------
@@ -93,12 +127,17 @@ The scoreboard checks on every record:
 * tags contiguous from the epoch, with exactly N = 4 x period / 2^r records per label and the label of
   the commanded pulse on the epoch record;
 * the gap flag together with a nonzero gap count, and the tags advanced by exactly that count;
-* the EPOCH flag on the first record of a generation only, and the rate and generation fields;
-* SETTLING set on exactly the first 145 records of each generation;
-* no sample lost or repeated: once a channel's window holds only steady-state data (17 + L/2 records
-  after the epoch), each pure-tone channel must satisfy x[n] - 2 cos(wT) x[n - 1] + x[n - 2] = 0 within
-  1e-4 of the tone amplitude on every gap-free run. A lost or repeated sample breaks it by several
-  percent.
+* the EPOCH flag on the first record of a generation only, and the rate and generation fields (a stop
+  and a restart with no record between them bring the same generation bit back, so an EPOCH record
+  also starts the next expected generation);
+* SETTLING on one run of records at the start of each generation (its length is the model's);
+* the tag of every record names a pulse that the timepulse model sent, and its true instant, the GPS
+  time of that pulse plus the index times the output interval, lies exactly one interval after that of
+  the previous record unless a gap or an epoch lies between them;
+* no sample lost or repeated: on records without SETTLING, INVALID or STEP, each pure-tone channel must
+  satisfy x[n] - 2 cos(wT) x[n - 1] + x[n - 2] = 0 within 1e-4 of the tone amplitude on every gap-free
+  run. A lost or repeated sample breaks it by several percent, and a time error of 20 ns by less than
+  1e-4 at the test tones.
 
 The register side is checked where a test makes it observable: ACTIVE0 and ACTIVE1 after each apply,
 GAP_COUNT against the gap counts in the records, CONFIG_ERROR_COUNT and the interrupt status after a
@@ -112,6 +151,14 @@ while records are awaited.
 Reset checks
 ^^^^^^^^^^^^
 
+At power-up the reset synchronizer can already hold its output low, and then the fall of ``rst_n`` is
+no event for the units, which keep their power-up state until the first clock edge. The testbench
+therefore holds ``rst_n`` high for four clock edges with assertions off (``$assertoff``), so the
+synchronizer releases from any power-up state, and then drops it between two edges. The checkers are
+switched on just after the fall, once the asynchronous reset has acted. Three tests (``top_power5``,
+``top_power7``, ``top_power11``) run from fixed power-up seeds (``+verilator+seed``) that start the
+synchronizer in reset.
+
 Every test starts with a reset in which an APB read is held in its access phase. While ``rst_n`` is low
 and until the synchronizer has released, ``pready``, ``pslverr``, ``tvalid``, ``tlast``, ``irq_o`` and
 ``prdata`` must be zero, and the modulator clocks, ``mod_rst_o`` and ``test_dac_o`` low. The first access
@@ -121,8 +168,9 @@ a record on the stream.
 Tests
 -----
 
-Tests are registered in ``dv/tb/top.mk``. ``make test-NAME`` runs one, ``make test`` runs the fast tier
-with the rest of the suite, and ``make test-long`` runs the long tier. Every test applies its first
+Tests are registered in ``dv/tb/top.mk``. ``make test-NAME`` runs one of the fast tier, ``make
+long-NAME`` one of the long tier, ``make test`` runs the fast tier with the rest of the suite, and
+``make test-long`` runs the long tier. Every test applies its first
 configuration at the first pulse after reset, so the data path starts from the clearing sweeps. Tones
 are at 37 Hz x (1 + 0.37 c) / 2^r for channel c, 0.25 of full scale unless stated, and pulses are at
 1 ms (2 ms at r = 3 and 4 ms at r = 4). Wall times were measured on an 8-core host with other jobs
@@ -256,6 +304,27 @@ running.
      - 12 M
      - 90 s
      - fast
+   * - top_power5, top_power7, top_power11
+     - C1 M2, C2 M2
+     - power-up seeds 5, 7 and 11: r = 0 with 64 taps (8 records), r = 2 (4 records), 256 taps at
+       C = 2 (8 records)
+     - 5 M, 11 M, 10 M
+     - 49 s, not run, not run
+     - fast
+   * - top_timing_p50_r0_l64
+     - C1 M2
+     - timing target at +50 ppm, 0.01 ppm/s, 15 ns rms jitter, 1 kHz pulses, r = 0, 64-tap linear
+       bank, 500 Hz tone, 200 records
+     - 24 M
+     - 248 s
+     - fast
+   * - top_stop_protect
+     - C1 M2
+     - RUN cleared at an epoch: while STATUS bit 7 stays set, selecting the prototype and writing
+       BANK0_DELAY are refused; then the prototype and bank are reloaded and the path restarted
+     - 12 M
+     - 131 s
+     - fast
    * - top_c4
      - C4 M2
      - 256-tap linear at r = 0, 170 records, past settling with the tone checks
@@ -293,6 +362,121 @@ running.
      - 45 M
      - 1,068 s
      - long
+   * - top_timing_m50_r0_l64
+     - C1 M2
+     - as top_timing_p50_r0_l64 at -50 ppm
+     - 24 M
+     - 306 s
+     - long
+   * - top_timing_p50_r0_l256, top_timing_m50_r0_l256
+     - C1 M2
+     - timing target at +50 and -50 ppm, r = 0, 256-tap linear bank, 240 records
+     - 36 M
+     - 357 s, not run
+     - long
+   * - top_timing_p50_r2_l64, top_timing_m50_r2_l64
+     - C1 M2
+     - timing target at +50 and -50 ppm, r = 2 (one record a pulse), 64 taps, 125 Hz tone, 100 records
+     - 52 M
+     - not run
+     - long
+   * - top_timing_p50_r2_l256, top_timing_m50_r2_l256
+     - C1 M2
+     - timing target at r = 2 with 256 taps (lead of 71 intervals, 135 settling records), 180 records
+     - 104 M
+     - not run
+     - long
+   * - top_holdover_under, top_holdover_over
+     - C1 M2
+     - +20 ppm, no jitter, STEP_THRESHOLD 16,777 (250 ns) and SLEW_RATE 2^31 (1.9 ns a base tick):
+       60 records, then until PHASE_ERROR stays within 10 ns for 8 pulses, 40 records measured,
+       five pulses missing with a phase hit of 0.95 or 1.05 times the threshold in holdover, then
+       110 records. Checked: HOLDOVER and STEP interrupts, SLEWING or STEP records, the model's flags
+       on every record, timing within 20 ns before and after
+     - 48 M
+     - 523 s
+     - long
+   * - top_bank_shorten
+     - C2 M2
+     - -30 ppm, 15 ns jitter: 256-tap linear bank until settled and locked, then an epoch to a
+       64-tap linear bank (shorter lead). The first record of the new generation is SETTLING, INVALID
+       records follow, N records per interval throughout, timing within 20 ns before and after
+     - 44 M
+     - 440 s
+     - long
+   * - top_rate_epoch_two, top_rate_epoch_none
+     - C1 M2
+     - rate change 0 to 2 after 40 pulses at +50 ppm (two inputs consumed) and -50 ppm (none), no
+       jitter; the station's phase is set before the first pulse so that the first ticks of the new
+       rate cross an input boundary between ticks 0 and 1, and the model checks every record
+     - 48 M
+     - 478 s, not run
+     - long
+
+Timing target
+-------------
+
+A record stands for the grid instant of its tag, so its true instant is the GPS time of the pulse that
+carries its label plus the index times the output interval. The modulator models sample the tones at the
+GPS instants of their clock edges through the oscillator map, so a record whose sample represents an
+instant d later than its tag shows the tone delayed by d. The timing meter takes blocks of 8 locked,
+settled records without INVALID, STEP or SLEWING, fits a sin(wt) + b cos(wt) at the known tone
+frequency and phase by least squares against their true instants, and turns the phase of (a, b) into
+the block's time error. A block spans one period of the tone (500 Hz at r = 0, 125 Hz at r = 2), so
+the fit is well conditioned, and the rounding of the samples contributes well under 0.1 ns. A test
+fails when any block lies outside +/-20 ns or fewer than 4 blocks were measured (2 per phase in
+``top_bank_shorten``). ``make test-top_timing_p50_r0_l64`` runs the fast-tier case, and ``make
+test-long`` the rest.
+
+The figures below come from the design as integrated at the time of writing (servo, token generator,
+resampler and local switch), with the 1 kHz gains above. Blocks are 8 records (2 ms at r = 0). Every
+run below also failed on the model, which still ends SETTLING at the first record without INVALID
+while the design holds it for the L / 2 + 7 records that ``grid.rst`` now requires, so only the timing
+and the scoreboard results are taken from them.
+
+=========================  ===========================================  ======  =======  ======  =======
+Test                       Stimulus                                     Blocks  Mean     Rms     Peak
+=========================  ===========================================  ======  =======  ======  =======
+top_timing_p50_r0_l64      +50 ppm, 0.01 ppm/s, 15 ns jitter, 64 taps   6       5.1 ns   5.8 ns  9.6 ns
+top_timing_m50_r0_l64      -50 ppm, 0.01 ppm/s, 15 ns jitter, 64 taps   5       -16.8 ns 17.0 ns 18.9 ns
+top_timing_p50_r0_l256     +50 ppm, 0.01 ppm/s, 15 ns jitter, 256 taps  12      8.8 ns   10.3 ns 16.2 ns
+top_holdover_over, before  +20 ppm, no jitter, 64 taps, first lock      9       40.4 ns  41.2 ns 48.3 ns
+top_holdover_over, after   the same after the step                      8       25.2 ns  25.5 ns 29.2 ns
+top_holdover_under, after  +20 ppm, converged, slewed return            7       -4.7 ns  4.7 ns  4.8 ns
+=========================  ===========================================  ======  =======  ======  =======
+
+The three timing runs at +/-50 ppm stay within +/-20 ns (make long-NAME for the long ones, make
+test-top_timing_p50_r0_l64 for the fast one), but with little margin at -50 ppm. The servo declares its
+first lock while its frequency estimate is still several ppm off: at +20 ppm without jitter it locks at
+13.8 ppm with a phase error of 28 to 33 ns, which grows to 54 ns before the bias filter drops lock
+about 32 pulses later, after which the acquisition gains converge within about 8 pulses (0.5 ns, 20.29
+ppm) and lock again. The records of that first lock are 40 to 48 ns off, and after the step of the
+holdover case, which keeps the frequency estimate, 25 to 29 ns. This is reported as a design fault of
+the 1 kHz servo settings (settle limit of 60 ns). The holdover cases now wait until PHASE_ERROR stays
+within 10 ns for 8 pulses before the phase hit, so that the threshold cases are decided by the hit
+alone. With that wait, ``top_holdover_under`` (hit of 237.5 ns against 250 ns) raised no STEP
+interrupt, flagged 30 records SLEWING and none STEP, and its locked records after the slew lay within
+4.8 ns. Its only testbench failure was that a single block was measured in the 40 records before the
+holdover, so that phase now takes 60 records and needs 2 blocks (not run again). ``top_holdover_over``
+was run only before the wait was added: it raised STEP, flagged 44 records STEP and none SLEWING, and
+the model agreed on every flag.
+
+``top_bank_shorten`` (C = 2, -30 ppm, 15 ns jitter) measured -11.1 ns mean and 14.8 ns peak with the
+256-tap bank (4 blocks on each channel) and -5.8 ns mean and 7.3 ns peak after the change to 64 taps
+(5 blocks). After the change, 97 records carried SETTLING and INVALID, every interval held its N
+records with contiguous indices, and the tone recurrence held on every settled record (worst residual
+2.0e-5 of the amplitude). ``top_stop_protect`` saw the prototype protected for 641 polls (about 2.6 M
+cycles) after the stop, with every probe of COEF_SELECT and BANK0_DELAY refused, and then a reload and
+restart.
+
+``top_rate_epoch_two`` placed the first ticks of r = 2 at true input positions 238.999975 and
+240.000025, so tick 1 consumes two inputs (by the true instants, the servo's error of a few
+nanoseconds aside). Apart from the model's SETTLING rule, all 208 records agreed with the model, N
+records per interval held across both epochs, and the tone recurrence held on the settled records.
+``top_rate_epoch_none`` was not run.
+
+The runs at r = 2 (``top_timing_*_r2_*``) and ``top_timing_m50_r0_l256`` were not run in the
+time available.
 
 Simulation speed
 ----------------
@@ -310,9 +494,13 @@ C (M = 2)  Cycles per wall second  Wall time of 1 ms signal
 128        51,000                 8.0 s
 =========  =====================  ========================
 
-Under a heavier load (about 25) the same binaries ran at 24,000 to 45,000 cycles per second. Every
-output instant costs 102,400 x 2^r cycles, and a new configuration is flagged settling for 145 records,
-so a run past settling takes 15 M cycles at r = 0 and 123 M cycles at r = 3. The fast tier therefore
+Under a heavier load (about 25) the same binaries ran at 24,000 to 45,000 cycles per second. With the
+servo, token generator and resampler in the design, the C = 1 build ran at about 93,000 cycles per
+second at a load of about 12 (24 M cycles in 248 s). Every output instant costs 102,400 x 2^r cycles.
+The first record of a generation waits for the lead (D0 = 12 + L - 1 ticks, 7 M cycles with 256 taps
+at r = 0 and 27 M cycles at r = 2), SETTLING then holds for at least L / 2 + 7 records, and the servo
+needs about 20 to 60 pulses to lock, so a timing run at r = 0 with 64 taps takes 24 M cycles and one
+at r = 2 with 256 taps about 100 M cycles. The record watchdog allows 4 M cycles plus 300 ticks. The fast tier therefore
 checks r = 1 to 4 bit-exactly on records that are still settling, keeps C = 128 and the runs past
 settling at slow rates in the long tier, and checks the settling count at r = 0 (``top_c4``,
 ``top_c16``) and r = 3. The fast tier ran in 6 min 16 s on 8 cores, its four builds included, and 26
@@ -342,21 +530,43 @@ resampler and the grid delays exist.
 Not covered
 -----------
 
-The servo, the resampler, the pair loop and the test unit are not built, so the timing target (tone
-phase within 20 ns of the grid), the pair-loop target and the corner cases that need them (holdover
-return at the step threshold, two or no resampler inputs at a rate change, a modulator unstable during
-pair convergence) have no top-level test yet. Records carry zero time-base flags in this build, and
-the tone phase fitted by the script shows the uncompensated delay of the chain.
+The budgets of the tests that existed before the grid units were raised by the lead of their bank
+(D0 ticks before the first record), and apart from ``top_smoke`` and ``top_power5`` they were not run
+again on the integrated design, so their wall times in the table are those of the build without the
+servo and resampler. ``top_power5`` passed every check of the testbench and the scoreboard from
+power-up seed 5 (the model's SETTLING rule aside).
+
+The pair loop and the test unit are not built, so the pair-loop target and the corner case of a
+modulator going unstable while its pair trim converges have no top-level test. The timing target is
+measured at C = 1 only and with 1 kHz pulses, at r = 0 and r = 2, and the slower rates r = 3 and 4
+keep only their bit-exact checks. A late holdover return (the confirming edge less than half a period
+after the last stand-in) is recognized by the time base model but made by no test, and the model has no
+call for it yet. MISS_LIMIT and GROUP_DELAY keep their reset values in every test, and the step
+threshold and slew rate are set to 250 ns and 2^31 in the holdover tests, so that a slew finishes in
+8 ms of simulated time, and are not exercised at their reset values at the top level.
+
+In ``top_rate_epoch_two`` and ``top_rate_epoch_none`` the station's phase is set from the true local
+instants, so the input boundary falls between the first two ticks of the new rate only when the
+servo's position error is below a quarter of a tick's drift (3 ns at r = 2). The test prints the true
+input positions of those ticks, and the model checks the records whichever tick takes the two inputs
+or none.
 
 Known failures
 --------------
 
-``top_smoke`` fails its check that ``mod_clk_a_o`` rises at phase 0 of the time base: after the
-power-on reset the first rise comes one cycle later than the modulator interface document states,
-and after a reset in mid-traffic the counter origin that TIMESTAMP_LO gives moves one cycle earlier
-for the same ``rst_n`` sequence. Every other check of the fast and long tiers passes.
+``top_smoke`` and ``top_reset_phase`` check the counter origin three ways, each as the documents define
+it: from ``rst_n`` (``cycle_o`` is zero in the cycle that begins at the second rising edge after
+``rst_n`` rises), from TIMESTAMP_LO of the first pulse (the counter value at the sampling edge), and
+from a CYCLE_LO read (the value of the setup cycle). After the power-on reset the first two agree and
+CYCLE_LO reads one less, and ``mod_clk_a_o`` rises one cycle after phase 0 by the timestamp. After a
+reset in mid-traffic with the same ``rst_n`` sequence, the reset and CYCLE_LO agree and the timestamp
+puts the origin one cycle earlier. The documents require all three to agree and the clock to rise at
+phase 0, so both tests stay in and are listed as known failures in ``dv/tb/top.mk``.
 
-With some power-up states (``+verilator+seed+5``, for one) the reset synchronizer's output starts low,
-so no asynchronous reset acts before the first clock edge and the unit checkers fail on the
-unreset values at that edge. The regression uses the Makefile's default seed, where this does not
-happen.
+``top_holdover_over`` failed the +/-20 ns target before and after its step because of the early first
+lock described under `Timing target`_, and ``top_timing_m50_r0_l64`` passed it with 1.1 ns to spare.
+``top_smoke`` still fails its counter-origin checks on the integrated design (CYCLE_LO and the clock one
+cycle after the timestamp's origin). Every test that runs the
+data path also fails on the model's SETTLING rule until the model follows the GridSpan rule of
+``grid.rst``, and the model counts its flag mismatches without printing them, so ``top_bank_shorten``
+ends with 16 model errors whose text is not shown.

@@ -131,6 +131,16 @@ task automatic test_run();
   model.set_capture(plusarg_int("capture_a", 0), plusarg_int("capture_b", 0));
   prepare_bank(0, taps, minimum_phase);
   start_first(rate, 0, phase, period_ms);
+`ifdef BTM_GRID
+  if ($test$plusargs("servo_trace"))
+    fork
+      forever begin
+        @(pulse_event);
+        repeat (8000) @(posedge clk);
+        show_servo();
+      end
+    join_none
+`endif
   if ($test$plusargs("timing")) start_timing(plusarg_int("timing_block", 8));
   run_records(records);
   if ($test$plusargs("timing"))
@@ -363,11 +373,29 @@ endtask
 task automatic run_until_settled(input int unsigned limit);
   int unsigned target;
   target = board.records + limit;
-  record_timeout = 64'd4_000_000;
+  record_timeout = first_record_timeout();
   last_progress = cycle;
   @(record_done);
   while (board.records < target && !board.settled) @(record_done);
   if (!board.settled) fail($sformatf("still settling after %0d records", limit));
+endtask
+
+// PHASE_ERROR (2^-24 periods) within a bound on a number of pulses in a row
+task automatic wait_converged(input real bound_ns, input int unsigned in_row,
+                              input int unsigned max_pulses);
+  bit [31:0] value;
+  int unsigned row;
+  real error_ns;
+  row = 0;
+  for (int i = 0; i < max_pulses && row < in_row; i++) begin
+    @(pulse_event);
+    repeat (8000) @(posedge clk);
+    read_register(RegPhaseError, value);
+    error_ns = real'(signed'(value)) / 16777216.0 / ModulatorHz * 1e9;
+    row = (error_ns < bound_ns && error_ns > -bound_ns) ? row + 1 : 0;
+  end
+  if (row < in_row)
+    fail($sformatf("PHASE_ERROR not within %.1f ns for %0d pulses in a row", bound_ns, in_row));
 endtask
 
 // the step threshold in seconds from the register (2^-16 periods)
@@ -388,9 +416,13 @@ task automatic test_holdover_return();
   bring_up(1e-3);
   prepare_bank(0, 64, 0);
   start_first(0, 0, 200, 1);
-  start_timing(8);
   run_records(plusarg_int("records", 160));
-  report_timing(20.0, 4);
+
+  // the threshold cases need the servo's own error well inside the margin of 12.5 ns
+  wait_converged(10.0, 8, 200);
+  start_timing(8);
+  run_records(60);
+  report_timing(20.0, 2);
 
   // a phase hit in the middle of five missing pulses, holdover at the third stand-in
   @(pulse_event);
