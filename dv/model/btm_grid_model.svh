@@ -158,8 +158,9 @@
         slew_next = slew_after(slew, previous.slew_rate, wide_t'({114'h0, previous.base_ticks}));
       end
 
+      // a stand-in in idle, which the front end never emits, starts acquisition like a pulse
       if (mode == ServoIdle) begin
-        if (!predicted) begin
+        begin
           theta = t;
           v = NominalTickLength;
           a = '0;
@@ -293,7 +294,8 @@
       wide_t slew_left;
       bit slewing_now;
 
-      while (interval < contexts.size() && !contexts[interval].run) begin
+      while (interval < contexts.size() &&
+             (!contexts[interval].run || (contexts[interval].base_ticks >> settings[interval].rate) == 0)) begin
         interval++;
         tick = 0;
       end

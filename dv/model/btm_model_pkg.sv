@@ -1007,6 +1007,8 @@ package btm_model_pkg;
         if (!earliest_start(timeline[i], period)) continue;
         if (16 * word < period) continue;
         if (!auto_local_start) return null;
+        // from a stop the interface sweeps its state at the switch and packs from the next boundary
+        if (!config_before(timeline[i]).run) period += LocalStartStep;
         local_start(timeline[i].generation, 32'(period));
       end
       chosen = timeline[0];
