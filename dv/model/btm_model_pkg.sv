@@ -600,6 +600,7 @@ package btm_model_pkg;
     int prototype[];
     int unsigned miss_limit;
     int unsigned stand_ins;
+    int unsigned tracker_taken;
     btm_servo_model servo;
     btm_servo_event pulses[$];
     btm_model_config context_setting[$];
@@ -755,6 +756,7 @@ package btm_model_pkg;
       servo_cfg.bias_limit = DefaultBiasLimit;
       miss_limit = 3;
       stand_ins = 0;
+      tracker_taken = 0;
       servo.clear();
       pulses.delete();
       context_setting.delete();
@@ -828,6 +830,38 @@ package btm_model_pkg;
     function void set_prototype(input int h[]);
       prototype = new[PrototypeSize];
       foreach (prototype[k]) prototype[k] = (k < h.size()) ? h[k] : 0;
+    endfunction
+
+    // every pulse the time base model has emitted since the last call, in order
+    function void take_pulses(input btm_pulse_tracker_model tracker);
+      while (tracker_taken < tracker.emitted.size()) begin
+        pulse(tracker.emitted[tracker_taken].label, tracker.emitted[tracker_taken].timestamp,
+              tracker.emitted[tracker_taken].predicted, 0);
+        tracker_taken++;
+      end
+    endfunction
+
+    // register writes that the model needs: servo settings, MISS_LIMIT and the group delays
+    function void register_write(input bit [11:0] addr, input bit [31:0] data);
+      case (addr & 12'hffc)
+        RegGainTrackPhase: servo_cfg.track_phase = data[21:0];
+        RegGainTrackFreq: servo_cfg.track_freq = data[21:0];
+        RegGainTrackDrift: servo_cfg.track_drift = data[21:0];
+        RegGainAcqPhase: servo_cfg.acq_phase = data[21:0];
+        RegGainAcqFreq: servo_cfg.acq_freq = data[21:0];
+        RegGainAcqDrift: servo_cfg.acq_drift = data[21:0];
+        RegSettleLimit: servo_cfg.settle_limit = data;
+        RegSettleCount: servo_cfg.settle_count = data[7:0];
+        RegStepThreshold: servo_cfg.step_threshold = data;
+        RegSlewRate: servo_cfg.slew_rate = data;
+        RegSlewLimit: servo_cfg.slew_limit = data[SlewLimitW-1:0];
+        RegBiasLimit: servo_cfg.bias_limit = data;
+        RegMissLimit: miss_limit = data[7:0];
+        default: begin
+          if (addr >= RegGroupDelayBase && addr < RegGroupDelayBase + 4 * channels)
+            set_group_delay((addr - RegGroupDelayBase) / 4, data[23:0]);
+        end
+      endcase
     endfunction
 
     function void set_paced(input bit on);
@@ -1431,6 +1465,17 @@ package btm_model_pkg;
           if (timeline[i].serial > record_serial && timeline[i].run &&
               timeline[i].generation == record.generation) begin
             record_serial = timeline[i].serial;
+            break;
+          end
+        end
+      end
+      // a stop and a restart with no record between them bring the same generation bit back
+      if (record.flags[FlagEpoch]) begin
+        foreach (timeline[i]) begin
+          if (timeline[i].serial > record_serial && timeline[i].run &&
+              timeline[i].generation == record.generation && timeline[i].label == record.label) begin
+            record_serial = timeline[i].serial;
+            record_valid_seen = 0;
             break;
           end
         end
