@@ -609,6 +609,7 @@ package btm_model_pkg;
     btm_token_model token_generator;
     btm_model_token tokens[$];
     btm_model_token done_tokens[$];
+    model_sample_t last_output[];
     bit keep_tokens;
     btm_local_generation local_gens[$];
     int unsigned grid_serial;
@@ -641,6 +642,7 @@ package btm_model_pkg;
       edge_bit = new[streams];
       final_channel = new[channels];
       group_delay_shadow = new[channels];
+      last_output = new[streams];
       foreach (sinc[s]) begin
         sinc[s] = new();
         droop[s] = new();
@@ -1338,6 +1340,7 @@ package btm_model_pkg;
               out.flags
           );
         if (keep_tokens && s == 0) made_token.first_value = out.value;
+        last_output[s] = out;
         grid_sample(s, out);
       end
       if (made_token.token.last) last_token_done(made_token, source, position);

@@ -1043,7 +1043,62 @@ module tb_btm_tb_selftest;
     if (!locked_after) fail("servo not locked at the end");
   endtask
 
+  // inputs on a ramp, tokens that walk forward and then step back: windows certainly held, maybe
+  // overwritten and certainly overwritten, and the incomplete ones below PreSpan. after n = 110 at
+  // least 119 inputs had arrived, so a window from n - 7 is lost below n = 94 and may be lost (one
+  // or two inputs more during the check, or the 31-input reading) below n = 96
+  task automatic check_history();
+    btm_chain_model model;
+    btm_model_config setting;
+    btm_local_generation source;
+    btm_model_token made;
+    resampler_position_t position[];
+    model_sample_t sample;
+    int steps[] = '{10, 30, 100, 101, 102, 110, 97, 95, 94, 93, 70, 120};
+    bit want_invalid[] = '{1, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 0};
+    bit want_maybe[] = '{0, 0, 0, 0, 0, 0, 0, 1, 1, 0, 0, 0};
+    model = new(1, 1, 256);
+    setting = new();
+    setting.serial = 1;
+    setting.run = 1;
+    setting.rate = 0;
+    setting.phase = 200;
+    setting.group_delay = new[1];
+    setting.group_delay[0] = 0;
+    setting.bank = new();
+    setting.bank.length = 64;
+    setting.bank.coefficient = new[32];
+    source = new(setting, 1024, 1);
+    for (int i = 0; i < 200; i++) begin
+      sample = '{default: 0};
+      sample.value = 1000 * i;
+      source.inputs[0].push_back(sample);
+    end
+    position = new[1];
+    foreach (steps[k]) begin
+      made = new();
+      made.setting = setting;
+      made.token.position = {32'd1024, 32'h0} + chain_offset(0) +
+          64'(longint'((real'(steps[k]) + 0.25) * 274877906944.0));
+      made.token.tick_length = 40'h40_0000_0000;
+      made.token.last = 0;
+      made.token.tag = '0;
+      if (!model.token_ready(made, source, position)) fail("history token not ready");
+      model.resample(made, source, position);
+      sample = model.last_output[0];
+      if (position[0].n != steps[k]) fail($sformatf("history token n %0d, expected %0d", position[0].n, steps[k]));
+      if (sample.flags[FlagInvalidBit] != want_invalid[k] || sample.maybe_invalid != want_maybe[k])
+        fail($sformatf("history token n %0d: invalid %0d maybe %0d, expected %0d and %0d", steps[k],
+                       sample.flags[FlagInvalidBit], sample.maybe_invalid, want_invalid[k], want_maybe[k]));
+      if (steps[k] >= 7 + PreSpan &&
+          (sample.value - 1000 * steps[k] - 250 > 2 || sample.value - 1000 * steps[k] - 250 < -2))
+        fail($sformatf("history token n %0d: ramp value %0d", steps[k], sample.value));
+    end
+    $display("history: held, maybe overwritten, overwritten and incomplete windows as expected");
+  endtask
+
   initial begin
+    check_history();
     check_holdover(3.0);
     check_holdover(15.0);
     check_chain_tone();
