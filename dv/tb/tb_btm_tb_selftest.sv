@@ -899,6 +899,7 @@ module tb_btm_tb_selftest;
              offset_ppm, rate, taps, group_delay, model.expected.size(), settling_records, valid_records,
              locked_records, model.token_generator.made, model.servo.mode, phase_error_ns, residual);
     if (model.errors != 0) fail($sformatf("chain model reported %0d errors", model.errors));
+    replay_records(model);
     if (valid_records < 20) fail("chain model made too few valid records");
     if (phase_error_ns > 5.0 || phase_error_ns < -5.0)
       fail($sformatf("chain model tone off its tags by %0.2f ns", phase_error_ns));
@@ -1095,6 +1096,64 @@ module tb_btm_tb_selftest;
         fail($sformatf("history token n %0d: ramp value %0d", steps[k], sample.value));
     end
     $display("history: held, maybe overwritten, overwritten and incomplete windows as expected");
+  endtask
+
+  // the model's own records, written as the framer would, pass its check, and a changed one does not
+  task automatic replay_records(input btm_chain_model model);
+    btm_expected_tick queue[$];
+    btm_record record;
+    string problem;
+    bit valid_seen;
+    int unsigned serial, passed, caught, errors_before;
+    queue = model.expected;
+    valid_seen = 0;
+    serial = 0;
+    passed = 0;
+    caught = 0;
+    foreach (queue[i]) begin
+      model_sample_t sample;
+      if (!queue[i].filled[0]) continue;
+      sample = queue[i].sample[0];
+      if (queue[i].serial != serial) begin
+        serial = queue[i].serial;
+        valid_seen = 0;
+      end
+      record = new();
+      record.channels = 1;
+      record.generation = model.config_of(serial).generation;
+      record.label = queue[i].tag.label;
+      record.index = queue[i].tag.index;
+      record.status = new[1];
+      record.sample = new[1];
+      record.status[0] = {1'b0, sample.pair, sample.flags};
+      record.sample[0] = int'(sample.value);
+      record.flags = '0;
+      record.flags[FlagEpoch] = queue[i].tag.epoch;
+      record.flags[FlagLocked] = queue[i].tag.locked;
+      record.flags[FlagHoldover] = queue[i].tag.holdover;
+      record.flags[FlagSlewing] = queue[i].tag.slewing;
+      record.flags[FlagStep] = queue[i].tag.step;
+      record.flags[FlagInvalid] = sample.flags[FlagInvalidBit];
+      record.flags[FlagSettling] = !valid_seen && sample.flags[FlagInvalidBit];
+      if (!sample.flags[FlagInvalidBit]) valid_seen = 1;
+      // every fifth valid record goes in with its sample one lsb off
+      if (!sample.flags[FlagInvalidBit] && i % 5 == 3) begin
+        record.sample[0] = record.sample[0] ^ 1;
+        errors_before = model.errors;
+        problem = model.check(record);
+        if (model.errors == errors_before) fail($sformatf("record %0d/%0d with a wrong sample passed", record.label,
+                                          record.index));
+        else caught++;
+      end else begin
+        errors_before = model.errors;
+        problem = model.check(record);
+        if (model.errors != errors_before)
+          fail($sformatf("record %0d/%0d: %s", record.label, record.index, problem));
+        else passed++;
+      end
+    end
+    model.errors = 0;
+    $display("replay: %0d records passed the model's check, %0d changed ones caught", passed, caught);
   endtask
 
   initial begin
