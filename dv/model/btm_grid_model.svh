@@ -78,9 +78,9 @@
         s2 += d * d;
       end
       // kernel + alpha + beta d with sum 1 and first moment 0
-      det = s0 * s2 - s1 * s1;
+      det   = s0 * s2 - s1 * s1;
       alpha = ((1.0 - m0) * s2 + m1 * s1) / det;
-      beta = (-m1 * s0 - (1.0 - m0) * s1) / det;
+      beta  = (-m1 * s0 - (1.0 - m0) * s1) / det;
       for (int t = 0; t < 16; t++) begin
         d = real'(t) - 8.0 + real'(p) / 512.0;
         h[512*t+p] = int'($floor((kernel[t] + alpha + beta * d) * 4194304.0 + 0.5));
@@ -152,8 +152,7 @@
         previous = contexts[$];
         vm = wide_t'({72'h0, v}) + (wide_t'(a) >>> 1);
         vm = wide_t'({72'h0, vm[TickLenW-1:0]});
-        theta_p = wide_t'({64'h0, theta}) +
-            ((wide_t'({114'h0, previous.base_ticks}) * vm) >>> 16);
+        theta_p = wide_t'({64'h0, theta}) + ((wide_t'({114'h0, previous.base_ticks}) * vm) >>> 16);
         theta_p = wide_t'({64'h0, theta_p[63:0]});
         slew_next = slew_after(slew, previous.slew_rate, wide_t'({114'h0, previous.base_ticks}));
       end
@@ -220,7 +219,7 @@
             term = (limited - wide_t'(bias)) >>> 10;
             bias = 48'(wide_t'(bias) + term);
             if (wide_abs(wide_t'(bias)) > wide_t'({96'h0, cfg.bias_limit})) begin
-              mode = ServoAcquire;
+              mode   = ServoAcquire;
               settle = 0;
             end
           end
@@ -284,9 +283,9 @@
     // next token from the contexts, null while a ictx it needs is missing
     function btm_model_token next(input interval_ctx_t contexts[$],
                                   input btm_model_config settings[$]);
-      btm_model_token made_token;
+      btm_model_token  made_token;
       btm_model_config setting;
-      interval_ctx_t ictx;
+      interval_ctx_t   ictx;
       wide_t bf, span;
       int unsigned ticks, rate, projected, length;
       logic [23:0] delay;
@@ -295,7 +294,7 @@
       bit slewing_now;
 
       while (interval < contexts.size() &&
-             (!contexts[interval].run || (contexts[interval].base_ticks >> settings[interval].rate) == 0)) begin
+               (!contexts[interval].run || (contexts[interval].base_ticks >> settings[interval].rate) == 0)) begin
         interval++;
         tick = 0;
       end
@@ -308,7 +307,7 @@
       length = setting.bank.length;
 
       bf = ((wide_t'(tick) <<< 16) + (wide_t'(RecordAlign) <<< 16) + wide_t'({104'h0, delay})) <<<
-          rate;
+            rate;
       projected = interval;
       forever begin
         span = wide_t'({114'h0, contexts[projected].base_ticks}) <<< 16;
@@ -374,12 +373,10 @@
     return position;
   endfunction
 
-  function automatic logic [63:0] resampler_u(input logic [63:0] position,
-                                              input logic [TokenTickLenW-1:0] tick_length,
-                                              input logic [23:0] group_delay,
-                                              input longint trim, input int unsigned phase_offset,
-                                              input bit is_b, input longint unsigned start_period,
-                                              input int unsigned rate);
+  function automatic logic [63:0] resampler_u(
+      input logic [63:0] position, input logic [TokenTickLenW-1:0] tick_length,
+      input logic [23:0] group_delay, input longint trim, input int unsigned phase_offset,
+      input bit is_b, input longint unsigned start_period, input int unsigned rate);
     wide_t u, delay, local_delay, base;
     delay = (wide_t'({104'h0, group_delay}) * wide_t'({88'h0, tick_length}) <<< rate) >>> 16;
     local_delay = 0;
@@ -404,7 +401,7 @@
       coefficient = 16 * here + (((next - here) * longint'(lambda)) >>> 14);
       acc += coefficient * window[t];
     end
-    acc = (acc + (64'sd1 <<< 25)) >>> 26;
+    acc  = (acc + (64'sd1 <<< 25)) >>> 26;
     clip = 0;
     if (acc > SampleHigh) begin
       acc  = SampleHigh;

@@ -5,12 +5,6 @@ package btm_model_pkg;
   import btm_tb_pkg::*;
 
   localparam longint SampleHigh = 64'sd8388607;
-
-  // cycles from the slot that completes a word to its droop output reaching the halfband engine:
-  // holding copy and issue, word queue, sinc and droop pipelines. the model warns when a
-  // configuration toggle falls within the margin of that instant.
-  localparam longint HalfbandLatency = 34;
-  localparam longint HalfbandMargin = 40;
   localparam longint SampleLow = -64'sd8388608;
 
   // flags use the bit positions of sample_flags_t
@@ -503,7 +497,7 @@ package btm_model_pkg;
     bit earliest_known;
   endclass
 
-`include "btm_grid_model.svh"
+  `include "btm_grid_model.svh"
 
   // inputs of the resampler of one generation, counted from its local start
   class btm_local_generation;
@@ -511,7 +505,6 @@ package btm_model_pkg;
     longint start_period;
     model_sample_t inputs[][$];
     longint held[];
-    bit paced;
 
     function new(input btm_model_config setting, input longint start_period,
                  input int unsigned streams);
@@ -520,7 +513,6 @@ package btm_model_pkg;
       inputs = new[streams];
       held = new[streams];
       foreach (held[s]) held[s] = 0;
-      paced = 0;
     endfunction
   endclass
 
@@ -912,12 +904,6 @@ package btm_model_pkg;
         );
     endfunction
 
-    function btm_model_config config_at(input longint cycle);
-      for (int i = timeline.size() - 1; i >= 0; i--)
-      if (timeline[i].cycle <= cycle) return timeline[i];
-      return timeline[0];
-    endfunction
-
     function btm_model_config config_of(input int unsigned serial);
       foreach (timeline[i]) if (timeline[i].serial == serial) return timeline[i];
       return timeline[timeline.size()-1];
@@ -1026,7 +1012,7 @@ package btm_model_pkg;
     function bit earliest_start(input btm_model_config setting, output longint period);
       btm_model_config prior;
       period = start_after(setting.cycle);
-      prior = config_before(setting);
+      prior  = config_before(setting);
       if (!prior.run || prior.local_state != LocalStarted) return 1;
       if (!prior.earliest_known) return 0;
       if (prior.earliest_start > period) period = prior.earliest_start;
@@ -1122,7 +1108,7 @@ package btm_model_pkg;
       btm_model_config setting;
       draining = 1;
       while (pending.size() > 0) begin
-        entry = pending[0];
+        entry   = pending[0];
         setting = word_setting(entry.word);
         if (setting == null) break;
         void'(pending.pop_front());
@@ -1138,7 +1124,8 @@ package btm_model_pkg;
           bit unstable, detected, request;
           int unsigned s;
           s = c * modulators + entry.group;
-          unstable = detector[s].evaluate(entry.bits[c], entry.pulsed[c], limits, detected, request);
+          unstable =
+              detector[s].evaluate(entry.bits[c], entry.pulsed[c], limits, detected, request);
           if (detected) detections++;
           stream_word(s, entry.bits[c], unstable, setting);
         end
@@ -1189,8 +1176,12 @@ package btm_model_pkg;
         enters = (stand_ins == ((miss_limit > 0) ? miss_limit : 1));
       end else stand_ins = 0;
       if (holdover_enter != enters)
-        $display("model: note, holdover entry %0d reported, %0d derived for label %0d",
-                 holdover_enter, enters, label);
+        $display(
+            "model: note, holdover entry %0d reported, %0d derived for label %0d",
+            holdover_enter,
+            enters,
+            label
+        );
       event_item.holdover_enter = holdover_enter | enters;
       pulses.push_back(event_item);
       advance_grid();
@@ -1208,20 +1199,20 @@ package btm_model_pkg;
         phase = int'(cycle_offset - 400 * period);
         if (event_item.predicted && context_period.size() > 0) begin
           period = context_period[$] + 64 * longint'(servo.contexts[$].base_ticks);
-          phase = context_phase[$];
+          phase  = context_phase[$];
         end
         t = {32'(period), 32'h0} + 64'(phase) * 64'(PhaseToFrac);
         void'(servo.update(
-              event_item.label,
-              t,
-              event_item.predicted,
-              event_item.holdover_enter,
-              event_item.servo,
-              event_item.setting.generation,
-              event_item.setting.run,
-              event_item.epoch,
-              event_item.setting.period_ms
-          ));
+            event_item.label,
+            t,
+            event_item.predicted,
+            event_item.holdover_enter,
+            event_item.servo,
+            event_item.setting.generation,
+            event_item.setting.run,
+            event_item.epoch,
+            event_item.setting.period_ms
+        ));
         context_setting.push_back(event_item.setting);
         context_period.push_back(period);
         context_phase.push_back(phase);
@@ -1317,7 +1308,6 @@ package btm_model_pkg;
         incomplete = (n - 7) < PreSpan;
         lost = (n - 7) < source.held[s] - HistoryDepth;
         maybe_lost = (n - 7) < source.held[s] + HeldMargin - HistoryDepth;
-        if (incomplete) source.paced = 1;
         out.value = resampler_sum(prototype, position[s].phase, position[s].lambda, window, clip);
         if (clip) out.flags[FlagClipBit] = 1;
         out.flags[FlagInvalidBit] = incomplete || lost;
@@ -1492,15 +1482,16 @@ package btm_model_pkg;
         end
       end
       if (found < 0)
-        return mismatch($sformatf(
-                        "model has no record %0d/%0d of configuration %0d (%0d words wait for a local start, %0d contexts, %0d tokens made)",
-                        record.label,
-                        record.index,
-                        record_serial,
-                        pending.size(),
-                        servo.contexts.size(),
-                        token_generator.made
-                        ));
+        return mismatch(
+            $sformatf(
+                "model has no record %0d/%0d of configuration %0d (%0d words wait for a local start, %0d contexts, %0d tokens made)",
+                record.label,
+                record.index,
+                record_serial,
+                pending.size(),
+                servo.contexts.size(),
+                token_generator.made)
+        );
       repeat (found) void'(expected.pop_front());
       want = expected.pop_front();
       checked++;
@@ -1508,24 +1499,29 @@ package btm_model_pkg;
       // tag flags of the last tick
       if (record.flags[FlagLocked] != want.tag.locked || record.flags[FlagHoldover] != want.tag.holdover ||
           record.flags[FlagSlewing] != want.tag.slewing || record.flags[FlagStep] != want.tag.step)
-        void'(mismatch($sformatf(
-                       "flags %04h, model tag locked %0d holdover %0d slewing %0d step %0d",
-                       record.flags,
-                       want.tag.locked,
-                       want.tag.holdover,
-                       want.tag.slewing,
-                       want.tag.step
-                       )));
+        void'(mismatch(
+            $sformatf(
+                "flags %04h, model tag locked %0d holdover %0d slewing %0d step %0d",
+                record.flags,
+                want.tag.locked,
+                want.tag.holdover,
+                want.tag.slewing,
+                want.tag.step)
+        ));
       if (!record.flags[FlagGap] && record.flags[FlagEpoch] != want.tag.epoch)
-        void'(mismatch($sformatf("EPOCH flag %0d, model %0d", record.flags[FlagEpoch], want.tag.epoch)));
+        void'(mismatch(
+            $sformatf("EPOCH flag %0d, model %0d", record.flags[FlagEpoch], want.tag.epoch)
+        ));
 
       dut_invalid = 0;
       foreach (record.sample[c]) begin
         model_sample_t sample;
         if (!want.filled[c])
-          return mismatch($sformatf("model has no channel %0d for record %0d/%0d", c, record.label,
-                                    record.index));
-        sample = want.sample[c];
+          return mismatch(
+              $sformatf(
+                  "model has no channel %0d for record %0d/%0d", c, record.label, record.index)
+          );
+        sample  = want.sample[c];
         invalid = record.status[c][StatusInvalid];
         dut_invalid |= invalid;
         if (invalid) begin
@@ -1542,22 +1538,25 @@ package btm_model_pkg;
               $sformatf("channel %0d sample %0d, model %0d", c, record.sample[c], sample.value)
           );
         if (record.status[c] != {1'b0, sample.pair, sample.flags})
-          return mismatch($sformatf(
-                          "channel %0d status %02h, model %02h",
-                          c,
-                          record.status[c],
-                          {
-                            1'b0, sample.pair, sample.flags
-                          }
-                          ));
+          return mismatch(
+              $sformatf(
+                  "channel %0d status %02h, model %02h",
+                  c,
+                  record.status[c],
+                  {
+                    1'b0, sample.pair, sample.flags
+                  })
+          );
       end
       if (record.flags[FlagInvalid] != dut_invalid)
-        void'(mismatch($sformatf("INVALID flag %0d, channels say %0d", record.flags[FlagInvalid],
-                                 dut_invalid)));
+        void'(mismatch(
+            $sformatf("INVALID flag %0d, channels say %0d", record.flags[FlagInvalid], dut_invalid)
+        ));
       settling = !record_valid_seen && dut_invalid;
       if (!record.flags[FlagGap] && record.flags[FlagSettling] != settling)
-        void'(mismatch($sformatf("SETTLING flag %0d, expected %0d", record.flags[FlagSettling],
-                                 settling)));
+        void'(mismatch(
+            $sformatf("SETTLING flag %0d, expected %0d", record.flags[FlagSettling], settling)
+        ));
       if (!dut_invalid) record_valid_seen = 1;
       return "";
     endfunction

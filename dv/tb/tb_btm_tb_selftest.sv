@@ -392,19 +392,23 @@ module tb_btm_tb_selftest;
       longint pulse_word;
       expected = 64'(((wide_t'(3) - (wide_t'(1024) <<< r)) <<< 31));
       if (chain_offset(r) != expected)
-        fail($sformatf("chain offset of rate %0d is %016h, expected %016h", r, chain_offset(r),
-                       expected));
+        fail($sformatf(
+             "chain offset of rate %0d is %016h, expected %016h", r, chain_offset(r), expected));
 
       // output i is made with the last bit of word 2^(r + 2) (i + 1) - 1, so its centre lies the
       // chain's group delay before that bit
       newest = 64 * (1 << r) - 1;
       centre_twice = 2 * newest - chain_delay_twice(r);
       if (centre_twice != 3 - 1024 * (1 << r))
-        fail($sformatf("rate %0d: centre of output 0 at %0d half periods from the tap counts, grid says %0d",
-                       r, centre_twice, 3 - 1024 * (1 << r)));
+        fail($sformatf(
+             "rate %0d: centre of output 0 at %0d half periods from the tap counts, grid says %0d",
+             r,
+             centre_twice,
+             3 - 1024 * (1 << r)
+             ));
 
       // a word of ones among alternating bits, its even bits centred at word 40 plus 7 bits
-      sinc = new();
+      sinc  = new();
       droop = new();
       for (int k = 0; k < 5; k++) halfband[k] = new(0);
       pulse_word = 40 * (1 << r);
@@ -419,7 +423,7 @@ module tb_btm_tb_selftest;
           bit made;
           made = 1;
           for (int k = 0; k <= r && made; k++) begin
-            made = halfband[k].push(sample, out);
+            made   = halfband[k].push(sample, out);
             sample = out;
           end
           if (!made) continue;
@@ -430,7 +434,8 @@ module tb_btm_tb_selftest;
       end
       centre = moment / mass;
       predicted = (16.0 * pulse_word + 7.0 - (1.5 - 512.0 * (1 << r))) / (64.0 * (1 << r));
-      $display("chain rate %0d: impulse centre at input %f, grid time says %f", r, centre, predicted);
+      $display("chain rate %0d: impulse centre at input %f, grid time says %f", r, centre,
+               predicted);
       if (centre - predicted > 0.01 || predicted - centre > 0.01)
         fail($sformatf("rate %0d: impulse centre %f, expected %f", r, centre, predicted));
     end
@@ -478,10 +483,13 @@ module tb_btm_tb_selftest;
         end
       end
       tick_error = (real'(last.tick_length) / 281474976710656.0 / 64.0 - 1.0) * 1e6 - offset_ppm;
-      $display("servo at %0.1f ppm: locked after %0d pulses, mode %0d, worst phase error %0.2f ns over the last 50, tick length off by %e ppm",
-               offset_ppm, locked_at, servo.mode, worst_ns, tick_error);
-      if (servo.mode != ServoTrack || !servo.locked) fail($sformatf("servo at %0.1f ppm not locked", offset_ppm));
-      if (worst_ns > 3.0) fail($sformatf("servo at %0.1f ppm: phase error %0.2f ns", offset_ppm, worst_ns));
+      $display(
+          "servo at %0.1f ppm: locked after %0d pulses, mode %0d, worst phase error %0.2f ns over the last 50, tick length off by %e ppm",
+          offset_ppm, locked_at, servo.mode, worst_ns, tick_error);
+      if (servo.mode != ServoTrack || !servo.locked)
+        fail($sformatf("servo at %0.1f ppm not locked", offset_ppm));
+      if (worst_ns > 3.0)
+        fail($sformatf("servo at %0.1f ppm: phase error %0.2f ns", offset_ppm, worst_ns));
       if (tick_error > 1e-3 || tick_error < -1e-3)
         fail($sformatf("servo at %0.1f ppm: tick length off by %e ppm", offset_ppm, tick_error));
     end
@@ -546,11 +554,18 @@ module tb_btm_tb_selftest;
         made = generator.next(servo.contexts, settings);
         if (made == null) break;
         if (made.interval != expected_interval || made.token.tag.index != expected_index / 4)
-          fail($sformatf("rate %0d: token of interval %0d index %0d, expected %0d and %0d", r,
-                         made.interval, made.token.tag.index, expected_interval, expected_index / 4));
+          fail($sformatf(
+               "rate %0d: token of interval %0d index %0d, expected %0d and %0d",
+               r,
+               made.interval,
+               made.token.tag.index,
+               expected_interval,
+               expected_index / 4
+               ));
         if (made.token.tag.label != 32'(500 + made.interval)) fail("token label");
         if (made.token.tag.epoch != ((made.interval == 0 || made.interval == 30) && made.tick < 4))
-          fail($sformatf("rate %0d: epoch flag on interval %0d tick %0d", r, made.interval, made.tick));
+          fail($sformatf(
+               "rate %0d: epoch flag on interval %0d tick %0d", r, made.interval, made.tick));
         if (made.token.last) begin
           lasts++;
           if (made.interval != 29 || made.tick != (16 * setting.period_ms >> r) - 1)
@@ -609,24 +624,34 @@ module tb_btm_tb_selftest;
       longint sum;
       sum = 0;
       for (int t = 0; t < 16; t++) sum += h[512*t+p];
-      if (sum < 4194300 || sum > 4194310) fail($sformatf("prototype phase %0d sums to %0d", p, sum));
+      if (sum < 4194300 || sum > 4194310)
+        fail($sformatf("prototype phase %0d sums to %0d", p, sum));
     end
     frequency = 0.0371;
     amplitude = 0.5 * 8388608.0;
     for (int r = 0; r <= 4; r += 2) begin
       foreach (resampler_ratios[q]) begin
-        consumed = '{0, 0, 0};
+        consumed   = '{0, 0, 0};
         previous_n = 0;
         wheres.delete();
         values.delete();
         base = {32'd4096, 32'h0} + chain_offset(r);
         position = base + 64'(longint'(1000.37 * 64.0 * (1 << r) * 4294967296.0));
         for (int k = 0; k < 24000; k++) begin
-          u = resampler_u(position, 40'(longint'(64.0 * (1.0 + resampler_ratios[q]) * 4294967296.0)),
-                          24'h0, 0, 0, 0, 4096, r);
+          u = resampler_u(
+              position,
+              40'(longint'(64.0 * (1.0 + resampler_ratios[q]) * 4294967296.0)),
+              24'h0,
+              0,
+              0,
+              0,
+              4096,
+              r
+          );
           split = resampler_split(u, r);
           for (int t = 0; t < 16; t++)
-          window[t] = longint'($floor(amplitude * $sin(2.0 * Pi * frequency * real'(split.n + 8 - t)) + 0.5));
+          window[t] = longint
+              '($floor(amplitude * $sin(2.0 * Pi * frequency * real'(split.n + 8 - t)) + 0.5));
           values.push_back(real'(resampler_sum(h, split.phase, split.lambda, window, clip)));
           wheres.push_back(real'($signed(u)) / real'(64'd1 << (38 + r)));
           if (k > 0 && split.n - previous_n >= 0 && split.n - previous_n <= 2)
@@ -662,9 +687,10 @@ module tb_btm_tb_selftest;
           if (residual < 0.0) residual = -residual;
           if (residual > worst) worst = residual;
         end
-        $display("resampler r %0d ratio %0.0f ppm: gain error %e, phase %0.3f ns, worst residual %0.2f lsb, consumed 0/1/2: %0d/%0d/%0d",
-                 r, resampler_ratios[q] * 1e6, gain_error, phase_ns, worst, consumed[0],
-                 consumed[1], consumed[2]);
+        $display(
+            "resampler r %0d ratio %0.0f ppm: gain error %e, phase %0.3f ns, worst residual %0.2f lsb, consumed 0/1/2: %0d/%0d/%0d",
+            r, resampler_ratios[q] * 1e6, gain_error, phase_ns, worst, consumed[0], consumed[1],
+            consumed[2]);
         if (gain_error > 1e-4 || gain_error < -1e-4) fail("resampler gain strays");
         if (phase_ns > phase_limit || phase_ns < -phase_limit)
           fail("resampler places the tone off its positions");
@@ -761,7 +787,8 @@ module tb_btm_tb_selftest;
           if (pulse_index == 0 || label == 32'(switch_label)) model.applied(label, pulse_cycle + 7);
           model.pulse(label, pulse_cycle, 0, 0);
           pulse_index++;
-          next_pulse_local = oscillator.local_of_gps(real'(pulse_index) * 1e-3) / CycleSeconds + 5000.0;
+          next_pulse_local = oscillator.local_of_gps(real'(pulse_index) * 1e-3) / CycleSeconds +
+              5000.0;
         end
         gps = oscillator.gps_of_cycle(real'(at)) - 5000.0 * CycleSeconds;
         bits = '0;
@@ -780,7 +807,8 @@ module tb_btm_tb_selftest;
       for (int i = 100; i < 900; i++) begin
         where = real'(generation.start_period) + 64.0 * i + 1.5 - 512.0;
         want = amplitude * $sin(2.0 * Pi * frequency * (where * 400.0 - 5000.0) * CycleSeconds);
-        slope = amplitude * 2.0 * Pi * frequency * $cos(2.0 * Pi * frequency * (where * 400.0 - 5000.0) * CycleSeconds);
+        slope = amplitude * 2.0 * Pi * frequency *
+            $cos(2.0 * Pi * frequency * (where * 400.0 - 5000.0) * CycleSeconds);
         num += (real'(generation.inputs[0][i].value) / 8388608.0 - want) * slope;
         den += slope * slope;
       end
@@ -856,8 +884,14 @@ module tb_btm_tb_selftest;
         fit_b = 0.0;
       end
       if (record.tag.label != expected_label || record.tag.index != expected_index)
-        fail($sformatf("model record %0d has tag %0d/%0d, expected %0d/%0d", i, record.tag.label,
-                       record.tag.index, expected_label, expected_index));
+        fail($sformatf(
+             "model record %0d has tag %0d/%0d, expected %0d/%0d",
+             i,
+             record.tag.label,
+             record.tag.index,
+             expected_label,
+             expected_index
+             ));
       if (record.tag.epoch != (i == first_record))
         fail($sformatf("model record %0d epoch flag", i));
       expected_index++;
@@ -895,9 +929,10 @@ module tb_btm_tb_selftest;
       phase_error_ns -= real'(group_delay) / 65536.0 * 62.5e3 * (1 << rate);
       residual = $sqrt(a * a + b * b) / amplitude - 1.0;
     end
-    $display("chain model at %0.1f ppm, rate %0d, %0d taps, group delay %06h: %0d records, %0d settling, %0d valid, %0d locked, %0d tokens, servo mode %0d; tone %0.2f ns, gain error %e",
-             offset_ppm, rate, taps, group_delay, model.expected.size(), settling_records, valid_records,
-             locked_records, model.token_generator.made, model.servo.mode, phase_error_ns, residual);
+    $display(
+        "chain model at %0.1f ppm, rate %0d, %0d taps, group delay %06h: %0d records, %0d settling, %0d valid, %0d locked, %0d tokens, servo mode %0d; tone %0.2f ns, gain error %e",
+        offset_ppm, rate, taps, group_delay, model.expected.size(), settling_records, valid_records,
+        locked_records, model.token_generator.made, model.servo.mode, phase_error_ns, residual);
     if (model.errors != 0) fail($sformatf("chain model reported %0d errors", model.errors));
     replay_records(model);
     if (valid_records < 20) fail("chain model made too few valid records");
@@ -929,7 +964,7 @@ module tb_btm_tb_selftest;
       if (!droop.push(sample, out)) continue;
       if (!halfband.push(out, sample)) continue;
       where = 64.0 * i + 1.5 - 512.0;
-      want = 0.25 * $sin(2.0 * Pi * 37.0 * where / ModulatorHz);
+      want  = 0.25 * $sin(2.0 * Pi * 37.0 * where / ModulatorHz);
       slope = 0.25 * 2.0 * Pi * 37.0 * $cos(2.0 * Pi * 37.0 * where / ModulatorHz);
       if (i > 100) begin
         num += (real'(sample.value) / 8388608.0 - want) * slope;
@@ -984,9 +1019,9 @@ module tb_btm_tb_selftest;
       if (predicted) begin
         period = period + 1024;
       end else begin
-        cycle = 5000 + 409600 * longint'(k) + ((k > 43) ? longint'(shift_us * 409.6) : 0);
+        cycle  = 5000 + 409600 * longint'(k) + ((k > 43) ? longint'(shift_us * 409.6) : 0);
         period = cycle / 400;
-        phase = cycle % 400;
+        phase  = cycle % 400;
       end
       t = {32'(period), 32'h0} + 64'(phase) * 64'(PhaseToFrac);
       last = servo.update(32'(k), t, predicted, enters, cfg, 0, 1, k == 0, 1);
@@ -1028,8 +1063,9 @@ module tb_btm_tb_selftest;
       previous_position = made.token.position;
       index++;
     end
-    $display("holdover return %0.1f us: %0d step ticks from tick %0d, %0d slewing ticks, %0d position jumps, locked at the end %0d, %0d steps",
-             shift_us, step_ticks, first_step, slewing_ticks, jumps, locked_after, servo.steps);
+    $display(
+        "holdover return %0.1f us: %0d step ticks from tick %0d, %0d slewing ticks, %0d position jumps, locked at the end %0d, %0d steps",
+        shift_us, step_ticks, first_step, slewing_ticks, jumps, locked_after, servo.steps);
     if (over) begin
       if (step_ticks != 48 + 2 * 64) fail($sformatf("%0d step ticks", step_ticks));
       if (first_step != (return_interval * 16 - 75))
@@ -1087,10 +1123,17 @@ module tb_btm_tb_selftest;
       if (!model.token_ready(made, source, position)) fail("history token not ready");
       model.resample(made, source, position);
       sample = model.last_output[0];
-      if (position[0].n != steps[k]) fail($sformatf("history token n %0d, expected %0d", position[0].n, steps[k]));
+      if (position[0].n != steps[k])
+        fail($sformatf("history token n %0d, expected %0d", position[0].n, steps[k]));
       if (sample.flags[FlagInvalidBit] != want_invalid[k] || sample.maybe_invalid != want_maybe[k])
-        fail($sformatf("history token n %0d: invalid %0d maybe %0d, expected %0d and %0d", steps[k],
-                       sample.flags[FlagInvalidBit], sample.maybe_invalid, want_invalid[k], want_maybe[k]));
+        fail($sformatf(
+             "history token n %0d: invalid %0d maybe %0d, expected %0d and %0d",
+             steps[k],
+             sample.flags[FlagInvalidBit],
+             sample.maybe_invalid,
+             want_invalid[k],
+             want_maybe[k]
+             ));
       if (steps[k] >= 7 + PreSpan &&
           (sample.value - 1000 * steps[k] - 250 > 2 || sample.value - 1000 * steps[k] - 250 < -2))
         fail($sformatf("history token n %0d: ramp value %0d", steps[k], sample.value));
@@ -1141,8 +1184,8 @@ module tb_btm_tb_selftest;
         record.sample[0] = record.sample[0] ^ 1;
         errors_before = model.errors;
         problem = model.check(record);
-        if (model.errors == errors_before) fail($sformatf("record %0d/%0d with a wrong sample passed", record.label,
-                                          record.index));
+        if (model.errors == errors_before)
+          fail($sformatf("record %0d/%0d with a wrong sample passed", record.label, record.index));
         else caught++;
       end else begin
         errors_before = model.errors;
@@ -1153,7 +1196,8 @@ module tb_btm_tb_selftest;
       end
     end
     model.errors = 0;
-    $display("replay: %0d records passed the model's check, %0d changed ones caught", passed, caught);
+    $display("replay: %0d records passed the model's check, %0d changed ones caught", passed,
+             caught);
   endtask
 
   initial begin
