@@ -1115,7 +1115,8 @@ package btm_model_pkg;
         if (setting != local_setting) begin
           if (setting.run) begin
             clear_local();
-            if (!local_setting.run) foreach (detector[s]) detector[s].clear();
+            if (!local_setting.run || !config_before(setting).run)
+              foreach (detector[s]) detector[s].clear();
           end
           local_setting = setting;
         end
