@@ -467,7 +467,7 @@ module tb_btm_tb_selftest;
       servo = new();
       locked_at = 0;
       worst_ns = 0.0;
-      for (int k = 0; k < 300; k++) begin
+      for (int k = 0; k < 1000; k++) begin
         local_cycles = 1234567.0 + real'(k) * 409600000.0 * (1.0 + offset_ppm * 1e-6);
         cycle = longint'($floor(local_cycles));
         t = {32'(cycle / 400), 32'h0} + 64'(cycle % 400) * 64'(PhaseToFrac);
@@ -477,14 +477,14 @@ module tb_btm_tb_selftest;
         true_position = local_cycles / 400.0;
         error_ns = (real'($signed(last.position - {32'(longint'($floor(true_position))), 32'h0})) /
                     4294967296.0 - (true_position - $floor(true_position))) * 976.5625;
-        if (k >= 250) begin
+        if (k >= 900) begin
           if (error_ns > worst_ns) worst_ns = error_ns;
           if (-error_ns > worst_ns) worst_ns = -error_ns;
         end
       end
       tick_error = (real'(last.tick_length) / 281474976710656.0 / 64.0 - 1.0) * 1e6 - offset_ppm;
       $display(
-          "servo at %0.1f ppm: locked after %0d pulses, mode %0d, worst phase error %0.2f ns over the last 50, tick length off by %e ppm",
+          "servo at %0.1f ppm: locked after %0d pulses, mode %0d, worst phase error %0.2f ns over the last 100, tick length off by %e ppm",
           offset_ppm, locked_at, servo.mode, worst_ns, tick_error);
       if (servo.mode != ServoTrack || !servo.locked)
         fail($sformatf("servo at %0.1f ppm not locked", offset_ppm));
