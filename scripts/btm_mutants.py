@@ -54,6 +54,11 @@ UNIT_FILES = {
     "framer": ["btm_framer"],
     "regs": ["btm_regs"],
     "timebase": ["btm_timebase", "btm_cycle_counter", "btm_pulse_"],
+    "servo": ["btm_servo"],
+    "token": ["btm_token_", "btm_ctx_fifo"],
+    "resampler": ["btm_resampler"],
+    "local": ["btm_local_cfg"],
+    "test": ["btm_test"],
 }
 
 
@@ -133,7 +138,7 @@ def draw(args):
 def run_one(row, build):
     work = os.path.join(build, "mutants", row["id"])
     shutil.rmtree(work, ignore_errors=True)
-    shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
+    shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", "build-*", ".git"))
     path = os.path.join(work, row["file"])
     lines = open(path).read().split("\n")
     n = int(row["line"]) - 1

@@ -13,6 +13,8 @@ module tb_btm_framer;
   logic                   rst_n = 1'b0;
   cfg_t                   cfg;
   cfg_t                   cfg_gen                                                     [2];
+  logic            [ 8:0] grid_span                                                   [2];
+  int                     grid_span_model                                             [2];
   logic                   in_valid = 1'b0;
   channel_sample_t        in_data = '0;
   logic                   in_ready;
@@ -24,6 +26,7 @@ module tb_btm_framer;
   logic                   gap;
   logic                   record;
   logic                   generation_out;
+  logic            [ 5:0] free_records;
   logic                   overrun;
 
   int unsigned            seed = 1;
@@ -56,28 +59,42 @@ module tb_btm_framer;
   int                     gap_flags_seen = 0;
   int                     max_gap_seen = 0;
   int                     abandoned = 0;
+  int                     settling_seen = 0;
+  int                     invalid_settled_seen = 0;
+  int                     free_checks = 0;
+  int                     free_low = 32;
+
+  // tags as the grid would send them: label and index within the pulse interval
+  int unsigned            tag_label = 0;
+  int unsigned            tag_index = 0;
+  int unsigned            tag_records = 8;
+  bit                     tag_epoch = 1'b0;
+  int unsigned            settle_left = 0;
+  int unsigned            burst_left = 0;
 
   always #1.2207 clk = ~clk;
 
   btm_framer #(
       .NumChannels(NumChannels)
   ) dut (
-      .clk         (clk),
-      .rst_ni      (rst_n),
-      .cfg_i       (cfg),
-      .cfg_gen_i   (cfg_gen),
-      .in_valid_i  (in_valid),
-      .in_i        (in_data),
-      .in_ready_o  (in_ready),
-      .tdata_o     (tdata),
-      .tkeep_o     (tkeep),
-      .tlast_o     (tlast),
-      .tvalid_o    (tvalid),
-      .tready_i    (tready),
-      .gap_o       (gap),
-      .record_o    (record),
-      .generation_o(generation_out),
-      .overrun_o   (overrun)
+      .clk           (clk),
+      .rst_ni        (rst_n),
+      .cfg_i         (cfg),
+      .cfg_gen_i     (cfg_gen),
+      .grid_span_i   (grid_span),
+      .in_valid_i    (in_valid),
+      .in_i          (in_data),
+      .in_ready_o    (in_ready),
+      .tdata_o       (tdata),
+      .tkeep_o       (tkeep),
+      .tlast_o       (tlast),
+      .tvalid_o      (tvalid),
+      .tready_i      (tready),
+      .gap_o         (gap),
+      .record_o      (record),
+      .generation_o  (generation_out),
+      .free_records_o(free_records),
+      .overrun_o     (overrun)
   );
 
   always @(posedge clk) begin
@@ -123,6 +140,8 @@ module tb_btm_framer;
       end
     end
     if (received[0][2]) epochs_seen++;
+    if (received[0][1]) settling_seen++;
+    if (received[0][7] && !received[0][1]) invalid_settled_seen++;
     if (received[0][0]) begin
       gap_flags_seen++;
       $display("gap of %0d before label %0d index %0d generation %0d flags %b", received[0][31:16],
@@ -151,6 +170,10 @@ module tb_btm_framer;
           gaps_seen++;
           model.dropped();
           rec_state = 3;
+          if (rec_complete) begin
+            model.end_dropped();
+            rec_state = 0;
+          end
           if (start_outstanding <= int'(RingBeats - Beats)) begin
             error($sformatf("record dropped with %0d beats outstanding", start_outstanding));
           end
@@ -170,6 +193,24 @@ module tb_btm_framer;
         error("gap strobe without a record start");
       end
 
+      // slots held, within the read-ahead of the stream side
+      if ((rec_state != 1) && !(run_seen && !cfg.run)) begin
+        int outstanding;
+        int low;
+        int high;
+        int held;
+        outstanding = kept_beats - sent_beats;
+        low = (outstanding > int'(ReadAhead)) ? (outstanding - int'(ReadAhead) + Beats - 1) / Beats : 0;
+        high = (outstanding + Beats - 1) / Beats;
+        held = RecordsInFifo - int'(free_records);
+        if (held < low || held > high) begin
+          error($sformatf("free_records_o %0d with %0d beats outstanding", free_records, outstanding
+                ));
+        end
+        free_checks++;
+        if (free_records < free_low) free_low = free_records;
+      end
+
       // run falling abandons the record in progress
       if (run_seen && !cfg.run) begin
         if (rec_state == 2) begin
@@ -185,7 +226,7 @@ module tb_btm_framer;
       if (in_valid && in_ready && cfg.run) begin
         if (in_data.channel == 0) begin
           if (rec_state == 2) error("record started before the last one ended");
-          model.start(in_data, cfg_gen);
+          model.start(in_data, cfg_gen, grid_span_model);
           started_generation = in_data.generation;
           start_outstanding = kept_beats - sent_beats;
           rec_state = 1;
@@ -199,6 +240,7 @@ module tb_btm_framer;
             records_done++;
             rec_state = 0;
           end else if (rec_state == 3) begin
+            model.end_dropped();
             rec_state = 0;
           end
         end
@@ -231,21 +273,37 @@ module tb_btm_framer;
 
   task automatic send_record(input int upto);
     tick_tag_t tag;
+    bit settling_record;
+    int unsigned bad_channel;
     tag = '0;
-    tag.label = $urandom;
-    tag.index = $urandom;
+    tag.label = tag_label;
+    tag.index = tag_index;
+    tag.epoch = tag_epoch;
     tag.locked = $urandom_range(1);
     tag.holdover = ($urandom_range(99) < 20);
     tag.slewing = ($urandom_range(99) < 20);
     tag.step = ($urandom_range(99) < 10);
-    tag.settling = ($urandom_range(99) < 5);
+    tag_epoch = 1'b0;
+    if (tag_index + 1 >= tag_records) begin
+      tag_index = 0;
+      tag_label++;
+    end else begin
+      tag_index++;
+    end
+    // the first records of a generation are invalid on some channel, later ones rarely
+    // after settling, runs of invalid records must not set the flag again
+    if ((settle_left == 0) && (burst_left == 0) && ($urandom_range(99) < 3)) burst_left = 3;
+    settling_record = (settle_left != 0) || (burst_left != 0);
+    if (settle_left != 0) settle_left--;
+    else if (burst_left != 0) burst_left--;
+    bad_channel = $urandom_range(upto - 1);
     for (int c = 0; c < upto; c++) begin
       channel_sample_t s;
       s = '0;
       s.channel = ChannelW'(c);
       s.sample = sample_t'($urandom);
       s.flags = sample_flags_t'($urandom_range(15));
-      s.flags.invalid = ($urandom_range(999) < 2);
+      s.flags.invalid = ($urandom_range(999) < 2) || (settling_record && (c == bad_channel));
       s.pair = pair_status_t'($urandom_range(7));
       s.generation = generation;
       s.tag = tag;
@@ -267,11 +325,24 @@ module tb_btm_framer;
     next.epoch_label = LabelW'(label);
     next.generation = ~generation;
     cfg_gen[~generation] = next;
+    grid_span_model[~generation] = $urandom_range(8);
+    grid_span[~generation] = 9'(grid_span_model[~generation]);
     cfg = next;
     generation = ~generation;
+    tag_label = label;
+    tag_index = 0;
+    tag_records = (period_ms * 4) >> rate;
+    tag_epoch = 1'b1;
+    settle_left = $urandom_range(6);
   endtask
 
   task automatic set_run(input bit value);
+    if (value && !cfg.run) begin
+      settle_left = $urandom_range(6);
+      grid_span_model[generation] = $urandom_range(8);
+      grid_span[generation] = 9'(grid_span_model[generation]);
+      tag_epoch = 1'b1;
+    end
     cfg.run = value;
     cfg_gen[0].run = value;
     cfg_gen[1].run = value;
@@ -304,6 +375,8 @@ module tb_btm_framer;
     cfg.epoch_label = 32'd1000;
     cfg_gen[0] = cfg;
     cfg_gen[1] = cfg;
+    grid_span_model = '{0, 0};
+    grid_span = '{9'd0, 9'd0};
 
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
@@ -394,6 +467,11 @@ module tb_btm_framer;
       error($sformatf("gaps %0d, gap flags %0d, epochs %0d", gaps_seen, gap_flags_seen, epochs_seen
             ));
     end
+    if (settling_seen < 3 || free_low != 0) begin
+      error($sformatf("settling records %0d, fewest free records %0d", settling_seen, free_low));
+    end
+    $display("%0d settling records, %0d invalid records after settling, %0d free_records_o checks",
+             settling_seen, invalid_settled_seen, free_checks);
     $display("checked %0d records, %0d dropped, %0d with the gap flag, %0d epochs, %0d cycles",
              records_checked, gaps_seen, gap_flags_seen, epochs_seen, cycles);
     if (errors == 0) $display("TEST PASSED");
