@@ -93,6 +93,7 @@
     longint slot;
     bit predicted;
     bit holdover_enter;
+    bit late;
     servo_cfg_t servo;
     btm_model_config setting;
     bit epoch;
@@ -111,6 +112,8 @@
     bit slewing;
     int unsigned lock_lost;
     int unsigned steps;
+    int unsigned late_returns;
+    bit step_pending;
     logic signed [63:0] last_error;
     interval_ctx_t contexts[$];
 
@@ -130,6 +133,8 @@
       slewing = 0;
       lock_lost = 0;
       steps = 0;
+      late_returns = 0;
+      step_pending = 0;
       last_error = '0;
       contexts.delete();
     endfunction
@@ -144,7 +149,8 @@
       servo_gain_t gain_phase, gain_freq, gain_drift;
       servo_mode_e prior;
       bit step, was_locked;
-      step = 0;
+      step = step_pending;
+      step_pending = 0;
       prior = mode;
       was_locked = locked;
 
@@ -247,6 +253,36 @@
       ictx.step = step;
       contexts.push_back(ictx);
       return ictx;
+    endfunction
+
+    // confirming edge less than half a period after the last stand-in: no context, the grid keeps
+    // its course and slews (or steps at the next context) onto the edge
+    function void late_return(input logic [63:0] t, input servo_cfg_t cfg);
+      wide_t error, slew_wide, bound;
+      bit was_locked;
+      if (mode != ServoHoldover) return;
+      was_locked = locked;
+      late_returns++;
+      error = wide_t'({64'h0, t}) - wide_t'({64'h0, theta});
+      error = wide_t'($signed(error[63:0]));
+      last_error = error[63:0];
+      theta = t;
+      bias = '0;
+      mode = ServoTrack;
+      if (wide_abs(error) <= (wide_t'({96'h0, cfg.step_threshold}) <<< 16)) begin
+        slew_wide = wide_t'(slew) - (error <<< 8);
+        bound = wide_t'(1) <<< (SlewW - 1);
+        if (slew_wide >= bound) slew_wide = bound - 1;
+        if (slew_wide < -bound) slew_wide = -bound;
+        slew = slew_wide[SlewW-1:0];
+      end else begin
+        slew = '0;
+        step_pending = 1;
+        steps++;
+      end
+      locked = (wide_abs(wide_t'(slew)) <= (wide_t'({106'h0, cfg.slew_limit}) <<< 8));
+      slewing = !locked;
+      if (was_locked && !locked) lock_lost++;
     endfunction
   endclass
 

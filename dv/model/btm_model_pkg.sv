@@ -528,6 +528,7 @@ package btm_model_pkg;
   class btm_expected_tick;
     int unsigned serial;
     longint unsigned index;
+    int unsigned ordinal;
     tick_tag_t tag;
     model_sample_t sample[];
     bit filled[];
@@ -585,6 +586,9 @@ package btm_model_pkg;
     bit record_generation;
     bit have_record;
     bit record_valid_seen;
+    bit record_any_valid;
+    int unsigned ordinal_serial;
+    int unsigned ordinal_next;
 
     // grid time
     servo_cfg_t servo_cfg;
@@ -598,6 +602,9 @@ package btm_model_pkg;
     btm_model_config context_setting[$];
     longint context_period[$];
     int unsigned context_phase[$];
+    longint anchor_period;
+    int unsigned anchor_phase;
+    bit have_anchor;
     btm_token_model token_generator;
     btm_model_token tokens[$];
     btm_model_token done_tokens[$];
@@ -721,6 +728,9 @@ package btm_model_pkg;
       have_record = 0;
       record_serial = 0;
       record_valid_seen = 0;
+      record_any_valid = 0;
+      ordinal_serial = 0;
+      ordinal_next = 0;
       foreach (edge_bit[s]) begin
         edge_bit[s].delete();
         reset_rise[s].delete();
@@ -756,6 +766,9 @@ package btm_model_pkg;
       context_setting.delete();
       context_period.delete();
       context_phase.delete();
+      have_anchor   = 0;
+      anchor_period = 0;
+      anchor_phase  = 0;
       token_generator.clear();
       tokens.delete();
       done_tokens.delete();
@@ -1184,6 +1197,24 @@ package btm_model_pkg;
             label
         );
       event_item.holdover_enter = holdover_enter | enters;
+      event_item.late = 0;
+      pulses.push_back(event_item);
+      advance_grid();
+    endfunction
+
+    // a confirming edge that the time base model took as a late return (no pulse, no label)
+    function void late_return(input longint slot);
+      btm_servo_event event_item;
+      event_item = new();
+      event_item.label = '0;
+      event_item.slot = slot;
+      event_item.predicted = 0;
+      event_item.holdover_enter = 0;
+      event_item.late = 1;
+      event_item.servo = servo_cfg;
+      event_item.setting = timeline[timeline.size()-1];
+      event_item.epoch = 0;
+      stand_ins = 0;
       pulses.push_back(event_item);
       advance_grid();
     endfunction
@@ -1198,11 +1229,27 @@ package btm_model_pkg;
         cycle_offset = event_item.slot - p0_cycle;
         period = cycle_offset >= 0 ? cycle_offset / 400 : (cycle_offset - 399) / 400;
         phase = int'(cycle_offset - 400 * period);
-        if (event_item.predicted && context_period.size() > 0) begin
-          period = context_period[$] + 64 * longint'(servo.contexts[$].base_ticks);
-          phase  = context_phase[$];
+        if (event_item.predicted && have_anchor) begin
+          period = anchor_period + 64 * longint'(servo.contexts[$].base_ticks);
+          phase  = anchor_phase;
         end
-        t = {32'(period), 32'h0} + 64'(phase) * 64'(PhaseToFrac);
+        anchor_period = period;
+        anchor_phase = phase;
+        have_anchor = 1;
+        t = {32'(period), 32'h0} + 64'(phase) * 64'(PhaseToFrac) - 64'(HalfCycleFrac);
+        if (event_item.late) begin
+          servo.late_return(t, event_item.servo);
+          if (verbose)
+            $display(
+                "model: late return at period %0d phase %0d, error %0d, slew %0d, mode %0d",
+                period,
+                phase,
+                servo.last_error,
+                servo.slew,
+                servo.mode
+            );
+          continue;
+        end
         void'(servo.update(
             event_item.label,
             t,
@@ -1429,8 +1476,13 @@ package btm_model_pkg;
       tick.serial = out.serial;
       tick.tag = out.tag;
       tick.index = expected.size();
-      tick.sample = new[channels];
-      tick.filled = new[channels];
+      if (out.serial != ordinal_serial) begin
+        ordinal_serial = out.serial;
+        ordinal_next   = 0;
+      end
+      tick.ordinal = ordinal_next++;
+      tick.sample  = new[channels];
+      tick.filled  = new[channels];
       expected.push_back(tick);
       return tick;
     endfunction
@@ -1455,6 +1507,7 @@ package btm_model_pkg;
         have_record = 1;
         record_generation = record.generation;
         record_valid_seen = 0;
+        record_any_valid = 0;
         foreach (timeline[i]) begin
           if (timeline[i].serial > record_serial && timeline[i].run &&
               timeline[i].generation == record.generation) begin
@@ -1470,6 +1523,7 @@ package btm_model_pkg;
               timeline[i].generation == record.generation && timeline[i].label == record.label) begin
             record_serial = timeline[i].serial;
             record_valid_seen = 0;
+            record_any_valid = 0;
             break;
           end
         end
@@ -1493,6 +1547,10 @@ package btm_model_pkg;
                 servo.contexts.size(),
                 token_generator.made)
         );
+      // records dropped in a gap still end the settling time when the model has them valid
+      for (int i = 0; i < found; i++)
+      if (expected[i].ordinal >= grid_span(expected[i].serial) && !expected_invalid(expected[i]))
+        record_valid_seen = 1;
       repeat (found) void'(expected.pop_front());
       want = expected.pop_front();
       checked++;
@@ -1528,7 +1586,7 @@ package btm_model_pkg;
         if (invalid) begin
           unchecked++;
           if (!sample.flags[FlagInvalidBit] && !sample.maybe_invalid &&
-              !(paced && !record_valid_seen))
+              !(paced && !record_any_valid))
             return mismatch($sformatf("channel %0d invalid, the model has it valid", c));
           continue;
         end
@@ -1553,13 +1611,30 @@ package btm_model_pkg;
         void'(mismatch(
             $sformatf("INVALID flag %0d, channels say %0d", record.flags[FlagInvalid], dut_invalid)
         ));
-      settling = !record_valid_seen && dut_invalid;
+      if (!dut_invalid) record_any_valid = 1;
+      if (!dut_invalid && want.ordinal >= grid_span(want.serial)) record_valid_seen = 1;
+      settling = !record_valid_seen;
       if (!record.flags[FlagGap] && record.flags[FlagSettling] != settling)
         void'(mismatch(
-            $sformatf("SETTLING flag %0d, expected %0d", record.flags[FlagSettling], settling)
+            $sformatf(
+                "SETTLING flag %0d, expected %0d (record %0d of its generation)",
+                record.flags[FlagSettling],
+                settling,
+                want.ordinal)
         ));
-      if (!dut_invalid) record_valid_seen = 1;
       return "";
+    endfunction
+
+    // records of a generation whose h6 and final filter windows may reach before it
+    function int unsigned grid_span(input int unsigned serial);
+      return config_of(serial).bank.length / 2 + 7;
+    endfunction
+
+    function bit expected_invalid(input btm_expected_tick tick);
+      foreach (tick.filled[c])
+      if (!tick.filled[c] || tick.sample[c].flags[FlagInvalidBit] || tick.sample[c].maybe_invalid)
+        return 1;
+      return 0;
     endfunction
   endclass
 

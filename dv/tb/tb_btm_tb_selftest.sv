@@ -977,7 +977,7 @@ module tb_btm_tb_selftest;
 
   // lock, three missing pulses into holdover, return 3 us or 15 us away: a slew that keeps the grid
   // continuous and flags slewing until it is used up, or a step flagged on 48 + 2L ticks
-  task automatic check_holdover(input real shift_us);
+  task automatic check_holdover(input real shift_us, input bit late = 0);
     btm_servo_model servo;
     btm_token_model generator;
     btm_model_config settings[$];
@@ -989,7 +989,7 @@ module tb_btm_tb_selftest;
     longint cycle, period;
     int unsigned phase, step_ticks, slewing_ticks, first_step, jumps, return_interval, index;
     bit over, holdover_seen, locked_after;
-    real step;
+    real step, tolerance;
     over = shift_us > 10.0;
     cfg.track_phase = '{shift: 6'd19, mantissa: 16'd47186};
     cfg.track_freq = '{shift: 6'd28, mantissa: 16'd62915};
@@ -1012,9 +1012,10 @@ module tb_btm_tb_selftest;
     setting.bank.delay = 24'(63 << 16);
     holdover_seen = 0;
     return_interval = 0;
+    // a late return confirms second 44 after its stand-in and pushes no context of its own
     for (int k = 0; k < 260; k++) begin
       bit predicted, enters;
-      predicted = (k >= 40 && k <= 43);
+      predicted = (k >= 40 && k <= (late ? 44 : 43));
       enters = (k == 42);
       if (predicted) begin
         period = period + 1024;
@@ -1027,7 +1028,13 @@ module tb_btm_tb_selftest;
       last = servo.update(32'(k), t, predicted, enters, cfg, 0, 1, k == 0, 1);
       settings.push_back(setting);
       if (servo.mode == ServoHoldover) holdover_seen = 1;
-      if (k == 44) begin
+      if (late && k == 44) begin
+        cycle = 5000 + 409600 * longint'(k) + longint'(shift_us * 409.6);
+        servo.late_return({32'(cycle / 400), 32'h0} + 64'(cycle % 400) * 64'(PhaseToFrac), cfg);
+        if (servo.mode != ServoTrack) fail("no track after the late return");
+        if (servo.contexts.size() != k + 1) fail("a late return pushed a context");
+      end
+      if (k == (late ? 45 : 44)) begin
         return_interval = k;
         if (last.step != over) fail($sformatf("return %0.1f us: step %0d", shift_us, last.step));
         if (servo.mode != ServoTrack) fail("no track after the return");
@@ -1036,6 +1043,8 @@ module tb_btm_tb_selftest;
     if (!holdover_seen) fail("servo never entered holdover");
     locked_after = servo.locked;
 
+    // the first context after a late return slews by a whole interval at its start
+    tolerance = 0.02 + (late ? 16.0 * real'(cfg.slew_rate) / 1099511627776.0 : 0.0);
     generator = new();
     step_ticks = 0;
     slewing_ticks = 0;
@@ -1055,7 +1064,7 @@ module tb_btm_tb_selftest;
       end
       if (index > 0) begin
         step = real'($signed(made.token.position - previous_position)) / 4294967296.0;
-        if (step - 64.0 > 0.02 || 64.0 - step > 0.02) jumps++;
+        if (step - 64.0 > tolerance || 64.0 - step > tolerance) jumps++;
         if (over && index == first_step && step_ticks == 1 &&
             (step - 64.0 - shift_us / 0.9765625 > 0.5 || step - 64.0 - shift_us / 0.9765625 < -0.5))
           fail($sformatf("step of %f periods at the first step tick", step - 64.0));
@@ -1064,8 +1073,9 @@ module tb_btm_tb_selftest;
       index++;
     end
     $display(
-        "holdover return %0.1f us: %0d step ticks from tick %0d, %0d slewing ticks, %0d position jumps, locked at the end %0d, %0d steps",
-        shift_us, step_ticks, first_step, slewing_ticks, jumps, locked_after, servo.steps);
+        "holdover %sreturn %0.1f us: %0d step ticks from tick %0d, %0d slewing ticks, %0d position jumps, locked at the end %0d, %0d steps",
+        late ? "late " : "", shift_us, step_ticks, first_step, slewing_ticks, jumps, locked_after,
+        servo.steps);
     if (over) begin
       if (step_ticks != 48 + 2 * 64) fail($sformatf("%0d step ticks", step_ticks));
       if (first_step != (return_interval * 16 - 75))
@@ -1161,6 +1171,8 @@ module tb_btm_tb_selftest;
         serial = queue[i].serial;
         valid_seen = 0;
       end
+      if (!sample.flags[FlagInvalidBit] && queue[i].ordinal >= model.grid_span(serial))
+        valid_seen = 1;
       record = new();
       record.channels = 1;
       record.generation = model.config_of(serial).generation;
@@ -1177,8 +1189,7 @@ module tb_btm_tb_selftest;
       record.flags[FlagSlewing] = queue[i].tag.slewing;
       record.flags[FlagStep] = queue[i].tag.step;
       record.flags[FlagInvalid] = sample.flags[FlagInvalidBit];
-      record.flags[FlagSettling] = !valid_seen && sample.flags[FlagInvalidBit];
-      if (!sample.flags[FlagInvalidBit]) valid_seen = 1;
+      record.flags[FlagSettling] = !valid_seen;
       // every fifth valid record goes in with its sample one lsb off
       if (!sample.flags[FlagInvalidBit] && i % 5 == 3) begin
         record.sample[0] = record.sample[0] ^ 1;
@@ -1204,6 +1215,8 @@ module tb_btm_tb_selftest;
     check_history();
     check_holdover(3.0);
     check_holdover(15.0);
+    check_holdover(3.0, 1);
+    check_holdover(15.0, 1);
     check_chain_tone();
     check_model_stages();
     check_chain_model(0.0, 64, 24'h0, 0, 64 * 1024);
