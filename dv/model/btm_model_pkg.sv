@@ -602,6 +602,7 @@ package btm_model_pkg;
     btm_model_config context_setting[$];
     longint context_period[$];
     int unsigned context_phase[$];
+    logic [31:0] half_cycle;
     longint anchor_period;
     int unsigned anchor_phase;
     bit have_anchor;
@@ -628,6 +629,8 @@ package btm_model_pkg;
       paced = 0;
       auto_local_start = 0;
       keep_tokens = 0;
+      // a diagnostic run can take pulse positions at the slot edge itself
+      half_cycle = $test$plusargs("model_slot_edge") ? 32'h0 : HalfCycleFrac;
       foreach (bank[i]) bank[i] = new();
       sinc = new[streams];
       droop = new[streams];
@@ -1236,7 +1239,7 @@ package btm_model_pkg;
         anchor_period = period;
         anchor_phase = phase;
         have_anchor = 1;
-        t = {32'(period), 32'h0} + 64'(phase) * 64'(PhaseToFrac) - 64'(HalfCycleFrac);
+        t = {32'(period), 32'h0} + 64'(phase) * 64'(PhaseToFrac) - 64'(half_cycle);
         if (event_item.late) begin
           servo.late_return(t, event_item.servo);
           if (verbose)
