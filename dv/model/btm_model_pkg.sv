@@ -587,6 +587,8 @@ package btm_model_pkg;
     bit have_record;
     bit record_valid_seen;
     bit record_any_valid;
+    btm_record deferred[$];
+    int unsigned deferred_serial[$];
     int unsigned ordinal_serial;
     int unsigned ordinal_next;
 
@@ -732,8 +734,10 @@ package btm_model_pkg;
       record_serial = 0;
       record_valid_seen = 0;
       record_any_valid = 0;
+      deferred.delete();
+      deferred_serial.delete();
       ordinal_serial = 0;
-      ordinal_next = 0;
+      ordinal_next   = 0;
       foreach (edge_bit[s]) begin
         edge_bit[s].delete();
         reset_rise[s].delete();
@@ -1111,6 +1115,7 @@ package btm_model_pkg;
       if (verbose)
         $display("model: configuration %0d starts its words at period %0d", setting.serial, period);
       if (!draining) drain_words();
+      retry_deferred();
     endfunction
 
     function btm_local_generation local_of(input int unsigned serial);
@@ -1491,10 +1496,8 @@ package btm_model_pkg;
     endfunction
 
     virtual function string check(input btm_record record);
-      btm_expected_tick want;
-      bit dut_invalid, invalid, settling;
-      int found;
       if (!enabled) return "";
+      retry_deferred();
       if (verbose)
         $display(
             "dut: record label %0d index %0d gen %0d flags %04h channel 0 = %0d status %02h at cycle %0d",
@@ -1531,6 +1534,65 @@ package btm_model_pkg;
           end
         end
       end
+      // a record can leave before the model knows the local start of its generation (its first
+      // ticks are incomplete and need no input), so it waits here until LOCAL_START is reported
+      if (deferred.size() > 0 || (!has_expected(
+              record, record_serial
+          ) && config_of(
+              record_serial
+          ).local_state == LocalAwaited)) begin
+        deferred.push_back(record);
+        deferred_serial.push_back(record_serial);
+        return "";
+      end
+      return compare(record, record_serial);
+    endfunction
+
+    function bit has_expected(input btm_record record, input int unsigned serial);
+      foreach (expected[i])
+      if (expected[i].serial == serial && expected[i].tag.label == record.label &&
+          expected[i].tag.index == record.index)
+        return 1;
+      return 0;
+    endfunction
+
+    // deferred records in order, as far as the model has them
+    function void retry_deferred();
+      string problem;
+      while (deferred.size() > 0) begin
+        if (!has_expected(
+                deferred[0], deferred_serial[0]
+            ) && config_of(
+                deferred_serial[0]
+            ).local_state == LocalAwaited)
+          break;
+        problem = compare(deferred[0], deferred_serial[0]);
+        if (problem != "")
+          $display(
+              "ERROR record %0d/%0d (deferred): %s", deferred[0].label, deferred[0].index, problem
+          );
+        void'(deferred.pop_front());
+        void'(deferred_serial.pop_front());
+      end
+    endfunction
+
+    // records still deferred at the end of a test are errors
+    function void finish();
+      retry_deferred();
+      foreach (deferred[i])
+      model_error($sformatf(
+                  "record %0d/%0d never checked, the local start of its generation was not reported",
+                  deferred[i].label,
+                  deferred[i].index
+                  ));
+      deferred.delete();
+      deferred_serial.delete();
+    endfunction
+
+    function string compare(input btm_record record, input int unsigned record_serial);
+      btm_expected_tick want;
+      bit dut_invalid, invalid, settling;
+      int found;
       found = -1;
       foreach (expected[i]) begin
         if (expected[i].serial == record_serial && expected[i].tag.label == record.label &&
