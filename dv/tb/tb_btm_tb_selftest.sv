@@ -1101,9 +1101,9 @@ module tb_btm_tb_selftest;
     btm_model_token made;
     resampler_position_t position[];
     model_sample_t sample;
-    int steps[] = '{10, 30, 100, 101, 102, 110, 97, 95, 94, 93, 70, 120};
-    bit want_invalid[] = '{1, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 0};
-    bit want_maybe[] = '{0, 0, 0, 0, 0, 0, 0, 1, 1, 0, 0, 0};
+    int steps[] = '{-3, 4, 10, 30, 100, 101, 102, 110, 97, 95, 94, 93, 70, 120};
+    bit want_invalid[] = '{1, 1, 1, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 0};
+    bit want_maybe[] = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 0, 0, 0};
     model = new(1, 1, 256);
     setting = new();
     setting.serial = 1;
@@ -1144,7 +1144,7 @@ module tb_btm_tb_selftest;
              want_invalid[k],
              want_maybe[k]
              ));
-      if (steps[k] >= 7 + PreSpan &&
+      if (steps[k] >= 7 + int'(PreSpan) &&
           (sample.value - 1000 * steps[k] - 250 > 2 || sample.value - 1000 * steps[k] - 250 < -2))
         fail($sformatf("history token n %0d: ramp value %0d", steps[k], sample.value));
     end
