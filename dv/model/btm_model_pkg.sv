@@ -1048,6 +1048,12 @@ package btm_model_pkg;
         // the old generation keeps its words until its last token has every input
         if (!earliest_start(timeline[i], period)) continue;
         if (16 * word < period) continue;
+        // a stop needs no report, its words are dropped from the earliest legal switch on
+        if (!timeline[i].run) begin
+          timeline[i].local_state  = LocalStarted;
+          timeline[i].start_period = period;
+          continue;
+        end
         if (!auto_local_start) return null;
         // from a stop the interface sweeps its state at the switch and packs from the next boundary
         if (!config_before(timeline[i]).run) period += LocalStartStep;
@@ -1068,7 +1074,9 @@ package btm_model_pkg;
       int found;
       found = -1;
       foreach (timeline[i]) begin
-        if (i == 0 || timeline[i].cycle < 0 || timeline[i].local_state != LocalAwaited) continue;
+        if (i == 0 || timeline[i].cycle < 0 || timeline[i].local_state != LocalAwaited ||
+            !timeline[i].run)
+          continue;
         if (timeline[i].generation == generation) begin
           found = i;
           break;
@@ -1077,7 +1085,7 @@ package btm_model_pkg;
       if (found < 0) begin
         foreach (timeline[i])
         if (timeline[i].local_state == LocalStarted && timeline[i].generation == generation &&
-            i > 0 && timeline[i].start_period != longint'(period))
+            i > 0 && timeline[i].run && timeline[i].start_period != longint'(period))
           model_error($sformatf(
                       "LOCAL_START %0d for generation %0d, the model started it at %0d",
                       period,
@@ -1086,8 +1094,14 @@ package btm_model_pkg;
                       ));
         return;
       end
+      // the register still shows the previous use of the generation bit until the new start
+      foreach (timeline[i])
+      if (i > 0 && i < found && timeline[i].local_state == LocalStarted &&
+          timeline[i].generation == generation && timeline[i].start_period == longint'(period))
+        return;
       for (int i = 1; i < found; i++)
-      if (timeline[i].local_state == LocalAwaited) timeline[i].local_state = LocalSkipped;
+      if (timeline[i].local_state == LocalAwaited && timeline[i].run)
+        timeline[i].local_state = LocalSkipped;
       setting = timeline[found];
       if (period % LocalStartStep != 0)
         model_error($sformatf("LOCAL_START %0d is not a multiple of 1,024", period));
