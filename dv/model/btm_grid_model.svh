@@ -78,9 +78,9 @@
         s2 += d * d;
       end
       // kernel + alpha + beta d with sum 1 and first moment 0
-      det = s0 * s2 - s1 * s1;
+      det   = s0 * s2 - s1 * s1;
       alpha = ((1.0 - m0) * s2 + m1 * s1) / det;
-      beta = (-m1 * s0 - (1.0 - m0) * s1) / det;
+      beta  = (-m1 * s0 - (1.0 - m0) * s1) / det;
       for (int t = 0; t < 16; t++) begin
         d = real'(t) - 8.0 + real'(p) / 512.0;
         h[512*t+p] = int'($floor((kernel[t] + alpha + beta * d) * 4194304.0 + 0.5));
@@ -93,6 +93,7 @@
     longint slot;
     bit predicted;
     bit holdover_enter;
+    bit late;
     servo_cfg_t servo;
     btm_model_config setting;
     bit epoch;
@@ -111,6 +112,8 @@
     bit slewing;
     int unsigned lock_lost;
     int unsigned steps;
+    int unsigned late_returns;
+    bit step_pending;
     logic signed [63:0] last_error;
     interval_ctx_t contexts[$];
 
@@ -130,6 +133,8 @@
       slewing = 0;
       lock_lost = 0;
       steps = 0;
+      late_returns = 0;
+      step_pending = 0;
       last_error = '0;
       contexts.delete();
     endfunction
@@ -144,7 +149,8 @@
       servo_gain_t gain_phase, gain_freq, gain_drift;
       servo_mode_e prior;
       bit step, was_locked;
-      step = 0;
+      step = step_pending;
+      step_pending = 0;
       prior = mode;
       was_locked = locked;
 
@@ -152,14 +158,14 @@
         previous = contexts[$];
         vm = wide_t'({72'h0, v}) + (wide_t'(a) >>> 1);
         vm = wide_t'({72'h0, vm[TickLenW-1:0]});
-        theta_p = wide_t'({64'h0, theta}) +
-            ((wide_t'({114'h0, previous.base_ticks}) * vm) >>> 16);
+        theta_p = wide_t'({64'h0, theta}) + ((wide_t'({114'h0, previous.base_ticks}) * vm) >>> 16);
         theta_p = wide_t'({64'h0, theta_p[63:0]});
         slew_next = slew_after(slew, previous.slew_rate, wide_t'({114'h0, previous.base_ticks}));
       end
 
+      // a stand-in in idle, which the front end never emits, starts acquisition like a pulse
       if (mode == ServoIdle) begin
-        if (!predicted) begin
+        begin
           theta = t;
           v = NominalTickLength;
           a = '0;
@@ -219,7 +225,7 @@
             term = (limited - wide_t'(bias)) >>> 10;
             bias = 48'(wide_t'(bias) + term);
             if (wide_abs(wide_t'(bias)) > wide_t'({96'h0, cfg.bias_limit})) begin
-              mode = ServoAcquire;
+              mode   = ServoAcquire;
               settle = 0;
             end
           end
@@ -247,6 +253,36 @@
       ictx.step = step;
       contexts.push_back(ictx);
       return ictx;
+    endfunction
+
+    // confirming edge less than half a period after the last stand-in: no context, the grid keeps
+    // its course and slews (or steps at the next context) onto the edge
+    function void late_return(input logic [63:0] t, input servo_cfg_t cfg);
+      wide_t error, slew_wide, bound;
+      bit was_locked;
+      if (mode != ServoHoldover) return;
+      was_locked = locked;
+      late_returns++;
+      error = wide_t'({64'h0, t}) - wide_t'({64'h0, theta});
+      error = wide_t'($signed(error[63:0]));
+      last_error = error[63:0];
+      theta = t;
+      bias = '0;
+      mode = ServoTrack;
+      if (wide_abs(error) <= (wide_t'({96'h0, cfg.step_threshold}) <<< 16)) begin
+        slew_wide = wide_t'(slew) - (error <<< 8);
+        bound = wide_t'(1) <<< (SlewW - 1);
+        if (slew_wide >= bound) slew_wide = bound - 1;
+        if (slew_wide < -bound) slew_wide = -bound;
+        slew = slew_wide[SlewW-1:0];
+      end else begin
+        slew = '0;
+        step_pending = 1;
+        steps++;
+      end
+      locked = (wide_abs(wide_t'(slew)) <= (wide_t'({106'h0, cfg.slew_limit}) <<< 8));
+      slewing = !locked;
+      if (was_locked && !locked) lock_lost++;
     endfunction
   endclass
 
@@ -283,9 +319,9 @@
     // next token from the contexts, null while a ictx it needs is missing
     function btm_model_token next(input interval_ctx_t contexts[$],
                                   input btm_model_config settings[$]);
-      btm_model_token made_token;
+      btm_model_token  made_token;
       btm_model_config setting;
-      interval_ctx_t ictx;
+      interval_ctx_t   ictx;
       wide_t bf, span;
       int unsigned ticks, rate, projected, length;
       logic [23:0] delay;
@@ -293,7 +329,8 @@
       wide_t slew_left;
       bit slewing_now;
 
-      while (interval < contexts.size() && !contexts[interval].run) begin
+      while (interval < contexts.size() &&
+               (!contexts[interval].run || (contexts[interval].base_ticks >> settings[interval].rate) == 0)) begin
         interval++;
         tick = 0;
       end
@@ -306,7 +343,7 @@
       length = setting.bank.length;
 
       bf = ((wide_t'(tick) <<< 16) + (wide_t'(RecordAlign) <<< 16) + wide_t'({104'h0, delay})) <<<
-          rate;
+            rate;
       projected = interval;
       forever begin
         span = wide_t'({114'h0, contexts[projected].base_ticks}) <<< 16;
@@ -372,12 +409,10 @@
     return position;
   endfunction
 
-  function automatic logic [63:0] resampler_u(input logic [63:0] position,
-                                              input logic [TokenTickLenW-1:0] tick_length,
-                                              input logic [23:0] group_delay,
-                                              input longint trim, input int unsigned phase_offset,
-                                              input bit is_b, input longint unsigned start_period,
-                                              input int unsigned rate);
+  function automatic logic [63:0] resampler_u(
+      input logic [63:0] position, input logic [TokenTickLenW-1:0] tick_length,
+      input logic [23:0] group_delay, input longint trim, input int unsigned phase_offset,
+      input bit is_b, input longint unsigned start_period, input int unsigned rate);
     wide_t u, delay, local_delay, base;
     delay = (wide_t'({104'h0, group_delay}) * wide_t'({88'h0, tick_length}) <<< rate) >>> 16;
     local_delay = 0;
@@ -402,7 +437,7 @@
       coefficient = 16 * here + (((next - here) * longint'(lambda)) >>> 14);
       acc += coefficient * window[t];
     end
-    acc = (acc + (64'sd1 <<< 25)) >>> 26;
+    acc  = (acc + (64'sd1 <<< 25)) >>> 26;
     clip = 0;
     if (acc > SampleHigh) begin
       acc  = SampleHigh;

@@ -5,12 +5,6 @@ package btm_model_pkg;
   import btm_tb_pkg::*;
 
   localparam longint SampleHigh = 64'sd8388607;
-
-  // cycles from the slot that completes a word to its droop output reaching the halfband engine:
-  // holding copy and issue, word queue, sinc and droop pipelines. the model warns when a
-  // configuration toggle falls within the margin of that instant.
-  localparam longint HalfbandLatency = 34;
-  localparam longint HalfbandMargin = 40;
   localparam longint SampleLow = -64'sd8388608;
 
   // flags use the bit positions of sample_flags_t
@@ -503,7 +497,7 @@ package btm_model_pkg;
     bit earliest_known;
   endclass
 
-`include "btm_grid_model.svh"
+  `include "btm_grid_model.svh"
 
   // inputs of the resampler of one generation, counted from its local start
   class btm_local_generation;
@@ -511,7 +505,6 @@ package btm_model_pkg;
     longint start_period;
     model_sample_t inputs[][$];
     longint held[];
-    bit paced;
 
     function new(input btm_model_config setting, input longint start_period,
                  input int unsigned streams);
@@ -520,7 +513,6 @@ package btm_model_pkg;
       inputs = new[streams];
       held = new[streams];
       foreach (held[s]) held[s] = 0;
-      paced = 0;
     endfunction
   endclass
 
@@ -536,6 +528,7 @@ package btm_model_pkg;
   class btm_expected_tick;
     int unsigned serial;
     longint unsigned index;
+    int unsigned ordinal;
     tick_tag_t tag;
     model_sample_t sample[];
     bit filled[];
@@ -593,6 +586,11 @@ package btm_model_pkg;
     bit record_generation;
     bit have_record;
     bit record_valid_seen;
+    bit record_any_valid;
+    btm_record deferred[$];
+    int unsigned deferred_serial[$];
+    int unsigned ordinal_serial;
+    int unsigned ordinal_next;
 
     // grid time
     servo_cfg_t servo_cfg;
@@ -600,14 +598,20 @@ package btm_model_pkg;
     int prototype[];
     int unsigned miss_limit;
     int unsigned stand_ins;
+    int unsigned tracker_taken;
     btm_servo_model servo;
     btm_servo_event pulses[$];
     btm_model_config context_setting[$];
     longint context_period[$];
     int unsigned context_phase[$];
+    logic [31:0] half_cycle;
+    longint anchor_period;
+    int unsigned anchor_phase;
+    bit have_anchor;
     btm_token_model token_generator;
     btm_model_token tokens[$];
     btm_model_token done_tokens[$];
+    model_sample_t last_output[];
     bit keep_tokens;
     btm_local_generation local_gens[$];
     int unsigned grid_serial;
@@ -627,6 +631,8 @@ package btm_model_pkg;
       paced = 0;
       auto_local_start = 0;
       keep_tokens = 0;
+      // a diagnostic run can take pulse positions at the slot edge itself
+      half_cycle = $test$plusargs("model_slot_edge") ? 32'h0 : HalfCycleFrac;
       foreach (bank[i]) bank[i] = new();
       sinc = new[streams];
       droop = new[streams];
@@ -640,6 +646,7 @@ package btm_model_pkg;
       edge_bit = new[streams];
       final_channel = new[channels];
       group_delay_shadow = new[channels];
+      last_output = new[streams];
       foreach (sinc[s]) begin
         sinc[s] = new();
         droop[s] = new();
@@ -726,6 +733,11 @@ package btm_model_pkg;
       have_record = 0;
       record_serial = 0;
       record_valid_seen = 0;
+      record_any_valid = 0;
+      deferred.delete();
+      deferred_serial.delete();
+      ordinal_serial = 0;
+      ordinal_next   = 0;
       foreach (edge_bit[s]) begin
         edge_bit[s].delete();
         reset_rise[s].delete();
@@ -755,11 +767,15 @@ package btm_model_pkg;
       servo_cfg.bias_limit = DefaultBiasLimit;
       miss_limit = 3;
       stand_ins = 0;
+      tracker_taken = 0;
       servo.clear();
       pulses.delete();
       context_setting.delete();
       context_period.delete();
       context_phase.delete();
+      have_anchor   = 0;
+      anchor_period = 0;
+      anchor_phase  = 0;
       token_generator.clear();
       tokens.delete();
       done_tokens.delete();
@@ -830,6 +846,38 @@ package btm_model_pkg;
       foreach (prototype[k]) prototype[k] = (k < h.size()) ? h[k] : 0;
     endfunction
 
+    // every pulse the time base model has emitted since the last call, in order
+    function void take_pulses(input btm_pulse_tracker_model tracker);
+      while (tracker_taken < tracker.emitted.size()) begin
+        pulse(tracker.emitted[tracker_taken].label, tracker.emitted[tracker_taken].timestamp,
+              tracker.emitted[tracker_taken].predicted, 0);
+        tracker_taken++;
+      end
+    endfunction
+
+    // register writes that the model needs: servo settings, MISS_LIMIT and the group delays
+    function void register_write(input bit [11:0] addr, input bit [31:0] data);
+      case (addr & 12'hffc)
+        RegGainTrackPhase: servo_cfg.track_phase = data[21:0];
+        RegGainTrackFreq: servo_cfg.track_freq = data[21:0];
+        RegGainTrackDrift: servo_cfg.track_drift = data[21:0];
+        RegGainAcqPhase: servo_cfg.acq_phase = data[21:0];
+        RegGainAcqFreq: servo_cfg.acq_freq = data[21:0];
+        RegGainAcqDrift: servo_cfg.acq_drift = data[21:0];
+        RegSettleLimit: servo_cfg.settle_limit = data;
+        RegSettleCount: servo_cfg.settle_count = data[7:0];
+        RegStepThreshold: servo_cfg.step_threshold = data;
+        RegSlewRate: servo_cfg.slew_rate = data;
+        RegSlewLimit: servo_cfg.slew_limit = data[SlewLimitW-1:0];
+        RegBiasLimit: servo_cfg.bias_limit = data;
+        RegMissLimit: miss_limit = data[7:0];
+        default: begin
+          if (addr >= RegGroupDelayBase && addr < RegGroupDelayBase + 4 * channels)
+            set_group_delay((addr - RegGroupDelayBase) / 4, data[23:0]);
+        end
+      endcase
+    endfunction
+
     function void set_paced(input bit on);
       paced = on;
     endfunction
@@ -874,12 +922,6 @@ package btm_model_pkg;
             next.phase,
             cycle
         );
-    endfunction
-
-    function btm_model_config config_at(input longint cycle);
-      for (int i = timeline.size() - 1; i >= 0; i--)
-      if (timeline[i].cycle <= cycle) return timeline[i];
-      return timeline[0];
     endfunction
 
     function btm_model_config config_of(input int unsigned serial);
@@ -990,7 +1032,7 @@ package btm_model_pkg;
     function bit earliest_start(input btm_model_config setting, output longint period);
       btm_model_config prior;
       period = start_after(setting.cycle);
-      prior = config_before(setting);
+      prior  = config_before(setting);
       if (!prior.run || prior.local_state != LocalStarted) return 1;
       if (!prior.earliest_known) return 0;
       if (prior.earliest_start > period) period = prior.earliest_start;
@@ -1006,7 +1048,15 @@ package btm_model_pkg;
         // the old generation keeps its words until its last token has every input
         if (!earliest_start(timeline[i], period)) continue;
         if (16 * word < period) continue;
+        // a stop needs no report, its words are dropped from the earliest legal switch on
+        if (!timeline[i].run) begin
+          timeline[i].local_state  = LocalStarted;
+          timeline[i].start_period = period;
+          continue;
+        end
         if (!auto_local_start) return null;
+        // from a stop the interface sweeps its state at the switch and packs from the next boundary
+        if (!config_before(timeline[i]).run) period += LocalStartStep;
         local_start(timeline[i].generation, 32'(period));
       end
       chosen = timeline[0];
@@ -1024,7 +1074,9 @@ package btm_model_pkg;
       int found;
       found = -1;
       foreach (timeline[i]) begin
-        if (i == 0 || timeline[i].cycle < 0 || timeline[i].local_state != LocalAwaited) continue;
+        if (i == 0 || timeline[i].cycle < 0 || timeline[i].local_state != LocalAwaited ||
+            !timeline[i].run)
+          continue;
         if (timeline[i].generation == generation) begin
           found = i;
           break;
@@ -1033,7 +1085,7 @@ package btm_model_pkg;
       if (found < 0) begin
         foreach (timeline[i])
         if (timeline[i].local_state == LocalStarted && timeline[i].generation == generation &&
-            i > 0 && timeline[i].start_period != longint'(period))
+            i > 0 && timeline[i].run && timeline[i].start_period != longint'(period))
           model_error($sformatf(
                       "LOCAL_START %0d for generation %0d, the model started it at %0d",
                       period,
@@ -1042,8 +1094,14 @@ package btm_model_pkg;
                       ));
         return;
       end
+      // the register still shows the previous use of the generation bit until the new start
+      foreach (timeline[i])
+      if (i > 0 && i < found && timeline[i].local_state == LocalStarted &&
+          timeline[i].generation == generation && timeline[i].start_period == longint'(period))
+        return;
       for (int i = 1; i < found; i++)
-      if (timeline[i].local_state == LocalAwaited) timeline[i].local_state = LocalSkipped;
+      if (timeline[i].local_state == LocalAwaited && timeline[i].run)
+        timeline[i].local_state = LocalSkipped;
       setting = timeline[found];
       if (period % LocalStartStep != 0)
         model_error($sformatf("LOCAL_START %0d is not a multiple of 1,024", period));
@@ -1071,6 +1129,7 @@ package btm_model_pkg;
       if (verbose)
         $display("model: configuration %0d starts its words at period %0d", setting.serial, period);
       if (!draining) drain_words();
+      retry_deferred();
     endfunction
 
     function btm_local_generation local_of(input int unsigned serial);
@@ -1084,14 +1143,15 @@ package btm_model_pkg;
       btm_model_config setting;
       draining = 1;
       while (pending.size() > 0) begin
-        entry = pending[0];
+        entry   = pending[0];
         setting = word_setting(entry.word);
         if (setting == null) break;
         void'(pending.pop_front());
         if (setting != local_setting) begin
           if (setting.run) begin
             clear_local();
-            if (!local_setting.run) foreach (detector[s]) detector[s].clear();
+            if (!local_setting.run || !config_before(setting).run)
+              foreach (detector[s]) detector[s].clear();
           end
           local_setting = setting;
         end
@@ -1100,7 +1160,8 @@ package btm_model_pkg;
           bit unstable, detected, request;
           int unsigned s;
           s = c * modulators + entry.group;
-          unstable = detector[s].evaluate(entry.bits[c], entry.pulsed[c], limits, detected, request);
+          unstable =
+              detector[s].evaluate(entry.bits[c], entry.pulsed[c], limits, detected, request);
           if (detected) detections++;
           stream_word(s, entry.bits[c], unstable, setting);
         end
@@ -1151,9 +1212,31 @@ package btm_model_pkg;
         enters = (stand_ins == ((miss_limit > 0) ? miss_limit : 1));
       end else stand_ins = 0;
       if (holdover_enter != enters)
-        $display("model: note, holdover entry %0d reported, %0d derived for label %0d",
-                 holdover_enter, enters, label);
+        $display(
+            "model: note, holdover entry %0d reported, %0d derived for label %0d",
+            holdover_enter,
+            enters,
+            label
+        );
       event_item.holdover_enter = holdover_enter | enters;
+      event_item.late = 0;
+      pulses.push_back(event_item);
+      advance_grid();
+    endfunction
+
+    // a confirming edge that the time base model took as a late return (no pulse, no label)
+    function void late_return(input longint slot);
+      btm_servo_event event_item;
+      event_item = new();
+      event_item.label = '0;
+      event_item.slot = slot;
+      event_item.predicted = 0;
+      event_item.holdover_enter = 0;
+      event_item.late = 1;
+      event_item.servo = servo_cfg;
+      event_item.setting = timeline[timeline.size()-1];
+      event_item.epoch = 0;
+      stand_ins = 0;
       pulses.push_back(event_item);
       advance_grid();
     endfunction
@@ -1168,22 +1251,38 @@ package btm_model_pkg;
         cycle_offset = event_item.slot - p0_cycle;
         period = cycle_offset >= 0 ? cycle_offset / 400 : (cycle_offset - 399) / 400;
         phase = int'(cycle_offset - 400 * period);
-        if (event_item.predicted && context_period.size() > 0) begin
-          period = context_period[$] + 64 * longint'(servo.contexts[$].base_ticks);
-          phase = context_phase[$];
+        if (event_item.predicted && have_anchor) begin
+          period = anchor_period + 64 * longint'(servo.contexts[$].base_ticks);
+          phase  = anchor_phase;
         end
-        t = {32'(period), 32'h0} + 64'(phase) * 64'(PhaseToFrac);
+        anchor_period = period;
+        anchor_phase = phase;
+        have_anchor = 1;
+        t = {32'(period), 32'h0} + 64'(phase) * 64'(PhaseToFrac) - 64'(half_cycle);
+        if (event_item.late) begin
+          servo.late_return(t, event_item.servo);
+          if (verbose)
+            $display(
+                "model: late return at period %0d phase %0d, error %0d, slew %0d, mode %0d",
+                period,
+                phase,
+                servo.last_error,
+                servo.slew,
+                servo.mode
+            );
+          continue;
+        end
         void'(servo.update(
-              event_item.label,
-              t,
-              event_item.predicted,
-              event_item.holdover_enter,
-              event_item.servo,
-              event_item.setting.generation,
-              event_item.setting.run,
-              event_item.epoch,
-              event_item.setting.period_ms
-          ));
+            event_item.label,
+            t,
+            event_item.predicted,
+            event_item.holdover_enter,
+            event_item.servo,
+            event_item.setting.generation,
+            event_item.setting.run,
+            event_item.epoch,
+            event_item.setting.period_ms
+        ));
         context_setting.push_back(event_item.setting);
         context_period.push_back(period);
         context_phase.push_back(phase);
@@ -1276,10 +1375,9 @@ package btm_model_pkg;
         out.flags[FlagInvalidBit] = 0;
         newest = n + 9;
         if (newest > source.held[s]) source.held[s] = newest;
-        incomplete = (n - 7) < PreSpan;
-        lost = (n - 7) < source.held[s] - HistoryDepth;
-        maybe_lost = (n - 7) < source.held[s] + HeldMargin - HistoryDepth;
-        if (incomplete) source.paced = 1;
+        incomplete = (n - 7) < longint'(PreSpan);
+        lost = (n - 7) < source.held[s] - longint'(HistoryDepth);
+        maybe_lost = (n - 7) < source.held[s] + longint'(HeldMargin) - longint'(HistoryDepth);
         out.value = resampler_sum(prototype, position[s].phase, position[s].lambda, window, clip);
         if (clip) out.flags[FlagClipBit] = 1;
         out.flags[FlagInvalidBit] = incomplete || lost;
@@ -1302,6 +1400,7 @@ package btm_model_pkg;
               out.flags
           );
         if (keep_tokens && s == 0) made_token.first_value = out.value;
+        last_output[s] = out;
         grid_sample(s, out);
       end
       if (made_token.token.last) last_token_done(made_token, source, position);
@@ -1399,17 +1498,20 @@ package btm_model_pkg;
       tick.serial = out.serial;
       tick.tag = out.tag;
       tick.index = expected.size();
-      tick.sample = new[channels];
-      tick.filled = new[channels];
+      if (out.serial != ordinal_serial) begin
+        ordinal_serial = out.serial;
+        ordinal_next   = 0;
+      end
+      tick.ordinal = ordinal_next++;
+      tick.sample  = new[channels];
+      tick.filled  = new[channels];
       expected.push_back(tick);
       return tick;
     endfunction
 
     virtual function string check(input btm_record record);
-      btm_expected_tick want;
-      bit dut_invalid, invalid, settling;
-      int found;
       if (!enabled) return "";
+      retry_deferred();
       if (verbose)
         $display(
             "dut: record label %0d index %0d gen %0d flags %04h channel 0 = %0d status %02h at cycle %0d",
@@ -1425,6 +1527,7 @@ package btm_model_pkg;
         have_record = 1;
         record_generation = record.generation;
         record_valid_seen = 0;
+        record_any_valid = 0;
         foreach (timeline[i]) begin
           if (timeline[i].serial > record_serial && timeline[i].run &&
               timeline[i].generation == record.generation) begin
@@ -1433,6 +1536,77 @@ package btm_model_pkg;
           end
         end
       end
+      // a stop and a restart with no record between them bring the same generation bit back
+      if (record.flags[FlagEpoch]) begin
+        foreach (timeline[i]) begin
+          if (timeline[i].serial > record_serial && timeline[i].run &&
+              timeline[i].generation == record.generation && timeline[i].label == record.label) begin
+            record_serial = timeline[i].serial;
+            record_valid_seen = 0;
+            record_any_valid = 0;
+            break;
+          end
+        end
+      end
+      // a record can leave before the model knows the local start of its generation (its first
+      // ticks are incomplete and need no input), so it waits here until LOCAL_START is reported
+      if (deferred.size() > 0 || (!has_expected(
+              record, record_serial
+          ) && config_of(
+              record_serial
+          ).local_state == LocalAwaited)) begin
+        deferred.push_back(record);
+        deferred_serial.push_back(record_serial);
+        return "";
+      end
+      return compare(record, record_serial);
+    endfunction
+
+    function bit has_expected(input btm_record record, input int unsigned serial);
+      foreach (expected[i])
+      if (expected[i].serial == serial && expected[i].tag.label == record.label &&
+          expected[i].tag.index == record.index)
+        return 1;
+      return 0;
+    endfunction
+
+    // deferred records in order, as far as the model has them
+    function void retry_deferred();
+      string problem;
+      while (deferred.size() > 0) begin
+        if (!has_expected(
+                deferred[0], deferred_serial[0]
+            ) && config_of(
+                deferred_serial[0]
+            ).local_state == LocalAwaited)
+          break;
+        problem = compare(deferred[0], deferred_serial[0]);
+        if (problem != "")
+          $display(
+              "ERROR record %0d/%0d (deferred): %s", deferred[0].label, deferred[0].index, problem
+          );
+        void'(deferred.pop_front());
+        void'(deferred_serial.pop_front());
+      end
+    endfunction
+
+    // records still deferred at the end of a test are errors
+    function void finish();
+      retry_deferred();
+      foreach (deferred[i])
+      model_error($sformatf(
+                  "record %0d/%0d never checked, the local start of its generation was not reported",
+                  deferred[i].label,
+                  deferred[i].index
+                  ));
+      deferred.delete();
+      deferred_serial.delete();
+    endfunction
+
+    function string compare(input btm_record record, input int unsigned record_serial);
+      btm_expected_tick want;
+      bit dut_invalid, invalid, settling;
+      int found;
       found = -1;
       foreach (expected[i]) begin
         if (expected[i].serial == record_serial && expected[i].tag.label == record.label &&
@@ -1442,15 +1616,20 @@ package btm_model_pkg;
         end
       end
       if (found < 0)
-        return mismatch($sformatf(
-                        "model has no record %0d/%0d of configuration %0d (%0d words wait for a local start, %0d contexts, %0d tokens made)",
-                        record.label,
-                        record.index,
-                        record_serial,
-                        pending.size(),
-                        servo.contexts.size(),
-                        token_generator.made
-                        ));
+        return mismatch(
+            $sformatf(
+                "model has no record %0d/%0d of configuration %0d (%0d words wait for a local start, %0d contexts, %0d tokens made)",
+                record.label,
+                record.index,
+                record_serial,
+                pending.size(),
+                servo.contexts.size(),
+                token_generator.made)
+        );
+      // records dropped in a gap still end the settling time when the model has them valid
+      for (int i = 0; i < found; i++)
+      if (expected[i].ordinal >= grid_span(expected[i].serial) && !expected_invalid(expected[i]))
+        record_valid_seen = 1;
       repeat (found) void'(expected.pop_front());
       want = expected.pop_front();
       checked++;
@@ -1458,30 +1637,35 @@ package btm_model_pkg;
       // tag flags of the last tick
       if (record.flags[FlagLocked] != want.tag.locked || record.flags[FlagHoldover] != want.tag.holdover ||
           record.flags[FlagSlewing] != want.tag.slewing || record.flags[FlagStep] != want.tag.step)
-        void'(mismatch($sformatf(
-                       "flags %04h, model tag locked %0d holdover %0d slewing %0d step %0d",
-                       record.flags,
-                       want.tag.locked,
-                       want.tag.holdover,
-                       want.tag.slewing,
-                       want.tag.step
-                       )));
+        void'(mismatch(
+            $sformatf(
+                "flags %04h, model tag locked %0d holdover %0d slewing %0d step %0d",
+                record.flags,
+                want.tag.locked,
+                want.tag.holdover,
+                want.tag.slewing,
+                want.tag.step)
+        ));
       if (!record.flags[FlagGap] && record.flags[FlagEpoch] != want.tag.epoch)
-        void'(mismatch($sformatf("EPOCH flag %0d, model %0d", record.flags[FlagEpoch], want.tag.epoch)));
+        void'(mismatch(
+            $sformatf("EPOCH flag %0d, model %0d", record.flags[FlagEpoch], want.tag.epoch)
+        ));
 
       dut_invalid = 0;
       foreach (record.sample[c]) begin
         model_sample_t sample;
         if (!want.filled[c])
-          return mismatch($sformatf("model has no channel %0d for record %0d/%0d", c, record.label,
-                                    record.index));
-        sample = want.sample[c];
+          return mismatch(
+              $sformatf(
+                  "model has no channel %0d for record %0d/%0d", c, record.label, record.index)
+          );
+        sample  = want.sample[c];
         invalid = record.status[c][StatusInvalid];
         dut_invalid |= invalid;
         if (invalid) begin
           unchecked++;
           if (!sample.flags[FlagInvalidBit] && !sample.maybe_invalid &&
-              !(paced && !record_valid_seen))
+              !(paced && !record_any_valid))
             return mismatch($sformatf("channel %0d invalid, the model has it valid", c));
           continue;
         end
@@ -1492,24 +1676,44 @@ package btm_model_pkg;
               $sformatf("channel %0d sample %0d, model %0d", c, record.sample[c], sample.value)
           );
         if (record.status[c] != {1'b0, sample.pair, sample.flags})
-          return mismatch($sformatf(
-                          "channel %0d status %02h, model %02h",
-                          c,
-                          record.status[c],
-                          {
-                            1'b0, sample.pair, sample.flags
-                          }
-                          ));
+          return mismatch(
+              $sformatf(
+                  "channel %0d status %02h, model %02h",
+                  c,
+                  record.status[c],
+                  {
+                    1'b0, sample.pair, sample.flags
+                  })
+          );
       end
       if (record.flags[FlagInvalid] != dut_invalid)
-        void'(mismatch($sformatf("INVALID flag %0d, channels say %0d", record.flags[FlagInvalid],
-                                 dut_invalid)));
-      settling = !record_valid_seen && dut_invalid;
+        void'(mismatch(
+            $sformatf("INVALID flag %0d, channels say %0d", record.flags[FlagInvalid], dut_invalid)
+        ));
+      if (!dut_invalid) record_any_valid = 1;
+      if (!dut_invalid && want.ordinal >= grid_span(want.serial)) record_valid_seen = 1;
+      settling = !record_valid_seen;
       if (!record.flags[FlagGap] && record.flags[FlagSettling] != settling)
-        void'(mismatch($sformatf("SETTLING flag %0d, expected %0d", record.flags[FlagSettling],
-                                 settling)));
-      if (!dut_invalid) record_valid_seen = 1;
+        void'(mismatch(
+            $sformatf(
+                "SETTLING flag %0d, expected %0d (record %0d of its generation)",
+                record.flags[FlagSettling],
+                settling,
+                want.ordinal)
+        ));
       return "";
+    endfunction
+
+    // records of a generation whose h6 and final filter windows may reach before it
+    function int unsigned grid_span(input int unsigned serial);
+      return config_of(serial).bank.length / 2 + 7;
+    endfunction
+
+    function bit expected_invalid(input btm_expected_tick tick);
+      foreach (tick.filled[c])
+      if (!tick.filled[c] || tick.sample[c].flags[FlagInvalidBit] || tick.sample[c].maybe_invalid)
+        return 1;
+      return 0;
     endfunction
   endclass
 
