@@ -162,54 +162,45 @@ Note that the small builds are larger than the full ones in four units, because 
 Whole design
 ~~~~~~~~~~~~
 
-``make synth`` at full size (NumChannels 128, NumModulators 2, MaxTaps 256):
+``make synth`` at full size (NumChannels 128, NumModulators 2, MaxTaps 256) with the servo, the token
+generator, the resampler, the local switch and the test unit. The run was made on the integrated design
+before the last changes to the servo (late return) and the resampler (restart of the input counts), which
+add a few hundred flops and do not touch the paths below.
 
 ===============================  ============================
 Quantity                         Value
 ===============================  ============================
-Standard cells                   230,333
-Flops                            39,049
-Macros                           44
-Standard cell area               32,286 um2
-Macro area (Liberty)             118,700 um2
-Synthesis run time               13 min, 0.86 GB peak memory
+Standard cells                   385,770
+Flops                            61,791
+Macros                           62
+Standard cell area               53,600 um2
+Macro area (Liberty)             149,100 um2
+Synthesis run time               16 min, 1.6 GB peak memory
 ===============================  ============================
 
-The synthesized netlist, timed by ``syn/unit_timing.tcl`` (register to register, ideal clock, no wire
-load), has a worst setup slack of 1135 ps at SS and a worst hold slack of 8 ps at FF. The worst setup path
-crosses a unit boundary, from the final filter's output FIFO read pointer (``u_final_fir.slot_read_ptr_q``)
-through the framer's input logic to ``u_framer.label_q`` (25 levels).
+The 62 macros are the 44 of the earlier units plus the resampler's history (eight ``fakeram7_2048x39``)
+and prototype (eight ``fakeram7_2048x39`` in two banks by index parity), its per-stream setup records and
+input counts, the context FIFO (five ``fakeram7_128x64``) and the test unit's counters. The test unit's
+sine table (512 x 61 bits) is read by Yosys as a ROM, so ``SYNTH_MEMORY_MAX_BITS`` is raised to 32,768 in
+``syn/config.mk``. Every RAM above 4,096 bits is a macro through the RAM wrapper, so only constant tables
+pass the raised limit.
 
-The floorplan stage went through at the flow's defaults with the settings above:
-
-=======================================  ==============================================
-Quantity                                 Value
-=======================================  ==============================================
-Die                                      619.4 um x 619.4 um
-Core area                                381,061 um2 at 40 % utilization
-Macros placed (``rtl_macro_placer``)     44, 120,194 um2 by their LEF outlines
-Tie cells added                          1,524 low, 8,005 high
-Tap and end cap cells                    15,815 and 9,270
-Setup repair at floorplan                none needed
-Run time of ``make synth``               35 min on a shared machine, 1.5 GB peak memory
-=======================================  ==============================================
-
-Timing after the floorplan, from ``syn/flow_timing.tcl`` with data pins only, the clock still ideal and no
-wires:
+Timing after the first floorplan step (``2_1_floorplan``), the clock still ideal and no wires:
 
 =======================================  ==================  ================
 Check                                    Worst slack (ps)    Failing endpoints
 =======================================  ==================  ================
-Setup, SS, all paths                     566                 0
-Hold, FF, to registers                   8                   0
-Hold, FF, to output ports                -84                 359 of 368
+Setup, SS, all paths                     469                 0
+Hold, FF, to output ports                -84                 as before
 =======================================  ==================  ================
 
-The worst setup path starts at an input port. The APB address (``paddr``, 732 ps of input delay) is decoded
-in the registers, selects the owner and dirty bits of one of the 128 channels in
-``btm_regs_group_delay`` and then the read of its flop array, 25 levels in all. The hold failures are all at
-output ports, as explained under Constraints, and hold repair at clock tree synthesis has not been run to
-confirm that they go.
+The worst setup path still starts at the APB address and ends in the group delay read of the
+registers. At the default ``CORE_UTILIZATION`` of 40 % the floorplan's power grid step (``2_4``) stops
+with PDN-0179 (it cannot repair every channel between the 62 macros), so the floorplan does not complete.
+A rerun at 30 % utilization is described below.
+
+The resampler was also synthesized on its own at full size (resampler.rst): 76,741 cells, 12,100 flops and
+871 ps of setup slack at SS, the worst path being the tick length into the group delay partial product.
 
 Reduced size
 ~~~~~~~~~~~~
