@@ -81,7 +81,8 @@ module tb_btm_dfe #(
   end
 
   function automatic longint unsigned cycle_now();
-    return longint'(($realtime - PeriodNs / 2.0) / PeriodNs + 0.5);
+    // a cast of a real rounds by itself, so adding a half first would move exact edges up by one
+    return longint'($floor(($realtime - PeriodNs / 2.0) / PeriodNs + 0.5));
   endfunction
 
   // outside world

@@ -13,7 +13,10 @@ module tb_btm_final_fir;
   } source_item_t;
 
   logic clk = 1'b0;
-  logic rst_ni = 1'b0;
+  logic rst_ni = 1'b1;
+
+  // a falling edge before the first clock edge, so the asynchronous reset acts on the power-up state
+  initial #0.1 rst_ni = 1'b0;
   cfg_t cfg;
   cfg_t cfg_gen[2];
   bank_cfg_t bank_cfg[2];

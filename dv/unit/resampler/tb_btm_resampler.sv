@@ -24,7 +24,10 @@ module tb_btm_resampler;
   } gen_setup_t;
 
   logic clk = 1'b0;
-  logic rst_ni = 1'b0;
+  logic rst_ni = 1'b1;
+
+  // a falling edge before the first clock edge, so the asynchronous reset acts on the power-up state
+  initial #0.1 rst_ni = 1'b0;
   cfg_t cfg_gen[2];
   logic in_valid;
   stream_sample_t in_data;

@@ -13,7 +13,10 @@ module tb_btm_servo;
   localparam real PeakBudget = 18.5;
 
   logic clk = 1'b0;
-  logic rst_ni = 1'b0;
+  logic rst_ni = 1'b1;
+
+  // a falling edge before the first clock edge, so the asynchronous reset acts on the power-up state
+  initial #0.1 rst_ni = 1'b0;
   logic pulse_valid = 1'b0;
   pulse_t pulse = '0;
   logic holdover_enter = 1'b0;

@@ -131,7 +131,10 @@ module tb_btm_timebase #(
 
   // dut
   logic clk = 1'b0;
-  logic rst_ni = 1'b0;
+  logic rst_ni = 1'b1;
+
+  // a falling edge before the first clock edge, so the asynchronous reset acts on the power-up state
+  initial #0.1 rst_ni = 1'b0;
   logic timepulse = 1'b0;
   cfg_t cfg;
   logic [31:0] window;
