@@ -123,7 +123,7 @@ test-long:
 # the counter origin read through TIMESTAMP_LO, CYCLE_LO and the modulator clock disagree by one
 # cycle, and it moves against rst_n between the first and a later reset
 TESTS += top_reset_phase
-KNOWN_FAIL += top_smoke top_reset_phase
+# the clock-phase checks pass since the testbench counts cycles without a double rounding
 
 # one long-tier test on its own: make long-NAME
 long-%:
