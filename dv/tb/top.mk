@@ -120,10 +120,8 @@ test-long:
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
 
-# the counter origin read through TIMESTAMP_LO, CYCLE_LO and the modulator clock disagree by one
-# cycle, and it moves against rst_n between the first and a later reset
+# the counter origin from rst_n, TIMESTAMP_LO, CYCLE_LO and the modulator clock, after a later reset
 TESTS += top_reset_phase
-# the clock-phase checks pass since the testbench counts cycles without a double rounding
 
 # one long-tier test on its own: make long-NAME
 long-%:
