@@ -197,7 +197,8 @@ Hold, FF, to output ports                -84                 as before
 The worst setup path still starts at the APB address and ends in the group delay read of the
 registers. At the default ``CORE_UTILIZATION`` of 40 % the floorplan's power grid step (``2_4``) stops
 with PDN-0179 (it cannot repair every channel between the 62 macros), so the floorplan does not complete.
-A rerun at 30 % utilization is described below.
+A rerun of the floorplan with ``CORE_UTILIZATION=30`` on the command line stopped at the same step. The
+macro placement or the power grid settings have to change before the layout can go on.
 
 The resampler was also synthesized on its own at full size (resampler.rst): 76,741 cells, 12,100 flops and
 871 ps of setup slack at SS, the worst path being the tick length into the group delay partial product.

@@ -83,7 +83,22 @@ OpenROAD flow targets `synth` and `pnr` need `FLOW_HOME` and run outside CI.
 
 Each figure names the make target that measured it.
 
-MEASURED_TABLE
+| Quantity | Target | Measured | Target that measured it |
+|---|---|---|---|
+| Passband flatness of the fixed stages, 0 to 0.45 fs, every rate | +/-0.01 dB | -0.000003 to +0.000004 dB | `make coef-check` |
+| Alias rejection of the fixed stages, every rate | 130 dB | 140.9 dB (r = 1 to 4), 142.5 dB (r = 0) | `make coef-check` |
+| Time error of the records after lock, tone-phase fit, 1 kHz pulses, r = 0, +50 ppm, 0.01 ppm/s, 15 ns rms jitter, 64-tap bank | +/-20 ns | 5.1 ns mean, 9.6 ns peak | `make test-top_timing_p50_r0_l64` |
+| The same at -50 ppm, 64-tap bank | +/-20 ns | -16.8 ns mean, 18.9 ns peak | `make long-top_timing_m50_r0_l64` |
+| The same at +50 ppm, 256-tap bank | +/-20 ns | 8.8 ns mean, 16.2 ns peak | `make long-top_timing_p50_r0_l256` |
+| The same at r = 2, and at -50 ppm with the 256-tap bank | +/-20 ns | not run | `make test-long` |
+| Servo loop noise at 1 s pulses, +/-50 ppm, 0.01 ppm/s, 15 ns rms jitter, 18 runs | 4.4 ns rms | 4.25 ns rms | `make test-servo_noise` |
+| Servo share of the time error at 1 s pulses (20 ns less the resampler's 0.5 ns and the pair's 1 ns) | 18.5 ns peak | 32.8 ns just after lock, 18.0 ns from 300 pulses after lock | `make test-servo_noise` |
+| Servo at 1 kHz pulses, the same stimulus | 4.4 ns rms, 18.5 ns peak | 3.89 ns rms, 15.9 ns peak | `make test-servo_khz` |
+| Worst setup slack, whole design at full size, first floorplan step, SS, ideal clock | 0 ps or more at 2,441 ps | 469 ps | `make synth` |
+| Standard cells and macros at full size | | 385,770 cells, 62 macros | `make synth` |
+| Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | MUTANTS_RESULT | `make mutants` |
+| Pair residual | 2 ns, 0.01 % | not measured, pair estimator not built | |
+| Chain against double precision | -135 dBFS rms | -149.9 dBFS before the resampler was added, not measured since | `make test-long` |
 
 Simulation speed and the wall time of each test are in `doc/verification.rst`.
 
@@ -91,7 +106,45 @@ Simulation speed and the wall time of each test are in `doc/verification.rst`.
 
 Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason.
 
-KNOWN_ISSUES
+- Not built: the LMS pair estimator. The delay trim that the resampler reads is zero, the combiner never
+  enters the average on its own, and the pair target (2 ns, 0.01 %) is not measured.
+- The test unit is built and wired, but no top-level test covers it yet: injected pulse, step and sine
+  records against the model, the test DAC looped into a modulator input, and the counters against the
+  scoreboard. Its own bench (`make test-test_*`) checks it bit-exactly. Under sinc backpressure longer than
+  4,540 cycles in one word period (the modulator interface allows 4,588 at full size), an injected value
+  can be applied to the neighbouring word.
+- `servo_noise`, `servo_dropouts` and `servo_onset` fail (run by `make known-issues`): at 1 s pulses the
+  time error peaks at 32.8 ns just after the first lock, 36.3 ns in the first pulses after a holdover
+  return, and 19.35 ns in the 24 h drift onset, against the servo's 18.5 ns share. Loop noise meets its
+  4.4 ns rms. A return goes straight to tracking, so lock returns after the short slew while the grid still
+  carries that one pulse's jitter. The drift-onset error at the default gains is 1.28 ns against its 1 ns
+  bound.
+- At 1 kHz pulses with the test gains (60 ns settle limit) the servo declares its first lock while its
+  frequency estimate is still several ppm off, and the bias filter drops it about 32 pulses later. Records
+  of that first lock can be 40 to 48 ns off. `top_timing_m50_r0_l64` stays within 20 ns by 1.1 ns, and
+  `top_holdover_over` and `top_holdover_under` (long tier) miss +/-20 ns in some runs because of it.
+- The tracker spaces stand-ins by the nominal pulse period. Above about 33 ppm two missed pulses move the
+  prediction out of the 100 us window and end in holdover.
+- The timing runs at r = 2, `top_timing_m50_r0_l256`, `top_rate_epoch_none`, and the long tier as a whole
+  were not run with the final design. The long tier's settled runs at r = 3 and r = 4 now also wait for
+  the lead of 37.5 and 75 ms before their first record.
+- A bank written right after a stop can still be read by the final filter for the stopped generation's
+  last samples. The interface document asks software to wait for the interval's last record (RECORD_COUNT)
+  before reloading it; there is no hardware interlock.
+- The resampler recognizes a new start of a generation by a change of its start period. A start exactly a
+  multiple of 2^32 modulator periods (about 70 minutes) after the previous start of the same generation
+  would not be seen, and its tokens would wait for ever.
+- `make synth` stops at the floorplan's power grid step (PDN-0179) with 62 macros, at 40 % and at 30 % utilization. The
+  timing above is from the first floorplan step. `make pnr`, clock tree synthesis (which should repair the
+  hold of the output ports, -84 ps before it) and the gate-level run from X in Icarus have not been run.
+- `make formal` (register apply, halfband arbiter, holding buffer, framer FIFO, each at a small size, see
+  `doc/formal.rst`) is not part of CI, and `make coverage` has not been run.
+- Glitch rejection holds only for acceptance windows below a third of the pulse period, and larger WINDOW
+  values are not refused. TIMESTAMP_LO and TIMESTAMP_HI are not latched together.
+- A top-level test with a tone in each alias band (review finding 11) is not written. The generator's
+  response check covers the coefficients.
+- `make ci` takes far longer than the ten-minute aim, because the first record of every test now waits for
+  the lead of the grid delays.
 
 ## Documents
 
