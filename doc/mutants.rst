@@ -29,3 +29,14 @@ new        text  the line with the fault
 test       text  tests that must catch it (sharing one build)
 waiver     text  reason, where a survivor is proved equivalent
 =========  ====  =============================================================================
+
+Draws
+-----
+
+The first draw took 30 rows from the modulator interface, sinc, droop, halfband, final filter, pair
+unit, framer, time base and registers. A second draw, with the same seed, added rows 31 to 43 when the
+grid-time units were built: one framer row in place of row 24, whose line left the design when the
+framer stopped counting record indices, three rows each from the servo, the token generator and the
+resampler, one from the local configuration switch and two from the test unit. Rows 32 and 35 fall on
+reset values that the next event overwrites, so the servo and token generator checkers assert the reset
+state of those registers. ``make mutants`` runs every row against the tests named in it.
