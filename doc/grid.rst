@@ -112,9 +112,10 @@ and the STEP interrupt is raised. No context is pushed for a late return.
 2^8, and slewing when abs(O) > SLEW_LIMIT x 2^8. LOCK_LOST is raised when locked falls.
 
 The gains are stored as ``servo_gain_t`` (mantissa 15:0, shift 21:16). At 1 s pulses the tracking
-defaults place the loop's natural frequency at about 0.055 rad/s, where the loop noise from 15 ns rms of
-jitter stays within the 4.4 ns rms of the timing budget and a drift onset of 24 h leaves about 0.7 ns
-of tracking error. Faster pulses need gains scaled for their rate, because every gain acts per pulse.
+defaults place the loop's natural frequency at about 0.045 rad/s (timebase.rst gives the study), where the
+loop noise from 15 ns rms of jitter stays within the 4.4 ns rms of the timing budget and a drift onset of
+24 h leaves about 1.3 ns of tracking error. Faster pulses need gains scaled for their rate, because every
+gain acts per pulse.
 
 Interval context
 ----------------
