@@ -28,6 +28,7 @@ clk           in   logic                 clock
 rst_ni        in   logic                 synchronized reset, active low
 cfg_i         in   ``cfg_t``             only ``run`` is used
 cfg_gen_i[2]  in   ``cfg_t``             ``rate`` per generation, for the header
+grid_span_i   in   9 bits [2]            records of each generation that settle at least
 in_valid_i    in   logic                 input sample valid
 in_i          in   ``channel_sample_t``  one sample per channel per output instant, channel order
 in_ready_o    out  logic                 input sample accepted
@@ -90,17 +91,20 @@ Settling
 
 A generation starts settling with its first record, which is the first record after reset, the first
 after ``cfg_i.run`` rises, or a record whose generation differs from that of the previous record
-started. Settling ends at the first record of the generation whose INVALID flag is clear. That record
-and every later record of the generation have SETTLING clear, and every record before it has SETTLING
-set, whatever the flags of the records after it. Dropped records take part in this rule like records
-that are written, so when the first valid record is dropped the next record written already has
+started. Settling ends at the first record of the generation that is at least ``grid_span_i[g]``
+records after its first record and whose INVALID flag is clear. That record and every later record of
+the generation have SETTLING clear, and every record before it has SETTLING set, whatever the flags of the
+records after it. Dropped records take part in this rule like records that are written, both in the count
+and as the first valid record, so when that record is dropped the next record written already has
 SETTLING clear. A record abandoned by a stop decides nothing, because the next record after a start
 opens a new span.
 
-Settling is a status bit of one record (``settle_q``) and needs no table. The resampler marks its
-outputs invalid while their windows reach before the start of the generation (``PreSpan``) and the
-later stages pass the flag on, so the span covers the refill of every stage and the resampler's lead
-at every rate and bank length.
+The count covers the refill of H6 and the final filter, whose windows start a generation empty. The top
+level drives ``grid_span_i[g]`` with L / 2 + 7 for the bank length L of generation g (grid.rst,
+Records and settling). The INVALID flag covers the rest: the resampler marks its outputs invalid while
+their windows reach before the first complete input of the generation (``PreSpan``), and the later
+stages pass the flag on. Settling needs a down counter of the span (``span_q``) and one bit per record
+(``settle_q``).
 
 Gap counting
 ------------
