@@ -1637,19 +1637,17 @@ package btm_model_pkg;
       // tag flags of the last tick
       if (record.flags[FlagLocked] != want.tag.locked || record.flags[FlagHoldover] != want.tag.holdover ||
           record.flags[FlagSlewing] != want.tag.slewing || record.flags[FlagStep] != want.tag.step)
-        void'(mismatch(
-            $sformatf(
-                "flags %04h, model tag locked %0d holdover %0d slewing %0d step %0d",
-                record.flags,
-                want.tag.locked,
-                want.tag.holdover,
-                want.tag.slewing,
-                want.tag.step)
-        ));
+        flag_error(record, $sformatf(
+                   "flags %04h, model tag locked %0d holdover %0d slewing %0d step %0d",
+                   record.flags,
+                   want.tag.locked,
+                   want.tag.holdover,
+                   want.tag.slewing,
+                   want.tag.step
+                   ));
       if (!record.flags[FlagGap] && record.flags[FlagEpoch] != want.tag.epoch)
-        void'(mismatch(
-            $sformatf("EPOCH flag %0d, model %0d", record.flags[FlagEpoch], want.tag.epoch)
-        ));
+        flag_error(record, $sformatf(
+                   "EPOCH flag %0d, model %0d", record.flags[FlagEpoch], want.tag.epoch));
 
       dut_invalid = 0;
       foreach (record.sample[c]) begin
@@ -1687,21 +1685,24 @@ package btm_model_pkg;
           );
       end
       if (record.flags[FlagInvalid] != dut_invalid)
-        void'(mismatch(
-            $sformatf("INVALID flag %0d, channels say %0d", record.flags[FlagInvalid], dut_invalid)
-        ));
+        flag_error(record, $sformatf(
+                   "INVALID flag %0d, channels say %0d", record.flags[FlagInvalid], dut_invalid));
       if (!dut_invalid) record_any_valid = 1;
       if (!dut_invalid && want.ordinal >= grid_span(want.serial)) record_valid_seen = 1;
       settling = !record_valid_seen;
       if (!record.flags[FlagGap] && record.flags[FlagSettling] != settling)
-        void'(mismatch(
-            $sformatf(
-                "SETTLING flag %0d, expected %0d (record %0d of its generation)",
-                record.flags[FlagSettling],
-                settling,
-                want.ordinal)
-        ));
+        flag_error(record, $sformatf(
+                   "SETTLING flag %0d, expected %0d (record %0d of its generation)",
+                   record.flags[FlagSettling],
+                   settling,
+                   want.ordinal
+                   ));
       return "";
+    endfunction
+
+    // a flag mismatch is counted and shown here, the sample comparison goes on
+    function void flag_error(input btm_record record, input string text);
+      model_error($sformatf("record %0d/%0d: %s", record.label, record.index, text));
     endfunction
 
     // records of a generation whose h6 and final filter windows may reach before it
