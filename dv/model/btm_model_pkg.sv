@@ -1627,9 +1627,11 @@ package btm_model_pkg;
                 token_generator.made)
         );
       // records dropped in a gap still end the settling time when the model has them valid
-      for (int i = 0; i < found; i++)
-      if (expected[i].ordinal >= grid_span(expected[i].serial) && !expected_invalid(expected[i]))
-        record_valid_seen = 1;
+      for (int i = 0; i < found; i++) begin
+        bit settled;
+        settled = expected[i].ordinal >= grid_span(record_serial) && !expected_invalid(expected[i]);
+        if (expected[i].serial == record_serial && settled) record_valid_seen = 1;
+      end
       repeat (found) void'(expected.pop_front());
       want = expected.pop_front();
       checked++;
