@@ -429,10 +429,9 @@ fails when any block lies outside +/-20 ns or fewer than 4 blocks were measured 
 test-long`` the rest.
 
 The figures below come from the design as integrated at the time of writing (servo, token generator,
-resampler and local switch), with the 1 kHz gains above. Blocks are 8 records (2 ms at r = 0). Every
-run below also failed on the model, which still ends SETTLING at the first record without INVALID
-while the design holds it for the L / 2 + 7 records that ``grid.rst`` now requires, so only the timing
-and the scoreboard results are taken from them.
+resampler and local switch), with the 1 kHz gains above. Blocks are 8 records (2 ms at r = 0). The
+runs were made while the model still ended SETTLING at the first record without INVALID, so only the
+timing and the scoreboard results are taken from them. The model now follows the GridSpan rule.
 
 =========================  ===========================================  ======  =======  ======  =======
 Test                       Stimulus                                     Blocks  Mean     Rms     Peak
@@ -536,8 +535,9 @@ again on the integrated design, so their wall times in the table are those of th
 servo and resampler. ``top_power5`` passed every check of the testbench and the scoreboard from
 power-up seed 5 (the model's SETTLING rule aside).
 
-The pair loop and the test unit are not built, so the pair-loop target and the corner case of a
-modulator going unstable while its pair trim converges have no top-level test. The timing target is
+The pair loop is not built, so the pair-loop target and the corner case of a modulator going unstable
+while its pair trim converges have no top-level test. The test unit is built, but no top-level test
+injects a test signal, loops the test DAC into a modulator or reads its counters. The timing target is
 measured at C = 1 only and with 1 kHz pulses, at r = 0 and r = 2, and the slower rates r = 3 and 4
 keep only their bit-exact checks. A late holdover return (the confirming edge less than half a period
 after the last stand-in) is recognized by the time base model but made by no test, and the model has no
@@ -557,16 +557,13 @@ Known failures
 ``top_smoke`` and ``top_reset_phase`` check the counter origin three ways, each as the documents define
 it: from ``rst_n`` (``cycle_o`` is zero in the cycle that begins at the second rising edge after
 ``rst_n`` rises), from TIMESTAMP_LO of the first pulse (the counter value at the sampling edge), and
-from a CYCLE_LO read (the value of the setup cycle). After the power-on reset the first two agree and
-CYCLE_LO reads one less, and ``mod_clk_a_o`` rises one cycle after phase 0 by the timestamp. After a
-reset in mid-traffic with the same ``rst_n`` sequence, the reset and CYCLE_LO agree and the timestamp
-puts the origin one cycle earlier. The documents require all three to agree and the clock to rise at
-phase 0, so both tests stay in and are listed as known failures in ``dv/tb/top.mk``.
+from a CYCLE_LO read (the value of the setup cycle), and they check that ``mod_clk_a_o`` rises at phase 0.
+They failed by one cycle until the testbench's cycle count was corrected: it added a half before a cast
+that rounds by itself, so an event exactly at a clock edge was counted one cycle late whenever the
+floating-point quotient came out at or just above the edge. A probe of the design's own counter showed
+the origin at the reset release, the clock at phase 0 and every timestamp as specified. Both tests now
+pass and run in the fast tier.
 
-``top_holdover_over`` failed the +/-20 ns target before and after its step because of the early first
-lock described under `Timing target`_, and ``top_timing_m50_r0_l64`` passed it with 1.1 ns to spare.
-``top_smoke`` still fails its counter-origin checks on the integrated design (CYCLE_LO and the clock one
-cycle after the timestamp's origin). Every test that runs the
-data path also fails on the model's SETTLING rule until the model follows the GridSpan rule of
-``grid.rst``, and the model counts its flag mismatches without printing them, so ``top_bank_shorten``
-ends with 16 model errors whose text is not shown.
+``top_holdover_over`` and ``top_holdover_under`` miss the +/-20 ns target in some runs because of the
+early first lock described under `Timing target`_, and ``top_timing_m50_r0_l64`` passed it with 1.1 ns
+to spare. Both holdover tests are in the long tier.
