@@ -58,17 +58,17 @@ COEF_CRC_ACTUAL checked against the testbench's own CRC-32, then COEF_CRC and CO
 PROTOTYPE_VALID set and no CRC_ERROR) and programs the servo for its pulse period. At 1 ms pulses the
 gains are second order:
 
-=================  ==========  =====  ==========================================
-Register           Mantissa    Shift  Per pulse
-=================  ==========  =====  ==========================================
-GAIN_TRACK_PHASE   47,186      19     0.09
-GAIN_TRACK_FREQ    62,915      28     0.00375 over the 16 base ticks of a pulse
-GAIN_ACQ_PHASE     36,700      17     0.28
-GAIN_ACQ_FREQ      41,943      24     0.04 over the 16 base ticks of a pulse
-GAIN_*_DRIFT       0           0      none
-SETTLE_LIMIT       263,882,791        60 ns
-SETTLE_COUNT       16
-=================  ==========  =====  ==========================================
+================  ===========  =====  =========================================
+Register          Mantissa     Shift  Per pulse
+================  ===========  =====  =========================================
+GAIN_TRACK_PHASE  47,186       19     0.09
+GAIN_TRACK_FREQ   62,915       28     0.00375 over the 16 base ticks of a pulse
+GAIN_ACQ_PHASE    36,700       17     0.28
+GAIN_ACQ_FREQ     41,943       24     0.04 over the 16 base ticks of a pulse
+GAIN_*_DRIFT      0            0      none
+SETTLE_LIMIT      263,882,791         60 ns
+SETTLE_COUNT      16
+================  ===========  =====  =========================================
 
 The frequency gains act per base tick, so at 2 ms and 4 ms pulses their shifts grow by one and two.
 STEP_THRESHOLD, SLEW_RATE, SLEW_LIMIT and BIAS_LIMIT keep their reset values unless a test states
@@ -433,16 +433,16 @@ resampler and local switch), with the 1 kHz gains above. Blocks are 8 records (2
 runs were made while the model still ended SETTLING at the first record without INVALID, so only the
 timing and the scoreboard results are taken from them. The model now follows the GridSpan rule.
 
-=========================  ===========================================  ======  =======  ======  =======
-Test                       Stimulus                                     Blocks  Mean     Rms     Peak
-=========================  ===========================================  ======  =======  ======  =======
-top_timing_p50_r0_l64      +50 ppm, 0.01 ppm/s, 15 ns jitter, 64 taps   6       5.1 ns   5.8 ns  9.6 ns
+=========================  ===========================================  ======  ========================  ===============  ======
+Test                       Stimulus                                     Blocks  Mean                      Rms              Peak
+=========================  ===========================================  ======  ========================  ===============  ======
+top_timing_p50_r0_l64      +50 ppm, 0.01 ppm/s, 15 ns jitter, 64 taps   6       5.1 ns                    5.8 ns           9.6 ns
 top_timing_m50_r0_l64      -50 ppm, 0.01 ppm/s, 15 ns jitter, 64 taps   5       -16.8 ns 17.0 ns 18.9 ns
-top_timing_p50_r0_l256     +50 ppm, 0.01 ppm/s, 15 ns jitter, 256 taps  12      8.8 ns   10.3 ns 16.2 ns
-top_holdover_over, before  +20 ppm, no jitter, 64 taps, first lock      9       40.4 ns  41.2 ns 48.3 ns
-top_holdover_over, after   the same after the step                      8       25.2 ns  25.5 ns 29.2 ns
-top_holdover_under, after  +20 ppm, converged, slewed return            7       -4.7 ns  4.7 ns  4.8 ns
-=========================  ===========================================  ======  =======  ======  =======
+top_timing_p50_r0_l256     +50 ppm, 0.01 ppm/s, 15 ns jitter, 256 taps  12      8.8 ns                    10.3 ns 16.2 ns
+top_holdover_over, before  +20 ppm, no jitter, 64 taps, first lock      9       40.4 ns                   41.2 ns 48.3 ns
+top_holdover_over, after   the same after the step                      8       25.2 ns                   25.5 ns 29.2 ns
+top_holdover_under, after  +20 ppm, converged, slewed return            7       -4.7 ns                   4.7 ns           4.8 ns
+=========================  ===========================================  ======  ========================  ===============  ======
 
 The three timing runs at +/-50 ppm stay within +/-20 ns (make long-NAME for the long ones, make
 test-top_timing_p50_r0_l64 for the fast one), but with little margin at -50 ppm. The servo declares its
@@ -485,13 +485,13 @@ parallel on the 8-core host at a load of about 15. The design dominates the cost
 time is in its sequential logic), and the testbench does its per-cycle work in static processes, since a
 coroutine resumed every cycle costs about 10 %.
 
-=========  =====================  ========================
+=========  ======================  ========================
 C (M = 2)  Cycles per wall second  Wall time of 1 ms signal
-=========  =====================  ========================
-1          82,000                 5.0 s
-4          79,000                 5.2 s
-128        51,000                 8.0 s
-=========  =====================  ========================
+=========  ======================  ========================
+1          82,000                  5.0 s
+4          79,000                  5.2 s
+128        51,000                  8.0 s
+=========  ======================  ========================
 
 Under a heavier load (about 25) the same binaries ran at 24,000 to 45,000 cycles per second. With the
 servo, token generator and resampler in the design, the C = 1 build ran at about 93,000 cycles per
