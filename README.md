@@ -123,6 +123,10 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   frequency estimate is still several ppm off, and the bias filter drops it about 32 pulses later. Records
   of that first lock can be 40 to 48 ns off. `top_timing_m50_r0_l64` stays within 20 ns by 1.1 ns, and
   `top_holdover_over` and `top_holdover_under` (long tier) miss +/-20 ns in some runs because of it.
+- After a late return from holdover (the confirming edge less than half a period after the last
+  stand-in) the grid can jump at the next pulse by up to the pulse period times SLEW_RATE (100 ns at 1 s
+  pulses with the default rate), because the slew of the correction is counted from the start of the
+  interval that the stand-in began. No top-level test makes a late return.
 - The tracker spaces stand-ins by the nominal pulse period. Above about 33 ppm two missed pulses move the
   prediction out of the 100 us window and end in holdover.
 - The timing runs at r = 2, `top_timing_m50_r0_l256`, `top_rate_epoch_none`, and the long tier as a whole
