@@ -3,7 +3,7 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the requirements and the plan. Each
 finding below is a failing case they could show, the fix now in the design, and the test or run that
-covers it. A second review of the plan added the cases R1 to R5, and the cases R6 to R11 were found while
+covers it. A second review of the plan added the cases R1 to R5, and the cases R6 to R12 were found while
 the servo, the token generator and the resampler were designed. Where the covering test does not exist
 yet, the row says so.
 
@@ -202,3 +202,12 @@ would hang, and Medium where a target or a budget would be missed.
      - Not fixed: the tracker should take its spacing from the servo's estimate. Listed in the README's
        known issues.
      - ``servo_dropouts`` shows the holdover entries.
+   * - R12
+     - After a late return the next context slews the correction from the start of the interval that the
+       stand-in began, so the grid jumps by up to the pulse period times the slew rate (100 ns at 1 s
+       pulses) at the next pulse. The records carry SLEWING there.
+     - Medium
+     - Not fixed: the late return should hand the next context the slew already decayed to the end of
+       the current interval. Listed in the README's known issues.
+     - None yet: no test makes a late return at the top level, and ``servo_late_return`` follows the
+       rule as written.
