@@ -82,8 +82,14 @@ task automatic apply_next(input int unsigned rate, input bit bank, input int uns
                           input int unsigned period_ms, input bit run = 1,
                           input bit expect_refusal = 0);
   bit [31:0] label;
-  @(pulse_event);
-  repeat (2000) @(posedge clk);
+  bit [31:0] status;
+
+  // an apply during a transition is refused, so wait until the last one has reached the records
+  do begin
+    @(pulse_event);
+    repeat (2000) @(posedge clk);
+    read_register(RegStatus, status);
+  end while (status[1] && !expect_refusal);
   label = tracker.label + 2;
   arm_apply(label, run, rate, bank, phase, period_ms, expect_refusal);
   if (expect_refusal) begin

@@ -51,7 +51,7 @@ $(eval $(call top_test,top_lin256_c2,top_c2_m2,$(C2M2),+test=run +taps=256 +reco
 $(eval $(call top_test,top_min256_c2,top_c2_m2,$(C2M2),+test=run +taps=256 +minimum=1 +records=40 +capture_a=399 +capture_b=0 +phase=399 +seed=7,8000000))
 $(eval $(call top_test,top_c5,top_c5_m2,$(C5M2),+test=run +taps=64 +records=30 +ready=0.5 +seed=8,9000000))
 $(eval $(call top_test,top_m1_c3,top_c3_m1,$(C3M1),+test=run +taps=64 +minimum=1 +records=30 +seed=9,8000000))
-$(eval $(call top_test,top_reconfigure,top_c1_m2,$(C1M2),+test=reconfigure +records=12 +seed=10,36000000))
+$(eval $(call top_test,top_reconfigure,top_c1_m2,$(C1M2),+test=reconfigure +records=12 +seed=10,48000000))
 $(eval $(call top_test,top_backpressure,top_c2_m2,$(C2M2),+test=backpressure +seed=11,28000000))
 $(eval $(call top_test,top_crc,top_c1_m2,$(C1M2),+test=crc +seed=12,20000000))
 $(eval $(call top_test,top_unstable,top_c2_m2,$(C2M2),+test=unstable +seed=13,27000000))
@@ -62,7 +62,7 @@ $(eval $(call top_test,top_ppm_minus,top_c1_m2,$(C1M2),+test=run +offset_ppm=-50
 
 # power-up states that start the reset synchronizer in reset
 $(eval $(call top_test,top_power5,top_c1_m2,$(C1M2),+test=run +taps=64 +records=8 +seed=31 +verilator+seed+5,5000000))
-$(eval $(call top_test,top_power7,top_c1_m2,$(C1M2),+test=run +rate=2 +taps=64 +records=4 +seed=32 +verilator+seed+7,11000000))
+$(eval $(call top_test,top_power7,top_c1_m2,$(C1M2),+test=run +rate=2 +taps=64 +records=4 +seed=32 +verilator+seed+7,20000000))
 $(eval $(call top_test,top_power11,top_c2_m2,$(C2M2),+test=run +taps=256 +records=8 +seed=33 +verilator+seed+11,10000000))
 $(eval $(call top_test,top_reset_phase,top_c1_m2,$(C1M2),+test=reset +check_clock_phase +seed=34,16000000))
 
@@ -83,7 +83,7 @@ HOLDOVER := +test=holdover_return +offset_ppm=20 +step_threshold=16777 +slew_rat
 $(eval $(call top_test,top_holdover_under,top_c1_m2,$(C1M2),$(HOLDOVER) +step_over=0 +seed=50,48000000))
 $(eval $(call top_test,top_holdover_over,top_c1_m2,$(C1M2),$(HOLDOVER) +step_over=1 +seed=51,48000000))
 $(eval $(call top_test,top_bank_shorten,top_c2_m2,$(C2M2),+test=bank_shorten +offset_ppm=-30 +jitter_ns=15 +seed=52,44000000))
-$(eval $(call top_test,top_stop_protect,top_c1_m2,$(C1M2),+test=stop_protect +seed=53,12000000))
+$(eval $(call top_test,top_stop_protect,top_c1_m2,$(C1M2),+test=stop_protect +seed=53,30000000))
 $(eval $(call top_test,top_rate_epoch_two,top_c1_m2,$(C1M2),+test=rate_epoch +offset_ppm=50 +rate_new=2 +seed=54,48000000))
 $(eval $(call top_test,top_rate_epoch_none,top_c1_m2,$(C1M2),+test=rate_epoch +offset_ppm=-50 +rate_new=2 +seed=55,48000000))
 

@@ -431,7 +431,6 @@ module tb_btm_halfband;
             label: $urandom,
             index: tag_counter,
             epoch: 1'($urandom),
-            settling: 1'b0,
             locked: 1'b1,
             holdover: 1'b0,
             slewing: 1'b0,

@@ -90,7 +90,8 @@ Each figure names the make target that measured it.
 | Time error of the records after lock, tone-phase fit, 1 kHz pulses, r = 0, +50 ppm, 0.01 ppm/s, 15 ns rms jitter, 64-tap bank | +/-20 ns | 5.1 ns mean, 9.6 ns peak | `make test-top_timing_p50_r0_l64` |
 | The same at -50 ppm, 64-tap bank | +/-20 ns | -16.8 ns mean, 18.9 ns peak | `make long-top_timing_m50_r0_l64` |
 | The same at +50 ppm, 256-tap bank | +/-20 ns | 8.8 ns mean, 16.2 ns peak | `make long-top_timing_p50_r0_l256` |
-| The same at r = 2, and at -50 ppm with the 256-tap bank | +/-20 ns | not run | `make test-long` |
+| The same at r = 2 (1 ms records), +50 ppm, 64-tap bank | +/-20 ns | 16.1 ns mean, 23.0 ns peak (missed) | `make long-top_timing_p50_r2_l64` |
+| The other r = 2 runs, and -50 ppm with the 256-tap bank | +/-20 ns | not run | `make test-long` |
 | Servo loop noise at 1 s pulses, +/-50 ppm, 0.01 ppm/s, 15 ns rms jitter, 18 runs | 4.4 ns rms | 4.25 ns rms | `make test-servo_noise` |
 | Servo share of the time error at 1 s pulses (20 ns less the resampler's 0.5 ns and the pair's 1 ns) | 18.5 ns peak | 32.8 ns just after lock, 18.0 ns from 300 pulses after lock | `make test-servo_noise` |
 | Servo at 1 kHz pulses, the same stimulus | 4.4 ns rms, 18.5 ns peak | 3.89 ns rms, 15.9 ns peak | `make test-servo_khz` |
@@ -119,6 +120,11 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   4.4 ns rms. A return goes straight to tracking, so lock returns after the short slew while the grid still
   carries that one pulse's jitter. The drift-onset error at the default gains is 1.28 ns against its 1 ns
   bound.
+- The time error at r = 2 misses the target: `top_timing_p50_r2_l64` (+50 ppm, 0.01 ppm/s, 15 ns rms
+  jitter, 64-tap bank) measures 16.1 ns mean and 23.0 ns peak against +/-20 ns, while its records match
+  the model bit for bit. The mean error grows with the rate and changes sign with the offset (5.1 ns at
+  r = 0 and +50 ppm, -16.8 ns at r = 0 and -50 ppm), which points at the servo's early first lock (below)
+  or an uncompensated delay; the cause is not found.
 - At 1 kHz pulses with the test gains (60 ns settle limit) the servo declares its first lock while its
   frequency estimate is still several ppm off, and the bias filter drops it about 32 pulses later. Records
   of that first lock can be 40 to 48 ns off. `top_timing_m50_r0_l64` stays within 20 ns by 1.1 ns, and
