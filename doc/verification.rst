@@ -474,8 +474,10 @@ nanoseconds aside). Apart from the model's SETTLING rule, all 208 records agreed
 records per interval held across both epochs, and the tone recurrence held on the settled records.
 ``top_rate_epoch_none`` was not run.
 
-The runs at r = 2 (``top_timing_*_r2_*``) and ``top_timing_m50_r0_l256`` were not run in the
-time available.
+``top_timing_p50_r2_l64`` (r = 2, +50 ppm, 64 taps) was run once on the final design: its 100 records
+agreed with the model, and 7 blocks of 8 records at 125 Hz measured 16.1 ns mean, 16.6 ns rms and
+23.0 ns peak, so it misses the +/-20 ns target. The other runs at r = 2 and ``top_timing_m50_r0_l256``
+were not run in the time available.
 
 Simulation speed
 ----------------
