@@ -97,7 +97,7 @@ Each figure names the make target that measured it.
 | Servo at 1 kHz pulses, the same stimulus | 4.4 ns rms, 18.5 ns peak | 3.89 ns rms, 15.9 ns peak | `make test-servo_khz` |
 | Worst setup slack, whole design at full size, first floorplan step, SS, ideal clock | 0 ps or more at 2,441 ps | 469 ps | `make synth` |
 | Standard cells and macros at full size | | 385,770 cells, 62 macros | `make synth` |
-| Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | MUTANTS_RESULT | `make mutants` |
+| Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | 41 of 42 killed, 1 waived as equivalent | `make mutants` |
 | Pair residual | 2 ns, 0.01 % | not measured, pair estimator not built | |
 | Chain against double precision | -135 dBFS rms | -149.9 dBFS before the resampler was added, not measured since | `make test-long` |
 
