@@ -328,7 +328,7 @@ finds the old count), dropping the wait on a new start period (the checker, and 
 generation 1 the model, which finds a token started before its input 28), and reading the old count
 for a stream that has no input of the new start yet (the checker, and with it disabled the model,
 which finds a token started before input 0).
-The first designer's RTL, without any of the restart logic, fails resampler_restart with an output
+An earlier version of the unit without the restart logic failed resampler_restart with an output
 computed from the old start's inputs. The tests run at C = 2 and 3 only, and the full size was
 synthesized but not simulated.
 

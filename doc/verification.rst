@@ -5,8 +5,8 @@ The top-level testbench ``tb_btm_dfe`` drives ``btm_dfe`` through its ports only
 the bitstream inputs, a timepulse model drives ``timepulse_i``, an APB host configures the block and an
 AXI4-Stream sink takes the records. Every record is checked twice: by a scoreboard of the invariants of
 the specification, and sample by sample against a transaction-level model of the chain. The model and
-the tests were written from the documents in ``doc/`` without reading the RTL. Unit testbenches, which
-the designers wrote for their own units, are described in the unit documents.
+the tests were written from the documents in ``doc/`` without reading the RTL. Unit testbenches are
+described in the unit documents.
 
 Testbench
 ---------
