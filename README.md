@@ -92,7 +92,7 @@ Each figure names the make target that measured it.
 | The same at +50 ppm, 256-tap bank | +/-20 ns | 8.8 ns mean, 16.2 ns peak | `make long-top_timing_p50_r0_l256` |
 | The same at r = 2 (1 ms records), +50 ppm, 64-tap bank | +/-20 ns | 16.1 ns mean, 23.0 ns peak (missed) | `make long-top_timing_p50_r2_l64` |
 | The other r = 2 runs, and -50 ppm with the 256-tap bank | +/-20 ns | not run | `make test-long` |
-| Servo loop noise at 1 s pulses, +/-50 ppm, 0.01 ppm/s, 15 ns rms jitter, 18 runs | 4.4 ns rms | 4.25 ns rms | `make test-servo_noise` |
+| Servo loop noise at 1 s pulses, +/-50 ppm, 0.01 ppm/s, 15 ns rms jitter, all runs together | 4.4 ns rms | 4.25 ns rms | `make test-servo_noise` |
 | Servo share of the time error at 1 s pulses (20 ns less the resampler's 0.5 ns and the pair's 1 ns) | 18.5 ns peak | 32.8 ns just after lock, 18.0 ns from 300 pulses after lock | `make test-servo_noise` |
 | Servo at 1 kHz pulses, the same stimulus | 4.4 ns rms, 18.5 ns peak | 3.89 ns rms, 15.9 ns peak | `make test-servo_khz` |
 | Worst setup slack, whole design at full size, first floorplan step, SS, ideal clock | 0 ps or more at 2,441 ps | 469 ps | `make synth` |
