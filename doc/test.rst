@@ -100,12 +100,12 @@ Injected test signals
 
 The injected value changes once per word, at a fixed point of the modulator period counter, so the
 sequence is a function of the word index k (``mod_period_i`` / 16). Word k is prepared in its sample
-cycle, the cycle with ``mod_period_i`` = 16k - 2 and ``mod_phase_i`` = 200, from the register values
+cycle, the cycle with ``mod_period_i`` = 16k + 14 and ``mod_phase_i`` = 200, from the register values
 held in that cycle. ``inject_enable_o``, ``inject_mask_o`` and ``inject_sample_o`` take the values of
-word k at the edge that ends the cycle with ``mod_period_i`` = 16k - 2 and ``mod_phase_i`` = 399, and
-hold them through period 16k + 14. The load is one period ahead of the word boundary because the modulator
-interface completes word k in the slot of edge 16k + 15, so with small capture cycles the sinc takes the
-first samples of word k during period 16k + 15. When ENABLE was clear in the sample cycle the three
+word k at the edge that ends the cycle with ``mod_period_i`` = 16k + 14 and ``mod_phase_i`` = 399, and
+hold them through period 16k + 30. The modulator interface completes word k (edges 16k to 16k + 15) in
+the slot of edge 16k + 15, so with small capture cycles the sinc takes the first samples of word k during
+period 16k + 15, right after the load. When ENABLE was clear in the sample cycle the three
 outputs are zero.
 
 Every accepted write to TEST_CTRL restarts the sequence at the next sample cycle. That word becomes the origin
@@ -275,7 +275,7 @@ Every pipeline stage holds at most one carry-propagate add of up to 32 bits. The
 product is split into two halves of the magnitude so that no stage holds a 24 x 24 multiply. The DAC
 accumulator keeps a registered carry between its 32-bit and 4-bit parts. The sine is needed once per
 modulator period for the DAC (requested at phase 1) and once per word for the injection (phase 201 of
-period 16k - 2), so one pipeline serves both and the two requests never meet. The paths to watch are the
+period 16k + 14), so one pipeline serves both and the two requests never meet. The paths to watch are the
 selection of the visited stream's pending counts (a 256-to-1 multiplexer of 6 bits) into the RAM enable,
 and the table look-up into stage 2.
 

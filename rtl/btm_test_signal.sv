@@ -48,8 +48,8 @@ module btm_test_signal
   logic dac_sample_cycle;
   logic dac_load_cycle;
 
-  // The words of a round reach the sinc from the last period of the word onwards (small capture
-  // cycles), so the value of word k is loaded at the start of period 16k - 1, not at 16k.
+  // The modulator interface completes word k in the slot of edge 16k + 15, so the value of word k is
+  // loaded at the start of period 16k + 15 and held until the sinc has taken that word.
   assign inject_sample_cycle = (mod_period_i[3:0] == InjectSamplePeriod) &&
                                (mod_phase_i == InjectSamplePhase);
   assign inject_load_cycle = (mod_period_i[3:0] == InjectSamplePeriod) && (mod_phase_i == LastPhase);
@@ -82,10 +82,10 @@ module btm_test_signal
   logic        negative_q;
   logic [31:0] phase_q;
   logic [27:0] start_word_q;
-  logic [27:0] next_word;
+  logic [27:0] sample_word;
   logic        count_wraps;
 
-  assign next_word   = mod_period_i[31:4] + 28'd1;
+  assign sample_word = mod_period_i[31:4];
   assign count_wraps = (count_next_q >= period_words_i);
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -101,7 +101,7 @@ module btm_test_signal
           count_q <= '0;
           negative_q <= 1'b0;
           phase_q <= '0;
-          start_word_q <= next_word;
+          start_word_q <= sample_word;
         end else begin
           count_q <= count_wraps ? '0 : count_next_q;
           negative_q <= negative_q ^ count_wraps;

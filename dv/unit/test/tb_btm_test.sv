@@ -293,13 +293,13 @@ module tb_btm_test;
   // the edge that ends sample cycles and applied writes, in the order the specification gives
   task automatic model_edge();
     bit [3:0] low = mod_period[3:0];
-    // injection sample cycle of word k, in period 16k - 2
+    // injection sample cycle of word k, in period 16k + 14
     if (low == 4'd14 && mod_phase == 9'd200) begin
       if (m_restart_pending) begin
         m_count = 0;
         m_negative = 0;
         m_phase = 0;
-        m_start = 28'(mod_period[31:4] + 1);
+        m_start = 28'(mod_period[31:4]);
         m_restart_pending = 0;
       end else begin
         if (m_count + 1 >= m_period_words) begin
