@@ -17,14 +17,25 @@ SIM_FLAGS := --binary --timing --assert --timescale 1ns/1ps -j 4 -O3 --x-assign 
 	-CFLAGS -O1 -Irtl -Idv/tb -Idv/model -Idv/unit
 SIM_RUN_FLAGS := +verilator+rand+reset+2 +btm_ram_random
 
+# line, branch and cover-point coverage, in a build folder of its own (make coverage)
+COVERAGE ?= 0
+ifeq ($(COVERAGE),1)
+SIM_FLAGS += --coverage-line --coverage-user
+cov_run = +verilator+coverage+file+$(BUILD)/cov/$(1).dat
+endif
+
 TESTS :=
 KNOWN_FAIL :=
+
+# compiler cache for the simulation builds, shared by the mutants' copies of the tree
+export OBJCACHE ?= $(shell command -v ccache)
+export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
 
 include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/formal/formal.mk
 -include dv/tb/top.mk
 
-.PHONY: all ci lint coef-check elab test known-issues mutants synth pnr clean help
+.PHONY: all ci lint coef-check elab test coverage known-issues mutants synth pnr clean help
 all: lint elab test
 
 help:
@@ -54,7 +65,8 @@ $(1)_BIN = $(BUILD)/sim/$$($(1)_BUILD)/V$$($(1)_TOP)
 test-$(1): $$($(1)_BIN)
 	@mkdir -p $(BUILD)/log
 	@start=$$$$(date +%s); \
-	$$($(1)_BIN) $(SIM_RUN_FLAGS) $$($(1)_ARGS) > $(BUILD)/log/$(1).log 2>&1; rc=$$$$?; \
+	mkdir -p $(BUILD)/cov; \
+	$$($(1)_BIN) $(SIM_RUN_FLAGS) $$($(1)_ARGS) $(call cov_run,$(1)) > $(BUILD)/log/$(1).log 2>&1; rc=$$$$?; \
 	secs=$$$$(( $$$$(date +%s) - start )); \
 	if [ $$$$rc -eq 0 ] && grep -q '^TEST PASSED' $(BUILD)/log/$(1).log && \
 	   ! grep -q '^%Error\|TEST FAILED' $(BUILD)/log/$(1).log; then \
@@ -76,7 +88,8 @@ RUN_TESTS = $(filter-out $(KNOWN_FAIL),$(TESTS))
 
 test:
 	@mkdir -p $(BUILD)/log; rm -f $(BUILD)/log/*.result
-	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(RUN_TESTS)) || true
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(filter top_%,$(RUN_TESTS)) \
+		$(filter-out top_%,$(RUN_TESTS))) || true
 	@pass=0; fail=0; \
 	for t in $(RUN_TESTS); do \
 		r=$$(cat $(BUILD)/log/$$t.result 2>/dev/null || echo "not run"); \
@@ -84,6 +97,16 @@ test:
 	done; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
+
+# the suite again with coverage in its own folder, then lines, branches and cover points of rtl/
+# figures below the limit that the README lists as known issues do not fail the target
+COVERAGE_LIMIT ?= 90
+COVERAGE_KNOWN :=
+coverage:
+	@rm -rf $(BUILD)/coverage/cov
+	@$(MAKE) --no-print-directory COVERAGE=1 BUILD=$(BUILD)/coverage test
+	$(PYTHON) scripts/btm_coverage.py --dir $(BUILD)/coverage/cov --limit $(COVERAGE_LIMIT) \
+		--known "$(COVERAGE_KNOWN)"
 
 known-issues:
 	@mkdir -p $(BUILD)/log
@@ -144,8 +167,8 @@ coef-check: | $(BUILD)
 	diff -u rtl/btm_coef_pkg.sv $(BUILD)/btm_coef_pkg.sv
 	@echo "coefficient package matches its generator"
 
-# everything CI runs, in one command
-ci: lint coef-check elab test mutants known-issues
+# everything CI runs, in one command; coverage runs the whole suite, so test is not repeated
+ci: lint coef-check elab formal coverage mutants known-issues
 
 clean:
 	rm -rf $(BUILD)

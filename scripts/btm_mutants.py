@@ -150,25 +150,23 @@ def run_one(row, build):
         n = moved[0]
     lines[n] = lines[n].replace(row["old"], row["new"])
     open(path, "w").write("\n".join(lines))
-    tests = row["test"].split()
-    try:
-        res = subprocess.run(["make", "-C", work, "--no-print-directory", "-k", "BUILD=build"]
-                             + [f"test-{t}" for t in tests], capture_output=True, text=True, timeout=900)
-    except subprocess.TimeoutExpired:
-        return row, "timed out"
-    out = res.stdout
-    passed = [t for t in tests if re.search(rf"^PASS {re.escape(t)} ", out, re.M)]
-    if len(passed) == len(tests):
-        return row, "survived"
-    # only a failure that a testbench itself reports counts as a kill
-    for t in tests:
+    # tests run one at a time, and the first that reports the fault ends the row
+    for t in row["test"].split():
+        try:
+            res = subprocess.run(["make", "-C", work, "--no-print-directory", "BUILD=build", f"test-{t}"],
+                                 capture_output=True, text=True, timeout=900)
+        except subprocess.TimeoutExpired:
+            return row, "timed out"
+        if re.search(rf"^PASS {re.escape(t)} ", res.stdout, re.M):
+            continue
+        # only a failure that a testbench itself reports counts as a kill
         log_path = os.path.join(work, "build", "log", f"{t}.log")
         log = open(log_path, errors="replace").read() if os.path.exists(log_path) else ""
         if re.search(r"TEST FAILED|^%Error|^%Fatal|Assertion failed|watchdog", log, re.M):
+            shutil.rmtree(work, ignore_errors=True)
             return row, "killed"
-    if re.search(r"^FAIL ", out, re.M):
-        return row, "crashed"
-    return row, "not built"
+        return row, "crashed" if re.search(r"^FAIL ", res.stdout, re.M) else "not built"
+    return row, "survived"
 
 
 def run(args):
