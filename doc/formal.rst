@@ -16,7 +16,7 @@ checkers and run in Verilator (`Simulation of the same properties`_).
 Running
 -------
 
-``make formal`` runs the proofs one after the other, each under a limit of 300 s of wall time
+``make formal`` runs the proofs in parallel, each under a limit of 600 s of wall time
 (``FORMAL_TIMEOUT``), and prints one line per proof followed by a count:
 
 .. code-block:: text

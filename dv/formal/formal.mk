@@ -1,17 +1,22 @@
-# formal proofs, one SymbiYosys file per unit, tasks of one proof run in parallel
+# formal proofs, one SymbiYosys file per unit; the proofs and the tasks of each run in parallel
 SBY ?= sby
 FORMAL_PROOFS := regs halfband modif framer
-FORMAL_TIMEOUT ?= 300
+FORMAL_TIMEOUT ?= 600
 FORMAL_DIR = $(BUILD)/formal/proof
 
 .PHONY: formal formal-sim
 formal: | $(BUILD)
-	@mkdir -p $(FORMAL_DIR); pass=0; fail=0; \
+	@mkdir -p $(FORMAL_DIR); \
 	for p in $(FORMAL_PROOFS); do \
-		rm -rf $(FORMAL_DIR)/$${p}_*; start=$$(date +%s); \
-		TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) $(SBY) -f --prefix $(FORMAL_DIR)/$$p dv/formal/btm_$$p.sby \
+		rm -rf $(FORMAL_DIR)/$${p}_*; \
+		( start=$$(date +%s); \
+		  TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) $(SBY) -f --prefix $(FORMAL_DIR)/$$p dv/formal/btm_$$p.sby \
 			> $(FORMAL_DIR)/$$p.log 2>&1; \
-		secs=$$(( $$(date +%s) - start )); \
+		  echo $$(( $$(date +%s) - start )) > $(FORMAL_DIR)/$$p.secs ) & \
+	done; wait; \
+	pass=0; fail=0; \
+	for p in $(FORMAL_PROOFS); do \
+		secs=$$(cat $(FORMAL_DIR)/$$p.secs); \
 		tasks=$$($(SBY) --dumptasks dv/formal/btm_$$p.sby 2>/dev/null); \
 		result=PASS; detail=""; [ -n "$$tasks" ] || result=UNDECIDED; \
 		for t in $$tasks; do \
