@@ -47,7 +47,7 @@ tkeep                 out  8      AXI4-Stream byte qualifiers
 tlast                 out  1      AXI4-Stream last beat of a record
 tvalid                out  1      AXI4-Stream valid
 tready                in   1      AXI4-Stream ready
-test_dac_o            out  1      test DAC bitstream, registered (low until the test unit exists)
+test_dac_o            out  1      test DAC bitstream, registered
 irq_o                 out  1      level interrupt, active high
 ====================  ===  =====  ===========================================================
 

@@ -182,9 +182,9 @@ with ``mod_period_i`` = p - 1 and ``mod_phase_i`` = 0, and ``test_dac_o`` holds 
 ``mod_phase_i`` = 0 of period p to the end of that period. A one stands for +full scale (ones density 1
 is +2^23 in the chain). In reset and while the DAC is not running ``test_dac_o`` is low.
 
-Every write to DAC_CTRL restarts the DAC at the next word boundary: in the sample cycle of the first
-period p0 = 16j that follows the write, the DAC takes ENABLE, and a running DAC starts with its phase
-accumulator and both integrators at zero. While it runs, with A and F read in each sample cycle:
+Every write to DAC_CTRL restarts the DAC at the next word boundary. In the first cycle after the write
+with ``mod_period_i`` = 16j - 1 and ``mod_phase_i`` = 0, where the bit of period p0 = 16j is computed,
+the DAC takes ENABLE, and a running DAC starts with its phase accumulator and both integrators at zero. While it runs, with A and F read in each sample cycle:
 
    acc(p0) = 0, acc(p + 1) = (acc(p) + F) modulo 2^36
 
@@ -345,9 +345,7 @@ visit of the same stream in flight and 35 visit writes waited for the host (145,
 ``make test-sine-table`` regenerates the table, compares it with the committed one and prints the purity
 figures above.
 
-Not run: the unit is not yet instantiated in ``btm_dfe``, so the top-level lint, elaboration and
-end-to-end tests do not cover it, and no record has been checked with the DAC looped into a modulator
-input. The unit was linted alone (Verilator -Wall and slang at S = 256, 6 and 1) and read by Yosys with
-no latch, loop or undriven net. Saturation of the counts is tested at S = 6 and 1 only, because a single
+At the top level (``doc/verification.rst``, Test unit) the injected pulse, step and sine records, the test DAC
+looped into a modulator input and the counts are checked against the transaction-level model. Saturation of the counts is tested at S = 6 and 1 only, because a single
 busy stream at S = 256 waits up to S cycles for its visit and the bench's rate would overflow its pending
 count.
