@@ -345,7 +345,7 @@ visit of the same stream in flight and 35 visit writes waited for the host (145,
 ``make test-sine-table`` regenerates the table, compares it with the committed one and prints the purity
 figures above.
 
-At the top level (``doc/verification.rst``, Test unit) the injected pulse, step and sine records, the test DAC
-looped into a modulator input and the counts are checked against the transaction-level model. Saturation of the counts is tested at S = 6 and 1 only, because a single
-busy stream at S = 256 waits up to S cycles for its visit and the bench's rate would overflow its pending
+At the top level (``doc/verification.rst``, Test unit) the injected pulse, step and sine records, the
+test DAC looped into a modulator input and the counts are checked against the transaction-level model.
+Saturation of the counts is tested at S = 6 and 1 only, because a single busy stream at S = 256 waits up to S cycles for its visit and the bench's rate would overflow its pending
 count.
