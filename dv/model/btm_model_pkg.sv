@@ -498,6 +498,7 @@ package btm_model_pkg;
   endclass
 
   `include "btm_grid_model.svh"
+  `include "btm_test_model.svh"
 
   // inputs of the resampler of one generation, counted from its local start
   class btm_local_generation;
@@ -616,6 +617,9 @@ package btm_model_pkg;
     btm_local_generation local_gens[$];
     int unsigned grid_serial;
     longint local_start_errors;
+
+    // test unit, when a test programs it
+    btm_test_model test_unit;
 
     function new(input int unsigned channels, input int unsigned modulators,
                  input int unsigned max_taps);
@@ -781,6 +785,7 @@ package btm_model_pkg;
       done_tokens.delete();
       local_gens.delete();
       grid_serial = 0;
+      if (test_unit != null) test_unit.reset();
       clear_local();
       clear_grid();
     endfunction
@@ -1163,7 +1168,7 @@ package btm_model_pkg;
           unstable =
               detector[s].evaluate(entry.bits[c], entry.pulsed[c], limits, detected, request);
           if (detected) detections++;
-          stream_word(s, entry.bits[c], unstable, setting);
+          stream_word(s, entry.bits[c], unstable, setting, entry.word);
         end
       end
       draining = 0;
@@ -1172,10 +1177,11 @@ package btm_model_pkg;
 
     // one stream through sinc, droop and h1 to h(r+1) of its local configuration
     function void stream_word(input int unsigned s, input logic [15:0] bits, input bit unstable,
-                              input btm_model_config setting);
+                              input btm_model_config setting, input longint word);
       model_sample_t sample, out;
       btm_local_generation target;
       sample = sinc[s].push(bits, unstable, setting.generation);
+      if (test_unit != null) test_unit.inject(s, word, sample);
       sample.serial = setting.serial;
       sample.pair = '0;
       if (!droop[s].push(sample, out)) return;
@@ -1440,6 +1446,7 @@ package btm_model_pkg;
         h6_serial[s] = in.serial;
       end
       if (!halfband[s][5].push(in, out)) return;
+      if (test_unit != null) test_unit.h6_output(s, out);
       grid[s].push_back(out);
       combine(s / modulators);
     endfunction

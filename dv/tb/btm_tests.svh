@@ -371,6 +371,7 @@ task automatic run_test(input string name);
     "bank_shorten": test_bank_shorten();
     "stop_protect": test_stop_protect();
     "rate_epoch": test_rate_epoch();
+    "test_pulse", "test_step", "test_sine", "test_dac", "test_counters": test_unit_test(name);
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
@@ -569,3 +570,5 @@ task automatic test_rate_epoch();
   run_until_settled(200);
   run_records(plusarg_int("records", 8));
 endtask
+
+`include "btm_tests_test.svh"

@@ -106,6 +106,9 @@ module tb_btm_dfe #(
   longint unsigned edges_a = 0;
   longint unsigned edges_b = 0;
 
+  // test_dac_o looped into modulator input a of one channel (+dac_loop=c)
+  int dac_loop_channel = -1;
+
   // modulators launch their bit a fixed delay after their clock edge
   always @(posedge mod_clk_a) begin
     logic [C-1:0] bits;
@@ -117,6 +120,7 @@ module tb_btm_dfe #(
     gps = oscillator.gps_of_cycle(real'(at));
     for (int c = 0; c < C; c++)
     bits[c] = mod_rst[c*M] ? modulator_a[c].reset_bit() : modulator_a[c].step(gps);
+    if (dac_loop_channel >= 0 && dac_loop_channel < C) bits[dac_loop_channel] = looped_dac_bit(at);
     if (model != null) model.push_bits(0, edges_a, at, bits);
     if (dump_enabled) for (int c = 0; c < C; c++) dump_bits[c*M].push_back(bits[c]);
     edges_a++;
@@ -278,6 +282,7 @@ module tb_btm_dfe #(
     if (!$value$plusargs("cycles=%d", cycle_budget)) cycle_budget = 64'd50_000_000;
     if (!$value$plusargs("test=%s", test)) test = "smoke";
     dump_enabled = $value$plusargs("dump=%s", dump_path);
+    if (!$value$plusargs("dac_loop=%d", dac_loop_channel)) dac_loop_channel = -1;
     rng = new(seed);
     oscillator = new(0.0, 0.0, -0.000_731);
     pulses = new(oscillator, seed + 17);

@@ -1,0 +1,475 @@
+btm_test_model test_model;
+longint test_origin_word = -1;
+longint dac_start_word = -1;
+int unsigned dac_bits_checked = 0;
+int unsigned dac_bit_errors = 0;
+
+function automatic bit [11:0] test_register(input int unsigned index);
+  return RegTestBase + 12'(4 * index);
+endfunction
+
+// word k is prepared in its sample cycle, period 16k - 2 at phase 200
+function automatic longint word_position(input longint unsigned at);
+  return (longint'(at) - longint'(period0_cycle) + 600) % 6400;
+endfunction
+
+function automatic longint next_word_after(input longint unsigned at);
+  return (longint'(at) - longint'(period0_cycle) + 600) / 6400 + 1;
+endfunction
+
+// writes are issued well clear of a sample cycle, so the first word that uses them is known exactly
+task automatic test_unit_write(input int unsigned index, input bit [31:0] value,
+                               input bit expect_error = 0);
+  longint word;
+  while (word_position(cycle_now()) < 200 || word_position(cycle_now()) > 5800) @(posedge clk);
+  host.write(test_register(index), value, expect_error);
+  word = next_word_after(cycle_now());
+  if (expect_error) return;
+  test_model.write(word, index, value);
+  if (index == TestCtrlIndex) test_origin_word = word;
+  if (index == DacCtrlIndex) dac_start_word = word;
+endtask
+
+// the bit looped into a modulator input, checked against the dac of the model
+function automatic bit looped_dac_bit(input longint unsigned at);
+  longint period;
+  bit expected;
+  if (!origin_known || test_model == null) return test_dac;
+  period   = (longint'(at) - longint'(period0_cycle) + 200) / 400;
+  expected = test_model.dac_output(period);
+  dac_bits_checked++;
+  if (test_dac !== expected) begin
+    if (dac_bit_errors < 8)
+      fail($sformatf("test_dac_o %0b in period %0d, the model's dac gives %0b", test_dac, period,
+                     expected));
+    else errors++;
+    dac_bit_errors++;
+  end
+  return test_dac;
+endfunction
+
+// local position in modulator periods of the grid instant that a record represents
+function automatic real record_position(input btm_record record);
+  if (!label_gps.exists(record.label)) return -1.0;
+  return (oscillator.local_of_gps(true_instant(record)) / CycleSeconds - real'(period0_cycle)) /
+      400.0;
+endfunction
+
+// every record with its position, kept for the fits after the run
+class btm_test_records extends btm_record_checker;
+  real position[$];
+  bit usable[$];
+  int value[C][$];
+  bit [7:0] status[C][$];
+  int unsigned usable_count = 0;
+
+  virtual function string check(input btm_record record);
+    bit settled;
+    settled = !record.flags[FlagSettling] && !record.flags[FlagInvalid] &&
+        !record.flags[FlagGap] && label_gps.exists(record.label);
+    position.push_back(record_position(record));
+    usable.push_back(settled);
+    if (settled) usable_count++;
+    for (int c = 0; c < C; c++) begin
+      value[c].push_back(record.sample[c]);
+      status[c].push_back(record.status[c]);
+    end
+    return "";
+  endfunction
+
+  // the last usable records, a multiple of the block, must follow each other without a gap
+  function void last_usable(input int unsigned block, output int first, output int last);
+    int unsigned count;
+    last  = position.size() - 1;
+    first = last + 1;
+    while (first > 0 && usable[first-1]) first--;
+    count = last - first + 1;
+    first = last + 1 - (count / block) * block;
+  endfunction
+endclass
+
+btm_test_records test_records;
+
+// records until enough settled ones are in
+task automatic run_usable(input int unsigned count, input int unsigned limit);
+  int unsigned target;
+  target = board.records + limit;
+  record_timeout = first_record_timeout();
+  last_progress = cycle;
+  while (test_records.usable_count < count && board.records < target) @(record_done);
+  if (test_records.usable_count < count)
+    fail($sformatf("%0d settled records after %0d, %0d needed", test_records.usable_count, limit,
+                   count));
+endtask
+
+// gain of final bank 0 at a frequency, its delay taken out
+function automatic real final_gain(input real hz);
+  real re, im, angle;
+  re = 0.0;
+  im = 0.0;
+  foreach (bank_taps[0][i]) begin
+    angle = 2.0 * Pi * hz * i / (8000.0 / real'(1 << active_rate));
+    re += real'(bank_taps[0][i]) * $cos(angle);
+    im += real'(bank_taps[0][i]) * $sin(angle);
+  end
+  return $sqrt(re * re + im * im) / 8388608.0;
+endfunction
+
+// the sinc5 /16 response that an injected sequence does not pass
+function automatic real sinc_gain(input real hz);
+  real x;
+  x = Pi * hz / ModulatorHz;
+  if (x == 0.0) return 1.0;
+  return ($sin(16.0 * x) / (16.0 * $sin(x))) ** 5;
+endfunction
+
+// a sin + b cos + c at nu cycles per period from the reference position, least squares
+function automatic void fit_tone(input int unsigned channel, input real nu, input real reference,
+                                 input int first, input int last, output real a, output real b,
+                                 output real c);
+  real m[3][3], v[3], basis[3], det;
+  foreach (m[i, j]) m[i][j] = 0.0;
+  foreach (v[i]) v[i] = 0.0;
+  for (int r = first; r <= last; r++) begin
+    real angle;
+    angle = 2.0 * Pi * nu * (test_records.position[r] - reference);
+    basis[0] = $sin(angle);
+    basis[1] = $cos(angle);
+    basis[2] = 1.0;
+    for (int i = 0; i < 3; i++) begin
+      for (int j = 0; j < 3; j++) m[i][j] += basis[i] * basis[j];
+      v[i] += basis[i] * real'(test_records.value[channel][r]);
+    end
+  end
+  det = m[0][0] * (m[1][1] * m[2][2] - m[1][2] * m[2][1]) -
+      m[0][1] * (m[1][0] * m[2][2] - m[1][2] * m[2][0]) +
+      m[0][2] * (m[1][0] * m[2][1] - m[1][1] * m[2][0]);
+  a = (v[0] * (m[1][1] * m[2][2] - m[1][2] * m[2][1]) -
+       m[0][1] * (v[1] * m[2][2] - m[1][2] * v[2]) +
+       m[0][2] * (v[1] * m[2][1] - m[1][1] * v[2])) / det;
+  b = (m[0][0] * (v[1] * m[2][2] - m[1][2] * v[2]) -
+       v[0] * (m[1][0] * m[2][2] - m[1][2] * m[2][0]) +
+       m[0][2] * (m[1][0] * v[2] - v[1] * m[2][0])) / det;
+  c = (m[0][0] * (m[1][1] * v[2] - v[1] * m[2][1]) -
+       m[0][1] * (m[1][0] * v[2] - v[1] * m[2][0]) +
+       v[0] * (m[1][0] * m[2][1] - m[1][1] * m[2][0])) / det;
+endfunction
+
+// amplitude and time error of a fitted tone against its expected amplitude
+function automatic void judge_tone(input string what, input real amplitude, input real phase,
+                                   input real nu, input real expected, input real tolerance,
+                                   input real limit_ns);
+  real error_ns;
+  error_ns = phase / (2.0 * Pi * nu) / ModulatorHz * 1e9;
+  $display("%s: amplitude %.2f LSB, expected %.2f (ratio %.7f, tolerance %.1f LSB), time error %.2f ns",
+           what, amplitude, expected, amplitude / expected, tolerance, error_ns);
+  if (amplitude - expected > tolerance || expected - amplitude > tolerance)
+    fail($sformatf("%s: amplitude %.2f LSB, expected %.2f within %.1f", what, amplitude, expected,
+                   tolerance));
+  if (error_ns > limit_ns || error_ns < -limit_ns)
+    fail($sformatf("%s: time error %.2f ns beyond %.1f ns", what, error_ns, limit_ns));
+endfunction
+
+task automatic check_test_start();
+  bit [31:0] value;
+  while (cycle_now() < period0_cycle + 6400 * test_origin_word) @(posedge clk);
+  read_register(test_register(TestStartIndex), value);
+  if (value[27:0] != 28'(test_origin_word))
+    fail($sformatf("TEST_START %0d, the write predicts word %0d", value[27:0], test_origin_word));
+  else $display("TEST_START %0d as predicted", value[27:0]);
+endtask
+
+task automatic check_test_status(input bit [3:0] expected);
+  bit [31:0] value;
+  read_register(test_register(TestStatusIndex), value);
+  if (value[3:0] != expected)
+    fail($sformatf("TEST_STATUS %0h, expected %0h", value[3:0], expected));
+endtask
+
+// records with the test flag per channel, and injected words per stream
+task automatic check_injected(input bit [S-1:0] streams);
+  int unsigned flagged[C];
+  for (int c = 0; c < C; c++) begin
+    flagged[c] = 0;
+    for (int r = 0; r < test_records.status[c].size(); r++)
+    if (test_records.status[c][r][StatusTest]) flagged[c]++;
+  end
+  for (int s = 0; s < S; s++) begin
+    $display("stream %0d: %0d words injected", s, test_model.injected[s]);
+    if (streams[s] && test_model.injected[s] == 0) fail($sformatf("stream %0d never injected", s));
+    if (!streams[s] && test_model.injected[s] != 0) fail($sformatf("stream %0d injected", s));
+  end
+  for (int c = 0; c < C; c++) begin
+    $display("channel %0d: %0d of %0d records carry TEST", c, flagged[c],
+             test_records.status[c].size());
+    if (streams[c*M] && flagged[c] == 0) fail($sformatf("no record of channel %0d carries TEST", c));
+    if (!streams[c*M] && flagged[c] != 0) fail($sformatf("channel %0d carries TEST", c));
+  end
+endtask
+
+task automatic test_unit_bring_up();
+  test_model = new(S);
+  model.test_unit = test_model;
+  test_records = new();
+  board.checkers.push_back(test_records);
+  set_tones(0.25);
+  bring_up(1e-3);
+  prepare_bank(0, plusarg_int("taps", 64), 0);
+  start_first(0, 0, 200, 1);
+endtask
+
+// pulses every P words on channel 0: its records against the model, then the mean and the
+// fundamental of one period of the pulse train against the chain's gain
+task automatic test_unit_pulse();
+  int unsigned amplitude, period, per_record;
+  int first, last;
+  real nu, a, b, c, expected, gain;
+  amplitude = plusarg_int("test_amplitude", 6000000);
+  period = plusarg_int("test_period", 512);
+  per_record = 16 << active_rate;
+  test_unit_bring_up();
+  board.tone_frequency[0] = 0.0;
+  test_unit_write(TestAmplitudeIndex, amplitude);
+  test_unit_write(TestPeriodIndex, period);
+  test_unit_write(TestMaskIndex, 32'hf0f3);
+  host.check(test_register(TestMaskIndex), 32'hf0f3 & ((64'd1 << S) - 1));
+
+  // mode 3 is refused and must not restart the sequence
+  test_unit_write(TestCtrlIndex, 32'h13, 1);
+  test_unit_write(TestCtrlIndex, 32'h10 | TestModePulse);
+  check_test_start();
+  check_test_status(4'b0100);
+  run_usable(2 * period / per_record + 4, 150);
+  check_injected(4'b0011);
+
+  // one period of the train holds every harmonic whole, so the fit separates them exactly
+  test_records.last_usable(period / per_record, first, last);
+  $display("pulse train: %0d settled records, records %0d to %0d", last - first + 1, first, last);
+  nu = 1.0 / (16.0 * period);
+  fit_tone(0, nu, 16.0 * test_origin_word - 22.5, first, last, a, b, c);
+  gain = final_gain(ModulatorHz * nu) / sinc_gain(ModulatorHz * nu);
+  expected = 2.0 * amplitude / period * gain;
+  judge_tone("pulse train fundamental", $sqrt(a * a + b * b), $atan2(-a, b), nu, expected,
+             1.2e-3 * expected + 4.0, 20.0);
+  expected = real'(amplitude) / period * final_gain(0.0);
+  $display("pulse train mean: %.3f LSB, expected %.3f", c, expected);
+  if (c - expected > 5e-5 * expected + 4.0 || expected - c > 5e-5 * expected + 4.0)
+    fail($sformatf("pulse train mean %.3f LSB, expected %.3f", c, expected));
+endtask
+
+// a step of A for P words, then -A: plateaus at the dc gain, edges where the words change. the
+// step starts once the records have settled, so that both plateaus fall on settled records.
+task automatic test_unit_step();
+  int unsigned amplitude, period, plateaus[2], crossings;
+  real edge0, distance, level, expected, worst, tolerance;
+  amplitude = plusarg_int("test_amplitude", 4000000);
+  period = plusarg_int("test_period", 1024);
+  test_unit_bring_up();
+  test_unit_write(TestAmplitudeIndex, amplitude);
+  test_unit_write(TestPeriodIndex, period);
+  test_unit_write(TestMaskIndex, 32'h1);
+  run_usable(1, 150);
+  board.tone_frequency[0] = 0.0;
+  test_unit_write(TestCtrlIndex, 32'h10 | TestModeStep);
+  check_test_start();
+  check_test_status(4'b0100);
+  run_records(plusarg_int("records", 108));
+  check_injected(4'b0001);
+
+  // edges lie midway between the last word of one sign and the first of the other
+  edge0 = 16.0 * test_origin_word - 30.5;
+  expected = real'(amplitude) * final_gain(0.0);
+  tolerance = 5e-5 * expected + 16.0;
+  plateaus[0] = 0;
+  plateaus[1] = 0;
+  crossings = 0;
+  worst = 0.0;
+  foreach (test_records.position[r]) begin
+    int half;
+    if (!test_records.usable[r]) continue;
+    half = int'($floor((test_records.position[r] - edge0) / (16.0 * period)));
+    distance = test_records.position[r] - edge0 - 16.0 * period * half;
+    if (distance > 16.0 * period - distance) distance = 16.0 * period - distance;
+    if (half < 0 || distance < 6400.0) continue;
+    level = real'(test_records.value[0][r]) * ((half % 2 == 0) ? 1.0 : -1.0);
+    plateaus[half%2]++;
+    if ((level > expected ? level - expected : expected - level) > worst)
+      worst = level > expected ? level - expected : expected - level;
+    if (level - expected > tolerance || expected - level > tolerance)
+      fail($sformatf("step record %0d: %0d LSB, plateau %.1f within %.1f", r,
+                     test_records.value[0][r], (half % 2 == 0) ? expected : -expected, tolerance));
+  end
+  $display("step plateaus: %0d records at +A, %0d at -A, expected %.2f LSB, worst %.2f LSB", plateaus[0],
+           plateaus[1], expected, worst);
+  if (plateaus[0] == 0 || plateaus[1] == 0) fail("a plateau of the step has no settled record");
+
+  // a linear-phase chain crosses zero at the edge itself
+  for (int r = 0; r + 1 < test_records.position.size(); r++) begin
+    real crossing, y0, y1, target;
+    int half;
+    if (!test_records.usable[r] || !test_records.usable[r+1]) continue;
+    y0 = real'(test_records.value[0][r]);
+    y1 = real'(test_records.value[0][r+1]);
+    if ((y0 >= 0.0) == (y1 >= 0.0)) continue;
+    crossing = test_records.position[r] + (test_records.position[r+1] - test_records.position[r]) *
+        y0 / (y0 - y1);
+    half = int'($floor((crossing - edge0) / (16.0 * period) + 0.5));
+    if (half < 1) continue;
+    target = edge0 + 16.0 * period * half;
+    crossings++;
+    $display("step edge %0d: zero crossing at %.3f periods from the edge", half, crossing - target);
+    if (crossing - target > 1.0 || target - crossing > 1.0)
+      fail($sformatf("step edge %0d crosses zero %.3f periods from the edge", half, crossing - target));
+  end
+  if (crossings == 0) fail("no edge of the step between settled records");
+endtask
+
+// a sine on stream 0 (channel 0) and stream 3 (b of channel 1, which the records do not carry)
+task automatic test_unit_sine();
+  int unsigned amplitude;
+  bit [31:0] frequency;
+  int first, last;
+  real nu, hz, a, b, c, expected;
+  amplitude = plusarg_int("test_amplitude", 5000000);
+  frequency = plusarg_int("test_freq", 32'h0100_0000);
+  test_unit_bring_up();
+  nu = real'(frequency) / 68719476736.0;
+  hz = nu * ModulatorHz;
+  board.tone_frequency[0] = hz;
+  board.tone_amplitude[0] = real'(amplitude) / 8388608.0;
+  test_unit_write(TestAmplitudeIndex, amplitude);
+  test_unit_write(TestFreqIndex, frequency);
+  test_unit_write(TestMaskIndex, 32'h9);
+  test_unit_write(TestCtrlIndex, 32'h10 | TestModeSine);
+  check_test_start();
+  check_test_status(4'b0100);
+  run_usable(plusarg_int("settled", 48), 150);
+  check_injected(4'b1001);
+  test_records.last_usable(1, first, last);
+  fit_tone(0, nu, 16.0 * test_origin_word - 22.5, first, last, a, b, c);
+  expected = real'(amplitude) * final_gain(hz) / sinc_gain(hz);
+  judge_tone($sformatf("injected sine at %.3f Hz", hz), $sqrt(a * a + b * b), $atan2(b, a), nu,
+             expected, 1.2e-3 * expected + 4.0, 20.0);
+endtask
+
+// test_dac_o looped into modulator a of channel 0: every bit against the model's dac, and the
+// tone of the records at the level of the sine
+task automatic test_unit_dac();
+  int unsigned amplitude;
+  bit [31:0] frequency;
+  int first, last;
+  real nu, hz, a, b, c, expected;
+  amplitude = plusarg_int("test_amplitude", 4194304);
+  frequency = plusarg_int("test_freq", 32'h0100_0000);
+  if (dac_loop_channel != 0) $fatal(1, "the dac test needs +dac_loop=0");
+  test_unit_bring_up();
+  nu = real'(frequency) / 68719476736.0;
+  hz = nu * ModulatorHz;
+  board.tone_frequency[0] = 0.0;
+  test_unit_write(TestAmplitudeIndex, amplitude);
+  test_unit_write(TestFreqIndex, frequency);
+  test_unit_write(DacCtrlIndex, 32'h1);
+  while (cycle_now() < period0_cycle + 6400 * dac_start_word) @(posedge clk);
+  check_test_status(4'b1000);
+  run_usable(plusarg_int("settled", 48), 150);
+  $display("test dac: %0d looped bits checked, %0d differ", dac_bits_checked, dac_bit_errors);
+  if (dac_bits_checked < 16 * 64) fail("too few looped dac bits checked");
+
+  // bit p carries the sine of period p - 1, and the chain from the modulator input is flat
+  test_records.last_usable(1, first, last);
+  fit_tone(0, nu, 16.0 * dac_start_word + 1.0, first, last, a, b, c);
+  expected = real'(amplitude) * final_gain(hz);
+  judge_tone($sformatf("looped dac at %.3f Hz", hz), $sqrt(a * a + b * b), $atan2(b, a), nu,
+             expected, 1.2e-3 * expected + 64.0, 20.0);
+endtask
+
+// counts of every stream against the model, through a snapshot each
+task automatic compare_counts(input string when);
+  bit [31:0] clip, instability;
+  int unsigned expected_clip, expected_instability;
+  for (int s = 0; s < S; s++) begin
+    host.write(test_register(CountSelectIndex), 32'(s));
+    read_register(test_register(CountClipIndex), clip);
+    read_register(test_register(CountInstabilityIndex), instability);
+    expected_clip = test_model.clip_events[s];
+    expected_instability = model.detector[s].detections - test_model.instability_base[s];
+    if (expected_instability > 65535) expected_instability = 65535;
+    $display("%s: stream %0d clip %0d (model %0d), instability %0d (model %0d)", when, s, clip,
+             expected_clip, instability, expected_instability);
+    if (clip != expected_clip || instability != expected_instability)
+      fail($sformatf("%s: stream %0d counts clip %0d instability %0d, model %0d and %0d", when, s,
+                     clip, instability, expected_clip, expected_instability));
+  end
+endtask
+
+function automatic void forget_counts(input int unsigned s);
+  test_model.clip_events[s] = 0;
+  test_model.instability_base[s] = model.detector[s].detections;
+endfunction
+
+// clip and instability events from overdriven and stuck modulators, each burst given time to
+// leave the windows before the counts are compared
+task automatic test_unit_counters();
+  bit [31:0] value;
+  int unsigned burst, flush;
+  burst = plusarg_int("burst", 8);
+  flush = plusarg_int("flush", 16);
+  test_unit_bring_up();
+  board.tone_frequency[1] = 0.0;
+  host.write(test_register(CountSelectIndex), 32'(S), 1);
+  run_records(4);
+  compare_counts("before any event");
+
+  // a square wave with runs of 100 bits clips the sinc and trips the run limit
+  modulator_a[1].oscillate_run = 100;
+  modulator_a[1].mode = ModOscillate;
+  run_records(burst);
+  modulator_a[1].mode = ModNormal;
+  run_records(flush);
+  compare_counts("after overdriving stream 2");
+  if (test_model.clip_events[2] == 0 || model.detector[2].detections == 0)
+    fail("overdriving stream 2 made no clip or no instability event");
+
+  // clear one stream, then b of channel 0 stuck low
+  host.write(test_register(CountSelectIndex), 32'd2);
+  host.write(test_register(CountClearIndex), 32'h1);
+  forget_counts(2);
+  host.check(test_register(CountClipIndex), 32'h0);
+  modulator_b[0].stuck_value = 1'b0;
+  modulator_b[0].mode = ModStuck;
+  run_records(burst);
+  modulator_b[0].mode = ModNormal;
+  run_records(flush);
+  compare_counts("after stream 1 was stuck");
+  if (model.detector[1].detections == 0) fail("the stuck stream 1 was not detected");
+
+  // clear every stream, then b of channel 1 overdriven under a run limit that it stays within
+  host.write(test_register(CountClearIndex), 32'h2);
+  for (int s = 0; s < S; s++) forget_counts(s);
+  host.write(RegInstRunLimit, 32'd200);
+  model.limits.run_limit = 200;
+  compare_counts("after the clear of every stream");
+  modulator_b[1].oscillate_run = 100;
+  modulator_b[1].mode = ModOscillate;
+  run_records(burst);
+  modulator_b[1].mode = ModNormal;
+  run_records(flush);
+  compare_counts("after overdriving stream 3");
+  if (test_model.clip_events[3] == 0) fail("overdriving stream 3 made no clip event");
+  read_register(test_register(CountStatusIndex), value);
+  if (value[1:0] != 2'b00) fail($sformatf("COUNT_STATUS %0h at the end", value[1:0]));
+  read_register(RegInstabilityCount, value);
+  if (value != model.detections)
+    fail($sformatf("INSTABILITY_COUNT %0d, the model detected %0d", value, model.detections));
+endtask
+
+task automatic test_unit_test(input string name);
+  case (name)
+    "test_pulse": test_unit_pulse();
+    "test_step": test_unit_step();
+    "test_sine": test_unit_sine();
+    "test_dac": test_unit_dac();
+    "test_counters": test_unit_counters();
+    default: $fatal(1, "unknown test %s", name);
+  endcase
+endtask
