@@ -50,6 +50,9 @@ AXI4-Stream sink       random or scheduled backpressure, payload stability and t
                        record assembly and parsing of every field of the record format
 scoreboard             invariants listed below
 model                  bit-exact transaction-level model of the chain, below
+test DAC loop          with ``+dac_loop=c``, modulator A of channel c is replaced by ``test_dac_o``,
+                       taken at each rising edge of ``mod_clk_a_o`` and checked against the model's
+                       DAC
 =====================  ==========================================================================
 
 Every test that runs the data path loads the resampler prototype after reset
@@ -107,7 +110,12 @@ Transaction-level model
   contexts, the token walk with its projected instants, and the resampler's positions, prototype
   interpolation, rounding and flags. Its input index starts at the LOCAL_START of each generation;
 * framer (``framer.rst``): the tag and the LOCKED, HOLDOVER, SLEWING and STEP flags from the tick, and
-  SETTLING from the first record of a generation up to the first record without INVALID.
+  SETTLING from the first record of a generation up to the first record without INVALID;
+* test unit (``test.rst``, ``dv/model/btm_test_model.svh``): the sinc output of word k of a selected
+  stream is replaced by the value of word k of the pulse, step or sine sequence, with TEST set, CLIP
+  cleared and UNSTABLE kept. The sequence, the sine table and the DAC loop are computed from the
+  document, and every register value is taken from the first sample cycle after its write. The model
+  also counts the H6 outputs with CLIP set per stream for the counter checks.
 
 ``tb_selftest`` checks the model's stages against the properties the documents state: the droop
 result equals the exactly rounded sum on 96 % of random full-scale windows and is never more than one
@@ -325,6 +333,41 @@ running.
      - 12 M
      - 131 s
      - fast
+   * - top_test_pulse
+     - C2 M2
+     - pulses of 6,000,000 every 512 words on both streams of channel 0 (mask written as 0xF0F3),
+       a refused MODE 3, TEST_START against the prediction, two periods of the train fitted
+     - 16 M
+     - 192 s
+     - fast, known failure
+   * - top_test_step
+     - C2 M2
+     - a step of 4,000,000 for 1,024 words, then -4,000,000, started on settled records; both
+       plateaus and the zero crossing at the edge
+     - 20 M
+     - WALLSTEP
+     - fast, known failure
+   * - top_test_sine
+     - C2 M2
+     - sine of 5,000,000 at 250 Hz (F = 0x01000000) on A of channel 0 and B of channel 1
+     - 12 M
+     - 175 s
+     - fast, known failure
+   * - top_test_dac
+     - C2 M2
+     - ``test_dac_o`` looped into A of channel 0, sine of 0.5 of full scale at 250 Hz; every looped
+       bit and the tone of the records
+     - 12 M
+     - 279 s (109 s of CPU)
+     - fast
+   * - top_test_counters
+     - C2 M2
+     - A of channel 1 a square wave of 100-bit runs, B of channel 0 stuck low, B of channel 1 a
+       square wave under a run limit of 200; COUNT_CLIP and COUNT_INSTABILITY of every stream after
+       each burst, a clear of one stream, a clear of every stream, a refused COUNT_SELECT
+     - 12 M
+     - 271 s (100 s of CPU)
+     - fast
    * - top_c4
      - C4 M2
      - 256-tap linear at r = 0, 170 records, past settling with the tone checks
@@ -479,6 +522,65 @@ agreed with the model, and 7 blocks of 8 records at 125 Hz measured 16.1 ns mean
 23.0 ns peak, so it misses the +/-20 ns target. The other runs at r = 2 and ``top_timing_m50_r0_l256``
 were not run in the time available.
 
+Test unit
+---------
+
+The tests of the test unit run on the C = 2 build at r = 0 with a 64-tap linear bank, 1 ms pulses and
+no frequency offset. Every record is compared with the model, which is fed the injected sequence or, in
+``top_test_dac``, the looped bits. Test registers are written well clear of a sample cycle, so the word
+from which each write counts is known exactly, and TEST_START is read once its word has passed and
+compared with that word. The tests then check what the chain makes of the sequence, with the fits of
+the timing meter taken over settled records against their true instants:
+
+=====================  ===============================================================================
+Test                   Check
+=====================  ===============================================================================
+top_test_pulse         Over whole periods of the train, the mean is A / P times the DC gain of the
+                       final bank and the fundamental is 2 A / P times the chain's gain at 1 / P of the
+                       word rate, with its phase at word k0 (local position 16 k0 - 22.5 periods).
+top_test_step          Records 25 or more records away from an edge lie at plus or minus A times the DC
+                       gain, and the linear-phase chain crosses zero midway between the last word of
+                       one sign and the first of the other (16 k - 30.5 periods).
+top_test_sine          The tone has amplitude A times the chain's gain and its phase at word k0.
+top_test_dac           Every bit of ``test_dac_o`` equals the model's d(p), and the tone in the records
+                       has amplitude A times the gain of the final bank, with bit p carrying the sine
+                       of period p - 1.
+top_test_counters      After each burst has left every window (16 records), the snapshot of each stream
+                       equals the model's count of H6 outputs with CLIP and of its detections,
+                       starting from the last clear. COUNT_STATUS reads 0 at the end.
+=====================  ===============================================================================
+
+An injected sequence does not pass the sinc, so the chain's gain for it is the gain of the final bank
+divided by the sinc5 /16 response, and for the looped DAC it is the gain of the final bank alone. The
+amplitude tolerance is 1.2e-3 of the expected amplitude (the +/-0.01 dB passband target of the fixed
+stages, which also covers the resampler's 0.28 mdB) plus 4 LSB of rounding. The DAC adds 64 LSB for
+the in-band noise of its second-order loop, about 20 LSB rms at an oversampling ratio of 256, seen
+through a fit over 32 records. The time limit is the 20 ns timing target. The mean of the pulse train
+and the step plateaus allow 5e-5 of the expected level (the resampler's phase gains) plus 4 and 16 LSB,
+and the zero crossing of the step one period, which covers the linear interpolation between records.
+
+=====================  ========================================================  ==================
+Test                   Measured                                                  Result
+=====================  ========================================================  ==================
+top_test_pulse         fundamental 1.0000036 of 23,437.72 LSB, mean 11,718.750    fails, 15,626.9 ns
+                       LSB against 11,718.753, TEST on every record of channel    early, records
+                       0 and none of channel 1                                    differ
+top_test_step          STEPRESULT
+top_test_sine          amplitude 1.0000079 of 5,000,629.65 LSB                   fails, 15,624.9 ns
+                                                                                  early, records
+                                                                                  differ
+top_test_dac           28,052 looped bits equal, amplitude 1.0000095 of           pass
+                       4,194,307.83 LSB, time error -0.01 ns
+top_test_counters      clip 45 and instability 2 on stream 2, clip 42 and         pass
+                       instability 2 on stream 1, clip 45 on stream 3, zero
+                       elsewhere and after each clear
+=====================  ========================================================  ==================
+
+The injected tests fail because the design gives the sample of word k the value of word k + 1 (see
+`Known failures`_). With ``+test_inject_lead=1`` the model does the same, and then every record of
+``top_test_sine`` and ``top_test_step`` matches the design bit for bit, so the sequence, the flags and
+the chain's response are otherwise right.
+
 Simulation speed
 ----------------
 
@@ -538,9 +640,10 @@ servo and resampler. ``top_power5`` passed every check of the testbench and the 
 power-up seed 5 (the model's SETTLING rule aside).
 
 The pair loop is not built, so the pair-loop target and the corner case of a modulator going unstable
-while its pair trim converges have no top-level test. The test unit is built, but no top-level test
-injects a test signal, loops the test DAC into a modulator or reads its counters. The timing target is
-measured at C = 1 only and with 1 kHz pulses, at r = 0 and r = 2, and the slower rates r = 3 and 4
+while its pair trim converges have no top-level test. The top-level tests of the test unit use one
+build (C = 2), r = 0, 250 Hz and one test sequence each. They do not change P, F or A during a
+sequence, do not restart the DAC, and do not reach the saturation of the counts or COUNT_STATUS.LOST.
+The timing target is measured at C = 1 only and with 1 kHz pulses, at r = 0 and r = 2, and the slower rates r = 3 and 4
 keep only their bit-exact checks. A late holdover return (the confirming edge less than half a period
 after the last stand-in) is recognized by the time base model but made by no test, and the model has no
 call for it yet. MISS_LIMIT and GROUP_DELAY keep their reset values in every test, and the step
@@ -569,3 +672,13 @@ pass and run in the fast tier.
 ``top_holdover_over`` and ``top_holdover_under`` miss the +/-20 ns target in some runs because of the
 early first lock described under `Timing target`_, and ``top_timing_m50_r0_l64`` passed it with 1.1 ns
 to spare. Both holdover tests are in the long tier.
+
+``top_test_pulse``, ``top_test_step`` and ``top_test_sine`` fail and are listed in KNOWN_FAIL. The
+test unit document loads the values of word k at the end of period 16k - 2 and holds them through
+period 16k + 14, while the sinc receives word k (edges 16k to 16k + 15) in period 16k + 15, so by that
+timing the sample of word k carries the value of word k + 1. The same section requires that the sinc
+takes the samples of word k while the value of word k is on the outputs, and its stall bound of
+5,180 - C - 2S cycles counts from a load at the start of period 16k + 15. The tests follow the second
+statement, under which the first injected sample is that of word TEST_START. The design follows the
+first, so its injected samples lie one word (16 periods, 15.6 us) early and every injected record
+differs from the model. The test DAC, the counters and TEST_START agree with the documents.

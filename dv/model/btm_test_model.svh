@@ -42,6 +42,9 @@
     longint value_of_word[longint];
     int unsigned injected[];
 
+    // a diagnostic run can give the sample of word k the value of word k + lead
+    int lead;
+
     // dac from its restart period on
     bit dac_started;
     bit dac_enabled;
@@ -60,6 +63,7 @@
     function new(input int unsigned streams);
       real step;
       this.streams = streams;
+      lead = 0;
       step = 3.14159265358979323846 / 512.0;
       for (int i = 0; i < 257; i++)
       table_value[i] = longint'($floor($sin(step * i) * 67108864.0 + 0.5));
@@ -178,7 +182,10 @@
     endfunction
 
     // the sinc output of stream s for word k, replaced while the stream is selected
-    function void inject(input int unsigned s, input longint word, inout model_sample_t sample);
+    function void inject(input int unsigned s, input longint sample_word,
+                         inout model_sample_t sample);
+      longint word;
+      word = sample_word + lead;
       if (!have_origin || word < origin || !enabled_at(word) || !masked(word, s)) return;
       sample.value = word_value(word);
       sample.flags[FlagTestBit] = 1;

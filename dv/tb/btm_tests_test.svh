@@ -209,6 +209,7 @@ endtask
 
 task automatic test_unit_bring_up();
   test_model = new(S);
+  test_model.lead = plusarg_int("test_inject_lead", 0);
   model.test_unit = test_model;
   test_records = new();
   board.checkers.push_back(test_records);

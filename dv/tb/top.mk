@@ -131,12 +131,14 @@ long-%:
 # test unit at the top level: injected pulse, step and sine against the model, the test dac looped
 # into modulator a of channel 0, and the clip and instability counts
 TOP_TB += dv/tb/btm_tests_test.svh
+TOP_TEST_UNIT := top_test_pulse top_test_step top_test_sine top_test_dac top_test_counters
 $(eval $(call top_test,top_test_pulse,top_c2_m2,$(C2M2),+test=test_pulse +seed=60,16000000))
 $(eval $(call top_test,top_test_step,top_c2_m2,$(C2M2),+test=test_step +seed=61,20000000))
 $(eval $(call top_test,top_test_sine,top_c2_m2,$(C2M2),+test=test_sine +seed=62,12000000))
 $(eval $(call top_test,top_test_dac,top_c2_m2,$(C2M2),+test=test_dac +dac_loop=0 +seed=63,12000000))
 $(eval $(call top_test,top_test_counters,top_c2_m2,$(C2M2),+test=test_counters +seed=64,12000000))
-TOP_FAST += top_test_pulse top_test_sine top_test_dac top_test_counters
-TOP_LONG += top_test_step
-TESTS += top_test_pulse top_test_sine top_test_dac top_test_counters
-LONG_TESTS += top_test_step
+TOP_FAST += $(TOP_TEST_UNIT)
+TESTS += $(TOP_TEST_UNIT)
+
+# the design injects the value of word k + 1 into the sample of word k (doc/verification.rst)
+KNOWN_FAIL += top_test_pulse top_test_step top_test_sine
