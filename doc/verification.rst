@@ -342,8 +342,8 @@ running.
      - fast, known failure
    * - top_test_step
      - C2 M2
-     - a step of 4,000,000 for 1,024 words, then -4,000,000, started on settled records; both
-       plateaus and the zero crossing at the edge
+     - a step of 4,000,000 for 1,536 words, then -4,000,000; both plateaus and the position of the
+       edge
      - 20 M
      - WALLSTEP
      - fast, known failure
@@ -356,7 +356,7 @@ running.
    * - top_test_dac
      - C2 M2
      - ``test_dac_o`` looped into A of channel 0, sine of 0.5 of full scale at 250 Hz; every looped
-       bit and the tone of the records
+       bit and the tone of the records, then a stop and a restart at 1 kHz and 0.9 of full scale
      - 12 M
      - 279 s (109 s of CPU)
      - fast
@@ -539,8 +539,9 @@ top_test_pulse         Over whole periods of the train, the mean is A / P times 
                        final bank and the fundamental is 2 A / P times the chain's gain at 1 / P of the
                        word rate, with its phase at word k0 (local position 16 k0 - 22.5 periods).
 top_test_step          Records 25 or more records away from an edge lie at plus or minus A times the DC
-                       gain, and the linear-phase chain crosses zero midway between the last word of
-                       one sign and the first of the other (16 k - 30.5 periods).
+                       gain. The differences of successive records across an edge are symmetric
+                       about it in a linear-phase chain, so their centroid must lie midway between
+                       the last word of one sign and the first of the other (16 k - 30.5 periods).
 top_test_sine          The tone has amplitude A times the chain's gain and its phase at word k0.
 top_test_dac           Every bit of ``test_dac_o`` equals the model's d(p), and the tone in the records
                        has amplitude A times the gain of the final bank, with bit p carrying the sine
@@ -556,8 +557,9 @@ amplitude tolerance is 1.2e-3 of the expected amplitude (the +/-0.01 dB passband
 stages, which also covers the resampler's 0.28 mdB) plus 4 LSB of rounding. The DAC adds 64 LSB for
 the in-band noise of its second-order loop, about 20 LSB rms at an oversampling ratio of 256, seen
 through a fit over 32 records. The time limit is the 20 ns timing target. The mean of the pulse train
-and the step plateaus allow 5e-5 of the expected level (the resampler's phase gains) plus 4 and 16 LSB,
-and the zero crossing of the step one period, which covers the linear interpolation between records.
+and the step plateaus allow 5e-5 of the expected level (the resampler's phase gains) plus 4 and 16 LSB.
+The centroid of a step edge is allowed one period. Sampling at the record rate moves it only by the
+response of the final bank at multiples of the record rate, which lies in its stopband.
 
 =====================  ========================================================  ==================
 Test                   Measured                                                  Result

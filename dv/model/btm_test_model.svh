@@ -45,10 +45,10 @@
     // a diagnostic run can give the sample of word k the value of word k + lead
     int lead;
 
-    // dac from its restart period on
-    bit dac_started;
-    bit dac_enabled;
-    longint dac_start;
+    // dac: restart periods with their enable, and the state of the period dac_period
+    longint dac_restart[$];
+    bit dac_restart_enable[$];
+    bit dac_running;
     longint dac_period;
     bit [35:0] dac_acc;
     longint dac_v1;
@@ -84,9 +84,10 @@
       writes.delete();
       have_origin = 0;
       value_of_word.delete();
-      dac_started = 0;
-      dac_enabled = 0;
-      dac_start = 64'sh7fff_ffff_ffff_ffff;
+      dac_restart.delete();
+      dac_restart_enable.delete();
+      dac_running = 0;
+      dac_period = -1;
       foreach (injected[s]) begin
         injected[s] = 0;
         clip_events[s] = 0;
@@ -126,8 +127,8 @@
         foreach (value_of_word[k]) if (k >= word) value_of_word.delete(k);
       end
       if (index == DacCtrlIndex) begin
-        dac_started = 0;
-        dac_start   = 16 * word;
+        dac_restart.push_back(16 * word);
+        dac_restart_enable.push_back(value[0]);
       end
     endfunction
 
@@ -193,40 +194,50 @@
       injected[s]++;
     endfunction
 
-    // the bit that test_dac_o holds in period p, from the restart of the last DAC_CTRL write on
-    function bit dac_output(input longint period);
-      longint amplitude, feedback, limit1, limit2;
-      bit [31:0] frequency;
-      if (period < dac_start) return 0;
-      if (!dac_started) begin
-        dac_started = 1;
-        dac_enabled = (register_at(dac_start / 16, DacCtrlIndex) & 32'h1) != 0;
-        dac_period = dac_start;
-        dac_acc = '0;
-        dac_v1 = 0;
-        dac_v2 = 0;
-        dac_bit = 1;
-        amplitude = longint'(register_at(dac_start / 16, TestAmplitudeIndex) & 32'h7f_ffff);
-        dac_input = sine(dac_acc[35:4], amplitude);
-      end
+    function longint amplitude_at(input longint period);
+      return longint'(register_at(period / 16, TestAmplitudeIndex) & 32'h7f_ffff);
+    endfunction
+
+    // a restart takes ENABLE and clears the accumulator and both integrators
+    function void dac_begin();
+      dac_period = dac_restart.pop_front();
+      dac_running = dac_restart_enable.pop_front();
+      dac_acc = '0;
+      dac_v1 = 0;
+      dac_v2 = 0;
+      dac_bit = 1;
+      dac_input = sine(dac_acc[35:4], amplitude_at(dac_period));
+    endfunction
+
+    function void dac_step();
+      longint feedback, limit1, limit2;
       limit1 = (64'sd1 << 27) - 1;
       limit2 = (64'sd1 << 31) - 1;
-      while (dac_period < period) begin
-        feedback = dac_bit ? 64'sd8388608 : -64'sd8388608;
-        dac_v1 = dac_v1 + dac_input - feedback;
-        if (dac_v1 > limit1) dac_v1 = limit1;
-        if (dac_v1 < -limit1) dac_v1 = -limit1;
-        dac_v2 = dac_v2 + dac_v1 - feedback;
-        if (dac_v2 > limit2) dac_v2 = limit2;
-        if (dac_v2 < -limit2) dac_v2 = -limit2;
-        frequency = register_at(dac_period / 16, TestFreqIndex);
-        dac_acc = dac_acc + 36'(frequency);
-        dac_period++;
-        amplitude = longint'(register_at(dac_period / 16, TestAmplitudeIndex) & 32'h7f_ffff);
-        dac_input = sine(dac_acc[35:4], amplitude);
-        dac_bit = dac_v2 >= 0;
+      feedback = dac_bit ? 64'sd8388608 : -64'sd8388608;
+      dac_v1 = dac_v1 + dac_input - feedback;
+      if (dac_v1 > limit1) dac_v1 = limit1;
+      if (dac_v1 < -limit1) dac_v1 = -limit1;
+      dac_v2 = dac_v2 + dac_v1 - feedback;
+      if (dac_v2 > limit2) dac_v2 = limit2;
+      if (dac_v2 < -limit2) dac_v2 = -limit2;
+      dac_acc = dac_acc + 36'(register_at(dac_period / 16, TestFreqIndex));
+      dac_period++;
+      dac_input = sine(dac_acc[35:4], amplitude_at(dac_period));
+      dac_bit = dac_v2 >= 0;
+    endfunction
+
+    // the bit that test_dac_o holds in period p, asked for in increasing p
+    function bit dac_output(input longint period);
+      if (dac_period < 0) begin
+        if (dac_restart.size() == 0 || dac_restart[0] > period) return 0;
+        dac_begin();
       end
-      return dac_enabled ? dac_bit : 0;
+      while (dac_period < period) begin
+        if (dac_restart.size() > 0 && dac_restart[0] == dac_period + 1) dac_begin();
+        else if (dac_running) dac_step();
+        else dac_period++;
+      end
+      return dac_running ? dac_bit : 0;
     endfunction
 
     // an h6 output of stream s, counted when it carries the clip flag

@@ -258,23 +258,22 @@ task automatic test_unit_pulse();
     fail($sformatf("pulse train mean %.3f LSB, expected %.3f", c, expected));
 endtask
 
-// a step of A for P words, then -A: plateaus at the dc gain, edges where the words change. the
-// step starts once the records have settled, so that both plateaus fall on settled records.
+// a step of A for P words, then -A: plateaus at the dc gain, edges where the words change. P is
+// long enough for the first edge to fall on settled records.
 task automatic test_unit_step();
-  int unsigned amplitude, period, plateaus[2], crossings;
+  int unsigned amplitude, period, plateaus[2], edges_found;
   real edge0, distance, level, expected, worst, tolerance;
   amplitude = plusarg_int("test_amplitude", 4000000);
-  period = plusarg_int("test_period", 1024);
+  period = plusarg_int("test_period", 1536);
   test_unit_bring_up();
+  board.tone_frequency[0] = 0.0;
   test_unit_write(TestAmplitudeIndex, amplitude);
   test_unit_write(TestPeriodIndex, period);
   test_unit_write(TestMaskIndex, 32'h1);
-  run_usable(1, 150);
-  board.tone_frequency[0] = 0.0;
   test_unit_write(TestCtrlIndex, 32'h10 | TestModeStep);
   check_test_start();
   check_test_status(4'b0100);
-  run_records(plusarg_int("records", 108));
+  run_records(plusarg_int("records", 132));
   check_injected(4'b0001);
 
   // edges lie midway between the last word of one sign and the first of the other
@@ -283,7 +282,7 @@ task automatic test_unit_step();
   tolerance = 5e-5 * expected + 16.0;
   plateaus[0] = 0;
   plateaus[1] = 0;
-  crossings = 0;
+  edges_found = 0;
   worst = 0.0;
   foreach (test_records.position[r]) begin
     int half;
@@ -304,25 +303,38 @@ task automatic test_unit_step();
            plateaus[1], expected, worst);
   if (plateaus[0] == 0 || plateaus[1] == 0) fail("a plateau of the step has no settled record");
 
-  // a linear-phase chain crosses zero at the edge itself
-  for (int r = 0; r + 1 < test_records.position.size(); r++) begin
-    real crossing, y0, y1, target;
-    int half;
-    if (!test_records.usable[r] || !test_records.usable[r+1]) continue;
-    y0 = real'(test_records.value[0][r]);
-    y1 = real'(test_records.value[0][r+1]);
-    if ((y0 >= 0.0) == (y1 >= 0.0)) continue;
-    crossing = test_records.position[r] + (test_records.position[r+1] - test_records.position[r]) *
-        y0 / (y0 - y1);
-    half = int'($floor((crossing - edge0) / (16.0 * period) + 0.5));
-    if (half < 1) continue;
+  // the differences of a linear-phase step response are symmetric about the edge, so their
+  // centroid over both plateaus finds it without interpolating between records
+  for (int half = 1; edge0 + 16.0 * period * half + 6400.0 < test_records.position[$]; half++) begin
+    real target, moment, total, centre;
+    int count;
     target = edge0 + 16.0 * period * half;
-    crossings++;
-    $display("step edge %0d: zero crossing at %.3f periods from the edge", half, crossing - target);
-    if (crossing - target > 1.0 || target - crossing > 1.0)
-      fail($sformatf("step edge %0d crosses zero %.3f periods from the edge", half, crossing - target));
+    moment = 0.0;
+    total = 0.0;
+    count = 0;
+    for (int r = 0; r + 1 < test_records.position.size(); r++) begin
+      real difference;
+      if (test_records.position[r] < target - 6400.0 || test_records.position[r+1] > target + 6400.0)
+        continue;
+      if (!test_records.usable[r] || !test_records.usable[r+1]) begin
+        count = -1;
+        break;
+      end
+      difference = real'(test_records.value[0][r] - test_records.value[0][r+1]);
+      moment += difference * (test_records.position[r] + test_records.position[r+1]) / 2.0;
+      total += difference;
+      count++;
+    end
+    if (count < 40) continue;
+    centre = moment / total;
+    edges_found++;
+    $display("step edge %0d: centre %.3f periods from the edge, over %0d records", half,
+             centre - target, count + 1);
+    if (centre - target > 1.0 || target - centre > 1.0)
+      fail($sformatf("step edge %0d lies %.3f periods from where the words change", half,
+                     centre - target));
   end
-  if (crossings == 0) fail("no edge of the step between settled records");
+  if (edges_found == 0) fail("no edge of the step between settled records");
 endtask
 
 // a sine on stream 0 (channel 0) and stream 3 (b of channel 1, which the records do not carry)
@@ -382,6 +394,20 @@ task automatic test_unit_dac();
   expected = real'(amplitude) * final_gain(hz);
   judge_tone($sformatf("looped dac at %.3f Hz", hz), $sqrt(a * a + b * b), $atan2(b, a), nu,
              expected, 1.2e-3 * expected + 64.0, 20.0);
+
+  // a stopped dac holds the loop low, and a restart at 1 kHz and 0.9 of full scale starts afresh
+  test_unit_write(DacCtrlIndex, 32'h0);
+  while (cycle_now() < period0_cycle + 6400 * dac_start_word) @(posedge clk);
+  check_test_status(4'b0000);
+  run_records(4);
+  test_unit_write(TestAmplitudeIndex, 7549747);
+  test_unit_write(TestFreqIndex, 32'h0400_0000);
+  test_unit_write(DacCtrlIndex, 32'h1);
+  while (cycle_now() < period0_cycle + 6400 * dac_start_word) @(posedge clk);
+  check_test_status(4'b1000);
+  run_records(plusarg_int("records_after", 12));
+  $display("test dac: %0d looped bits checked in all, %0d differ", dac_bits_checked,
+           dac_bit_errors);
 endtask
 
 // counts of every stream against the model, through a snapshot each
