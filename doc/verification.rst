@@ -338,27 +338,27 @@ running.
      - pulses of 6,000,000 every 512 words on both streams of channel 0 (mask written as 0xF0F3),
        a refused MODE 3, TEST_START against the prediction, two periods of the train fitted
      - 16 M
-     - 192 s
+     - 195 s (134 s of CPU)
      - fast, known failure
    * - top_test_step
      - C2 M2
      - a step of 4,000,000 for 1,536 words, then -4,000,000; both plateaus and the position of the
        edge
-     - 20 M
-     - WALLSTEP
+     - 18 M
+     - 328 s (175 s of CPU)
      - fast, known failure
    * - top_test_sine
      - C2 M2
      - sine of 5,000,000 at 250 Hz (F = 0x01000000) on A of channel 0 and B of channel 1
      - 12 M
-     - 175 s
+     - 166 s (118 s of CPU)
      - fast, known failure
    * - top_test_dac
      - C2 M2
      - ``test_dac_o`` looped into A of channel 0, sine of 0.5 of full scale at 250 Hz; every looped
        bit and the tone of the records, then a stop and a restart at 1 kHz and 0.9 of full scale
-     - 12 M
-     - 279 s (109 s of CPU)
+     - 15 M
+     - 221 s (145 s of CPU)
      - fast
    * - top_test_counters
      - C2 M2
@@ -366,7 +366,7 @@ running.
        square wave under a run limit of 200; COUNT_CLIP and COUNT_INSTABILITY of every stream after
        each burst, a clear of one stream, a clear of every stream, a refused COUNT_SELECT
      - 12 M
-     - 271 s (100 s of CPU)
+     - 270 s (118 s of CPU)
      - fast
    * - top_c4
      - C4 M2
@@ -561,22 +561,31 @@ and the step plateaus allow 5e-5 of the expected level (the resampler's phase ga
 The centroid of a step edge is allowed one period. Sampling at the record rate moves it only by the
 response of the final bank at multiples of the record rate, which lies in its stopband.
 
-=====================  ========================================================  ==================
-Test                   Measured                                                  Result
-=====================  ========================================================  ==================
-top_test_pulse         fundamental 1.0000036 of 23,437.72 LSB, mean 11,718.750    fails, 15,626.9 ns
-                       LSB against 11,718.753, TEST on every record of channel    early, records
-                       0 and none of channel 1                                    differ
-top_test_step          STEPRESULT
-top_test_sine          amplitude 1.0000079 of 5,000,629.65 LSB                   fails, 15,624.9 ns
-                                                                                  early, records
-                                                                                  differ
-top_test_dac           28,052 looped bits equal, amplitude 1.0000095 of           pass
-                       4,194,307.83 LSB, time error -0.01 ns
-top_test_counters      clip 45 and instability 2 on stream 2, clip 42 and         pass
-                       instability 2 on stream 1, clip 45 on stream 3, zero
-                       elsewhere and after each clear
-=====================  ========================================================  ==================
+.. list-table::
+   :header-rows: 1
+   :widths: 18 58 24
+
+   * - Test
+     - Measured
+     - Result
+   * - top_test_pulse
+     - fundamental 1.0000036 of the expected 23,437.72 LSB, mean 11,718.750 LSB against 11,718.753,
+       TEST on every record of channel 0 and on none of channel 1
+     - fails, 15,626.9 ns early, records differ
+   * - top_test_step
+     - plateaus within 1.05 LSB of the expected 4,000,000.95 LSB (32 records at +A, 11 at -A)
+     - fails, edge 16.000 periods early, records differ
+   * - top_test_sine
+     - amplitude 1.0000079 of the expected 5,000,629.65 LSB
+     - fails, 15,624.9 ns early, records differ
+   * - top_test_dac
+     - amplitude 1.0000095 of the expected 4,194,307.83 LSB, time error -0.01 ns, all 32,148
+       looped bits equal to the model's
+     - pass
+   * - top_test_counters
+     - clip 45 and instability 2 on stream 2, clip 42 and instability 2 on stream 1, clip 45 on
+       stream 3, zero elsewhere and after each clear
+     - pass
 
 The injected tests fail because the design gives the sample of word k the value of word k + 1 (see
 `Known failures`_). With ``+test_inject_lead=1`` the model does the same, and then every record of

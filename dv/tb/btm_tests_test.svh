@@ -77,7 +77,7 @@ class btm_test_records extends btm_record_checker;
     return "";
   endfunction
 
-  // the last usable records, a multiple of the block, must follow each other without a gap
+  // the last unbroken run of usable records, cut to a multiple of the block
   function void last_usable(input int unsigned block, output int first, output int last);
     int unsigned count;
     last  = position.size() - 1;
