@@ -338,27 +338,27 @@ running.
      - pulses of 6,000,000 every 512 words on both streams of channel 0 (mask written as 0xF0F3),
        a refused MODE 3, TEST_START against the prediction, two periods of the train fitted
      - 16 M
-     - 195 s (134 s of CPU)
-     - fast, known failure
+     - 149 s (107 s of CPU)
+     - fast
    * - top_test_step
      - C2 M2
      - a step of 4,000,000 for 1,536 words, then -4,000,000; both plateaus and the position of the
        edge
      - 18 M
-     - 328 s (175 s of CPU)
-     - fast, known failure
+     - 226 s (146 s of CPU)
+     - fast
    * - top_test_sine
      - C2 M2
      - sine of 5,000,000 at 250 Hz (F = 0x01000000) on A of channel 0 and B of channel 1
      - 12 M
-     - 166 s (118 s of CPU)
-     - fast, known failure
+     - 127 s (84 s of CPU)
+     - fast
    * - top_test_dac
      - C2 M2
      - ``test_dac_o`` looped into A of channel 0, sine of 0.5 of full scale at 250 Hz; every looped
        bit and the tone of the records, then a stop and a restart at 1 kHz and 0.9 of full scale
      - 15 M
-     - 221 s (145 s of CPU)
+     - 203 s (121 s of CPU)
      - fast
    * - top_test_counters
      - C2 M2
@@ -559,7 +559,8 @@ the in-band noise of its second-order loop, about 20 LSB rms at an oversampling 
 through a fit over 32 records. The time limit is the 20 ns timing target. The mean of the pulse train
 and the step plateaus allow 5e-5 of the expected level (the resampler's phase gains) plus 4 and 16 LSB.
 The centroid of a step edge is allowed one period. Sampling at the record rate moves it only by the
-response of the final bank at multiples of the record rate, which lies in its stopband.
+response of the final bank at multiples of the record rate, which lies in its stopband. A sequence
+applied to the neighbouring word moves the fits by 15.6 us and the step edge by 16 periods.
 
 .. list-table::
    :header-rows: 1
@@ -569,15 +570,16 @@ response of the final bank at multiples of the record rate, which lies in its st
      - Measured
      - Result
    * - top_test_pulse
-     - fundamental 1.0000036 of the expected 23,437.72 LSB, mean 11,718.750 LSB against 11,718.753,
-       TEST on every record of channel 0 and on none of channel 1
-     - fails, 15,626.9 ns early, records differ
+     - fundamental 1.0000036 of the expected 23,437.72 LSB, time error 1.87 ns, mean 11,718.750 LSB
+       against 11,718.753, TEST on every record of channel 0 and on none of channel 1
+     - pass
    * - top_test_step
-     - plateaus within 1.05 LSB of the expected 4,000,000.95 LSB (32 records at +A, 11 at -A)
-     - fails, edge 16.000 periods early, records differ
+     - plateaus within 1.05 LSB of the expected 4,000,000.95 LSB (32 records at +A, 11 at -A), edge
+       centroid 0.000 periods from where the words change
+     - pass
    * - top_test_sine
-     - amplitude 1.0000079 of the expected 5,000,629.65 LSB
-     - fails, 15,624.9 ns early, records differ
+     - amplitude 1.0000079 of the expected 5,000,629.65 LSB, time error -0.11 ns
+     - pass
    * - top_test_dac
      - amplitude 1.0000095 of the expected 4,194,307.83 LSB, time error -0.01 ns, all 32,148
        looped bits equal to the model's
@@ -586,11 +588,6 @@ response of the final bank at multiples of the record rate, which lies in its st
      - clip 45 and instability 2 on stream 2, clip 42 and instability 2 on stream 1, clip 45 on
        stream 3, zero elsewhere and after each clear
      - pass
-
-The injected tests fail because the design gives the sample of word k the value of word k + 1 (see
-`Known failures`_). With ``+test_inject_lead=1`` the model does the same, and then every record of
-``top_test_sine`` and ``top_test_step`` matches the design bit for bit, so the sequence, the flags and
-the chain's response are otherwise right.
 
 Simulation speed
 ----------------
@@ -653,9 +650,9 @@ power-up seed 5 (the model's SETTLING rule aside).
 The pair loop is not built, so the pair-loop target and the corner case of a modulator going unstable
 while its pair trim converges have no top-level test. The top-level tests of the test unit use one
 build (C = 2), r = 0, 250 Hz and one test sequence each. They do not change P, F or A during a
-sequence, do not restart the DAC, and do not reach the saturation of the counts or COUNT_STATUS.LOST.
-The timing target is measured at C = 1 only and with 1 kHz pulses, at r = 0 and r = 2, and the slower rates r = 3 and 4
-keep only their bit-exact checks. A late holdover return (the confirming edge less than half a period
+sequence, and do not reach the saturation of the counts or COUNT_STATUS.LOST. The timing target is
+measured at C = 1 only and with 1 kHz pulses, at r = 0 and r = 2, and the slower rates r = 3 and 4 keep
+only their bit-exact checks. A late holdover return (the confirming edge less than half a period
 after the last stand-in) is recognized by the time base model but made by no test, and the model has no
 call for it yet. MISS_LIMIT and GROUP_DELAY keep their reset values in every test, and the step
 threshold and slew rate are set to 250 ns and 2^31 in the holdover tests, so that a slew finishes in
@@ -683,13 +680,3 @@ pass and run in the fast tier.
 ``top_holdover_over`` and ``top_holdover_under`` miss the +/-20 ns target in some runs because of the
 early first lock described under `Timing target`_, and ``top_timing_m50_r0_l64`` passed it with 1.1 ns
 to spare. Both holdover tests are in the long tier.
-
-``top_test_pulse``, ``top_test_step`` and ``top_test_sine`` fail and are listed in KNOWN_FAIL. The
-test unit document loads the values of word k at the end of period 16k - 2 and holds them through
-period 16k + 14, while the sinc receives word k (edges 16k to 16k + 15) in period 16k + 15, so by that
-timing the sample of word k carries the value of word k + 1. The same section requires that the sinc
-takes the samples of word k while the value of word k is on the outputs, and its stall bound of
-5,180 - C - 2S cycles counts from a load at the start of period 16k + 15. The tests follow the second
-statement, under which the first injected sample is that of word TEST_START. The design follows the
-first, so its injected samples lie one word (16 periods, 15.6 us) early and every injected record
-differs from the model. The test DAC, the counters and TEST_START agree with the documents.

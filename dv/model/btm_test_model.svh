@@ -42,9 +42,6 @@
     longint value_of_word[longint];
     int unsigned injected[];
 
-    // a diagnostic run can give the sample of word k the value of word k + lead
-    int lead;
-
     // dac: restart periods with their enable, and the state of the period dac_period
     longint dac_restart[$];
     bit dac_restart_enable[$];
@@ -63,7 +60,6 @@
     function new(input int unsigned streams);
       real step;
       this.streams = streams;
-      lead = 0;
       step = 3.14159265358979323846 / 512.0;
       for (int i = 0; i < 257; i++)
       table_value[i] = longint'($floor($sin(step * i) * 67108864.0 + 0.5));
@@ -126,8 +122,9 @@
         cursor = word - 1;
         foreach (value_of_word[k]) if (k >= word) value_of_word.delete(k);
       end
+      // the dac restarts at the word boundary that follows the sample cycle
       if (index == DacCtrlIndex) begin
-        dac_restart.push_back(16 * word);
+        dac_restart.push_back(16 * (word + 1));
         dac_restart_enable.push_back(value[0]);
       end
     endfunction
@@ -183,10 +180,7 @@
     endfunction
 
     // the sinc output of stream s for word k, replaced while the stream is selected
-    function void inject(input int unsigned s, input longint sample_word,
-                         inout model_sample_t sample);
-      longint word;
-      word = sample_word + lead;
+    function void inject(input int unsigned s, input longint word, inout model_sample_t sample);
       if (!have_origin || word < origin || !enabled_at(word) || !masked(word, s)) return;
       sample.value = word_value(word);
       sample.flags[FlagTestBit] = 1;

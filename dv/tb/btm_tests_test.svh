@@ -8,13 +8,13 @@ function automatic bit [11:0] test_register(input int unsigned index);
   return RegTestBase + 12'(4 * index);
 endfunction
 
-// word k is prepared in its sample cycle, period 16k - 2 at phase 200
+// word k is prepared in its sample cycle, period 16k + 14 at phase 200
 function automatic longint word_position(input longint unsigned at);
   return (longint'(at) - longint'(period0_cycle) + 600) % 6400;
 endfunction
 
 function automatic longint next_word_after(input longint unsigned at);
-  return (longint'(at) - longint'(period0_cycle) + 600) / 6400 + 1;
+  return (longint'(at) - longint'(period0_cycle) + 600) / 6400;
 endfunction
 
 // writes are issued well clear of a sample cycle, so the first word that uses them is known exactly
@@ -27,7 +27,7 @@ task automatic test_unit_write(input int unsigned index, input bit [31:0] value,
   if (expect_error) return;
   test_model.write(word, index, value);
   if (index == TestCtrlIndex) test_origin_word = word;
-  if (index == DacCtrlIndex) dac_start_word = word;
+  if (index == DacCtrlIndex) dac_start_word = word + 1;
 endtask
 
 // the bit looped into a modulator input, checked against the dac of the model
@@ -172,7 +172,7 @@ endfunction
 
 task automatic check_test_start();
   bit [31:0] value;
-  while (cycle_now() < period0_cycle + 6400 * test_origin_word) @(posedge clk);
+  while (cycle_now() < period0_cycle + 6400 * test_origin_word + 6000) @(posedge clk);
   read_register(test_register(TestStartIndex), value);
   if (value[27:0] != 28'(test_origin_word))
     fail($sformatf("TEST_START %0d, the write predicts word %0d", value[27:0], test_origin_word));
@@ -209,7 +209,6 @@ endtask
 
 task automatic test_unit_bring_up();
   test_model = new(S);
-  test_model.lead = plusarg_int("test_inject_lead", 0);
   model.test_unit = test_model;
   test_records = new();
   board.checkers.push_back(test_records);

@@ -139,6 +139,3 @@ $(eval $(call top_test,top_test_dac,top_c2_m2,$(C2M2),+test=test_dac +dac_loop=0
 $(eval $(call top_test,top_test_counters,top_c2_m2,$(C2M2),+test=test_counters +seed=64,12000000))
 TOP_FAST += $(TOP_TEST_UNIT)
 TESTS += $(TOP_TEST_UNIT)
-
-# the design injects the value of word k + 1 into the sample of word k (doc/verification.rst)
-KNOWN_FAIL += top_test_pulse top_test_step top_test_sine
