@@ -336,9 +336,10 @@ running.
    * - top_test_pulse
      - C2 M2
      - pulses of 6,000,000 every 512 words on both streams of channel 0 (mask written as 0xF0F3),
-       a refused MODE 3, TEST_START against the prediction, two periods of the train fitted
-     - 16 M
-     - 149 s (107 s of CPU)
+       a refused MODE 3, TEST_START against the prediction, two periods of the train fitted, then
+       P, A and the mask (to channel 1) changed without a restart
+     - 18 M
+     - 164 s (105 s of CPU)
      - fast
    * - top_test_step
      - C2 M2
@@ -349,9 +350,10 @@ running.
      - fast
    * - top_test_sine
      - C2 M2
-     - sine of 5,000,000 at 250 Hz (F = 0x01000000) on A of channel 0 and B of channel 1
-     - 12 M
-     - 127 s (84 s of CPU)
+     - sine of 5,000,000 at 250 Hz (F = 0x01000000) on A of channel 0 and B of channel 1, then F
+       changed to 1 kHz without a restart and a restart at 0.9 of full scale
+     - 15 M
+     - 148 s (91 s of CPU)
      - fast
    * - top_test_dac
      - C2 M2
@@ -366,7 +368,7 @@ running.
        square wave under a run limit of 200; COUNT_CLIP and COUNT_INSTABILITY of every stream after
        each burst, a clear of one stream, a clear of every stream, a refused COUNT_SELECT
      - 12 M
-     - 270 s (118 s of CPU)
+     - 75 s (75 s of CPU)
      - fast
    * - top_c4
      - C4 M2
@@ -571,7 +573,8 @@ applied to the neighbouring word moves the fits by 15.6 us and the step edge by 
      - Result
    * - top_test_pulse
      - fundamental 1.0000036 of the expected 23,437.72 LSB, time error 1.87 ns, mean 11,718.750 LSB
-       against 11,718.753, TEST on every record of channel 0 and on none of channel 1
+       against 11,718.753, TEST on every record of channel 0 and on none of channel 1, then on
+       every record of channel 1 after the mask moved
      - pass
    * - top_test_step
      - plateaus within 1.05 LSB of the expected 4,000,000.95 LSB (32 records at +A, 11 at -A), edge
@@ -649,10 +652,10 @@ power-up seed 5 (the model's SETTLING rule aside).
 
 The pair loop is not built, so the pair-loop target and the corner case of a modulator going unstable
 while its pair trim converges have no top-level test. The top-level tests of the test unit use one
-build (C = 2), r = 0, 250 Hz and one test sequence each. They do not change P, F or A during a
-sequence, and do not reach the saturation of the counts or COUNT_STATUS.LOST. The timing target is
-measured at C = 1 only and with 1 kHz pulses, at r = 0 and r = 2, and the slower rates r = 3 and 4 keep
-only their bit-exact checks. A late holdover return (the confirming edge less than half a period
+build (C = 2) at r = 0 and fit tones at 250 Hz only. They do not reach the saturation of the counts
+or COUNT_STATUS.LOST, and no test stalls the sinc long enough to move an injected value. The timing
+target is measured at C = 1 only and with 1 kHz pulses, at r = 0 and r = 2, and the slower rates r = 3
+and 4 keep only their bit-exact checks. A late holdover return (the confirming edge less than half a period
 after the last stand-in) is recognized by the time base model but made by no test, and the model has no
 call for it yet. MISS_LIMIT and GROUP_DELAY keep their reset values in every test, and the step
 threshold and slew rate are set to 250 ns and 2^31 in the holdover tests, so that a slew finishes in

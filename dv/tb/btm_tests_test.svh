@@ -255,6 +255,21 @@ task automatic test_unit_pulse();
   $display("pulse train mean: %.3f LSB, expected %.3f", c, expected);
   if (c - expected > 5e-5 * expected + 4.0 || expected - c > 5e-5 * expected + 4.0)
     fail($sformatf("pulse train mean %.3f LSB, expected %.3f", c, expected));
+
+  // period, amplitude and mask changed without a restart: the pulses move to channel 1
+  board.tone_frequency[1] = 0.0;
+  test_unit_write(TestPeriodIndex, 200);
+  test_unit_write(TestAmplitudeIndex, 3000000);
+  test_unit_write(TestMaskIndex, 32'h4);
+  first = test_records.position.size();
+  run_records(plusarg_int("records_after", 16));
+  if (test_model.injected[2] == 0) fail("stream 2 never injected after the mask moved");
+  last = 0;
+  for (int r = first; r < test_records.position.size(); r++)
+  if (test_records.status[1][r][StatusTest]) last++;
+  $display("after the mask moved: %0d of %0d records of channel 1 carry TEST", last,
+           test_records.position.size() - first);
+  if (last == 0) fail("no record of channel 1 carries TEST after the mask moved");
 endtask
 
 // a step of A for P words, then -A: plateaus at the dc gain, edges where the words change. P is
@@ -362,6 +377,15 @@ task automatic test_unit_sine();
   expected = real'(amplitude) * final_gain(hz) / sinc_gain(hz);
   judge_tone($sformatf("injected sine at %.3f Hz", hz), $sqrt(a * a + b * b), $atan2(b, a), nu,
              expected, 1.2e-3 * expected + 4.0, 20.0);
+
+  // a new frequency keeps the phase running, then a restart at 0.9 of full scale
+  board.tone_frequency[0] = 0.0;
+  test_unit_write(TestFreqIndex, 32'h0400_0000);
+  run_records(8);
+  test_unit_write(TestAmplitudeIndex, 7549747);
+  test_unit_write(TestCtrlIndex, 32'h10 | TestModeSine);
+  check_test_start();
+  run_records(plusarg_int("records_after", 12));
 endtask
 
 // test_dac_o looped into modulator a of channel 0: every bit against the model's dac, and the

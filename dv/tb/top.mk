@@ -132,9 +132,9 @@ long-%:
 # into modulator a of channel 0, and the clip and instability counts
 TOP_TB += dv/tb/btm_tests_test.svh
 TOP_TEST_UNIT := top_test_pulse top_test_step top_test_sine top_test_dac top_test_counters
-$(eval $(call top_test,top_test_pulse,top_c2_m2,$(C2M2),+test=test_pulse +seed=60,16000000))
+$(eval $(call top_test,top_test_pulse,top_c2_m2,$(C2M2),+test=test_pulse +seed=60,18000000))
 $(eval $(call top_test,top_test_step,top_c2_m2,$(C2M2),+test=test_step +seed=61,18000000))
-$(eval $(call top_test,top_test_sine,top_c2_m2,$(C2M2),+test=test_sine +seed=62,12000000))
+$(eval $(call top_test,top_test_sine,top_c2_m2,$(C2M2),+test=test_sine +seed=62,15000000))
 $(eval $(call top_test,top_test_dac,top_c2_m2,$(C2M2),+test=test_dac +dac_loop=0 +seed=63,15000000))
 $(eval $(call top_test,top_test_counters,top_c2_m2,$(C2M2),+test=test_counters +seed=64,12000000))
 TOP_FAST += $(TOP_TEST_UNIT)
