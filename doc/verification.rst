@@ -346,8 +346,8 @@ running.
      - a step of 4,000,000 for 1,536 words, then -4,000,000; both plateaus and the position of the
        edge
      - 18 M
-     - 226 s (146 s of CPU)
-     - fast
+     - 270 s (179 s of CPU)
+     - long
    * - top_test_sine
      - C2 M2
      - sine of 5,000,000 at 250 Hz (F = 0x01000000) on A of channel 0 and B of channel 1, then F
@@ -360,7 +360,7 @@ running.
      - ``test_dac_o`` looped into A of channel 0, sine of 0.5 of full scale at 250 Hz; every looped
        bit and the tone of the records, then a stop and a restart at 1 kHz and 0.9 of full scale
      - 15 M
-     - 203 s (121 s of CPU)
+     - 240 s (158 s of CPU)
      - fast
    * - top_test_counters
      - C2 M2
@@ -368,7 +368,7 @@ running.
        square wave under a run limit of 200; COUNT_CLIP and COUNT_INSTABILITY of every stream after
        each burst, a clear of one stream, a clear of every stream, a refused COUNT_SELECT
      - 12 M
-     - 75 s (75 s of CPU)
+     - 86 s (77 s of CPU)
      - fast
    * - top_c4
      - C4 M2

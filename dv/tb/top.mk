@@ -131,7 +131,7 @@ long-%:
 # test unit at the top level: injected pulse, step and sine against the model, the test dac looped
 # into modulator a of channel 0, and the clip and instability counts
 TOP_TB += dv/tb/btm_tests_test.svh
-TOP_TEST_UNIT := top_test_pulse top_test_step top_test_sine top_test_dac top_test_counters
+TOP_TEST_UNIT := top_test_pulse top_test_sine top_test_dac top_test_counters
 $(eval $(call top_test,top_test_pulse,top_c2_m2,$(C2M2),+test=test_pulse +seed=60,18000000))
 $(eval $(call top_test,top_test_step,top_c2_m2,$(C2M2),+test=test_step +seed=61,18000000))
 $(eval $(call top_test,top_test_sine,top_c2_m2,$(C2M2),+test=test_sine +seed=62,15000000))
@@ -139,3 +139,5 @@ $(eval $(call top_test,top_test_dac,top_c2_m2,$(C2M2),+test=test_dac +dac_loop=0
 $(eval $(call top_test,top_test_counters,top_c2_m2,$(C2M2),+test=test_counters +seed=64,12000000))
 TOP_FAST += $(TOP_TEST_UNIT)
 TESTS += $(TOP_TEST_UNIT)
+TOP_LONG += top_test_step
+LONG_TESTS += top_test_step
