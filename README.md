@@ -98,6 +98,8 @@ Each figure names the make target that measured it.
 | Worst setup slack, whole design at full size, first floorplan step, SS, ideal clock | 0 ps or more at 2,441 ps | 469 ps | `make synth` |
 | Standard cells and macros at full size | | 385,770 cells, 62 macros | `make synth` |
 | Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | 41 of 42 killed, 1 waived as equivalent | `make mutants` |
+| Test sine injected after the sinc, 250 Hz, 0.6 of full scale | A times the chain's gain, at the instant of its words | 1.0000079 of it, -0.11 ns | `make test-top_test_sine` |
+| Test DAC looped into a modulator input, 250 Hz, 0.5 of full scale | A times the final bank's gain | 1.0000095 of it, -0.01 ns, every bit as the model's | `make test-top_test_dac` |
 | Pair residual | 2 ns, 0.01 % | not measured, pair estimator not built | |
 | Chain against double precision | -135 dBFS rms | -149.9 dBFS before the resampler was added, not measured since | `make test-long` |
 
@@ -109,11 +111,10 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
 
 - Not built: the LMS pair estimator. The delay trim that the resampler reads is zero, the combiner never
   enters the average on its own, and the pair target (2 ns, 0.01 %) is not measured.
-- The test unit is built and wired, but no top-level test covers it yet: injected pulse, step and sine
-  records against the model, the test DAC looped into a modulator input, and the counters against the
-  scoreboard. Its own bench (`make test-test_*`) checks it bit-exactly. Under sinc backpressure longer than
-  4,540 cycles in one word period (the modulator interface allows 4,588 at full size), an injected value
-  can be applied to the neighbouring word.
+- Under sinc backpressure longer than 4,540 cycles in one word period (the modulator interface allows
+  4,588 at full size), an injected test value can be applied to the neighbouring word. No top-level test
+  stalls the sinc that long. The saturation of the clip and instability counts and COUNT_STATUS.LOST are
+  checked only by the test unit's own bench.
 - `servo_noise`, `servo_dropouts` and `servo_onset` fail (run by `make known-issues`): at 1 s pulses the
   time error peaks at 32.8 ns just after the first lock, 36.3 ns in the first pulses after a holdover
   return, and 19.35 ns in the 24 h drift onset, against the servo's 18.5 ns share. Loop noise meets its
