@@ -1,5 +1,6 @@
 module btm_pair_combiner
   import btm_pkg::*;
+  import btm_pair_pkg::*;
 #(
     parameter int unsigned NumChannels = 128,
     parameter int unsigned OutDepth = 8,
@@ -19,7 +20,18 @@ module btm_pair_combiner
     input  logic            [  OutCountW-1:0] out_count_i,
     output logic                              out_push_o,
     output channel_sample_t                   out_data_o,
-    output logic                              fallback_o
+    output logic                              fallback_o,
+    output logic                              gain_rd_en_o,
+    output logic            [   ChannelW-1:0] gain_rd_channel_o,
+    input  logic signed     [      GainW-1:0] gain_i,
+    output logic                              front_busy_o,
+    output logic                              pair_valid_o,
+    output logic            [   ChannelW-1:0] pair_channel_o,
+    output sample_t                           pair_a_o,
+    output sample_t                           pair_b_o,
+    output logic                              pair_a_bad_o,
+    output logic                              pair_b_bad_o,
+    output logic                              pair_generation_o
 );
 
   localparam int unsigned NumStreams = 2 * NumChannels;
@@ -39,6 +51,8 @@ module btm_pair_combiner
   localparam int unsigned MixW = SampleW + 2;
   localparam int unsigned InflightW = 4;
   localparam int unsigned TurnW = 3;
+  localparam int unsigned ProductW = SampleW + GainW;
+  localparam int unsigned RoundW = ProductW - GainFracW + 1;
 
   // cycles of ready low after the last stream of a tick, so a channel's next read
   // never comes before its state write-back (c4, or one cycle later when deferred)
@@ -116,6 +130,29 @@ module btm_pair_combiner
   stream_in_t                       hold_a_q;
   pair_info_t                       hold_info_q;
   logic                             hold_converged_q;
+
+  // gain stages m1 to m3
+  logic                             m1_valid_q;
+  logic                             m2_valid_q;
+  logic                             m3_valid_q;
+  stream_in_t                       m1_a_q;
+  stream_in_t                       m2_a_q;
+  stream_in_t                       m3_a_q;
+  stream_in_t                       m1_b_q;
+  stream_in_t                       m2_b_q;
+  stream_in_t                       m3_b_q;
+  pair_info_t                       m1_info_q;
+  pair_info_t                       m2_info_q;
+  pair_info_t                       m3_info_q;
+  logic                             m1_converged_q;
+  logic                             m2_converged_q;
+  logic                             m3_converged_q;
+  logic signed   [    ProductW-1:0] m3_product;
+  logic signed   [      RoundW-1:0] m3_round_sum;
+  logic signed   [      RoundW-1:0] m3_rounded;
+  logic                             unused_rounded;
+  sample_t                          m3_gained;
+  logic                             m3_clip;
 
   // state memory
   logic                             state_rd_en;
@@ -251,7 +288,8 @@ module btm_pair_combiner
 
   // input acceptance
   assign inflight = InflightW'(s1_valid_q & s1_sample_q.stream[0]) +
-      InflightW'(s2_valid_q & s2_sample_q.stream[0]) + InflightW'(c1_valid_q) +
+      InflightW'(s2_valid_q & s2_sample_q.stream[0]) + InflightW'(m1_valid_q) +
+      InflightW'(m2_valid_q) + InflightW'(m3_valid_q) + InflightW'(c1_valid_q) +
       InflightW'(c2_valid_q) + InflightW'(c3_valid_q) + InflightW'(c4_valid_q) +
       InflightW'(c5_valid_q) + InflightW'(c6_valid_q);
   assign credit_ok = (CreditW'(out_count_i) + CreditW'(inflight)) < CreditW'(OutDepth);
@@ -300,20 +338,29 @@ module btm_pair_combiner
   assign s1_channel = s1_sample_q.stream[StreamW-1:1];
   assign converged_all = MaxChannels'(converged_i);
   assign health_stream_o = s1_sample_q.stream;
-  assign state_rd_en = s1_valid_q & ~s1_sample_q.stream[0];
-  assign state_rd_addr = ChannelAddrW'(s1_channel);
+  assign state_rd_en = m1_valid_q;
+  assign state_rd_addr = ChannelAddrW'(m1_info_q.channel);
+  assign gain_rd_en_o = take & in_i.stream[0];
+  assign gain_rd_channel_o = in_i.stream[StreamW-1:1];
+  assign front_busy_o = s1_valid_q | s2_valid_q | m1_valid_q | m2_valid_q | m3_valid_q;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
+      m1_valid_q <= 1'b0;
+      m2_valid_q <= 1'b0;
+      m3_valid_q <= 1'b0;
       c1_valid_q <= 1'b0;
       read_s1_q  <= 1'b0;
       read_s2_q  <= 1'b0;
     end else begin
       s1_valid_q <= take;
       s2_valid_q <= s1_valid_q & run_i;
-      c1_valid_q <= s2_valid_q & s2_sample_q.stream[0] & run_i;
+      m1_valid_q <= s2_valid_q & s2_sample_q.stream[0] & run_i;
+      m2_valid_q <= m1_valid_q & run_i;
+      m3_valid_q <= m2_valid_q & run_i;
+      c1_valid_q <= m3_valid_q & run_i;
       read_s1_q  <= state_rd_en;
       read_s2_q  <= read_s1_q;
     end
@@ -339,15 +386,74 @@ module btm_pair_combiner
       hold_converged_q       <= s2_converged_q;
     end
     if (s2_valid_q && s2_sample_q.stream[0]) begin
-      c1_a_q         <= hold_a_q;
-      c1_info_q      <= hold_info_q;
-      c1_converged_q <= hold_converged_q;
-      c1_b_q.sample  <= s2_sample_q.sample;
-      c1_b_q.flags   <= s2_sample_q.flags;
-      c1_b_q.health  <= health_i;
+      m1_a_q         <= hold_a_q;
+      m1_info_q      <= hold_info_q;
+      m1_converged_q <= hold_converged_q;
+      m1_b_q.sample  <= s2_sample_q.sample;
+      m1_b_q.flags   <= s2_sample_q.flags;
+      m1_b_q.health  <= health_i;
+    end
+    if (m1_valid_q) begin
+      m2_a_q         <= m1_a_q;
+      m2_info_q      <= m1_info_q;
+      m2_converged_q <= m1_converged_q;
+      m2_b_q         <= m1_b_q;
+    end
+    if (m2_valid_q) begin
+      m3_a_q         <= m2_a_q;
+      m3_info_q      <= m2_info_q;
+      m3_converged_q <= m2_converged_q;
+      m3_b_q         <= m2_b_q;
+    end
+    if (m3_valid_q) begin
+      c1_a_q            <= m3_a_q;
+      c1_info_q         <= m3_info_q;
+      c1_converged_q    <= m3_converged_q;
+      c1_b_q.sample     <= m3_gained;
+      c1_b_q.flags      <= m3_b_q.flags;
+      c1_b_q.flags.clip <= m3_b_q.flags.clip | m3_clip;
+      c1_b_q.health     <= m3_b_q.health;
     end
     if (read_s2_q) state_q <= chan_state_t'(state_rd_data);
   end
+
+  // gain on B, the gain read in the cycle of the take arrives with s2
+  btm_pair_lms_mult #(
+      .AW(SampleW),
+      .BW(GainW)
+  ) u_gain_mult (
+      .clk      (clk),
+      .en_i     ({m2_valid_q, m1_valid_q, s2_valid_q & s2_sample_q.stream[0]}),
+      .a_i      (s2_sample_q.sample),
+      .b_i      (gain_i),
+      .product_o(m3_product)
+  );
+
+  // m3: gB = floor((g x B + 2^21) / 2^22), saturated to 24 bits
+  assign m3_round_sum = $signed(m3_product[ProductW-1:GainFracW-1]) + RoundW'(1);
+  assign m3_rounded = m3_round_sum >>> 1;
+  assign unused_rounded = ^{m3_product[GainFracW-2:0], m3_rounded[RoundW-1]};
+  always_comb begin
+    m3_clip = 1'b0;
+    if (m3_rounded > RoundW'(SampleMax)) begin
+      m3_gained = SampleMax;
+      m3_clip   = 1'b1;
+    end else if (m3_rounded < RoundW'(SampleMin)) begin
+      m3_gained = SampleMin;
+      m3_clip   = 1'b1;
+    end else begin
+      m3_gained = m3_rounded[SampleW-1:0];
+    end
+  end
+
+  // pair for the estimator
+  assign pair_valid_o = c1_valid_q;
+  assign pair_channel_o = c1_info_q.channel;
+  assign pair_a_o = c1_a_q.sample;
+  assign pair_b_o = c1_b_q.sample;
+  assign pair_a_bad_o = c1_a_q.flags.unstable;
+  assign pair_b_bad_o = c1_b_q.flags.unstable;
+  assign pair_generation_o = c1_info_q.generation;
 
   // one port: a write-back that meets a read waits one cycle, and reads and
   // write-backs each come at most every second cycle, so it never waits longer

@@ -115,7 +115,7 @@ module btm_pair_chk
     logic [ NumChannels-1:0] pending_q;
     logic [ChannelAddrW-1:0] write_addr;
 
-    // channels whose stream B is taken and whose state is not yet written back
+    // channels whose state is read and not yet written back
     assign write_addr = g_pair.u_combiner.state_ram_addr;
 
     always_ff @(posedge clk or negedge rst_ni) begin
@@ -124,7 +124,7 @@ module btm_pair_chk
       end else begin
         for (int c = 0; c < NumChannels; c++) begin
           if (!run_i) pending_q[c] <= 1'b0;
-          else if (take && in_i.stream[0] && 32'(in_i.stream[StreamW-1:1]) == c)
+          else if (g_pair.u_combiner.state_rd_en && 32'(g_pair.u_combiner.state_rd_addr) == c)
             pending_q[c] <= 1'b1;
           else if (g_pair.u_combiner.state_write && 32'(write_addr) == c) pending_q[c] <= 1'b0;
         end

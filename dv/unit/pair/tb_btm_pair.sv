@@ -46,13 +46,15 @@ module tb_btm_pair;
 
   btm_pair #(
       .NumChannels  (NumChannels),
-      .NumModulators(NumModulators)
+      .NumModulators(NumModulators),
+      .Estimator    (1'b0)
   ) dut (
       .clk            (clk),
       .rst_ni         (rst_n),
       .cfg_i          (cfg),
       .cfg_gen_i      (cfg_gen),
       .pair_cfg_i     (pair_cfg),
+      .lms_cfg_i      (btm_pair_pkg::DefaultLmsCfg),
       .converged_i    (converged),
       .in_valid_i     (in_valid),
       .in_i           (in_data),
@@ -66,6 +68,10 @@ module tb_btm_pair;
       .trim_rd_en_i   (1'b0),
       .trim_rd_channel_i('0),
       .trim_o         (),
+      .readout_rd_en_i(1'b0),
+      .readout_rd_channel_i('0),
+      .readout_rd_select_i('0),
+      .readout_o      (),
       .overrun_o      (overrun)
   );
 
