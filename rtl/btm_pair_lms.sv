@@ -33,7 +33,7 @@ module btm_pair_lms
   localparam int unsigned ChannelAddrW = (NumChannels > 1) ? $clog2(NumChannels) : 1;
   localparam int unsigned Stages = 15;
   localparam int unsigned WideW = SampleW + 1;
-  localparam int unsigned SlopeW = SampleW + 4;
+  localparam int unsigned SlopeW = SampleW + 5;
   localparam int unsigned ProductW = 2 * SampleW;
   localparam int unsigned LogW = 5;
   localparam int unsigned TotalShiftW = 7;
@@ -43,7 +43,7 @@ module btm_pair_lms
   localparam int unsigned GainStepW = 23;
   localparam int unsigned TrimStepW = 27;
   localparam int unsigned EnergyShift = 15;
-  localparam int unsigned ResidualPreShift = 9;
+  localparam int unsigned ResidualPreShift = 25;
   localparam int unsigned GainShift = GainStateW - GainW;
   localparam int unsigned TrimShift = TrimStateW - TrimW;
   localparam logic [FillW-1:0] HistoryFull = FillW'(HistoryDepth);
@@ -62,9 +62,9 @@ module btm_pair_lms
   typedef struct packed {
     logic [EnergyW-1:0] energy;
     logic [EnergyW-1:0] slope_energy;
-    logic [EnergyW-1:0] update;
+    logic signed [EnergyW:0] update;
     logic [EnergyW-1:0] residual;
-    logic [CountW-1:0] count;
+    logic [ConvergeCountW-1:0] count;
     logic converged;
     logic signed [GainStateW-1:0] gain;
     logic signed [TrimStateW-1:0] trim;
@@ -76,7 +76,7 @@ module btm_pair_lms
   localparam loop_state_t StartLoop = '{
       energy: '0,
       slope_energy: '0,
-      update: EnergyMax,
+      update: '0,
       residual: EnergyMax,
       count: '0,
       converged: 1'b0,
@@ -118,9 +118,9 @@ module btm_pair_lms
     logic signed [TrimStepW-2:0] trim_step;
     logic signed [GainStateW-1:0] gain;
     logic signed [TrimStateW-1:0] trim;
-    logic [EnergyW-1:0] update_in;
+    logic signed [EnergyW:0] update_in;
     logic signed [EnergyW:0] diff_update;
-    logic [EnergyW-1:0] update;
+    logic signed [EnergyW:0] update;
     lms_status_t status;
   } stage_t;
 
@@ -469,15 +469,13 @@ module btm_pair_lms
     logic signed [SlopeW-1:0] slope_div;
     logic signed [GainStepW-1:0] gain_round;
     logic signed [TrimStepW-1:0] trim_round;
-    logic [TrimStepW-2:0] step_magnitude;
     logic [TotalShiftW-1:0] gain_shift;
     logic signed [TotalShiftW:0] trim_shift;
     logic [ProductW+ResidualPreShift-1:0] residual_scaled;
     logic signed [GainStateW:0] gain_sum;
     logic signed [TrimStateW:0] trim_sum;
-    logic [EnergyW-1:0] abs_step;
     logic keep_count;
-    logic [CountW-1:0] count;
+    logic [ConvergeCountW-1:0] count;
 
     for (int i = 0; i <= Stages; i++) next[i] = (i == 0) ? stage_t'('0) : pipe_q[i-1];
 
@@ -562,7 +560,7 @@ module btm_pair_lms
     trim_round = (pipe_q[10].trim_scaled + 1'b1) >>> 1;
     next[11].trim_step = pipe_q[10].slope_ok ? trim_round[TrimStepW-2:0] : '0;
 
-    // e11: trim update and step size
+    // e11: trim update
     trim_sum = (TrimStateW + 1)'(pipe_q[11].loop.trim) + (TrimStateW + 1)'(pipe_q[11].trim_step);
     if (trim_sum[TrimStateW] != trim_sum[TrimStateW-1]) begin
       next[12].trim = trim_sum[TrimStateW] ? {1'b1, {(TrimStateW - 1) {1'b0}}} :
@@ -570,20 +568,17 @@ module btm_pair_lms
     end else begin
       next[12].trim = trim_sum[TrimStateW-1:0];
     end
-    step_magnitude = pipe_q[11].trim_step[TrimStepW-2] ? -pipe_q[11].trim_step :
-        pipe_q[11].trim_step;
-    abs_step = EnergyW'(step_magnitude);
-    next[12].update_in = abs_step;
+    next[12].update_in = (EnergyW + 1)'(pipe_q[11].trim_step);
 
-    // e12: update filter input
-    next[13].diff_update = $signed({1'b0, pipe_q[12].update_in}) -
-        $signed({1'b0, pipe_q[12].loop.update});
+    // e12: average trim step
+    next[13].diff_update = pipe_q[12].update_in - pipe_q[12].loop.update;
 
     // e13: update filter
-    next[14].update = smooth(pipe_q[13].loop.update, pipe_q[13].diff_update, cfg_q.metric_shift);
+    next[14].update = pipe_q[13].loop.update + (pipe_q[13].diff_update >>> cfg_q.metric_shift);
 
     // e14: convergence count and the new state
-    keep_count = (pipe_q[14].update <= cfg_q.update_limit) &
+    keep_count = (pipe_q[14].update <= $signed({1'b0, cfg_q.update_limit})) &
+        (pipe_q[14].update >= -$signed({1'b0, cfg_q.update_limit})) &
         (pipe_q[14].residual <= cfg_q.residual_limit);
     count = pipe_q[14].loop.count;
     if (!keep_count) count = '0;
@@ -593,7 +588,6 @@ module btm_pair_lms
     next[15].status.flagged = pipe_q[14].flagged;
     next[15].status.energy_ok = pipe_q[14].energy_ok;
     next[15].status.slope_ok = pipe_q[14].slope_ok;
-    next[15].status.trim_update = pipe_q[14].slope_ok;
     if (pipe_q[14].flagged) begin
       next[15].loop = StartLoop;
       next[15].loop.gain = pipe_q[14].loop.gain;

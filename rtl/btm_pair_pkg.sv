@@ -4,12 +4,11 @@ package btm_pair_pkg;
 
   localparam int unsigned ShiftW = 4;
   localparam int unsigned EnergyW = 31;
-  localparam int unsigned CountW = 16;
+  localparam int unsigned ConvergeCountW = 16;
   localparam int unsigned GainStateW = 32;
   localparam int unsigned TrimStateW = 32;
   localparam int unsigned GainW = 24;
   localparam int unsigned GainFracW = 22;
-  localparam int unsigned LmsStatusW = 8;
   localparam int unsigned ReadoutW = 32;
   localparam int unsigned ReadoutSelectW = 2;
   localparam int unsigned FillW = 3;
@@ -25,15 +24,15 @@ package btm_pair_pkg;
 
   // estimator settings
   typedef struct packed {
-    logic [ShiftW-1:0]  mu_gain;
-    logic [ShiftW-1:0]  mu_delay;
-    logic [ShiftW-1:0]  energy_shift;
-    logic [ShiftW-1:0]  metric_shift;
+    logic [ShiftW-1:0] mu_gain;
+    logic [ShiftW-1:0] mu_delay;
+    logic [ShiftW-1:0] energy_shift;
+    logic [ShiftW-1:0] metric_shift;
     logic [EnergyW-1:0] energy_threshold;
     logic [EnergyW-1:0] slope_threshold;
     logic [EnergyW-1:0] update_limit;
     logic [EnergyW-1:0] residual_limit;
-    logic [CountW-1:0]  converge_count;
+    logic [ConvergeCountW-1:0] converge_count;
   } lms_cfg_t;
 
   localparam lms_cfg_t DefaultLmsCfg = '{
@@ -43,8 +42,8 @@ package btm_pair_pkg;
       metric_shift: 4'd6,
       energy_threshold: 31'd2048,
       slope_threshold: 31'd256,
-      update_limit: 31'd8192,
-      residual_limit: 31'd2048,
+      update_limit: 31'd32768,
+      residual_limit: 31'd16384,
       converge_count: 16'd1024
   };
 
@@ -55,9 +54,8 @@ package btm_pair_pkg;
   } readout_select_e;
 
   typedef struct packed {
-    logic [2:0] reserved;
+    logic [3:0] reserved;
     logic       flagged;
-    logic       trim_update;
     logic       slope_ok;
     logic       energy_ok;
     logic       converged;

@@ -34,3 +34,57 @@ pair_m1_c5_TOP := tb_btm_pair
 pair_m1_c5_SRC := $(PAIR_SRC)
 pair_m1_c5_PARAMS := -GNumChannels=5 -GNumModulators=1
 pair_m1_c5_ARGS := +seed=4 +ready_pct=50 +gap_pct=10 +max_cycles=$(pair_m1_c5_CYCLES)
+
+# estimator: bench signal model, resampler stand-in with the loop latency, bit-exact model
+PAIR_LMS_SRC := $(PAIR_RTL) dv/unit/pair/btm_pair_model_pkg.sv \
+	dv/unit/pair/btm_pair_lms_model_pkg.sv dv/unit/pair/tb_btm_pair_lms.sv
+
+TESTS += pair_lms_converge
+pair_lms_converge_CYCLES := 2000000
+pair_lms_converge_TOP := tb_btm_pair_lms
+pair_lms_converge_SRC := $(PAIR_LMS_SRC)
+pair_lms_converge_BUILD := pair_lms
+pair_lms_converge_PARAMS := -GNumChannels=2
+pair_lms_converge_ARGS := +test=converge +seed=11 +max_cycles=$(pair_lms_converge_CYCLES)
+
+# slowest rate: the trim step carries the 2^r shift, and a sample is 16 times longer,
+# so the delay step is 2^-12 to keep the trim noise within the target, with the update limit
+# scaled down by the same 2^-6 and a convergence count that spans the slower loop
+TESTS += pair_lms_rate4
+pair_lms_rate4_CYCLES := 6000000
+pair_lms_rate4_TOP := tb_btm_pair_lms
+pair_lms_rate4_SRC := $(PAIR_LMS_SRC)
+pair_lms_rate4_BUILD := pair_lms
+pair_lms_rate4_ARGS := +test=converge +seed=12 +rate=4 +mu_delay=12 +update_limit=512 +metric_shift=8 \
+	+converge_count=2048 \
+	+settle_ticks=40000 +max_cycles=$(pair_lms_rate4_CYCLES)
+
+# twice the resampler-to-estimator latency of the chain
+TESTS += pair_lms_latency
+pair_lms_latency_CYCLES := 2000000
+pair_lms_latency_TOP := tb_btm_pair_lms
+pair_lms_latency_SRC := $(PAIR_LMS_SRC)
+pair_lms_latency_BUILD := pair_lms
+pair_lms_latency_ARGS := +test=converge +seed=13 +latency=24 +max_cycles=$(pair_lms_latency_CYCLES)
+
+TESTS += pair_lms_low_energy
+pair_lms_low_energy_CYCLES := 2500000
+pair_lms_low_energy_TOP := tb_btm_pair_lms
+pair_lms_low_energy_SRC := $(PAIR_LMS_SRC)
+pair_lms_low_energy_BUILD := pair_lms
+pair_lms_low_energy_ARGS := +test=low_energy +seed=14 +max_cycles=$(pair_lms_low_energy_CYCLES)
+
+# one modulator unstable while its trim converges
+TESTS += pair_lms_unstable
+pair_lms_unstable_CYCLES := 4000000
+pair_lms_unstable_TOP := tb_btm_pair_lms
+pair_lms_unstable_SRC := $(PAIR_LMS_SRC)
+pair_lms_unstable_BUILD := pair_lms
+pair_lms_unstable_ARGS := +test=unstable +seed=15 +max_cycles=$(pair_lms_unstable_CYCLES)
+
+TESTS += pair_lms_limits
+pair_lms_limits_CYCLES := 2000000
+pair_lms_limits_TOP := tb_btm_pair_lms
+pair_lms_limits_SRC := $(PAIR_LMS_SRC)
+pair_lms_limits_BUILD := pair_lms
+pair_lms_limits_ARGS := +test=limits +seed=16 +max_cycles=$(pair_lms_limits_CYCLES)
