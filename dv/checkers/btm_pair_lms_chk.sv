@@ -1,0 +1,143 @@
+module btm_pair_lms_chk
+  import btm_pkg::*;
+  import btm_pair_pkg::*;
+#(
+    parameter int unsigned NumChannels = 128
+) (
+    input logic                          clk,
+    input logic                          rst_ni,
+    input logic                          start_i,
+    input logic                          pair_valid_i,
+    input logic        [   ChannelW-1:0] pair_channel_i,
+    input logic                          busy_o,
+    input logic                          sweep_o,
+    input logic        [NumChannels-1:0] converged_o,
+    input logic signed [      GainW-1:0] gain_o,
+    input logic signed [      TrimW-1:0] trim_o,
+    input logic        [   ReadoutW-1:0] readout_o
+);
+
+  localparam int unsigned Last = 15;
+
+  logic [NumChannels-1:0] pending_q;
+  logic                   loop_written;
+  logic [   ChannelW-1:0] loop_written_channel;
+
+  // a channel is pending from its pair to its loop state write-back
+  assign loop_written = u_loop_ram.en_i & u_loop_ram.we_i & ~sweep_o;
+  assign loop_written_channel = ChannelW'(u_loop_ram.addr_i);
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+    end else if (start_i || sweep_o) begin
+      pending_q <= '0;
+    end else begin
+      for (int c = 0; c < NumChannels; c++) begin
+        if (pair_valid_i && 32'(pair_channel_i) == c) pending_q[c] <= 1'b1;
+        else if (loop_written && 32'(loop_written_channel) == c) pending_q[c] <= 1'b0;
+      end
+    end
+  end
+
+  pair_after_write_back :
+  assert property (@(posedge clk) disable iff (!rst_ni) pair_valid_i |-> !pending_q[pair_channel_i])
+  else $error("pair of channel %0d before its previous write-back", pair_channel_i);
+
+  pairs_spaced :
+  assert property (@(posedge clk) disable iff (!rst_ni) pair_valid_i |=> !pair_valid_i)
+  else $error("pairs in consecutive cycles");
+
+  no_pair_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_ni) sweep_o |-> !pair_valid_i)
+  else $error("pair during the clearing sweep");
+
+  busy_while_pending :
+  assert property (@(posedge clk) disable iff (!rst_ni) (pending_q != '0) |-> busy_o)
+  else $error("estimator idle with a write-back outstanding");
+
+  // one port per state RAM: a deferred write never meets a read
+  history_port_free :
+  assert property (@(posedge clk) disable iff (!rst_ni) !(btm_pair_lms.hist_defer_q && pair_valid_i))
+  else $error("deferred history write met a read");
+
+  loop_port_free :
+  assert property (@(posedge clk) disable iff (!rst_ni) !(btm_pair_lms.loop_defer_q && pair_valid_i))
+  else $error("deferred loop write met a read");
+
+  // no update from a flagged pair, below the energy threshold or with a short history
+  no_update_when_held :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    btm_pair_lms.valid_q[Last-1] && (btm_pair_lms.pipe_q[Last-1].flagged || !btm_pair_lms.pipe_q[Last-1].energy_ok) |->
+      btm_pair_lms.next[Last].loop.gain == btm_pair_lms.pipe_q[Last-1].loop.gain &&
+      btm_pair_lms.next[Last].loop.trim == btm_pair_lms.pipe_q[Last-1].loop.trim)
+  else $error("gain or trim moved without an update");
+
+  no_trim_without_slope :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    btm_pair_lms.valid_q[Last-1] && !btm_pair_lms.pipe_q[Last-1].slope_ok |->
+      btm_pair_lms.next[Last].loop.trim == btm_pair_lms.pipe_q[Last-1].loop.trim)
+  else $error("trim moved below the slope threshold");
+
+  flagged_not_converged :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    btm_pair_lms.valid_q[Last-1] && btm_pair_lms.pipe_q[Last-1].flagged |-> !btm_pair_lms.next[Last].loop.converged)
+  else $error("flagged pair left the channel converged");
+
+  gain_in_range :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    btm_pair_lms.valid_q[Last] |-> btm_pair_lms.pipe_q[Last].loop.gain >= GainMin && btm_pair_lms.pipe_q[Last].loop.gain <= GainMax)
+  else $error("gain outside its limits");
+
+  outputs_known :
+  assert property (@(posedge clk) disable iff (!rst_ni) !$isunknown({busy_o, sweep_o, converged_o}))
+  else $error("unknown control output");
+
+  // read ports: data is known two cycles after a read outside the sweep
+  gain_known :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    u_gain_ram.rd_en_i && !sweep_o |=> ##1 !$isunknown(
+      gain_o
+  ))
+  else $error("unknown gain read");
+
+  trim_known :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    u_trim_ram.rd_en_i && !sweep_o |=> ##1 !$isunknown(
+      trim_o
+  ))
+  else $error("unknown trim read");
+
+  readout_known :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    u_readout_trim_ram.rd_en_i && !sweep_o |=> ##1 !$isunknown(
+      readout_o
+  ))
+  else $error("unknown readout");
+
+  cover_update :
+  cover property (@(posedge clk) disable iff (!rst_ni) btm_pair_lms.valid_q[Last] && btm_pair_lms.pipe_q[Last].slope_ok);
+
+  cover_deferred_loop_write :
+  cover property (@(posedge clk) disable iff (!rst_ni) btm_pair_lms.loop_defer_q);
+
+  cover_converged :
+  cover property (@(posedge clk) disable iff (!rst_ni) converged_o != '0);
+
+endmodule
+
+bind btm_pair_lms btm_pair_lms_chk #(
+    .NumChannels(NumChannels)
+) u_btm_pair_lms_chk (
+    .clk           (clk),
+    .rst_ni        (rst_ni),
+    .start_i       (start_i),
+    .pair_valid_i  (pair_valid_i),
+    .pair_channel_i(pair_channel_i),
+    .busy_o        (busy_o),
+    .sweep_o       (sweep_o),
+    .converged_o   (converged_o),
+    .gain_o        (gain_o),
+    .trim_o        (trim_o),
+    .readout_o     (readout_o)
+);
