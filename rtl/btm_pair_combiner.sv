@@ -93,6 +93,11 @@ module btm_pair_combiner
     logic [HealthW-1:0] health;
   } stream_in_t;
 
+  typedef struct packed {
+    sample_flags_t      flags;
+    logic [HealthW-1:0] health;
+  } stream_tag_t;
+
   localparam chan_state_t StartState = '{
       acc: '0,
       a_bad: 1'b0,
@@ -138,9 +143,9 @@ module btm_pair_combiner
   stream_in_t                       m1_a_q;
   stream_in_t                       m2_a_q;
   stream_in_t                       m3_a_q;
-  stream_in_t                       m1_b_q;
-  stream_in_t                       m2_b_q;
-  stream_in_t                       m3_b_q;
+  stream_tag_t                      m1_b_q;
+  stream_tag_t                      m2_b_q;
+  stream_tag_t                      m3_b_q;
   pair_info_t                       m1_info_q;
   pair_info_t                       m2_info_q;
   pair_info_t                       m3_info_q;
@@ -389,7 +394,6 @@ module btm_pair_combiner
       m1_a_q         <= hold_a_q;
       m1_info_q      <= hold_info_q;
       m1_converged_q <= hold_converged_q;
-      m1_b_q.sample  <= s2_sample_q.sample;
       m1_b_q.flags   <= s2_sample_q.flags;
       m1_b_q.health  <= health_i;
     end

@@ -137,10 +137,8 @@ module btm_pair_lms
                                                 input logic signed [EnergyW:0] diff,
                                                 input logic [ShiftW-1:0] shift);
     logic signed [EnergyW:0] step;
-    logic [EnergyW:0] sum;
     step   = diff >>> shift;
-    sum    = {1'b0, state} + step;
-    smooth = sum[EnergyW-1:0];
+    smooth = EnergyW'({1'b0, state} + step);
   endfunction
 
   // min(floor(x / 2^15), 2^31 - 1) of a square
@@ -232,6 +230,15 @@ module btm_pair_lms
   end
 
   assign sweep_o = sweep_q;
+
+  // channel numbers are wider than the RAM address in small builds
+  logic unused_channel;
+  assign unused_channel = ^{
+    pair_channel_i,
+    gain_rd_channel_i,
+    trim_rd_channel_i,
+    readout_rd_channel_i
+  };
 
   // stage valids, flushed by a start
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -467,8 +474,6 @@ module btm_pair_lms
   always_comb begin
     logic signed [SlopeW-1:0] slope_full;
     logic signed [SlopeW-1:0] slope_div;
-    logic signed [GainStepW-1:0] gain_round;
-    logic signed [TrimStepW-1:0] trim_round;
     logic [TotalShiftW-1:0] gain_shift;
     logic signed [TotalShiftW:0] trim_shift;
     logic [ProductW+ResidualPreShift-1:0] residual_scaled;
@@ -537,8 +542,7 @@ module btm_pair_lms
     next[9].slope_ok = pipe_q[8].energy_ok & (pipe_q[8].slope_energy > cfg_q.slope_threshold);
 
     // e9: gain step rounded, trim step scaled by the slope energy and the rate
-    gain_round = (pipe_q[9].gain_scaled + 1'b1) >>> 1;
-    next[10].gain_step = gain_round[GainStepW-2:0];
+    next[10].gain_step = (GainStepW - 1)'((pipe_q[9].gain_scaled + 1'b1) >>> 1);
     next[10].diff_residual = $signed({1'b0, pipe_q[9].residual_in}) -
         $signed({1'b0, pipe_q[9].loop.residual});
     trim_shift = $signed({1'b0, TotalShiftW'(pipe_q[9].energy_log) + TotalShiftW'(cfg_q.mu_delay) +
@@ -557,8 +561,8 @@ module btm_pair_lms
     else next[11].gain = gain_sum[GainStateW-1:0];
     next[11].residual =
         smooth(pipe_q[10].loop.residual, pipe_q[10].diff_residual, cfg_q.metric_shift);
-    trim_round = (pipe_q[10].trim_scaled + 1'b1) >>> 1;
-    next[11].trim_step = pipe_q[10].slope_ok ? trim_round[TrimStepW-2:0] : '0;
+    next[11].trim_step = pipe_q[10].slope_ok ? (TrimStepW - 1)'((pipe_q[10].trim_scaled + 1'b1) >>> 1) :
+        '0;
 
     // e11: trim update
     trim_sum = (TrimStateW + 1)'(pipe_q[11].loop.trim) + (TrimStateW + 1)'(pipe_q[11].trim_step);
