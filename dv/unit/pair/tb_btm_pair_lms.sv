@@ -64,6 +64,7 @@ module tb_btm_pair_lms;
   bit                                   b_bad                   [NumChannels];
   longint                               trim_line               [NumChannels] [       $];
   longint                               tick = 0;
+  bit                                   ignore_outputs = 1'b0;
 
   always #1.2207 clk = ~clk;
 
@@ -105,7 +106,7 @@ module tb_btm_pair_lms;
 
   // every output against the combiner model fed with the estimator model's gain
   always @(negedge clk) begin
-    if (rst_n && out_valid) check_output(out_data);
+    if (rst_n && out_valid && !ignore_outputs) check_output(out_data);
     if (rst_n && overrun) begin
       $display("ERROR: overrun strobe");
       errors++;
@@ -383,6 +384,73 @@ module tb_btm_pair_lms;
     while (!in_ready) @(negedge clk);
   endtask
 
+  // stop and start: the sweep clears every channel's estimator and combiner state
+  task automatic stop_start();
+    cfg.run = 1'b0;
+    cfg_gen[0].run = 1'b0;
+    cfg_gen[1].run = 1'b0;
+    repeat (20) @(negedge clk);
+    cfg.run = 1'b1;
+    cfg_gen[0].run = 1'b1;
+    cfg_gen[1].run = 1'b1;
+    model.start_all();
+    combiner.restart_all();
+    @(negedge clk);
+    while (!in_ready) @(negedge clk);
+  endtask
+
+  // reset in the middle of a tick, then traffic from the first cycle the unit accepts
+  task automatic reset_in_traffic();
+    grid_sample_t s;
+    ignore_outputs = 1'b1;
+    for (int i = 0; i < NumStreams / 2 + 1; i++) begin
+      s = '0;
+      s.stream = StreamW'(i);
+      s.sample = sample_t'($urandom_range(2000)) - sample_t'(1000);
+      send(s);
+    end
+    rst_n = 1'b0;
+    expected.delete();
+    model.start_all();
+    combiner.restart_all();
+    repeat (3) @(negedge clk);
+    ignore_outputs = 1'b0;
+    rst_n = 1'b1;
+    @(negedge clk);
+    while (!in_ready) @(negedge clk);
+  endtask
+
+  // convergence, a stop and start, a reset in traffic, each followed by convergence again
+  task automatic test_restart();
+    real worst_delay[NumChannels], worst_gain[NumChannels];
+    longint value;
+    for (int c = 0; c < NumChannels; c++) begin
+      make_signal(c, -20.0);
+      skew[c]   = (300.0 - 200.0 * real'(c)) / PeriodNs;
+      b_gain[c] = 1.0 + 0.005 - 0.004 * real'(c);
+    end
+    repeat (2000) run_tick();
+    stop_start();
+    for (int c = 0; c < NumChannels; c++) begin
+      read_out(c, ReadTrim, value);
+      if (value != 0 || model.state[c].trim != 0) begin
+        $display("ERROR: channel %0d trim not cleared by the start", c);
+        errors++;
+      end
+    end
+    repeat (2000) run_tick();
+    reset_in_traffic();
+    for (int c = 0; c < NumChannels; c++) begin
+      read_out(c, ReadGain, value);
+      if (value != (64'sd1 <<< 22)) begin
+        $display("ERROR: channel %0d gain not cleared by the reset", c);
+        errors++;
+      end
+    end
+    run_measured(2500, 1000, worst_delay, worst_gain);
+    check_target("restart", worst_delay, worst_gain);
+  endtask
+
   task automatic set_lms(input lms_cfg_t value);
     lms_cfg   = value;
     model.cfg = value;
@@ -614,6 +682,7 @@ module tb_btm_pair_lms;
       "low_energy": test_low_energy();
       "unstable": test_unstable();
       "limits": test_limits();
+      "restart": test_restart();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

@@ -89,3 +89,12 @@ pair_lms_limits_TOP := tb_btm_pair_lms
 pair_lms_limits_SRC := $(PAIR_LMS_SRC)
 pair_lms_limits_BUILD := pair_lms
 pair_lms_limits_ARGS := +test=limits +seed=16 +max_cycles=$(pair_lms_limits_CYCLES)
+
+# three channels: stop and start, and a reset in the middle of a tick
+TESTS += pair_lms_restart
+pair_lms_restart_CYCLES := 4000000
+pair_lms_restart_TOP := tb_btm_pair_lms
+pair_lms_restart_SRC := $(PAIR_LMS_SRC)
+pair_lms_restart_BUILD := pair_lms_c3
+pair_lms_restart_PARAMS := -GNumChannels=3
+pair_lms_restart_ARGS := +test=restart +seed=17 +max_cycles=$(pair_lms_restart_CYCLES)
