@@ -347,7 +347,7 @@ module btm_pair_combiner
   assign state_rd_addr = ChannelAddrW'(m1_info_q.channel);
   assign gain_rd_en_o = take & in_i.stream[0];
   assign gain_rd_channel_o = in_i.stream[StreamW-1:1];
-  assign front_busy_o = s1_valid_q | s2_valid_q | m1_valid_q | m2_valid_q | m3_valid_q;
+  assign front_busy_o = s1_valid_q | s2_valid_q | m1_valid_q | m2_valid_q | m3_valid_q | c1_valid_q;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin

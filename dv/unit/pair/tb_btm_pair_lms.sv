@@ -39,6 +39,7 @@ module tb_btm_pair_lms;
   int unsigned                          seed = 1;
   longint                               max_cycles = 10_000_000;
   int                                   latency = 12;
+  int                                   check_every = 1;
   int                                   rate = 0;
   int                                   mu_delay = -1;
   int                                   settle_ticks = 3000;
@@ -259,6 +260,10 @@ module tb_btm_pair_lms;
     real t, shift;
 
     for (int c = 0; c < NumChannels; c++) begin
+      if (tick % check_every != 0) begin
+        trim_line[c].push_back(model.applied_trim(c));
+        continue;
+      end
       read_trim(c, port_trim);
       if (port_trim != model.applied_trim(c)) begin
         if (errors < 20)
@@ -309,10 +314,12 @@ module tb_btm_pair_lms;
     for (int s = 0; s < NumStreams; s++) send(samples[s]);
 
     // the hold ends once every channel is written back
-    @(negedge clk);
-    while (!in_ready) @(negedge clk);
-    check_readouts();
     tick++;
+    if (tick % check_every == 0) begin
+      @(negedge clk);
+      while (!in_ready) @(negedge clk);
+      check_readouts();
+    end
   endtask
 
   function automatic real magnitude(input real value);
@@ -650,6 +657,7 @@ module tb_btm_pair_lms;
     void'($value$plusargs("update_limit=%d", update_limit));
     void'($value$plusargs("metric_shift=%d", metric_shift));
     void'($value$plusargs("converge_count=%d", converge_count));
+    void'($value$plusargs("check_every=%d", check_every));
     void'($urandom(seed));
     combiner = new(NumChannels, 2);
     model = new(NumChannels);

@@ -41,7 +41,7 @@ PAIR_LMS_SRC := $(PAIR_RTL) dv/unit/pair/btm_pair_model_pkg.sv \
 	dv/unit/pair/btm_pair_lms_model_pkg.sv dv/unit/pair/tb_btm_pair_lms.sv
 
 TESTS += pair_lms_converge
-pair_lms_converge_CYCLES := 2000000
+pair_lms_converge_CYCLES := 750000
 pair_lms_converge_TOP := tb_btm_pair_lms
 pair_lms_converge_SRC := $(PAIR_LMS_SRC)
 pair_lms_converge_BUILD := pair_lms
@@ -52,7 +52,7 @@ pair_lms_converge_ARGS := +test=converge +seed=11 +max_cycles=$(pair_lms_converg
 # so the delay step is 2^-12 to keep the trim noise within the target, with the update limit
 # scaled down by the same 2^-6 and a convergence count that spans the slower loop
 TESTS += pair_lms_rate4
-pair_lms_rate4_CYCLES := 6000000
+pair_lms_rate4_CYCLES := 6300000
 pair_lms_rate4_TOP := tb_btm_pair_lms
 pair_lms_rate4_SRC := $(PAIR_LMS_SRC)
 pair_lms_rate4_BUILD := pair_lms
@@ -62,14 +62,14 @@ pair_lms_rate4_ARGS := +test=converge +seed=12 +rate=4 +mu_delay=12 +update_limi
 
 # twice the resampler-to-estimator latency of the chain
 TESTS += pair_lms_latency
-pair_lms_latency_CYCLES := 2000000
+pair_lms_latency_CYCLES := 750000
 pair_lms_latency_TOP := tb_btm_pair_lms
 pair_lms_latency_SRC := $(PAIR_LMS_SRC)
 pair_lms_latency_BUILD := pair_lms
 pair_lms_latency_ARGS := +test=converge +seed=13 +latency=24 +max_cycles=$(pair_lms_latency_CYCLES)
 
 TESTS += pair_lms_low_energy
-pair_lms_low_energy_CYCLES := 2500000
+pair_lms_low_energy_CYCLES := 800000
 pair_lms_low_energy_TOP := tb_btm_pair_lms
 pair_lms_low_energy_SRC := $(PAIR_LMS_SRC)
 pair_lms_low_energy_BUILD := pair_lms
@@ -77,14 +77,14 @@ pair_lms_low_energy_ARGS := +test=low_energy +seed=14 +max_cycles=$(pair_lms_low
 
 # one modulator unstable while its trim converges
 TESTS += pair_lms_unstable
-pair_lms_unstable_CYCLES := 4000000
+pair_lms_unstable_CYCLES := 1100000
 pair_lms_unstable_TOP := tb_btm_pair_lms
 pair_lms_unstable_SRC := $(PAIR_LMS_SRC)
 pair_lms_unstable_BUILD := pair_lms
 pair_lms_unstable_ARGS := +test=unstable +seed=15 +max_cycles=$(pair_lms_unstable_CYCLES)
 
 TESTS += pair_lms_limits
-pair_lms_limits_CYCLES := 2000000
+pair_lms_limits_CYCLES := 600000
 pair_lms_limits_TOP := tb_btm_pair_lms
 pair_lms_limits_SRC := $(PAIR_LMS_SRC)
 pair_lms_limits_BUILD := pair_lms
@@ -92,9 +92,25 @@ pair_lms_limits_ARGS := +test=limits +seed=16 +max_cycles=$(pair_lms_limits_CYCL
 
 # three channels: stop and start, and a reset in the middle of a tick
 TESTS += pair_lms_restart
-pair_lms_restart_CYCLES := 4000000
+pair_lms_restart_CYCLES := 1250000
 pair_lms_restart_TOP := tb_btm_pair_lms
 pair_lms_restart_SRC := $(PAIR_LMS_SRC)
 pair_lms_restart_BUILD := pair_lms_c3
 pair_lms_restart_PARAMS := -GNumChannels=3
 pair_lms_restart_ARGS := +test=restart +seed=17 +max_cycles=$(pair_lms_restart_CYCLES)
+
+# ticks back to back, readouts every 50 ticks, so every tick meets the estimator's hold
+TESTS += pair_lms_back_to_back
+pair_lms_back_to_back_CYCLES := 600000
+pair_lms_back_to_back_TOP := tb_btm_pair_lms
+pair_lms_back_to_back_SRC := $(PAIR_LMS_SRC)
+pair_lms_back_to_back_BUILD := pair_lms_c3
+pair_lms_back_to_back_ARGS := +test=converge +seed=18 +check_every=50 +max_cycles=$(pair_lms_back_to_back_CYCLES)
+
+TESTS += pair_lms_c1
+pair_lms_c1_CYCLES := 400000
+pair_lms_c1_TOP := tb_btm_pair_lms
+pair_lms_c1_SRC := $(PAIR_LMS_SRC)
+pair_lms_c1_BUILD := pair_lms_c1
+pair_lms_c1_PARAMS := -GNumChannels=1
+pair_lms_c1_ARGS := +test=converge +seed=19 +check_every=20 +max_cycles=$(pair_lms_c1_CYCLES)
