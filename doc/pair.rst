@@ -1,60 +1,320 @@
-Pair combiner
-=============
+Pair estimator and combiner
+===========================
 
 ``btm_pair`` turns the two modulator streams of each channel into one channel stream at 2 fs. It sits
-between H6 and the final filter, so every change of source it makes is smoothed by the final filter.
-A channel starts with stream A alone and marks its samples as pair settling. Once the pair loop reports
+between H6 and the final filter, so every change of source it makes is smoothed by the final filter. It
+contains two parts. The estimator (``btm_pair_lms``) runs a normalized LMS loop per channel that
+estimates the residual delay and gain of stream B against stream A. The delay goes back to the
+resampler as B's trim, and the gain g is applied to B here. The combiner (``btm_pair_combiner``)
+starts a channel with stream A alone and marks its samples as pair settling. Once the estimator reports
 the channel converged, the combiner moves to the average (A + gB) / 2 through a linear crossfade. It
 falls back to one stream when the other is flagged unstable or when the two disagree for too long, and
-after a modulator reset it starts again with A alone. The gain estimator does not exist yet, so g is 1
-and gB is the B sample itself.
+after a modulator reset it starts again with A alone.
 
-With one modulator per channel (NumModulators = 1) the unit passes stream A through, with the source
-field at A alone and the settling bit clear.
+With one modulator per channel (NumModulators = 1) the unit has no estimator and passes stream A
+through, with the source field at A alone and the settling bit clear. The build parameter Estimator = 0
+leaves the estimator out of a two-modulator build: g is then one, the trim reads zero and the
+convergence of each channel comes from ``converged_i``. The combiner's own testbench uses it.
 
-The per-channel state is held in one single-port RAM of C words of 51 bits behind ``btm_ram_sp``. A
-pipeline of eight register stages serves all channels and takes one stream sample per cycle.
+The combiner keeps its per-channel state in a single-port RAM of C words of 51 bits. The estimator keeps
+a history RAM of C words of 147 bits and a loop RAM of C words of 206 bits, both single-port, plus
+read-only copies of the gain, the trim and the readouts in four small two-port arrays. All are behind
+``btm_ram_sp`` and ``btm_ram_1r1w``. The unit takes one stream sample per cycle.
 
 Ports and parameters
 --------------------
 
-=============  =======  ========  ========================================================
+=============  =======  ========  ==================================================================
 Parameter      Default  Range     Meaning
-=============  =======  ========  ========================================================
+=============  =======  ========  ==================================================================
 NumChannels    128      1 to 128  channels C
 NumModulators  2        1 or 2    modulators per channel M, S = C x M streams
-=============  =======  ========  ========================================================
+Estimator      1        0 or 1    the estimator is built (M = 2 only)
+=============  =======  ========  ==================================================================
 
-=================  ===  ====================  ===========================================================
-Port               Dir  Type                  Use
-=================  ===  ====================  ===========================================================
-clk                in   logic                 clock
-rst_ni             in   logic                 synchronized reset, active low
-cfg_i              in   ``cfg_t``             only ``run`` is used
-cfg_gen_i[2]       in   ``cfg_t``             not used, the generation travels with the samples
-pair_cfg_i         in   ``pair_cfg_t``        crossfade length, disagreement limit and time
-converged_i        in   C bits                channel c converged (from the pair loop, tied low for now)
-in_valid_i         in   logic                 input sample valid
-in_i               in   ``grid_sample_t``     S streams per tick, channel order, A before B
-in_ready_o         out  logic                 input sample accepted
-health_stream_o    out  8 bits                stream whose modulator health is read
-health_i           in   4 bits                health of that stream one cycle later, lower is healthier
-out_valid_o        out  logic                 output sample valid
-out_o              out  ``channel_sample_t``  one sample per channel per tick, channel order
-out_ready_i        in   logic                 output sample accepted
-fallback_o         out  logic                 strobe per fallback on disagreement
-trim_rd_en_i       in   logic                 the resampler reads the trim of a channel
-trim_rd_channel_i  in   7 bits                channel whose trim is read
-trim_o             out  28 bits signed        B's delay trim in 2^-24 periods, zero until the estimator exists
-overrun_o          out  logic                 design-error strobe, never raised
-=================  ===  ====================  ===========================================================
+====================  ===  ====================  ==================================================================
+Port                  Dir  Type                  Use
+====================  ===  ====================  ==================================================================
+clk                   in   logic                 clock
+rst_ni                in   logic                 synchronized reset, active low
+cfg_i                 in   ``cfg_t``             only ``run`` is used
+cfg_gen_i[2]          in   ``cfg_t``             rate of each generation, for the trim step
+pair_cfg_i            in   ``pair_cfg_t``        crossfade length, disagreement limit and time
+lms_cfg_i             in   ``lms_cfg_t``         estimator settings (``btm_pair_pkg``)
+converged_i           in   C bits                channel c converged, used only when Estimator = 0
+in_valid_i            in   logic                 input sample valid
+in_i                  in   ``grid_sample_t``     S streams per tick, channel order, A before B
+in_ready_o            out  logic                 input sample accepted
+health_stream_o       out  8 bits                stream whose modulator health is read
+health_i              in   4 bits                health of that stream one cycle later, lower is healthier
+out_valid_o           out  logic                 output sample valid
+out_o                 out  ``channel_sample_t``  one sample per channel per tick, channel order
+out_ready_i           in   logic                 output sample accepted
+fallback_o            out  logic                 strobe per fallback on disagreement
+trim_rd_en_i          in   logic                 the resampler reads the trim of a channel
+trim_rd_channel_i     in   7 bits                channel whose trim is read
+trim_o                out  28 bits signed        B's trim in 2^-24 periods, two cycles after the read
+readout_rd_en_i       in   logic                 the host reads an estimator value of a channel
+readout_rd_channel_i  in   7 bits                channel that is read
+readout_rd_select_i   in   2 bits                0 trim, 1 gain, 2 status, 3 reads zero
+readout_o             out  32 bits               the value, two cycles after the read
+overrun_o             out  logic                 design-error strobe, never raised
+====================  ===  ====================  ==================================================================
 
 Both streams follow the valid/ready rules of the block. The stream number of input sample n of a tick
 is n, so stream 2c is A and stream 2c + 1 is B of channel c. The output carries the channel number, the
-sample, the flags, the pair status, and the generation and time tag of stream A.
+sample, the flags, the pair status, and the generation and time tag of stream A. The trim and readout
+ports can be read in any cycle. A read returns the value written by the last write-back that completed
+before the read cycle.
 
-Channel state
--------------
+Estimator
+---------
+
+The estimator works on the pairs (A, gB) that the combiner forms, one per channel per tick, where gB
+is B after the resampler (evaluated with the channel's current trim) and after the gain. It keeps, per
+channel, the last two A samples and the last four gB samples, so that every quantity of a pair is taken
+at the sample two ticks back (the centre of the derivative):
+
+* the error e = A - gB,
+* the derivative of gB from the five-tap central difference -1, 8, 0, -8, 1 (divided by 16),
+* the smoothed energy P of gB and the smoothed energy Pd of its derivative,
+* the gain update g += mu_g x e x gB / P and the trim update trim += mu_d x e x dgB / Pd.
+
+Because the history holds gB rather than B, the derivative already carries the gain, so the trim update
+needs no division by g. P and Pd are normalized by their leading one (a shift), never divided. An
+update is made only when both streams are healthy, the history is full, and P lies above the energy
+threshold. The trim moves only when Pd also lies above the slope threshold, because a signal without
+high-frequency content gives no delay information. A positive trim evaluates B later, so it compensates
+a B that lags A.
+
+Estimator arithmetic
+^^^^^^^^^^^^^^^^^^^^
+
+All values are integers. floor rounds towards minus infinity, shifts of signed values are arithmetic,
+clamp(x, lo, hi) limits x to the range, sat24 clamps to -2^23 to 2^23 - 1, and log2f(x) is the position
+of the leading one of x (0 for x = 0). Products are exact.
+
+The state of a channel:
+
+=============  ==========  ================  ==================================================
+Field          Width       Start value       Content
+=============  ==========  ================  ==================================================
+a1, a2         24 s each   0                 A one and two ticks back
+h1 to h4       24 s each   0                 gB one to four ticks back
+fill           3 u         0                 samples in the history, 0 to 4
+P              31 u        0                 energy of gB
+Pd             31 u        0                 energy of the derivative
+R              31 u        2^31 - 1          smoothed normalized error power
+V              32 s        0                 smoothed trim step
+count          16 u        0                 ticks with R and V within their limits
+converged      1           0                 the channel is converged
+g              32 s        2^30              gain, Q2.30
+trim           32 s        0                 trim in 2^-28 periods
+=============  ==========  ================  ==================================================
+
+For a pair of A, gB (24-bit), flags fa and fb (the unstable flags of the two samples) and the rate r of
+the pair's generation:
+
+1. If fa or fb is set, the history, P, Pd, R, V, count and converged take their start values, g and the
+   trim keep theirs, and the pair ends here.
+2. With the stored history:
+
+   ==============  ========================================================================
+   Quantity        Definition
+   ==============  ========================================================================
+   c               h2
+   e               sat24(a2 - h2)
+   d               8 (h1 - h3) - (gB - h4)
+   s               sat24(floor(d / 16))
+   ==============  ========================================================================
+
+3. If fill = 4:
+
+   ==============  ========================================================================
+   Quantity        Definition
+   ==============  ========================================================================
+   P               P + floor((min(floor(c^2 / 2^15), 2^31 - 1) - P) / 2^energy_shift)
+   Pd              Pd + floor((min(floor(s^2 / 2^15), 2^31 - 1) - Pd) / 2^energy_shift)
+   kp, kd          log2f(P), log2f(Pd), of the new values
+   energy_ok       P > energy_threshold
+   slope_ok        energy_ok and Pd > slope_threshold
+   ==============  ========================================================================
+
+   and, if energy_ok:
+
+   ==============  ========================================================================
+   Quantity        Definition
+   ==============  ========================================================================
+   dg              clamp(floor(e x c x 2^16 / 2^(kp + mu_gain + 1) + 1/2), -2^20, 2^20)
+   g               clamp(g + dg, 0x3000_0000, 0x5000_0000)
+   t               max(kd + mu_delay + 4 - r, 0)
+   dt              clamp(floor(e x s x 2^24 / 2^t + 1/2), -2^24, 2^24) if slope_ok, else 0
+   trim            clamp(trim + dt, -2^31, 2^31 - 1)
+   q               min(floor(e^2 x 2^25 / 2^kp), 2^31 - 1)
+   R               R + floor((q - R) / 2^metric_shift)
+   V               V + floor((dt - V) / 2^metric_shift)
+   count           min(count + 1, 65535) if \|V\| <= update_limit and R <= residual_limit, else 0
+   converged       count >= converge_count
+   ==============  ========================================================================
+
+   Below the energy threshold only P and Pd are stored. g, the trim, R, V, count and converged keep
+   their values, so a quiet channel stays converged.
+4. The history shifts: a2 = a1, a1 = A, h4 = h3, h3 = h2, h2 = h1, h1 = gB, and fill = min(fill + 1, 4).
+
+The values seen outside are G = floor(g / 2^8) (24 bits, Q2.22) and trim_o = floor(trim / 2^4)
+(28 bits, 2^-24 periods), so trim_o is the trim of doc/grid.rst.
+
+Gain on B
+^^^^^^^^^
+
+The combiner applies G to every B sample before any other rule:
+
+   gB = sat24(floor((G x B + 2^21) / 2^22))
+
+and sets the clip flag of the B sample when the value saturates. G is read from the gain copy when B
+is accepted, so every B sample of a tick uses the gain written back by the previous tick.
+
+Scaling and stability
+^^^^^^^^^^^^^^^^^^^^^
+
+P is the mean of c^2 / 2^15 and 2^kp <= P < 2^(kp + 1), so the gain update is mu x e x c / P times a
+factor between 1 and 2, with mu = 2^-mu_gain. For a gain error dg the error is e = dg x c, and the loop
+closes by a fraction between 2^-mu_gain and 2^(1 - mu_gain) of the error per tick.
+
+For the trim, s is 0.75 times the derivative of gB per 2 fs sample within the passband, and one 2 fs
+sample is 128 x 2^r modulator periods, which the shift r takes into account. A residual delay of tau
+samples gives e = tau x gB', so the trim loop closes by a fraction between 1.33 x 2^-mu_delay and
+2.67 x 2^-mu_delay of the residual per tick (up to 3 x 2^-mu_delay at the passband edge, where the
+five-tap derivative falls short of the true one).
+
+The trim reaches B through the resampler, H6 and the queues before it shows in the error, and the
+estimator adds two ticks of centre delay. With a total loop delay of L ticks and a closing fraction G
+per tick, the loop is stable while G x L < 1.5, and it settles without overshoot while G x L < 0.37.
+At the default mu_delay = 6 (G up to 0.047) the loop is stable up to L of about 30 ticks. The chain's delay is
+about 12 ticks (H6 takes 7.5), and the testbench runs with 12 and 24.
+
+The trim noise from the modulators' own noise, in periods, grows with the length of a sample, so at
+slow rates the step must be smaller. Every halving of mu gives about 1.4 times less noise. The
+values tested are mu_delay = 6 at r = 0 and mu_delay = 12 at r = 4, where the loop then needs about
+12,000 ticks (24 s) to converge from 300 ns.
+
+Convergence
+^^^^^^^^^^^
+
+V is the running mean of the signed trim steps. While the loop still moves the trim, V is about G x
+(remaining error), while its noise averages out, so update_limit sets the remaining error at which
+counting starts: update_limit = G x E with E the acceptable remaining error in 2^-28 periods. The
+default 32,768 corresponds to about 6 ns at mu_delay = 6. With a smaller mu the limit must shrink by
+the same factor. R is the error power relative to the signal power, in units of about 2^-40. It rejects
+a gain mismatch and a gross delay error, and it keeps a channel whose gain is held at a limit from ever
+converging. The count then has to outlast the loop's settling, so converge_count should be several
+times 1 / G (1,024 by default, 2,048 at mu_delay = 12).
+
+Instability and restart
+^^^^^^^^^^^^^^^^^^^^^^^
+
+A pair with either unstable flag set makes no update and clears the channel's history, energies and
+convergence, but keeps g and the trim, because a reset pulse does not change the modulators' relative
+delay or gain. The combiner meanwhile uses the healthy stream. When the flag clears, the combiner
+restarts the channel (A alone, settling set), and the estimator starts from an empty history with the
+kept g and trim. It reports convergence again after R has decayed and the count has run out, about
+1,000 ticks at the defaults. A flag that appears while the trim is still converging freezes the trim
+where it is, so the restart resumes from there.
+
+Settings
+^^^^^^^^
+
+``lms_cfg_i`` is taken one cycle later, and a change applies from the next pair.
+
+================  ======  ========  =================================================================
+Field             Bits    Default   Meaning
+================  ======  ========  =================================================================
+mu_gain           4       6         gain step 2^-mu_gain
+mu_delay          4       6         trim step 2^-mu_delay
+energy_shift      4       6         time constant of P and Pd, 2^energy_shift ticks
+metric_shift      4       6         time constant of R and V, 2^metric_shift ticks
+energy_threshold  31      2,048     P above this enables updates (2,048 is about -60 dBFS of noise)
+slope_threshold   31      256       Pd above this enables trim updates
+update_limit      31      32,768    limit on \|V\|, 2^-28 periods per tick
+residual_limit    31      16,384    limit on R (about -76 dB of error relative to signal)
+converge_count    16      1,024     ticks within both limits before the channel is converged
+================  ======  ========  =================================================================
+
+Readouts
+^^^^^^^^
+
+The readout port returns, two cycles after the read, for the channel and selection of the read:
+
+======  ============================================================================================
+Select  Value
+======  ============================================================================================
+0       trim_o, sign-extended to 32 bits (2^-24 periods)
+1       G, sign-extended to 32 bits (Q2.22, one is 0x0040_0000)
+2       status, bit 0 converged, 1 energy_ok, 2 slope_ok, 3 flagged (of the last pair), 31:4 zero
+3       zero
+======  ============================================================================================
+
+Estimator pipeline
+^^^^^^^^^^^^^^^^^^
+
+The pair enters in the combiner's c1, and its channel's history and loop state are read in that cycle.
+
+=====  =============================================================================================
+Stage  Work
+=====  =============================================================================================
+e1     pair registered
+e2     history and loop state arrive, new history written back, h1 - h3, gB - h4, a2 - h2, c x c starts
+e3     d, s and e, the products e x c, e x s, s x s and e x e start
+e5     energy of c
+e6     P, products arrive, energy of s
+e7     kp and energy_ok, Pd
+e8     gain step scaled, q, kd and slope_ok
+e9     gain step rounded, trim step scaled
+e10    g, R, trim step rounded
+e11    trim
+e12    V input
+e13    V
+e14    count, converged and the new loop state
+e15    loop state written back, with the gain, trim and readout copies and the converged flag
+=====  =============================================================================================
+
+Each multiply is 24 x 24 in three stages (two partial products, then the upper sum in two halves with
+a registered carry). Each state RAM has one port, and a write-back that meets a read waits one cycle, as
+in the combiner.
+
+A channel's next pair must find its previous write-back done, and the combiner's next gain read must
+find the new gain. So after the last stream of a tick is accepted, ``in_ready_o`` stays low until the
+combiner's stages up to c1 and every estimator stage are empty, which is 22 cycles after the last B
+sample (23 when the final write-back waits). A tick therefore takes at least S + 22 cycles, about 278
+at C = 128, against the 51,200 cycles of a tick at r = 0.
+
+Registers
+^^^^^^^^^
+
+The estimator's settings and readouts need these registers, proposed here for the register unit
+(addresses are a proposal in the free range after PAIR_DISAGREE_TIME). The settings are static and
+drive ``lms_cfg_i`` directly.
+
+========  =======================  ======  ============  ==================================================
+Offset    Name                     Access  Reset         Fields
+========  =======================  ======  ============  ==================================================
+0x0BC     PAIR_LMS_STEP            RW      0x0000_6666   3:0 mu_gain, 7:4 mu_delay, 11:8 energy_shift,
+                                                         15:12 metric_shift
+0x0C0     PAIR_LMS_ENERGY          RW      2048          30:0 energy_threshold
+0x0C4     PAIR_LMS_SLOPE           RW      256           30:0 slope_threshold
+0x0C8     PAIR_LMS_UPDATE_LIMIT    RW      32768         30:0 update_limit, 2^-28 periods per tick
+0x0CC     PAIR_LMS_RESIDUAL_LIMIT  RW      16384         30:0 residual_limit
+0x0D0     PAIR_LMS_COUNT           RW      1024          15:0 converge_count, ticks
+0x0D4     PAIR_READ                RW      0             6:0 channel, 9:8 select; a write starts a read
+0x0D8     PAIR_READ_DATA           RO      0             the value of the last read (Readouts)
+========  =======================  ======  ============  ==================================================
+
+A write to PAIR_READ drives ``readout_rd_en_i`` for one cycle with the channel and select, and
+PAIR_READ_DATA takes ``readout_o`` two cycles later. A read of PAIR_READ_DATA in the next APB access
+therefore returns it.
+
+Combiner state
+--------------
 
 =========  ====  ===============================================================================
 Field      Bits  Content
@@ -83,7 +343,7 @@ accepted.
    has been reset. The channel returns to the start state before the rules below (source A alone,
    settling set, hold clear), and it does not enter a crossfade on this sample.
 2. Hold. A set hold bit is cleared when ``conv`` is low.
-3. Disagreement. D = \|A - B\| as a 24-bit unsigned number. From the stored E and count (zero unless
+3. Disagreement. D = \|A - gB\| as a 24-bit unsigned number. From the stored E and count (zero unless
    the source was the average), E' = E - floor(E / 16) + D and count' = count + 1 (saturating at
    65535) if floor(E' / 16) > ``disagree_limit``, else 0. E never exceeds 2^28 - 1.
 4. Source. The new source follows the table below, from the source after step 1.
@@ -113,10 +373,11 @@ Hysteresis is left to the modulator interface, which keeps a stream flagged for 
 a reset pulse. The combiner returns to A on the first sample whose stored flag was set and whose new
 flag is clear.
 
-Arithmetic
-----------
+Combiner arithmetic
+-------------------
 
-Samples are 24-bit two's complement. gB is the B sample.
+Samples are 24-bit two's complement. gB is the B sample with the estimator's gain applied (see Gain on
+B below).
 
 ================  ===================================================================================
 Quantity          Definition
@@ -164,44 +425,48 @@ Pipeline and flow control
 =====  =============================================================================================
 Stage  Work
 =====  =============================================================================================
-s1     input register, health address, state read for stream A
-s2     health of the sample, A waits for its B
-c1     restart test, A + B + 1, A - B and B - A
-c2     average, E', weight w + R, avg - A and avg - B
+s1     input register, health address, gain read for stream B (issued in the cycle of the take)
+s2     health and gain of the sample, A waits for its B, first partial products of G x B
+m1     state read for the channel, G x B low half of the upper sum
+m2     G x B high half of the upper sum
+m3     rounding and saturation of gB
+c1     restart test, A + gB + 1, A - gB and gB - A, the pair goes to the estimator
+c2     average, E', weight w + R, avg - A and avg - gB
 c3     disagreement test, new source and state, output selection
 c4     state write-back, two 25 x 8 partial products of (avg - x) x q
 c5     low sixteen bits of the product with the rounding constant
 c6     x plus the rounded product, push into the output queue
 =====  =============================================================================================
 
-An output leaves the queue 9 cycles after its B sample was accepted, at the earliest. With one
+An output leaves the queue 12 cycles after its B sample was accepted, at the earliest. With one
 modulator the output is valid in the cycle after the input was accepted.
 
-The state RAM has one port. Stream A reads its channel's state in s1 and stream B writes it back in c4.
+The state RAM has one port. Each channel's state is read in m1 of its B sample and written back in c4.
 A write-back that meets a read in the same cycle waits one cycle. Reads and write-backs each come at
 most every second cycle, so a write-back never waits longer. After the last stream of a tick is
 accepted, ``in_ready_o`` stays low for 6 cycles, so that the next tick's read of a channel always comes
-after that channel's write-back. A tick therefore takes at least S + 6 cycles.
+after that channel's write-back. With the estimator the tick hold below is longer and covers this.
 
 The output queue holds 8 samples (2 with one modulator). A sample is accepted only when the queue has
 room for every output already in the pipeline, so the queue never overruns. ``in_ready_o`` is low
 longer than the tick turnaround only in these cases:
 
-* in reset, in the first cycle after reset, and during the clearing sweep of C cycles after reset and
+* in reset, in the first cycle after reset, and during the clearing sweeps of C cycles after reset and
   after ``cfg_i.run`` rises;
 * for 35 cycles after reset or a change of ``crossfade_length``;
 * while the output queue is full, which only ``out_ready_i`` low can cause.
 
 With ``out_ready_i`` high, the longest stretch of ``in_ready_o`` low is therefore max(C + 1, 35) cycles
-after a reset, a start or a length change, and 6 cycles otherwise.
+after a reset, a start or a length change, and 23 cycles otherwise (6 without the estimator).
 
 Run and reset
 -------------
 
 While ``cfg_i.run`` is low (sampled one cycle earlier), input samples are accepted and discarded and the
 pipeline is emptied, but samples already in the output queue are still delivered. When ``cfg_i.run``
-rises, the sweep writes the start state into every channel. A reset empties the pipeline and the
-output queue and starts the same sweep.
+rises, the sweeps write the start state into every channel of the combiner and of the estimator, so
+the gain returns to one and the trim to zero. A reset empties the pipelines and the output queue and
+starts the same sweeps. Pairs still in the estimator when ``cfg_i.run`` rises are dropped.
 
 ``overrun_o`` strobes if a sample is pushed into a full output queue. It is a design error and never
 happens while the queue rule above holds.
@@ -209,26 +474,74 @@ happens while the queue rule above holds.
 Tests
 -----
 
-The testbench ``dv/unit/pair/tb_btm_pair.sv`` drives whole ticks with random gaps, answers the health
-port with one cycle of latency, applies random backpressure and compares every output bit-exactly with
-a model written from this document (``btm_pair_model_pkg``). Convergence, health and the pair settings
-change only between ticks, after the unit has drained. The checker ``btm_pair_chk`` asserts the
-handshakes, the stream and channel order, the ready-low bound, the state-RAM hazard and port rules,
-the range of the crossfade result and the output queue bound.
+The combiner's testbench ``dv/unit/pair/tb_btm_pair.sv`` builds the unit with Estimator = 0. It drives
+whole ticks with random gaps, answers the health port with one cycle of latency, applies random
+backpressure and compares every output bit-exactly with a model written from this document
+(``btm_pair_model_pkg``). Convergence, health and the pair settings change only between ticks, after the
+unit has drained. The checker ``btm_pair_chk`` asserts the handshakes, the stream and channel order, the
+ready-low bound, the state-RAM hazard and port rules, the range of the crossfade result and the output
+queue bound.
 
-==============  ============  ========================================  =======  ======  ======
-Test            Build         Content                                   Outputs  Cycles  Result
-==============  ============  ========================================  =======  ======  ======
-pair_c1         C = 1, M = 2  every tick meets the turnaround           673      6,421   pass
-pair_c5         C = 5, M = 2  random input gaps and backpressure        3,366    12,703  pass
-pair_c5_stream  C = 5, M = 2  back-to-back input, sink always ready     3,365    11,633  pass
-pair_m1_c5      C = 5, M = 1  pass-through                              448      1,004   pass
-==============  ============  ========================================  =======  ======  ======
+The estimator's testbench ``dv/unit/pair/tb_btm_pair_lms.sv`` builds the whole unit. Each channel's A is
+band-limited noise (48 tones of random phase from 0.005 to 0.225 of the 2 fs rate, -20 dBFS rms),
+evaluated analytically in double precision. B is the same signal times B's gain, evaluated at
+t + (trim - skew) / (128 x 2^r) samples with the trim read from ``trim_o`` a given number of ticks
+earlier (the loop latency, 12 by default), plus independent Gaussian noise of 8 LSB rms, and both are
+rounded to 24 bits. So the bench stands in for the resampler and H6. A model of this document
+(``btm_pair_lms_model_pkg``) computes gB, the estimator state and, through the combiner model, every
+output. Every output, the trim port and all three readouts of every channel are compared bit-exactly
+after every tick (every 20 or 50 ticks in the back-to-back tests). The residuals are measured against
+the true skew and gain: the delay residual is the model's trim minus the skew, the gain residual
+is G x (B's gain) - 1. The checker ``btm_pair_lms_chk`` asserts that no pair of a channel enters before
+its previous write-back, that pairs are spaced, that the deferred writes never meet a read, that g and
+the trim do not move for a flagged pair, below the energy threshold or (the trim) below the slope
+threshold, that a flagged pair clears convergence, and that g stays within its limits.
 
-The M = 2 tests run a directed sequence (start with A alone, A unstable with fallback to B and restart,
-crossfades of length 7, 1, 40 and 3, instability while averaging and during a crossfade, disagreement
-fallbacks with health ties and differences, a steady difference equal to the limit and one above it,
-both streams unstable), then 300 ticks with random instability, convergence, health and settings, a
-stop and restart, and a reset in the middle of a tick followed by traffic from the first cycle after
-reset. The cycle budgets in ``dv/unit/pair/unit.mk`` are about three times the counts above, and each
-test runs in about a second.
+The cycle budgets in ``dv/unit/pair/unit.mk`` are about three times the counts below. Every test is run
+by ``make test-NAME``.
+
+==========================  ============  ===============================================================  ========
+Test                        Build         Content                                                          Result
+==========================  ============  ===============================================================  ========
+pair_c1                     C = 1, M = 2  combiner, every tick meets the turnaround, 672 outputs           pass
+pair_c5                     C = 5, M = 2  combiner, random input gaps and backpressure, 3,365 outputs      pass
+pair_c5_stream              C = 5, M = 2  combiner, back-to-back input, sink always ready, 3,365 outputs   pass
+pair_m1_c5                  C = 5, M = 1  pass-through, 448 outputs                                        pass
+pair_lms_converge           C = 2         skews +300 and -300 ns, gains +0.5 and -0.5 %, 5,000 ticks       pass
+pair_lms_latency            C = 2         as converge with a loop latency of 24 ticks                      pass
+pair_lms_rate4              C = 2         as converge at r = 4, mu_delay 12, 42,000 ticks                  pass
+pair_lms_low_energy         C = 2         600 ticks at -75 dBFS (no update), then -20 dBFS                 pass
+pair_lms_unstable           C = 2         B of channel 0 and A of channel 1 unstable while converging,     pass
+                                          restart, B lost again after convergence, restart
+pair_lms_limits             C = 2         -12 dBFS, skews of +/-2.5 periods, B gains 0.7 (g stops at       pass
+                                          1.25) and 0.97
+pair_lms_restart            C = 3         convergence, stop and start, reset in the middle of a tick       pass
+pair_lms_back_to_back       C = 3         ticks back to back, each one held by the estimator               pass
+pair_lms_c1                 C = 1         ticks back to back at one channel                                pass
+==========================  ============  ===============================================================  ========
+
+Measured residuals, worst over the measuring window (2,000 ticks after 3,000 ticks of settling, 1,000 to
+1,500 ticks in the later tests), with the residual at the tick where the channel first reported
+convergence:
+
+=====================  =======  ============  ==============  ===============  ============  ==========
+Test                   Channel  Converged at  Residual then   Worst delay      Mean delay    Worst gain
+=====================  =======  ============  ==============  ===============  ============  ==========
+pair_lms_converge      0        tick 1,010    -0.33 ns        0.84 ns          -0.006 ns     0.0003 %
+pair_lms_converge      1        tick 1,012    -0.26 ns        0.86 ns          -0.041 ns     0.0004 %
+pair_lms_latency       0        tick 1,018    0.19 ns         0.95 ns          0.088 ns      0.0003 %
+pair_lms_latency       1        tick 1,010    0.00 ns         1.20 ns          -0.017 ns     0.0004 %
+pair_lms_rate4         0        tick 12,016   -1.11 ns        0.54 ns          0.28 ns       0.0003 %
+pair_lms_rate4         1        tick 12,392   1.01 ns         0.39 ns          -0.084 ns     0.0003 %
+pair_lms_unstable      0 and 1  1,007 later                   0.58, 0.73 ns    0.02, 0.04    0.0005 %
+pair_lms_restart       0 to 2   yes                           0.88 to 1.20 ns  below 0.08    0.0003 %
+=====================  =======  ============  ==============  ===============  ============  ==========
+
+The pair target (under 2 ns and 0.01 %) is met in every test. In pair_lms_unstable, leaving the average
+for A alone when B is lost after convergence changes the output by -118 dB of the signal, so the
+fallback makes no step. In pair_lms_limits the channel with B's gain at 0.7 holds g at its limit and
+never converges, and the channel with a skew of -2.5 periods converges to it. In pair_lms_low_energy
+no update is made below the threshold, and the energy bit of the status stays clear.
+
+Not run: the estimator inside the whole block (the integrator connects it), rates 1 to 3, and the
+stability bound above by a test that makes the loop ring.
