@@ -40,6 +40,9 @@ module tb_btm_pair_lms;
   longint                               max_cycles = 10_000_000;
   int                                   latency = 12;
   int                                   check_every = 1;
+  int unsigned                          ready_pct = 100;
+  int unsigned                          gap_pct = 0;
+  logic                                 out_ready = 1'b1;
   int                                   rate = 0;
   int                                   mu_delay = -1;
   int                                   settle_ticks = 3000;
@@ -88,7 +91,7 @@ module tb_btm_pair_lms;
       .health_i            (health),
       .out_valid_o         (out_valid),
       .out_o               (out_data),
-      .out_ready_i         (1'b1),
+      .out_ready_i         (out_ready),
       .fallback_o          (fallback),
       .trim_rd_en_i        (trim_rd_en),
       .trim_rd_channel_i   (trim_rd_channel),
@@ -107,7 +110,8 @@ module tb_btm_pair_lms;
 
   // every output against the combiner model fed with the estimator model's gain
   always @(negedge clk) begin
-    if (rst_n && out_valid && !ignore_outputs) check_output(out_data);
+    out_ready = ($urandom_range(99) < ready_pct);
+    if (rst_n && out_valid && out_ready && !ignore_outputs) check_output(out_data);
     if (rst_n && overrun) begin
       $display("ERROR: overrun strobe");
       errors++;
@@ -194,11 +198,12 @@ module tb_btm_pair_lms;
     value = (select == ReadStatus) ? longint'(readout) : longint'($signed(readout));
   endtask
 
+  // called at a falling edge, holds the sample until the handshake
   task automatic send(input grid_sample_t sample);
+    while ($urandom_range(99) < gap_pct) @(negedge clk);
     in_valid = 1'b1;
     in_data  = sample;
-    @(posedge clk);
-    while (!in_ready) @(posedge clk);
+    while (!in_ready) @(negedge clk);
     @(negedge clk);
     in_valid = 1'b0;
   endtask
@@ -658,6 +663,8 @@ module tb_btm_pair_lms;
     void'($value$plusargs("metric_shift=%d", metric_shift));
     void'($value$plusargs("converge_count=%d", converge_count));
     void'($value$plusargs("check_every=%d", check_every));
+    void'($value$plusargs("ready_pct=%d", ready_pct));
+    void'($value$plusargs("gap_pct=%d", gap_pct));
     void'($urandom(seed));
     combiner = new(NumChannels, 2);
     model = new(NumChannels);

@@ -114,3 +114,12 @@ pair_lms_c1_SRC := $(PAIR_LMS_SRC)
 pair_lms_c1_BUILD := pair_lms_c1
 pair_lms_c1_PARAMS := -GNumChannels=1
 pair_lms_c1_ARGS := +test=converge +seed=19 +check_every=20 +max_cycles=$(pair_lms_c1_CYCLES)
+
+# random input gaps and output backpressure
+TESTS += pair_lms_backpressure
+pair_lms_backpressure_CYCLES := 1500000
+pair_lms_backpressure_TOP := tb_btm_pair_lms
+pair_lms_backpressure_SRC := $(PAIR_LMS_SRC)
+pair_lms_backpressure_BUILD := pair_lms_c3
+pair_lms_backpressure_ARGS := +test=converge +seed=20 +ready_pct=60 +gap_pct=20 +check_every=7 \
+	+max_cycles=$(pair_lms_backpressure_CYCLES)
