@@ -153,7 +153,8 @@ the pair's generation:
    q               min(floor(e^2 x 2^25 / 2^kp), 2^31 - 1)
    R               R + floor((q - R) / 2^metric_shift)
    V               V + floor((dt - V) / 2^metric_shift)
-   count           min(count + 1, 65535) if \|V\| <= update_limit and R <= residual_limit, else 0
+   count           min(count + 1, 65535) if \|V\| <= m x update_limit and R <= m x residual_limit,
+                   else 0, with m = 2 if the channel was converged before this pair, else 1
    converged       count >= converge_count
    ==============  ========================================================================
 
@@ -208,7 +209,8 @@ default 32,768 corresponds to about 6 ns at mu_delay = 6. With a smaller mu the 
 the same factor. R is the error power relative to the signal power, in units of about 2^-40. It rejects
 a gain mismatch and a gross delay error, and it keeps a channel whose gain is held at a limit from ever
 converging. The count then has to outlast the loop's settling, so converge_count should be several
-times 1 / G (1,024 by default, 2,048 at mu_delay = 12).
+times 1 / G (1,024 by default, 2,048 at mu_delay = 12). Once converged, a channel keeps counting while
+V and R stay within twice their limits, so noise near a limit does not toggle the flag.
 
 Instability and restart
 ^^^^^^^^^^^^^^^^^^^^^^^

@@ -480,6 +480,8 @@ module btm_pair_lms
     logic signed [GainStateW:0] gain_sum;
     logic signed [TrimStateW:0] trim_sum;
     logic keep_count;
+    logic [EnergyW:0] update_bound;
+    logic [EnergyW:0] residual_bound;
     logic [ConvergeCountW-1:0] count;
 
     for (int i = 0; i <= Stages; i++) next[i] = (i == 0) ? stage_t'('0) : pipe_q[i-1];
@@ -581,9 +583,15 @@ module btm_pair_lms
     next[14].update = pipe_q[13].loop.update + (pipe_q[13].diff_update >>> cfg_q.metric_shift);
 
     // e14: convergence count and the new state
-    keep_count = (pipe_q[14].update <= $signed({1'b0, cfg_q.update_limit})) &
-        (pipe_q[14].update >= -$signed({1'b0, cfg_q.update_limit})) &
-        (pipe_q[14].residual <= cfg_q.residual_limit);
+    // a converged channel keeps counting up to twice the limits
+    update_bound = pipe_q[14].loop.converged ? {cfg_q.update_limit, 1'b0} :
+        {1'b0, cfg_q.update_limit};
+    residual_bound = pipe_q[14].loop.converged ? {cfg_q.residual_limit, 1'b0} :
+        {1'b0, cfg_q.residual_limit};
+    keep_count = ($signed({pipe_q[14].update[EnergyW], pipe_q[14].update}) <=
+                  $signed({1'b0, update_bound})) &
+        ($signed({pipe_q[14].update[EnergyW], pipe_q[14].update}) >=
+         -$signed({1'b0, update_bound})) & ({1'b0, pipe_q[14].residual} <= residual_bound);
     count = pipe_q[14].loop.count;
     if (!keep_count) count = '0;
     else if (count != '1) count = count + 1'b1;

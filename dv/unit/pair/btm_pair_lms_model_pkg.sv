@@ -105,7 +105,7 @@ package btm_pair_lms_model_pkg;
     function void pair(input int c, input longint a, input longint b, input bit flagged,
                        input int rate);
       lms_channel_t st;
-      longint x, y, d, slope, err, centre, dg, dt, rv, limit;
+      longint x, y, d, slope, err, centre, dg, dt, rv, limit, residual_limit;
       int kp, kd, shift;
       bit energy_ok, slope_ok;
       st = state[c];
@@ -155,8 +155,12 @@ package btm_pair_lms_model_pkg;
           st.residual = smooth(st.residual, rv, cfg.metric_shift);
           st.update = smooth(st.update, dt, cfg.metric_shift);
           limit = longint'(cfg.update_limit);
-          if (st.update <= limit && st.update >= -limit &&
-              st.residual <= longint'(cfg.residual_limit)) begin
+          residual_limit = longint'(cfg.residual_limit);
+          if (st.converged) begin
+            limit *= 2;
+            residual_limit *= 2;
+          end
+          if (st.update <= limit && st.update >= -limit && st.residual <= residual_limit) begin
             if (st.count < 65535) st.count++;
           end else begin
             st.count = 0;
