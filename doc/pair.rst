@@ -519,24 +519,28 @@ pair_lms_limits             C = 2         -12 dBFS, skews of +/-2.5 periods, B g
                                           1.25) and 0.97
 pair_lms_restart            C = 3         convergence, stop and start, reset in the middle of a tick       pass
 pair_lms_back_to_back       C = 3         ticks back to back, each one held by the estimator               pass
+pair_lms_backpressure       C = 3         20 % input gaps, sink ready 60 % of the cycles                   pass
 pair_lms_c1                 C = 1         ticks back to back at one channel                                pass
 ==========================  ============  ===============================================================  ========
 
-Measured residuals, worst over the measuring window (2,000 ticks after 3,000 ticks of settling, 1,000 to
-1,500 ticks in the later tests), with the residual at the tick where the channel first reported
-convergence:
+Measured residuals, worst over the measuring window (2,000 ticks after 3,000 ticks of settling, 40,000
+at r = 4, and 1,000 to 1,500 ticks in the later tests), with the delay residual at the tick where the
+channel first reported convergence:
 
 =====================  =======  ============  ==============  ===============  ============  ==========
 Test                   Channel  Converged at  Residual then   Worst delay      Mean delay    Worst gain
 =====================  =======  ============  ==============  ===============  ============  ==========
-pair_lms_converge      0        tick 1,010    -0.33 ns        0.84 ns          -0.006 ns     0.0003 %
-pair_lms_converge      1        tick 1,012    -0.26 ns        0.86 ns          -0.041 ns     0.0004 %
-pair_lms_latency       0        tick 1,018    0.19 ns         0.95 ns          0.088 ns      0.0003 %
-pair_lms_latency       1        tick 1,010    0.00 ns         1.20 ns          -0.017 ns     0.0004 %
-pair_lms_rate4         0        tick 12,016   -1.11 ns        0.54 ns          0.28 ns       0.0003 %
-pair_lms_rate4         1        tick 12,392   1.01 ns         0.39 ns          -0.084 ns     0.0003 %
-pair_lms_unstable      0 and 1  1,007 later                   0.58, 0.73 ns    0.02, 0.04    0.0005 %
-pair_lms_restart       0 to 2   yes                           0.88 to 1.20 ns  below 0.08    0.0003 %
+pair_lms_converge      0        tick 1,009    -0.17 ns        0.79 ns          -0.017 ns     0.0003 %
+pair_lms_converge      1        tick 1,011    -0.18 ns        0.74 ns          -0.021 ns     0.0003 %
+pair_lms_latency       0        tick 1,012    0.19 ns         0.91 ns          -0.016 ns     0.0004 %
+pair_lms_latency       1        tick 1,013    0.12 ns         1.44 ns          -0.012 ns     0.0003 %
+pair_lms_rate4         0        tick 10,803   -1.51 ns        0.34 ns          -0.010 ns     0.0003 %
+pair_lms_rate4         1        tick 12,494   0.29 ns         0.63 ns          -0.263 ns     0.0003 %
+pair_lms_back_to_back  0 to 2   tick 1,009    -0.11 to 0.13   0.63 to 1.21 ns  below 0.06    0.0003 %
+pair_lms_backpressure  0 to 2   tick 1,009    -0.31 to 0.03   0.57 to 0.95 ns  below 0.02    0.0004 %
+pair_lms_c1            0        tick 1,009    -0.07 ns        0.67 ns          0.040 ns      0.0003 %
+pair_lms_unstable      0 and 1  1,007 later                   0.63, 0.82 ns    0.04, 0.02    0.0004 %
+pair_lms_restart       0 to 2   yes                           0.55 to 1.20 ns  below 0.04    0.0003 %
 =====================  =======  ============  ==============  ===============  ============  ==========
 
 The pair target (under 2 ns and 0.01 %) is met in every test. In pair_lms_unstable, leaving the average
