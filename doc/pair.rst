@@ -266,10 +266,11 @@ Stage  Work
 =====  =============================================================================================
 e1     pair registered
 e2     history and loop state arrive, new history written back, h1 - h3, gB - h4, a2 - h2, c x c starts
-e3     d, s and e, the products e x c, e x s, s x s and e x e start
+e3     d, s and e, the products s x s, e x c and e x e start
+e4     e x s starts
 e5     energy of c
-e6     P, products arrive, energy of s
-e7     kp and energy_ok, Pd
+e6     P, e x c and e x e arrive, energy of s
+e7     kp and energy_ok, Pd, e x s arrives
 e8     gain step scaled, q, kd and slope_ok
 e9     gain step rounded, trim step scaled
 e10    g, R, trim step rounded
@@ -281,7 +282,8 @@ e15    loop state written back, with the gain, trim and readout copies and the c
 =====  =============================================================================================
 
 Each multiply is 24 x 24 in three stages (two partial products, then the upper sum in two halves with
-a registered carry). Each state RAM has one port, and a write-back that meets a read waits one cycle, as
+a registered carry). Pairs come at most every second cycle, so one multiplier forms c x c and then
+s x s, and another e x c and then e x s. The estimator has three multipliers and the combiner one. Each state RAM has one port, and a write-back that meets a read waits one cycle, as
 in the combiner.
 
 A channel's next pair must find its previous write-back done, and the combiner's next gain read must

@@ -100,7 +100,6 @@ module btm_pair_lms
     loop_state_t loop;
     logic signed [ProductW-1:0] prod_gain;
     logic signed [ProductW-1:0] prod_trim;
-    logic signed [ProductW-1:0] prod_slope;
     logic signed [ProductW-1:0] prod_err;
     logic signed [EnergyW:0] diff_energy;
     logic signed [EnergyW:0] diff_slope;
@@ -201,10 +200,8 @@ module btm_pair_lms
   logic        [ReadoutSelectW-1:0] select_2q;
   logic        [   NumChannels-1:0] converged_q;
 
-  logic signed [      ProductW-1:0] square_c;
-  logic signed [      ProductW-1:0] product_gain;
-  logic signed [      ProductW-1:0] product_trim;
-  logic signed [      ProductW-1:0] square_slope;
+  logic signed [      ProductW-1:0] square;
+  logic signed [      ProductW-1:0] product;
   logic signed [      ProductW-1:0] square_err;
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -414,37 +411,22 @@ module btm_pair_lms
     endcase
   end
 
-  // products, three stages each
-  btm_pair_lms_mult u_square_c (
+  // products, three stages each; pairs are at least two cycles apart, so two of the
+  // multipliers take a second product of the same pair one cycle after the first
+  btm_pair_lms_mult u_square (
       .clk      (clk),
-      .en_i     ({valid_q[4], valid_q[3], valid_q[2]}),
-      .a_i      (hist_rd.h2),
-      .b_i      (hist_rd.h2),
-      .product_o(square_c)
+      .en_i     ({valid_q[4] | valid_q[5], valid_q[3] | valid_q[4], valid_q[2] | valid_q[3]}),
+      .a_i      (valid_q[2] ? hist_rd.h2 : next[4].slope),
+      .b_i      (valid_q[2] ? hist_rd.h2 : next[4].slope),
+      .product_o(square)
   );
 
-  btm_pair_lms_mult u_product_gain (
+  btm_pair_lms_mult u_product (
       .clk      (clk),
-      .en_i     ({valid_q[5], valid_q[4], valid_q[3]}),
-      .a_i      (next[4].err),
-      .b_i      (next[4].c),
-      .product_o(product_gain)
-  );
-
-  btm_pair_lms_mult u_product_trim (
-      .clk      (clk),
-      .en_i     ({valid_q[5], valid_q[4], valid_q[3]}),
-      .a_i      (next[4].err),
-      .b_i      (next[4].slope),
-      .product_o(product_trim)
-  );
-
-  btm_pair_lms_mult u_square_slope (
-      .clk      (clk),
-      .en_i     ({valid_q[5], valid_q[4], valid_q[3]}),
-      .a_i      (next[4].slope),
-      .b_i      (next[4].slope),
-      .product_o(square_slope)
+      .en_i     ({valid_q[5] | valid_q[6], valid_q[4] | valid_q[5], valid_q[3] | valid_q[4]}),
+      .a_i      (valid_q[3] ? next[4].err : pipe_q[4].err),
+      .b_i      (valid_q[3] ? next[4].c : pipe_q[4].slope),
+      .product_o(product)
   );
 
   btm_pair_lms_mult u_square_err (
@@ -513,19 +495,18 @@ module btm_pair_lms
     else next[4].err = pipe_q[3].err_raw[SampleW-1:0];
 
     // e5: energy of the centre sample
-    next[6].diff_energy = $signed({1'b0, energy_of(square_c)}) -
+    next[6].diff_energy = $signed({1'b0, energy_of(square)}) -
         $signed({1'b0, pipe_q[5].loop.energy});
 
     // e6: energy filter, products arrive
     next[7].energy = smooth(pipe_q[6].loop.energy, pipe_q[6].diff_energy, cfg_q.energy_shift);
-    next[7].prod_gain = product_gain;
-    next[7].prod_trim = product_trim;
-    next[7].prod_slope = square_slope;
+    next[7].prod_gain = product;
     next[7].prod_err = square_err;
-    next[7].diff_slope = $signed({1'b0, energy_of(square_slope)}) -
+    next[7].diff_slope = $signed({1'b0, energy_of(square)}) -
         $signed({1'b0, pipe_q[6].loop.slope_energy});
 
-    // e7: normalization of the energy, slope energy filter
+    // e7: normalization of the energy, slope energy filter, trim product arrives
+    next[8].prod_trim = product;
     next[8].energy_log = log2_floor(pipe_q[7].energy);
     next[8].energy_ok = pipe_q[7].full & ~pipe_q[7].flagged &
         (pipe_q[7].energy > cfg_q.energy_threshold);
