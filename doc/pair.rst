@@ -163,7 +163,7 @@ the pair's generation:
 4. The history shifts: a2 = a1, a1 = A, h4 = h3, h3 = h2, h2 = h1, h1 = gB, and fill = min(fill + 1, 4).
 
 The values seen outside are G = floor(g / 2^8) (24 bits, Q2.22) and trim_o = floor(trim / 2^4)
-(28 bits, 2^-24 periods), so trim_o is the trim of doc/grid.rst.
+(28 bits, 2^-24 periods), so trim_o is the pair trim of Grid time (Resampler).
 
 Gain on B
 ^^^^^^^^^
@@ -178,8 +178,8 @@ is accepted, so every B sample of a tick uses the gain written back by the previ
 Scaling and stability
 ^^^^^^^^^^^^^^^^^^^^^
 
-P is the mean of c^2 / 2^15 and 2^kp <= P < 2^(kp + 1), so the gain update is mu x e x c / P times a
-factor between 1 and 2, with mu = 2^-mu_gain. For a gain error dg the error is e = dg x c, and the loop
+P follows the mean of c^2 / 2^15 and 2^kp <= P < 2^(kp + 1), so the gain update is mu x e x c divided
+by the mean of c^2, times a factor between 1 and 2, with mu = 2^-mu_gain. For a gain error dg the error is e = dg x c, and the loop
 closes by a fraction between 2^-mu_gain and 2^(1 - mu_gain) of the error per tick.
 
 For the trim, s is 0.75 times the derivative of gB per 2 fs sample within the passband, and one 2 fs
@@ -191,8 +191,8 @@ five-tap derivative falls short of the true one).
 The trim reaches B through the resampler, H6 and the queues before it shows in the error, and the
 estimator adds two ticks of centre delay. With a total loop delay of L ticks and a closing fraction G
 per tick, the loop is stable while G x L < 1.5, and it settles without overshoot while G x L < 0.37.
-At the default mu_delay = 6 (G up to 0.047) the loop is stable up to L of about 30 ticks. The chain's delay is
-about 12 ticks (H6 takes 7.5), and the testbench runs with 12 and 24.
+At the default mu_delay = 6 (G up to 0.047) the loop is stable up to L of about 30 ticks. The
+chain's delay is about 12 ticks (H6 takes 7.5), and the testbench runs with 12 and 24.
 
 The trim noise from the modulators' own noise, in periods, grows with the length of a sample, so at
 slow rates the step must be smaller. Every halving of mu gives about 1.4 times less noise. The
@@ -283,8 +283,8 @@ e15    loop state written back, with the gain, trim and readout copies and the c
 
 Each multiply is 24 x 24 in three stages (two partial products, then the upper sum in two halves with
 a registered carry). Pairs come at most every second cycle, so one multiplier forms c x c and then
-s x s, and another e x c and then e x s. The estimator has three multipliers and the combiner one. Each state RAM has one port, and a write-back that meets a read waits one cycle, as
-in the combiner.
+s x s, and another e x c and then e x s. The estimator has three multipliers and the combiner one.
+Each state RAM has one port, and a write-back that meets a read waits one cycle, as in the combiner.
 
 A channel's next pair must find its previous write-back done, and the combiner's next gain read must
 find the new gain. So after the last stream of a tick is accepted, ``in_ready_o`` stays low until the
@@ -309,7 +309,7 @@ Offset    Name                     Access  Reset         Fields
 0x0C8     PAIR_LMS_UPDATE_LIMIT    RW      32768         30:0 update_limit, 2^-28 periods per tick
 0x0CC     PAIR_LMS_RESIDUAL_LIMIT  RW      16384         30:0 residual_limit
 0x0D0     PAIR_LMS_COUNT           RW      1024          15:0 converge_count, ticks
-0x0D4     PAIR_READ                RW      0             6:0 channel, 9:8 select; a write starts a read
+0x0D4     PAIR_READ                RW      0             6:0 channel, 9:8 select, a write starts a read
 0x0D8     PAIR_READ_DATA           RO      0             the value of the last read (Readouts)
 ========  =======================  ======  ============  ==================================================
 
@@ -326,7 +326,7 @@ Field      Bits  Content
 source     2     0 A alone, 1 B alone, 2 average, 3 crossfade (``pair_source_e``)
 settling   1     the pair has not converged since the channel started
 from_b     1     the crossfade started from B alone
-hold       1     a disagreement fallback waits for ``converged_i[c]`` to go low
+hold       1     a disagreement fallback waits for the channel's convergence to go low
 a_bad      1     the unstable flag of the last A sample
 b_bad      1     the unstable flag of the last B sample
 acc        44    crossfade weight w (bits 31:0) during a crossfade, count (bits 43:28) and smoothed
@@ -340,8 +340,9 @@ Combining one pair
 ------------------
 
 The A and B samples of channel c are combined once per tick, in the order below. a_bad and b_bad are
-the unstable flags of the two samples, and ``conv`` is ``converged_i[c]`` sampled one cycle after A is
-accepted.
+the unstable flags of the two samples, and ``conv`` is the channel's converged flag from the estimator
+(``converged_i[c]`` when Estimator = 0), sampled one cycle after A is accepted. It is the flag written
+back by the previous tick.
 
 1. Restart. If a stored unstable flag was set and the new one is clear, for A or for B, the modulator
    has been reset. The channel returns to the start state before the rules below (source A alone,
@@ -390,7 +391,7 @@ average           avg = floor((A + gB + 1) / 2), with the 25-bit sum, always wit
 step              R = ceil(2^32 / L) with L = ``crossfade_length``, and L = 0 taken as 1
 weight            w = R on the first crossfade sample, w + R on each following one
 mix weight        q = floor(w / 2^16), 16 bits
-origin            x = B if from_b is set, otherwise A
+origin            x = gB if from_b is set, otherwise A
 crossfade output  y = x + floor(((avg - x) x q + 2^15) / 2^16)
 ================  ===================================================================================
 
@@ -408,7 +409,7 @@ and ``in_ready_o`` is low meanwhile.
 New source        Sample                  Flags
 ================  ======================  ====================================================
 A alone           A                       flags of A
-B alone           gB                      flags of B
+B alone           gB                      flags of B, clip also set by the gain
 average           avg                     OR of the flags of A and B
 crossfade         y                       OR of the flags of A and B
 ================  ======================  ====================================================
