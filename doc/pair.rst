@@ -179,8 +179,9 @@ Scaling and stability
 ^^^^^^^^^^^^^^^^^^^^^
 
 P follows the mean of c^2 / 2^15 and 2^kp <= P < 2^(kp + 1), so the gain update is mu x e x c divided
-by the mean of c^2, times a factor between 1 and 2, with mu = 2^-mu_gain. For a gain error dg the error is e = dg x c, and the loop
-closes by a fraction between 2^-mu_gain and 2^(1 - mu_gain) of the error per tick.
+by the mean of c^2, times a factor between 1 and 2, with mu = 2^-mu_gain. For a gain error dg the error
+is e = dg x c, and the loop closes by a fraction between 2^-mu_gain and 2^(1 - mu_gain) of the error per
+tick.
 
 For the trim, s is 0.75 times the derivative of gB per 2 fs sample within the passband, and one 2 fs
 sample is 128 x 2^r modulator periods, which the shift r takes into account. A residual delay of tau
