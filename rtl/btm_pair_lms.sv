@@ -462,6 +462,7 @@ module btm_pair_lms
     logic signed [GainStateW:0] gain_sum;
     logic signed [TrimStateW:0] trim_sum;
     logic keep_count;
+    logic signed [TrimStepW-2:0] trim_round;
     logic [EnergyW:0] update_bound;
     logic [EnergyW:0] residual_bound;
     logic [ConvergeCountW-1:0] count;
@@ -544,8 +545,8 @@ module btm_pair_lms
     else next[11].gain = gain_sum[GainStateW-1:0];
     next[11].residual =
         smooth(pipe_q[10].loop.residual, pipe_q[10].diff_residual, cfg_q.metric_shift);
-    next[11].trim_step = pipe_q[10].slope_ok ? (TrimStepW - 1)'((pipe_q[10].trim_scaled + 1'b1) >>> 1) :
-        '0;
+    trim_round = (TrimStepW - 1)'((pipe_q[10].trim_scaled + 1'b1) >>> 1);
+    next[11].trim_step = pipe_q[10].slope_ok ? trim_round : '0;
 
     // e11: trim update
     trim_sum = (TrimStateW + 1)'(pipe_q[11].loop.trim) + (TrimStateW + 1)'(pipe_q[11].trim_step);

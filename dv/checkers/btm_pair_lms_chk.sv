@@ -56,37 +56,64 @@ module btm_pair_lms_chk
   assert property (@(posedge clk) disable iff (!rst_ni) (pending_q != '0) |-> busy_o)
   else $error("estimator idle with a write-back outstanding");
 
+  // the last two stages of the estimator
+  logic                         held_valid;
+  logic                         held_flagged;
+  logic                         held_energy_ok;
+  logic                         held_slope_ok;
+  logic signed [GainStateW-1:0] gain_before;
+  logic signed [GainStateW-1:0] gain_after;
+  logic signed [TrimStateW-1:0] trim_before;
+  logic signed [TrimStateW-1:0] trim_after;
+  logic                         converged_after;
+  logic                         final_valid;
+  logic signed [GainStateW-1:0] final_gain;
+  logic                         hist_defer;
+  logic                         loop_defer;
+
+  assign held_valid = btm_pair_lms.valid_q[Last-1];
+  assign held_flagged = btm_pair_lms.pipe_q[Last-1].flagged;
+  assign held_energy_ok = btm_pair_lms.pipe_q[Last-1].energy_ok;
+  assign held_slope_ok = btm_pair_lms.pipe_q[Last-1].slope_ok;
+  assign gain_before = btm_pair_lms.pipe_q[Last-1].loop.gain;
+  assign trim_before = btm_pair_lms.pipe_q[Last-1].loop.trim;
+  assign gain_after = btm_pair_lms.next[Last].loop.gain;
+  assign trim_after = btm_pair_lms.next[Last].loop.trim;
+  assign converged_after = btm_pair_lms.next[Last].loop.converged;
+  assign final_valid = btm_pair_lms.valid_q[Last];
+  assign final_gain = btm_pair_lms.pipe_q[Last].loop.gain;
+  assign hist_defer = btm_pair_lms.hist_defer_q;
+  assign loop_defer = btm_pair_lms.loop_defer_q;
+
   // one port per state RAM: a deferred write never meets a read
   history_port_free :
-  assert property (@(posedge clk) disable iff (!rst_ni) !(btm_pair_lms.hist_defer_q && pair_valid_i))
+  assert property (@(posedge clk) disable iff (!rst_ni) !(hist_defer && pair_valid_i))
   else $error("deferred history write met a read");
 
   loop_port_free :
-  assert property (@(posedge clk) disable iff (!rst_ni) !(btm_pair_lms.loop_defer_q && pair_valid_i))
+  assert property (@(posedge clk) disable iff (!rst_ni) !(loop_defer && pair_valid_i))
   else $error("deferred loop write met a read");
 
   // no update from a flagged pair, below the energy threshold or with a short history
   no_update_when_held :
   assert property (@(posedge clk) disable iff (!rst_ni)
-    btm_pair_lms.valid_q[Last-1] && (btm_pair_lms.pipe_q[Last-1].flagged || !btm_pair_lms.pipe_q[Last-1].energy_ok) |->
-      btm_pair_lms.next[Last].loop.gain == btm_pair_lms.pipe_q[Last-1].loop.gain &&
-      btm_pair_lms.next[Last].loop.trim == btm_pair_lms.pipe_q[Last-1].loop.trim)
+    held_valid && (held_flagged || !held_energy_ok) |->
+      gain_after == gain_before && trim_after == trim_before)
   else $error("gain or trim moved without an update");
 
   no_trim_without_slope :
   assert property (@(posedge clk) disable iff (!rst_ni)
-    btm_pair_lms.valid_q[Last-1] && !btm_pair_lms.pipe_q[Last-1].slope_ok |->
-      btm_pair_lms.next[Last].loop.trim == btm_pair_lms.pipe_q[Last-1].loop.trim)
+    held_valid && !held_slope_ok |-> trim_after == trim_before)
   else $error("trim moved below the slope threshold");
 
   flagged_not_converged :
   assert property (@(posedge clk) disable iff (!rst_ni)
-    btm_pair_lms.valid_q[Last-1] && btm_pair_lms.pipe_q[Last-1].flagged |-> !btm_pair_lms.next[Last].loop.converged)
+    held_valid && held_flagged |-> !converged_after)
   else $error("flagged pair left the channel converged");
 
   gain_in_range :
   assert property (@(posedge clk) disable iff (!rst_ni)
-    btm_pair_lms.valid_q[Last] |-> btm_pair_lms.pipe_q[Last].loop.gain >= GainMin && btm_pair_lms.pipe_q[Last].loop.gain <= GainMax)
+    final_valid |-> final_gain >= GainMin && final_gain <= GainMax)
   else $error("gain outside its limits");
 
   outputs_known :
@@ -116,10 +143,11 @@ module btm_pair_lms_chk
   else $error("unknown readout");
 
   cover_update :
-  cover property (@(posedge clk) disable iff (!rst_ni) btm_pair_lms.valid_q[Last] && btm_pair_lms.pipe_q[Last].slope_ok);
+  cover property (@(posedge clk) disable iff (!rst_ni)
+    final_valid && btm_pair_lms.pipe_q[Last].slope_ok);
 
   cover_deferred_loop_write :
-  cover property (@(posedge clk) disable iff (!rst_ni) btm_pair_lms.loop_defer_q);
+  cover property (@(posedge clk) disable iff (!rst_ni) loop_defer);
 
   cover_converged :
   cover property (@(posedge clk) disable iff (!rst_ni) converged_o != '0);
