@@ -160,9 +160,9 @@ module btm_pair_lms
     else scale = moved[TrimStepW-1:0];
   endfunction
 
-  logic                             valid_q              [Stages+1];
-  stage_t                           pipe_q               [Stages+1];
-  stage_t                           next                 [Stages+1];
+  logic                             valid_q              [1:Stages];
+  stage_t                           pipe_q               [1:Stages];
+  stage_t                           next                 [1:Stages];
   logic                             sweep_q;
   logic        [  ChannelAddrW-1:0] sweep_addr_q;
   lms_cfg_t                         cfg_q;
@@ -240,17 +240,17 @@ module btm_pair_lms
   // stage valids, flushed by a start
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int i = 0; i <= Stages; i++) valid_q[i] <= 1'b0;
+      for (int i = 1; i <= Stages; i++) valid_q[i] <= 1'b0;
     end else begin
-      valid_q[0] <= 1'b0;
       valid_q[1] <= pair_valid_i & ~start_i & ~sweep_q;
       for (int i = 2; i <= Stages; i++) valid_q[i] <= valid_q[i-1] & ~start_i;
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int i = 1; i <= Stages; i++) begin
-      if (valid_q[i-1] || (i == 1 && pair_valid_i)) pipe_q[i] <= next[i];
+    if (pair_valid_i) pipe_q[1] <= next[1];
+    for (int i = 2; i <= Stages; i++) begin
+      if (valid_q[i-1]) pipe_q[i] <= next[i];
     end
   end
 
@@ -467,7 +467,7 @@ module btm_pair_lms
     logic [EnergyW:0] residual_bound;
     logic [ConvergeCountW-1:0] count;
 
-    for (int i = 0; i <= Stages; i++) next[i] = (i == 0) ? stage_t'('0) : pipe_q[i-1];
+    for (int i = 2; i <= Stages; i++) next[i] = pipe_q[i-1];
 
     // e0: the pair
     next[1] = '0;
