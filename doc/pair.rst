@@ -260,16 +260,17 @@ Select  Value
 Estimator pipeline
 ^^^^^^^^^^^^^^^^^^
 
-The pair enters in the combiner's c1, and its channel's history and loop state are read in that cycle.
+The pair enters in the combiner's c1, and its channel's history is read in that cycle. The loop state is
+read in e3, two cycles before its first field is used.
 
 =====  =============================================================================================
 Stage  Work
 =====  =============================================================================================
 e1     pair registered
-e2     history and loop state arrive, new history written back, h1 - h3, gB - h4, a2 - h2, c x c starts
-e3     d, s and e, the products s x s, e x c and e x e start
+e2     history arrives, new history written back, h1 - h3, gB - h4, a2 - h2, c x c starts
+e3     loop state read, d, s and e, the products s x s, e x c and e x e start
 e4     e x s starts
-e5     energy of c
+e5     loop state arrives, energy of c
 e6     P, e x c and e x e arrive, energy of s
 e7     kp and energy_ok, Pd, e x s arrives
 e8     gain step scaled, q, kd and slope_ok
@@ -496,7 +497,9 @@ earlier (the loop latency, 12 by default), plus independent Gaussian noise of 8 
 rounded to 24 bits. So the bench stands in for the resampler and H6. A model of this document
 (``btm_pair_lms_model_pkg``) computes gB, the estimator state and, through the combiner model, every
 output. Every output, the trim port and all three readouts of every channel are compared bit-exactly
-after every tick (every 20 or 50 ticks in the back-to-back tests). The residuals are measured against
+after every tick (every 7 to 50 ticks in the back-to-back tests). The testbench counts the deferred
+write-backs: pair_lms_c8 defers 35,000 history and 10,000 loop state write-backs, and the smaller builds
+defer only history write-backs. The residuals are measured against
 the true skew and gain: the delay residual is the model's trim minus the skew, the gain residual
 is G x (B's gain) - 1. The checker ``btm_pair_lms_chk`` asserts that no pair of a channel enters before
 its previous write-back, that pairs are spaced, that the deferred writes never meet a read, that g and
@@ -525,6 +528,7 @@ pair_lms_restart            C = 3         convergence, stop and start, reset in 
 pair_lms_back_to_back       C = 3         ticks back to back, each one held by the estimator               pass
 pair_lms_backpressure       C = 3         20 % input gaps, sink ready 60 % of the cycles                   pass
 pair_lms_c1                 C = 1         ticks back to back at one channel                                pass
+pair_lms_c8                 C = 8         ticks back to back, loop write-backs wait for reads              pass
 ==========================  ============  ===============================================================  ========
 
 Measured residuals, worst over the measuring window (2,000 ticks after 3,000 ticks of settling, 40,000
@@ -543,6 +547,7 @@ pair_lms_rate4         1        tick 12,494   0.29 ns         0.63 ns          -
 pair_lms_back_to_back  0 to 2   tick 1,009    -0.11 to 0.13   0.63 to 1.21 ns  below 0.06    0.0003 %
 pair_lms_backpressure  0 to 2   tick 1,009    -0.31 to 0.03   0.57 to 0.95 ns  below 0.02    0.0004 %
 pair_lms_c1            0        tick 1,009    -0.07 ns        0.67 ns          0.040 ns      0.0003 %
+pair_lms_c8            0 to 7                                 0.74 to 1.09 ns                0.0004 %
 pair_lms_unstable      0 and 1  1,007 later                   0.63, 0.82 ns    0.04, 0.02    0.0004 %
 pair_lms_restart       0 to 2   yes                           0.55 to 1.20 ns  below 0.04    0.0003 %
 =====================  =======  ============  ==============  ===============  ============  ==========

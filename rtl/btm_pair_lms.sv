@@ -180,6 +180,7 @@ module btm_pair_lms
   logic        [  ChannelAddrW-1:0] hist_write_channel_q;
   history_t                         hist_write_data_q;
 
+  logic                             loop_read;
   logic                             loop_write_due;
   logic                             loop_write;
   logic                             loop_defer_q;
@@ -187,6 +188,7 @@ module btm_pair_lms
   logic                             loop_ram_we;
   logic        [  ChannelAddrW-1:0] loop_ram_addr;
   logic        [         LoopW-1:0] loop_rd_data;
+  loop_state_t                      loop_rd;
 
   logic                             out_write;
   logic        [  ChannelAddrW-1:0] out_addr;
@@ -261,6 +263,7 @@ module btm_pair_lms
 
   // state reads at the pair, history write-back at e2, loop write-back at the end
   assign hist_rd = history_t'(hist_rd_data);
+  assign loop_rd = loop_state_t'(loop_rd_data);
   assign hist_write_due = valid_q[2];
   assign hist_write = (hist_write_due & ~pair_valid_i) | hist_defer_q;
   assign hist_ram_en = sweep_q | pair_valid_i | hist_write;
@@ -276,7 +279,7 @@ module btm_pair_lms
       loop_defer_q <= 1'b0;
     end else begin
       hist_defer_q <= hist_write_due & pair_valid_i & ~sweep_q;
-      loop_defer_q <= loop_write_due & pair_valid_i & ~sweep_q;
+      loop_defer_q <= loop_write_due & loop_read & ~sweep_q;
     end
   end
 
@@ -299,12 +302,14 @@ module btm_pair_lms
       .rdata_o(hist_rd_data)
   );
 
+  // the loop state is read in e3, when its first field is two cycles from use
+  assign loop_read = valid_q[3];
   assign loop_write_due = valid_q[Stages];
-  assign loop_write = (loop_write_due & ~pair_valid_i) | loop_defer_q;
-  assign loop_ram_en = sweep_q | pair_valid_i | loop_write;
-  assign loop_ram_we = sweep_q | ~pair_valid_i;
+  assign loop_write = (loop_write_due & ~loop_read) | loop_defer_q;
+  assign loop_ram_en = sweep_q | loop_read | loop_write;
+  assign loop_ram_we = sweep_q | ~loop_read;
   assign loop_ram_addr = sweep_q ? sweep_addr_q :
-      pair_valid_i ? ChannelAddrW'(pair_channel_i) : pipe_q[Stages].channel;
+      loop_read ? pipe_q[3].channel : pipe_q[Stages].channel;
 
   btm_ram_sp #(
       .Depth(NumChannels),
@@ -477,8 +482,7 @@ module btm_pair_lms
     next[1].a = pair_a_i;
     next[1].b = pair_b_i;
 
-    // e2: history and loop state arrive
-    next[3].loop = loop_state_t'(loop_rd_data);
+    // e2: history arrives
     next[3].full = (hist_rd.fill == HistoryFull);
     next[3].c = hist_rd.h2;
     next[3].diff_x = WideW'(hist_rd.h1) - WideW'(hist_rd.h3);
@@ -495,9 +499,9 @@ module btm_pair_lms
     else if (pipe_q[3].err_raw < WideW'(SampleMin)) next[4].err = SampleMin;
     else next[4].err = pipe_q[3].err_raw[SampleW-1:0];
 
-    // e5: energy of the centre sample
-    next[6].diff_energy = $signed({1'b0, energy_of(square)}) -
-        $signed({1'b0, pipe_q[5].loop.energy});
+    // e5: loop state arrives, energy of the centre sample
+    next[6].loop = loop_rd;
+    next[6].diff_energy = $signed({1'b0, energy_of(square)}) - $signed({1'b0, loop_rd.energy});
 
     // e6: energy filter, products arrive
     next[7].energy = smooth(pipe_q[6].loop.energy, pipe_q[6].diff_energy, cfg_q.energy_shift);

@@ -70,6 +70,7 @@ module btm_pair_lms_chk
   logic signed [GainStateW-1:0] final_gain;
   logic                         hist_defer;
   logic                         loop_defer;
+  logic                         loop_read;
 
   assign held_valid = btm_pair_lms.valid_q[Last-1];
   assign held_flagged = btm_pair_lms.pipe_q[Last-1].flagged;
@@ -84,6 +85,7 @@ module btm_pair_lms_chk
   assign final_gain = btm_pair_lms.pipe_q[Last].loop.gain;
   assign hist_defer = btm_pair_lms.hist_defer_q;
   assign loop_defer = btm_pair_lms.loop_defer_q;
+  assign loop_read = btm_pair_lms.loop_read;
 
   // one port per state RAM: a deferred write never meets a read
   history_port_free :
@@ -91,7 +93,7 @@ module btm_pair_lms_chk
   else $error("deferred history write met a read");
 
   loop_port_free :
-  assert property (@(posedge clk) disable iff (!rst_ni) !(loop_defer && pair_valid_i))
+  assert property (@(posedge clk) disable iff (!rst_ni) !(loop_defer && loop_read))
   else $error("deferred loop write met a read");
 
   // no update from a flagged pair, below the energy threshold or with a short history

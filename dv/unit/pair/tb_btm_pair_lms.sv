@@ -103,6 +103,14 @@ module tb_btm_pair_lms;
       .overrun_o           (overrun)
   );
 
+  // deferred write-backs, reported as coverage of the single-port rule
+  int hist_deferred = 0;
+  int loop_deferred = 0;
+  always @(posedge clk) begin
+    if (rst_n && dut.g_pair.g_estimator.u_lms.hist_defer_q) hist_deferred++;
+    if (rst_n && dut.g_pair.g_estimator.u_lms.loop_defer_q) loop_deferred++;
+  end
+
   always @(posedge clk) begin
     cycles++;
     if (cycles > max_cycles) $fatal(1, "watchdog: %0d cycles", cycles);
@@ -708,6 +716,7 @@ module tb_btm_pair_lms;
     end
     $display("%0d ticks, %0d outputs and %0d readouts checked, %0d model updates, %0d cycles",
              tick, checked, readouts, model.updates, cycles);
+    $display("deferred write-backs: %0d history, %0d loop state", hist_deferred, loop_deferred);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

@@ -123,3 +123,12 @@ pair_lms_backpressure_SRC := $(PAIR_LMS_SRC)
 pair_lms_backpressure_BUILD := pair_lms_c3
 pair_lms_backpressure_ARGS := +test=converge +seed=20 +ready_pct=60 +gap_pct=20 +check_every=7 \
 	+max_cycles=$(pair_lms_backpressure_CYCLES)
+
+# eight channels back to back, so loop write-backs meet the reads of later pairs
+TESTS += pair_lms_c8
+pair_lms_c8_CYCLES := 600000
+pair_lms_c8_TOP := tb_btm_pair_lms
+pair_lms_c8_SRC := $(PAIR_LMS_SRC)
+pair_lms_c8_BUILD := pair_lms_c8
+pair_lms_c8_PARAMS := -GNumChannels=8
+pair_lms_c8_ARGS := +test=converge +seed=21 +check_every=25 +max_cycles=$(pair_lms_c8_CYCLES)
