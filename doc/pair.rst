@@ -558,5 +558,10 @@ fallback makes no step. In pair_lms_limits the channel with B's gain at 0.7 hold
 never converges, and the channel with a skew of -2.5 periods converges to it. In pair_lms_low_energy
 no update is made below the threshold, and the energy bit of the status stays clear.
 
-Not run: the estimator inside the whole block (the integrator connects it), rates 1 to 3, and the
-stability bound above by a test that makes the loop ring.
+Lint (Verilator -Wall and slang) and the Yosys elaboration checks were run on ``btm_pair`` alone at
+C = 1, 4 and 128, with one and two modulators. At C = 4 Yosys maps the unit to about 41,800 generic
+cells with 10,600 flops, RAMs included. Most flops belong to the estimator's pipeline and do not grow
+with C.
+
+Not run: the estimator inside the whole block (the integrator connects it), rates 1 to 3, the stability
+bound above by a test that makes the loop ring, synthesis and timing in the ASAP7 flow.
