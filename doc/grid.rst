@@ -112,9 +112,10 @@ and the STEP interrupt is raised. No context is pushed for a late return.
 2^8, and slewing when abs(O) > SLEW_LIMIT x 2^8. LOCK_LOST is raised when locked falls.
 
 The gains are stored as ``servo_gain_t`` (mantissa 15:0, shift 21:16). At 1 s pulses the tracking
-defaults place the loop's natural frequency at about 0.055 rad/s, where the loop noise from 15 ns rms of
-jitter stays within the 4.4 ns rms of the timing budget and a drift onset of 24 h leaves about 0.7 ns
-of tracking error. Faster pulses need gains scaled for their rate, because every gain acts per pulse.
+defaults place the loop's natural frequency at about 0.045 rad/s (timebase.rst gives the study), where the
+loop noise from 15 ns rms of jitter stays within the 4.4 ns rms of the timing budget and a drift onset of
+24 h leaves about 1.3 ns of tracking error. Faster pulses need gains scaled for their rate, because every
+gain acts per pulse.
 
 Interval context
 ----------------
@@ -211,8 +212,10 @@ its own and either ``cfg_local.run`` is clear or the resampler has finished the 
 for generation ``cfg_local.generation`` (``gen_done``). Every generation therefore starts its words at
 a word index W0 that is a multiple of 64, and the decimation phases of every stage follow from it: the
 droop pairs words (2i, 2i + 1) and H1 to H(r + 1) pair their inputs from the start of the generation.
-The modulator interface starts packing after RUN rises at the first word whose index is a multiple of
-64, and it reports the start period P0_g = 16 x W0 of each generation g on ``gen_start_period_o[g]``.
+When RUN rises, the modulator interface first clears its state and then starts packing at the next word
+whose index is a multiple of 64, one block of 1,024 periods after the switch. It reports the start period
+P0_g = 16 x W0 of each generation g on ``gen_start_period_o[g]``, and the registers show it in
+LOCAL_START.
 
 Input instants
 ^^^^^^^^^^^^^^
@@ -257,10 +260,18 @@ clip flag. The output's flags are the OR of the flags of x[n - 7] to x[n + 8], a
 when any of these indices is below ``PreSpan`` (17) or was no longer held. The output carries the
 token's generation and tag.
 
-The resampler starts a token when every stream has received input n + 8 of the token's generation. A
+The resampler starts a token when every stream has received input n + 8 of the token's generation. An
+input i is held for the token when c - 31 <= i <= c - 1, where c is the stream's input count read by the
+check that starts the token. A tap whose input is not held, or whose index is below 0, contributes neither
+value nor flags. After the token with ``last`` set of generation g has started, a token of generation g
+waits until ``gen_start_period_i[g]`` changes, and after reset both generations wait for their first start
+period, so a token is never evaluated against the start of an earlier use of its generation bit. A
 token whose window is incomplete for any stream (an index below 17) is started only while the framer
 reports at least 4 free record slots, which paces the catch-up ticks after an epoch. Each stream's
-history holds its last 32 inputs, and its input count restarts at the first input of a new generation.
+history holds its last 32 inputs. Its input count restarts at its first input of a new generation start:
+an input whose generation differs from the stream's last input, or the first input of generation g after
+``gen_start_period_i[g]`` has changed, which happens when a stop and a start bring the same generation
+bit back.
 
 Delays
 ------
@@ -283,6 +294,12 @@ Records and settling
 --------------------
 
 Every channel sample of one record carries the tag of the record's last tick. The framer takes the
-label, the index and the LOCKED, HOLDOVER, SLEWING and STEP flags from it. SETTLING is set on the
-records of a generation from its first record up to, and not including, the first record whose INVALID
-flag is clear.
+label, the index and the LOCKED, HOLDOVER, SLEWING and STEP flags from it.
+
+H6 and the final filter start a generation from windows that hold nothing of it. H6 output m of a
+generation (made at tick 2m + 1) has a complete window for m >= 15, and final filter output p (record p)
+for 2p + 1 - (L - 1) >= 15, that is p >= L / 2 + 7 = ``GridSpan(L)`` for a bank of L taps. SETTLING is
+therefore set on the records of a generation from its first record up to, and not including, the first
+record that is at least ``GridSpan(L)`` records after the first one (dropped records count) and whose
+INVALID flag is clear. INVALID covers the part of the lead and the refill of the local stages that the
+resampler sees.

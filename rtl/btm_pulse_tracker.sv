@@ -5,13 +5,19 @@ module btm_pulse_tracker
     input  logic              rst_ni,
     input  logic              edge_valid_i,
     input  logic [CycleW-1:0] edge_stamp_i,
+    input  logic [      31:0] edge_period_i,
+    input  logic [PhaseW-1:0] edge_phase_i,
     input  logic              edge_next_i,
     input  logic [      31:0] period_i,
+    input  logic [      31:0] periods_i,
     input  logic [      31:0] window_i,
     input  logic [       7:0] miss_limit_i,
     output logic              event_valid_o,
     output logic [CycleW-1:0] event_stamp_o,
+    output logic [      31:0] event_period_o,
+    output logic [PhaseW-1:0] event_phase_o,
     output logic              event_predicted_o,
+    output logic              late_valid_o,
     output logic              glitch_o,
     output logic              missed_o,
     output logic              holdover_enter_o,
@@ -39,6 +45,7 @@ module btm_pulse_tracker
   logic [ElapsedW:0] window_sum_q;
   logic [ElapsedW:0] window_diff_q;
   elapsed_t period_less_two_q;
+  elapsed_t period_half_q;
   elapsed_t window_low_q;
   elapsed_t window_high_q;
 
@@ -67,11 +74,22 @@ module btm_pulse_tracker
   logic glitch;
   logic candidate_take;
   logic enter;
+  logic late;
 
   logic event_valid_q;
   logic [CycleW-1:0] edge_stamp_q;
   logic [CycleW-1:0] event_stamp;
+  logic [31:0] periods_q;
+  logic [31:0] edge_period_q;
+  logic [PhaseW-1:0] edge_phase_q;
+  logic [31:0] anchor_period_q;
+  logic [PhaseW-1:0] anchor_phase_q;
+  logic [31:0] predicted_period_q;
+  logic [PhaseW-1:0] predicted_phase_q;
+  logic [31:0] event_period;
+  logic [PhaseW-1:0] event_phase;
   logic event_predicted_q;
+  logic event_late_q;
   logic glitch_q;
   logic missed_q;
   logic holdover_enter_q;
@@ -95,10 +113,12 @@ module btm_pulse_tracker
       window_sum_q <= '0;
       window_diff_q <= '0;
       period_less_two_q <= '0;
+      period_half_q <= '0;
     end else begin
       window_sum_q <= {1'b0, period_q} + {1'b0, window_q};
       window_diff_q <= {1'b0, period_q} - {1'b0, window_q};
       period_less_two_q <= period_q - ElapsedW'(2);
+      period_half_q <= period_q >> 1;
     end
   end
 
@@ -137,6 +157,11 @@ module btm_pulse_tracker
   assign glitch = edge_valid_i && (state_q == StateTrack) && !accept;
   assign candidate_take = edge_valid_i && (state_q == StateHoldover) && !accept;
   assign enter = stand_in && (state_q == StateTrack) && (misses_q >= miss_limit_less_q);
+
+  // A confirmation less than half a period after a stand-in belongs to the interval that the stand-in
+  // already took, so it only moves the anchor and is reported to the servo as a late return.
+  assign late = accept && (state_q == StateHoldover) && event_predicted_q &&
+      (elapsed_q < period_half_q);
 
   always_comb begin
     state_d = state_q;
@@ -247,11 +272,13 @@ module btm_pulse_tracker
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       event_valid_q <= 1'b0;
+      event_late_q <= 1'b0;
       glitch_q <= 1'b0;
       missed_q <= 1'b0;
       holdover_enter_q <= 1'b0;
     end else begin
       event_valid_q <= accept || stand_in;
+      event_late_q <= late;
       glitch_q <= glitch;
       missed_q <= stand_in;
       holdover_enter_q <= enter;
@@ -277,7 +304,36 @@ module btm_pulse_tracker
     end
   end
 
-  assign event_stamp = event_predicted_q ? predicted_q : edge_stamp_q;
+  assign event_stamp  = event_predicted_q ? predicted_q : edge_stamp_q;
+  assign event_period = event_predicted_q ? predicted_period_q : edge_period_q;
+  assign event_phase  = event_predicted_q ? predicted_phase_q : edge_phase_q;
+
+  // slot in modulator periods, a stand-in keeps the phase of its predecessor
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      periods_q <= '0;
+      edge_period_q <= '0;
+      edge_phase_q <= '0;
+      predicted_period_q <= '0;
+      predicted_phase_q <= '0;
+    end else begin
+      periods_q <= periods_i;
+      edge_period_q <= edge_period_i;
+      edge_phase_q <= edge_phase_i;
+      predicted_period_q <= anchor_period_q + periods_q;
+      predicted_phase_q <= anchor_phase_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      anchor_period_q <= '0;
+      anchor_phase_q  <= '0;
+    end else if (event_valid_q) begin
+      anchor_period_q <= event_period;
+      anchor_phase_q  <= event_phase;
+    end
+  end
 
   // anchor, one cycle after the decision
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -288,8 +344,11 @@ module btm_pulse_tracker
     end
   end
 
-  assign event_valid_o = event_valid_q;
+  assign event_valid_o = event_valid_q && !event_late_q;
+  assign late_valid_o = event_late_q;
   assign event_stamp_o = event_stamp;
+  assign event_period_o = event_period;
+  assign event_phase_o = event_phase;
   assign event_predicted_o = event_predicted_q;
   assign glitch_o = glitch_q;
   assign missed_o = missed_q;

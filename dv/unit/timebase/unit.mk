@@ -1,6 +1,7 @@
 # time base front end, cycle budgets in the NAME_CYCLES notes
 TIMEBASE_SRC := rtl/btm_pkg.sv rtl/btm_sync.sv rtl/btm_cycle_counter.sv rtl/btm_pulse_frontend.sv \
-	rtl/btm_pulse_tracker.sv rtl/btm_timebase.sv dv/checkers/btm_timebase_chk.sv \
+	rtl/btm_pulse_tracker.sv rtl/btm_servo_alu.sv rtl/btm_servo.sv rtl/btm_timebase.sv \
+	dv/checkers/btm_timebase_chk.sv dv/checkers/btm_servo_chk.sv \
 	dv/unit/timebase/tb_btm_timebase.sv dv/unit/timebase/tb_btm_timebase_cases.svh
 
 TESTS += timebase_timestamp
@@ -59,3 +60,24 @@ timebase_wrap_BUILD := timebase_wrap
 timebase_wrap_PARAMS := -GWrapLead=3000
 timebase_wrap_ARGS := +test=wrap +seed=8
 timebase_wrap_CYCLES := 2000000
+
+TESTS += timebase_return
+timebase_return_TOP := tb_btm_timebase
+timebase_return_SRC := $(TIMEBASE_SRC)
+timebase_return_BUILD := timebase
+timebase_return_ARGS := +test=return +seed=9
+timebase_return_CYCLES := 10000000
+
+TESTS += timebase_servo_glitch
+timebase_servo_glitch_TOP := tb_btm_timebase
+timebase_servo_glitch_SRC := $(TIMEBASE_SRC)
+timebase_servo_glitch_BUILD := timebase
+timebase_servo_glitch_ARGS := +test=servo_glitch +seed=10
+timebase_servo_glitch_CYCLES := 34000000
+
+TESTS += timebase_servo_return
+timebase_servo_return_TOP := tb_btm_timebase
+timebase_servo_return_SRC := $(TIMEBASE_SRC)
+timebase_servo_return_BUILD := timebase
+timebase_servo_return_ARGS := +test=servo_return +seed=11
+timebase_servo_return_CYCLES := 68000000
