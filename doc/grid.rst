@@ -241,7 +241,8 @@ Stream s of channel c is evaluated for a token of generation g at
 
    L_s = 0 for A, and (trim_c x 2^8 - phase_offset_g x PhaseToFrac) for B
 
-where gd_c is the group delay of channel c in generation g and r the rate of generation g. The input
+where gd_c is the group delay of channel c in generation g, r the rate of generation g and trim_c the
+pair trim of channel c for the token, defined under `Pair trim`_ below. The input
 position u_s / 2^(38 + r) has the integer part n = u_s >> (38 + r), the phase p = bits 37 + r to 29 + r
 of u_s (9 bits) and the interpolation weight lambda = bits 28 + r to 11 + r (18 bits). The 32-bit phase
 register of the stream is bits 42 + r to 11 + r.
@@ -272,6 +273,52 @@ history holds its last 32 inputs. Its input count restarts at its first input of
 an input whose generation differs from the stream's last input, or the first input of generation g after
 ``gen_start_period_i[g]`` has changed, which happens when a stop and a start bring the same generation
 bit back.
+
+Pair trim
+^^^^^^^^^
+
+The pair unit's estimator moves B's trim continuously, but the resampler sees it only in steps at block
+boundaries, so the trim that evaluates a B sample depends on the sample stream alone and never on
+backpressure.
+
+**Runs.** A run begins at a start. In the resampler, the first token after reset starts a run, and so
+does the first token of a generation start (the previous token had ``last`` set) when the other
+generation's configuration has RUN clear, because the configuration before it was a stop. A generation
+change while running continues the run. The resampler numbers the tokens of a run m = 0, 1, ... in the
+order it starts them. In the pair unit, the run begins with the first tick accepted after ``cfg_i.run``
+rises, and its ticks are numbered n = 0, 1, ... Resampler tick m belongs to pair tick floor(m / 2),
+because H6 makes pair tick n from resampler ticks 2n and 2n + 1. This holds across generation and rate
+changes, since every pulse interval has an even number of resampler ticks (4N) and H6 pairs its inputs
+from the start of each generation.
+
+**Blocks.** Pair tick n lies in block floor(n / K), with ``PairBlock`` K = 16. The estimator keeps two
+published values per channel, in slots 0 and 1. After the write-back of channel c's pair of tick n, when
+n + 1 is a multiple of K, it writes its trim of c after that pair's update (``trim_o`` units, 2^-24
+periods) into slot floor(n / K) mod 2. A flagged pair and a pair below the energy threshold publish the
+unchanged trim. Reset and a rise of ``cfg_i.run`` write 0 into both slots of every channel, and the
+trim itself restarts from 0 with them.
+
+**Read.** Every trim read carries the index m of the token that the check pass computes, modulo 2^16
+(``trim_rd_tick``). The pair unit returns slot floor(m / 2K) mod 2, which is bit 5 of m. So for
+resampler ticks of pair block b,
+
+   trim_c = the trim of c published at the end of pair block b - 2, or 0 for b = 0 and 1.
+
+A read issued during the pair unit's clearing sweep returns 0. The same value is used for the A stream,
+where it is ignored.
+
+**Special cases.** A reset pulse of either modulator flags the channel's samples. The estimator then
+keeps the trim, the numbering goes on and the kept trim is published as usual. A rate change is a
+generation change, so the numbering, the blocks and the published values carry across it. The trim is in
+modulator periods and needs no conversion. A stop ends the run. Ticks of the stopped run that reach the
+pair unit after ``cfg_i.run`` has fallen are discarded and not numbered. An apply is refused until the
+resampler has finished the stopped run, so those ticks have drained before the next start.
+
+**Lead.** The rule holds while the resampler, when it reads for pair tick p = floor(m / 2), leads the
+estimator by lambda = p - q_c <= K, where q_c is the number of ticks of the run whose pair of channel c
+has been written back. Then block b - 2 is published (q_c >= (b - 1) K) and block b is not (q_c <= p).
+The storage between the two units bounds lambda by 2 + floor(12 / S), at most 8, as derived in the pair
+unit's document.
 
 Delays
 ------

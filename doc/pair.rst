@@ -53,7 +53,8 @@ out_ready_i           in   logic                 output sample accepted
 fallback_o            out  logic                 strobe per fallback on disagreement
 trim_rd_en_i          in   logic                 the resampler reads the trim of a channel
 trim_rd_channel_i     in   7 bits                channel whose trim is read
-trim_o                out  28 bits signed        B's trim in 2^-24 periods, two cycles after the read
+trim_rd_tick_i        in   16 bits               resampler tick of the read, within the run
+trim_o                out  28 bits signed        B's published trim in 2^-24 periods, two cycles after the read
 readout_rd_en_i       in   logic                 the host reads an estimator value of a channel
 readout_rd_channel_i  in   7 bits                channel that is read
 readout_rd_select_i   in   2 bits                0 trim, 1 gain, 2 status, 3 reads zero
@@ -64,8 +65,8 @@ overrun_o             out  logic                 design-error strobe, never rais
 Both streams follow the valid/ready rules of the block. The stream number of input sample n of a tick
 is n, so stream 2c is A and stream 2c + 1 is B of channel c. The output carries the channel number, the
 sample, the flags, the pair status, and the generation and time tag of stream A. The trim and readout
-ports can be read in any cycle. A read returns the value written by the last write-back that completed
-before the read cycle.
+ports can be read in any cycle. A readout returns the value written by the last write-back that
+completed before the read cycle, and a trim read returns a published value (Trim publication below).
 
 Estimator
 ---------
@@ -162,8 +163,8 @@ the pair's generation:
    their values, so a quiet channel stays converged.
 4. The history shifts: a2 = a1, a1 = A, h4 = h3, h3 = h2, h2 = h1, h1 = gB, and fill = min(fill + 1, 4).
 
-The values seen outside are G = floor(g / 2^8) (24 bits, Q2.22) and trim_o = floor(trim / 2^4)
-(28 bits, 2^-24 periods), so trim_o is the pair trim of Grid time (Resampler).
+The values seen outside are G = floor(g / 2^8) (24 bits, Q2.22) and the live trim floor(trim / 2^4)
+(28 bits, 2^-24 periods), which is what the estimator publishes for the resampler.
 
 Gain on B
 ^^^^^^^^^
@@ -174,6 +175,47 @@ The combiner applies G to every B sample before any other rule:
 
 and sets the clip flag of the B sample when the value saturates. G is read from the gain copy when B
 is accepted, so every B sample of a tick uses the gain written back by the previous tick.
+
+Trim publication
+^^^^^^^^^^^^^^^^
+
+The resampler reads B's trim for every token, but the estimator runs behind it by a number of ticks
+that depends on backpressure downstream. The trim therefore changes for the resampler only at block
+boundaries, two blocks after the estimator publishes it, and the value used for a sample is fixed by
+the sample stream alone. Grid time (section Pair trim) defines runs, the tick numbering on both sides
+and the block rule. The estimator's side is as follows.
+
+* The pair unit numbers its ticks n from 0 at the first tick accepted after ``cfg_i.run`` rises and
+  goes on across generation and rate changes.
+* Block b is ticks 16 b to 16 b + 15 (K = ``PairBlock`` = 16). When the pair of channel c of tick n
+  is written back and n mod 16 = 15, the channel's new live trim floor(trim / 2^4) is written into
+  slot floor(n / 16) mod 2 of the channel, flagged pairs and pairs below the threshold included.
+* A trim read of channel c with tick index m returns slot bit 5 of m two cycles later, that is the
+  value published at the end of block floor(m / 32) - 2. Reset and a rise of ``cfg_i.run`` clear both
+  slots along with the trim, so blocks 0 and 1 of a run read 0, and a read issued during the clearing
+  sweep returns 0.
+
+The rule needs the lead lambda = floor(m / 2) - q_c of a read to stay within 0 <= lambda <= K, where q_c
+is the number of ticks of the run whose pair of channel c has been written back. The lower end holds
+because pair tick p needs resampler tick 2p + 1, which has not started while its token is checked. The
+upper end follows from the storage between the two units, counted in samples when the resampler
+checks token m:
+
+* token m - 1 has started, because the token register takes token m only after that, and token
+  m - 2 has issued its last tap;
+* of the outputs of tokens up to m - 2, at most 4 are still in the resampler's pipeline and output
+  queue (queue entries plus streams in flight stay below 4 when a stream starts) and at most 2 in H6's
+  input queue;
+* H6 starts a job only with room on its grid output, so at most 6 H6 outputs are made or owed and not
+  yet taken by the pair unit;
+* the pair unit takes the first sample of tick q + 1 only after every pair of tick q is written back,
+  so it has taken at most (q + 1) S samples.
+
+The first (m - 1) S outputs contain floor((m - 1) / 2) S odd-tick samples, each of which becomes an H6
+output, so the pair unit has taken at least floor((m - 1) / 2) S - 12 samples and q_c >=
+floor((m - 1) / 2) - 1 - floor(12 / S). Hence lambda <= 2 + floor(12 / S), which is 8 at C = 1 and 2 from
+C = 7 on. K = 16 leaves a margin of 8 ticks, and the checker asserts lambda < K for every read, that a
+read never finds its block published already, and that block b - 2 is published when block b is read.
 
 Scaling and stability
 ^^^^^^^^^^^^^^^^^^^^^
@@ -189,11 +231,14 @@ samples gives e = tau x gB', so the trim loop closes by a fraction between 1.33 
 2.67 x 2^-mu_delay of the residual per tick (up to 3 x 2^-mu_delay at the passband edge, where the
 five-tap derivative falls short of the true one).
 
-The trim reaches B through the resampler, H6 and the queues before it shows in the error, and the
-estimator adds two ticks of centre delay. With a total loop delay of L ticks and a closing fraction G
-per tick, the loop is stable while G x L < 1.5, and it settles without overshoot while G x L < 0.37.
-At the default mu_delay = 6 (G up to 0.047) the loop is stable up to L of about 30 ticks. The
-chain's delay is about 12 ticks (H6 takes 7.5), and the testbench runs with 12 and 24.
+A trim update made with the pair of tick n is published at the end of its block and reaches the
+resampler 17 to 32 ticks after n. H6 adds about 7.5 ticks to the centre of its window, and the
+estimator takes every quantity two ticks back, so the total loop delay L lies between about 27 and 42
+ticks. With a closing fraction G per tick, the loop is stable while G x L < 1.5, and it settles without
+overshoot while G x L < 0.37. The default mu_delay = 8 (G up to 0.012) gives G x L below 0.5 at the
+longest delay, so the loop is stable with a margin of three and barely overshoots. mu_delay = 7 would
+still be stable but rings. The testbench models H6 by a delay of 8 ticks, and of 16 in
+pair_lms_latency.
 
 The trim noise from the modulators' own noise, in periods, grows with the length of a sample, so at
 slow rates the step must be smaller. Every halving of mu gives about 1.4 times less noise. The
@@ -233,12 +278,12 @@ Settings
 Field             Bits    Default   Meaning
 ================  ======  ========  =================================================================
 mu_gain           4       6         gain step 2^-mu_gain
-mu_delay          4       6         trim step 2^-mu_delay
+mu_delay          4       8         trim step 2^-mu_delay
 energy_shift      4       6         time constant of P and Pd, 2^energy_shift ticks
 metric_shift      4       6         time constant of R and V, 2^metric_shift ticks
 energy_threshold  31      2,048     P above this enables updates (2,048 is about -60 dBFS of noise)
 slope_threshold   31      256       Pd above this enables trim updates
-update_limit      31      32,768    limit on \|V\|, 2^-28 periods per tick
+update_limit      31      8,192     limit on \|V\|, 2^-28 periods per tick
 residual_limit    31      16,384    limit on R (about -76 dB of error relative to signal)
 converge_count    16      1,024     ticks within both limits before the channel is converged
 ================  ======  ========  =================================================================
@@ -304,11 +349,11 @@ drive ``lms_cfg_i`` directly.
 ========  =======================  ======  ============  ==================================================
 Offset    Name                     Access  Reset         Fields
 ========  =======================  ======  ============  ==================================================
-0x0BC     PAIR_LMS_STEP            RW      0x0000_6666   3:0 mu_gain, 7:4 mu_delay, 11:8 energy_shift,
+0x0BC     PAIR_LMS_STEP            RW      0x0000_6686   3:0 mu_gain, 7:4 mu_delay, 11:8 energy_shift,
                                                          15:12 metric_shift
 0x0C0     PAIR_LMS_ENERGY          RW      2048          30:0 energy_threshold
 0x0C4     PAIR_LMS_SLOPE           RW      256           30:0 slope_threshold
-0x0C8     PAIR_LMS_UPDATE_LIMIT    RW      32768         30:0 update_limit, 2^-28 periods per tick
+0x0C8     PAIR_LMS_UPDATE_LIMIT    RW      8192          30:0 update_limit, 2^-28 periods per tick
 0x0CC     PAIR_LMS_RESIDUAL_LIMIT  RW      16384         30:0 residual_limit
 0x0D0     PAIR_LMS_COUNT           RW      1024          15:0 converge_count, ticks
 0x0D4     PAIR_READ                RW      0             6:0 channel, 9:8 select, a write starts a read
