@@ -24,6 +24,7 @@ module btm_pair
     output logic                                 fallback_o,
     input  logic                                 trim_rd_en_i,
     input  logic            [      ChannelW-1:0] trim_rd_channel_i,
+    input  logic            [     TrimTickW-1:0] trim_rd_tick_i,
     output logic signed     [         TrimW-1:0] trim_o,
     input  logic                                 readout_rd_en_i,
     input  logic            [      ChannelW-1:0] readout_rd_channel_i,
@@ -100,6 +101,7 @@ module btm_pair
       health_i,
       trim_rd_en_i,
       trim_rd_channel_i,
+      trim_rd_tick_i,
       readout_rd_en_i,
       readout_rd_channel_i,
       readout_rd_select_i
@@ -146,6 +148,7 @@ module btm_pair
       ) u_lms (
           .clk                 (clk),
           .rst_ni              (rst_ni),
+          .run_i               (run_q),
           .start_i             (start),
           .lms_cfg_i           (lms_cfg_i),
           .pair_valid_i        (pair_valid),
@@ -163,6 +166,7 @@ module btm_pair
           .gain_o              (gain),
           .trim_rd_en_i        (trim_rd_en_i),
           .trim_rd_channel_i   (trim_rd_channel_i),
+          .trim_rd_tick_i      (trim_rd_tick_i),
           .trim_o              (trim_o),
           .readout_rd_en_i     (readout_rd_en_i),
           .readout_rd_channel_i(readout_rd_channel_i),
@@ -195,6 +199,7 @@ module btm_pair
         pair_generation,
         trim_rd_en_i,
         trim_rd_channel_i,
+        trim_rd_tick_i,
         readout_rd_en_i,
         readout_rd_channel_i,
         readout_rd_select_i

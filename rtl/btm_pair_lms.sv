@@ -6,6 +6,7 @@ module btm_pair_lms
 ) (
     input  logic                             clk,
     input  logic                             rst_ni,
+    input  logic                             run_i,
     input  logic                             start_i,
     input  lms_cfg_t                         lms_cfg_i,
     input  logic                             pair_valid_i,
@@ -23,6 +24,7 @@ module btm_pair_lms
     output logic signed [         GainW-1:0] gain_o,
     input  logic                             trim_rd_en_i,
     input  logic        [      ChannelW-1:0] trim_rd_channel_i,
+    input  logic        [     TrimTickW-1:0] trim_rd_tick_i,
     output logic signed [         TrimW-1:0] trim_o,
     input  logic                             readout_rd_en_i,
     input  logic        [      ChannelW-1:0] readout_rd_channel_i,
@@ -48,6 +50,8 @@ module btm_pair_lms
   localparam int unsigned TrimShift = TrimStateW - TrimW;
   localparam logic [FillW-1:0] HistoryFull = FillW'(HistoryDepth);
   localparam logic [ChannelAddrW-1:0] LastChannel = ChannelAddrW'(NumChannels - 1);
+  localparam int unsigned BlockTickW = PairBlockLog + 1;
+  localparam logic [PairBlockLog-1:0] LastBlockTick = '1;
 
   typedef struct packed {
     sample_t a1;
@@ -87,6 +91,8 @@ module btm_pair_lms
   typedef struct packed {
     logic [ChannelAddrW-1:0] channel;
     logic [RateW-1:0] rate;
+    logic publish;
+    logic slot;
     logic flagged;
     logic full;
     sample_t a;
@@ -166,6 +172,7 @@ module btm_pair_lms
   logic                             sweep_q;
   logic        [  ChannelAddrW-1:0] sweep_addr_q;
   lms_cfg_t                         cfg_q;
+  logic        [    BlockTickW-1:0] block_tick_q;
 
   logic                             hist_write_due;
   logic                             hist_write;
@@ -196,6 +203,13 @@ module btm_pair_lms
   lms_status_t                      out_status;
   logic signed [         GainW-1:0] out_gain;
   logic signed [         TrimW-1:0] out_trim;
+  logic        [               1:0] slot_write;
+  logic signed [         TrimW-1:0] slot_trim         [2];
+  logic                             slot_select_q;
+  logic                             slot_select_2q;
+  logic                             slot_zero_q;
+  logic                             slot_zero_2q;
+  logic                             slot_read_q;
   logic        [         TrimW-1:0] readout_trim;
   logic        [      ReadoutW-1:0] readout_gain_status;
   logic        [ReadoutSelectW-1:0] select_q;
@@ -230,6 +244,17 @@ module btm_pair_lms
 
   assign sweep_o = sweep_q;
 
+  // tick number within the block, counted at the pair of the last channel
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_tick_q <= '0;
+    end else if (start_i || sweep_q) begin
+      block_tick_q <= '0;
+    end else if (pair_valid_i && ChannelAddrW'(pair_channel_i) == LastChannel) begin
+      block_tick_q <= block_tick_q + 1'b1;
+    end
+  end
+
   // channel numbers are wider than the RAM address in small builds
   logic unused_channel;
   assign unused_channel = ^{
@@ -238,6 +263,10 @@ module btm_pair_lms
     trim_rd_channel_i,
     readout_rd_channel_i
   };
+
+  // only the block parity of a read's tick selects the slot
+  logic unused_tick;
+  assign unused_tick = ^{trim_rd_tick_i[TrimTickW-1:PairBlockLog+2], trim_rd_tick_i[PairBlockLog:0]};
 
   // stage valids, flushed by a start
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -358,18 +387,48 @@ module btm_pair_lms
       .rd_data_o(gain_o)
   );
 
-  btm_ram_1r1w #(
-      .Depth(NumChannels),
-      .Width(TrimW)
-  ) u_trim_ram (
-      .clk      (clk),
-      .wr_en_i  (out_write),
-      .wr_addr_i(out_addr),
-      .wr_data_i(out_trim),
-      .rd_en_i  (trim_rd_en_i),
-      .rd_addr_i(ChannelAddrW'(trim_rd_channel_i)),
-      .rd_data_o(trim_o)
-  );
+  // published trims, slot by block parity; the sweep clears both
+  assign slot_write[0] = sweep_q | (loop_write_due & pipe_q[Stages].publish & ~pipe_q[Stages].slot);
+  assign slot_write[1] = sweep_q | (loop_write_due & pipe_q[Stages].publish & pipe_q[Stages].slot);
+
+  for (genvar i = 0; i < 2; i++) begin : g_slot
+    btm_ram_1r1w #(
+        .Depth(NumChannels),
+        .Width(TrimW)
+    ) u_slot_ram (
+        .clk      (clk),
+        .wr_en_i  (slot_write[i]),
+        .wr_addr_i(out_addr),
+        .wr_data_i(out_trim),
+        .rd_en_i  (trim_rd_en_i),
+        .rd_addr_i(ChannelAddrW'(trim_rd_channel_i)),
+        .rd_data_o(slot_trim[i])
+    );
+  end
+
+  // a read in the sweep may meet a channel not yet cleared, so it returns the start value,
+  // and so does a read while stopped, whose tick belongs to no run of the estimator
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_read_q    <= 1'b0;
+      slot_select_q  <= 1'b0;
+      slot_select_2q <= 1'b0;
+      slot_zero_q    <= 1'b1;
+      slot_zero_2q   <= 1'b1;
+    end else begin
+      slot_read_q <= trim_rd_en_i;
+      if (trim_rd_en_i) begin
+        slot_select_q <= trim_rd_tick_i[PairBlockLog+1];
+        slot_zero_q   <= sweep_q | ~run_i;
+      end
+      if (slot_read_q) begin
+        slot_select_2q <= slot_select_q;
+        slot_zero_2q   <= slot_zero_q;
+      end
+    end
+  end
+
+  assign trim_o = slot_zero_2q ? '0 : slot_trim[slot_select_2q];
 
   btm_ram_1r1w #(
       .Depth(NumChannels),
@@ -478,6 +537,8 @@ module btm_pair_lms
     next[1] = '0;
     next[1].channel = ChannelAddrW'(pair_channel_i);
     next[1].rate = pair_rate_i;
+    next[1].publish = (block_tick_q[PairBlockLog-1:0] == LastBlockTick);
+    next[1].slot = block_tick_q[PairBlockLog];
     next[1].flagged = pair_a_bad_i | pair_b_bad_i;
     next[1].a = pair_a_i;
     next[1].b = pair_b_i;

@@ -14,6 +14,10 @@ package btm_pair_pkg;
   localparam int unsigned FillW = 3;
   localparam int unsigned HistoryDepth = 4;
 
+  // the trim is published for the resampler once per block of 2^PairBlockLog pair ticks
+  localparam int unsigned PairBlockLog = 4;
+  localparam int unsigned PairBlock = 1 << PairBlockLog;
+
   // gain state Q2.30, trim state in 2^-28 modulator periods
   localparam logic signed [GainStateW-1:0] GainOne = 32'sh4000_0000;
   localparam logic signed [GainStateW-1:0] GainMin = 32'sh3000_0000;
@@ -37,12 +41,12 @@ package btm_pair_pkg;
 
   localparam lms_cfg_t DefaultLmsCfg = '{
       mu_gain: 4'd6,
-      mu_delay: 4'd6,
+      mu_delay: 4'd8,
       energy_shift: 4'd6,
       metric_shift: 4'd6,
       energy_threshold: 31'd2048,
       slope_threshold: 31'd256,
-      update_limit: 31'd32768,
+      update_limit: 31'd8192,
       residual_limit: 31'd16384,
       converge_count: 16'd1024
   };

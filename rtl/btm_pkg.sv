@@ -128,6 +128,7 @@ package btm_pkg;
   localparam int unsigned BaseTicksW = 14;
   localparam int unsigned ContextDepth = 128;
   localparam int unsigned TrimW = 28;
+  localparam int unsigned TrimTickW = 16;
   localparam logic [31:0] PhaseToFrac = 32'd10_737_418;
   localparam logic [31:0] HalfCycleFrac = 32'd5_368_709;
   localparam logic [TickLenW-1:0] NominalTickLength = TickLenW'(64) << TickLenFracW;

@@ -21,6 +21,7 @@ module btm_resampler
     input  logic           [GroupDelayW-1:0] gd_rd_data_i,
     output logic                             trim_rd_en_o,
     output logic           [   ChannelW-1:0] trim_rd_channel_o,
+    output logic           [  TrimTickW-1:0] trim_rd_tick_o,
     input  logic signed    [      TrimW-1:0] trim_i,
     input  logic                             coef_write_valid_i,
     input  coef_write_t                      coef_write_i,
@@ -67,6 +68,11 @@ module btm_resampler
   logic          [       RateW-1:0] token_cfg_rate;
   logic          [      PhaseW-1:0] token_phase_offset;
   logic          [       RateW-1:0] token_rate;
+  logic          [   TrimTickW-1:0] token_tick_q;
+  logic          [   TrimTickW-1:0] started_tick_q;
+  logic                             started_last_q;
+  logic                             started_any_q;
+  logic                             run_start;
 
   // check pass
   pass_e                            pass_q;
@@ -170,6 +176,28 @@ module btm_resampler
 
   always_ff @(posedge clk) begin
     if (token_valid_i && token_ready_o) token_q <= token_i;
+  end
+
+  // tick index within the run, for the pair trim; a new generation whose other
+  // generation is stopped follows a stop, so it starts a new run
+  assign run_start = !started_any_q || (started_last_q && !cfg_gen_i[!token_i.generation].run);
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      token_tick_q   <= '0;
+      started_tick_q <= '0;
+      started_last_q <= 1'b0;
+      started_any_q  <= 1'b0;
+    end else begin
+      if (token_valid_i && token_ready_o) begin
+        token_tick_q <= run_start ? '0 : started_tick_q + 1'b1;
+      end
+      if (start) begin
+        started_tick_q <= token_tick_q;
+        started_last_q <= token_q.last;
+        started_any_q  <= 1'b1;
+      end
+    end
   end
 
   assign token_cfg_rate     = cfg_gen_i[token_q.generation].rate;
@@ -286,6 +314,7 @@ module btm_resampler
   assign gd_rd_generation_o = token_q.generation;
   assign trim_rd_en_o       = pass_grant;
   assign trim_rd_channel_o  = ChannelW'(pass_channel_q);
+  assign trim_rd_tick_o     = token_tick_q;
 
   btm_resampler_history #(
       .NumStreams(NumStreams)

@@ -6,6 +6,7 @@ module btm_pair_lms_chk
 ) (
     input logic                          clk,
     input logic                          rst_ni,
+    input logic                          run_i,
     input logic                          start_i,
     input logic                          pair_valid_i,
     input logic        [   ChannelW-1:0] pair_channel_i,
@@ -13,6 +14,9 @@ module btm_pair_lms_chk
     input logic                          sweep_o,
     input logic        [NumChannels-1:0] converged_o,
     input logic signed [      GainW-1:0] gain_o,
+    input logic                          trim_rd_en_i,
+    input logic        [   ChannelW-1:0] trim_rd_channel_i,
+    input logic        [  TrimTickW-1:0] trim_rd_tick_i,
     input logic signed [      TrimW-1:0] trim_o,
     input logic        [   ReadoutW-1:0] readout_o
 );
@@ -132,7 +136,7 @@ module btm_pair_lms_chk
 
   trim_known :
   assert property (@(posedge clk) disable iff (!rst_ni)
-    u_trim_ram.rd_en_i && !sweep_o |=> ##1 !$isunknown(
+    trim_rd_en_i |=> ##1 !$isunknown(
       trim_o
   ))
   else $error("unknown trim read");
@@ -143,6 +147,64 @@ module btm_pair_lms_chk
       readout_o
   ))
   else $error("unknown readout");
+
+  // trim publication: ticks written back and blocks published per channel in the run
+  logic [TrimTickW-1:0] done_q     [NumChannels];
+  logic [TrimTickW-1:0] published_q[NumChannels];
+  logic                 final_write;
+  logic [ ChannelW-1:0] final_channel;
+  logic                 final_publish;
+  logic [ ChannelW-1:0] read_channel;
+  logic [TrimTickW-1:0] read_lead;
+  logic [TrimTickW-1:0] read_block;
+  logic [TrimTickW-1:0] read_behind;
+  logic                 read_checked;
+
+  assign final_write   = btm_pair_lms.loop_write_due & ~sweep_o;
+  assign final_channel = ChannelW'(btm_pair_lms.pipe_q[Last].channel);
+  assign final_publish = btm_pair_lms.pipe_q[Last].publish;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < NumChannels; c++) begin
+        done_q[c]      <= '0;
+        published_q[c] <= '0;
+      end
+    end else if (start_i || sweep_o) begin
+      for (int c = 0; c < NumChannels; c++) begin
+        done_q[c]      <= '0;
+        published_q[c] <= '0;
+      end
+    end else if (final_write) begin
+      done_q[final_channel] <= done_q[final_channel] + 1'b1;
+      if (final_publish) published_q[final_channel] <= published_q[final_channel] + 1'b1;
+    end
+  end
+
+  assign read_channel = (32'(trim_rd_channel_i) < NumChannels) ? trim_rd_channel_i : '0;
+  assign read_lead = (trim_rd_tick_i >> 1) - done_q[read_channel];
+  assign read_block = trim_rd_tick_i >> (PairBlockLog + 1);
+  assign read_behind = read_block - published_q[read_channel];
+  assign read_checked = trim_rd_en_i && run_i && !sweep_o && !start_i &&
+      32'(trim_rd_channel_i) < NumChannels;
+
+  // the resampler never runs more than a block ahead of the write-backs
+  trim_lead_bound :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    read_checked |-> read_lead < TrimTickW'(PairBlock))
+  else $error("trim read of channel %0d leads the estimator by %0d ticks", read_channel,
+              $signed(read_lead));
+
+  // block b reads slot b mod 2: block b - 2 is published there and block b is not yet
+  trim_slot_current :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    read_checked |-> read_behind <= TrimTickW'(1))
+  else $error("trim read of channel %0d in block %0d with %0d blocks published", read_channel,
+              read_block, published_q[read_channel]);
+
+  cover_lead_block :
+  cover property (@(posedge clk) disable iff (!rst_ni)
+    read_checked && read_lead >= TrimTickW'(PairBlock / 2));
 
   cover_update :
   cover property (@(posedge clk) disable iff (!rst_ni)
@@ -161,6 +223,7 @@ bind btm_pair_lms btm_pair_lms_chk #(
 ) u_btm_pair_lms_chk (
     .clk           (clk),
     .rst_ni        (rst_ni),
+    .run_i         (run_i),
     .start_i       (start_i),
     .pair_valid_i  (pair_valid_i),
     .pair_channel_i(pair_channel_i),
@@ -168,6 +231,9 @@ bind btm_pair_lms btm_pair_lms_chk #(
     .sweep_o       (sweep_o),
     .converged_o   (converged_o),
     .gain_o        (gain_o),
+    .trim_rd_en_i     (trim_rd_en_i),
+    .trim_rd_channel_i(trim_rd_channel_i),
+    .trim_rd_tick_i   (trim_rd_tick_i),
     .trim_o        (trim_o),
     .readout_o     (readout_o)
 );

@@ -67,6 +67,7 @@ module tb_btm_pair;
       .fallback_o          (fallback),
       .trim_rd_en_i        (1'b0),
       .trim_rd_channel_i   ('0),
+      .trim_rd_tick_i      ('0),
       .trim_o              (),
       .readout_rd_en_i     (1'b0),
       .readout_rd_channel_i('0),

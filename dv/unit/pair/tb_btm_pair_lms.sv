@@ -29,6 +29,7 @@ module tb_btm_pair_lms;
   logic                                 overrun;
   logic                                 trim_rd_en = 1'b0;
   logic            [      ChannelW-1:0] trim_rd_channel = '0;
+  logic            [     TrimTickW-1:0] trim_rd_tick = '0;
   logic signed     [         TrimW-1:0] trim;
   logic                                 readout_rd_en = 1'b0;
   logic            [      ChannelW-1:0] readout_rd_channel = '0;
@@ -38,7 +39,9 @@ module tb_btm_pair_lms;
   string                                test_name = "converge";
   int unsigned                          seed = 1;
   longint                               max_cycles = 10_000_000;
-  int                                   latency = 12;
+  int                                   latency = 8;
+  int                                   lead = -1;
+  bit                                   generation = 1'b0;
   int                                   check_every = 1;
   int unsigned                          ready_pct = 100;
   int unsigned                          gap_pct = 0;
@@ -66,7 +69,13 @@ module tb_btm_pair_lms;
   real                                  noise_rms = 8.0;
   bit                                   a_bad                   [NumChannels];
   bit                                   b_bad                   [NumChannels];
-  longint                               trim_line               [NumChannels] [       $];
+  longint                               used_trim               [NumChannels] [       $];
+  longint                               published               [NumChannels] [       $];
+  longint                               last_used               [NumChannels];
+  longint                               run_ticks = 0;
+  longint                               reader_tick = 0;
+  int                                   lead_max = 0;
+  int                                   trim_reads = 0;
   longint                               tick = 0;
   bit                                   ignore_outputs = 1'b0;
 
@@ -95,6 +104,7 @@ module tb_btm_pair_lms;
       .fallback_o          (fallback),
       .trim_rd_en_i        (trim_rd_en),
       .trim_rd_channel_i   (trim_rd_channel),
+      .trim_rd_tick_i      (trim_rd_tick),
       .trim_o              (trim),
       .readout_rd_en_i     (readout_rd_en),
       .readout_rd_channel_i(readout_rd_channel),
@@ -185,10 +195,11 @@ module tb_btm_pair_lms;
     return 1.0 / (128.0 * real'(1 << rate));
   endfunction
 
-  task automatic read_trim(input int c, output longint value);
+  task automatic read_trim(input int c, input longint resampler_tick, output longint value);
     @(negedge clk);
     trim_rd_en = 1'b1;
     trim_rd_channel = ChannelW'(c);
+    trim_rd_tick = TrimTickW'(resampler_tick);
     @(negedge clk);
     trim_rd_en = 1'b0;
     @(negedge clk);
@@ -264,42 +275,77 @@ module tb_btm_pair_lms;
     end
   endtask
 
-  // one tick: B through the resampler stand-in with the trim read latency ticks ago
+  // the trim that the resampler uses for pair tick p of the run: published at the end of
+  // block b - 2, zero in the first two blocks
+  function automatic longint expected_trim(input int c, input longint p);
+    longint block;
+    block = p / PairBlock;
+    return (block < 2) ? 0 : published[c][block-2];
+  endfunction
+
+  function automatic void restart_run();
+    run_ticks = 0;
+    reader_tick = 0;
+    for (int c = 0; c < NumChannels; c++) begin
+      used_trim[c].delete();
+      published[c].delete();
+    end
+  endfunction
+
+  // resampler stand-in: reads ahead of the estimator by the lead, each tick once, with the
+  // index of either of the tick's two resampler ticks
+  task automatic read_ahead();
+    longint target, port_trim;
+    bit read_port;
+    target = run_ticks + ((lead >= 0) ? lead : $urandom_range(PairBlock - 1));
+    read_port = (tick % check_every == 0);
+    while (reader_tick <= target) begin
+      for (int c = 0; c < NumChannels; c++) begin
+        if (!read_port) begin
+          used_trim[c].push_back(expected_trim(c, reader_tick));
+          continue;
+        end
+        read_trim(c, 2 * reader_tick + $urandom_range(1), port_trim);
+        trim_reads++;
+        if (port_trim != expected_trim(c, reader_tick)) begin
+          if (errors < 20)
+            $display(
+                "ERROR: run tick %0d channel %0d trim port %0d for tick %0d, expected %0d",
+                run_ticks,
+                c,
+                port_trim,
+                reader_tick,
+                expected_trim(
+                    c, reader_tick
+                )
+            );
+          errors++;
+        end
+        used_trim[c].push_back(port_trim);
+      end
+      if (read_port && int'(reader_tick - run_ticks) > lead_max)
+        lead_max = int'(reader_tick - run_ticks);
+      reader_tick++;
+    end
+  endtask
+
+  // one tick: B through the resampler stand-in, delayed by H6
   task automatic run_tick();
     grid_sample_t samples[NumStreams];
     tick_tag_t tag;
-    longint a_q, b_q, gb, port_trim;
+    longint a_q, b_q, gb;
     bit clip;
     real t, shift;
 
-    for (int c = 0; c < NumChannels; c++) begin
-      if (tick % check_every != 0) begin
-        trim_line[c].push_back(model.applied_trim(c));
-        continue;
-      end
-      read_trim(c, port_trim);
-      if (port_trim != model.applied_trim(c)) begin
-        if (errors < 20)
-          $display(
-              "ERROR: tick %0d channel %0d trim port %0d, model %0d",
-              tick,
-              c,
-              port_trim,
-              model.applied_trim(
-                  c
-              )
-          );
-        errors++;
-      end
-      trim_line[c].push_back(port_trim);
-    end
+    read_ahead();
 
     tag = '0;
     tag.index = 32'(tick);
     for (int c = 0; c < NumChannels; c++) begin
       longint used;
       grid_sample_t a, b;
-      used = (trim_line[c].size() > latency) ? trim_line[c].pop_front() : trim_line[c][0];
+      used = (run_ticks >= latency) ? used_trim[c][run_ticks-latency] : 0;
+      last_used[c] = used;
       t = real'(tick);
       shift = (real'(used) / real'(1 << 24) - skew[c]) * samples_per_period();
       a_q = quantize(signal_at(c, t));
@@ -308,11 +354,13 @@ module tb_btm_pair_lms;
       a.stream = StreamW'(2 * c);
       a.sample = sample_t'(a_q);
       a.flags.unstable = a_bad[c];
+      a.generation = generation;
       a.tag = tag;
       b = '0;
       b.stream = StreamW'(2 * c + 1);
       b.sample = sample_t'(b_q);
       b.flags.unstable = b_bad[c];
+      b.generation = generation;
       b.tag = tag;
       samples[2*c] = a;
       samples[2*c+1] = b;
@@ -323,6 +371,12 @@ module tb_btm_pair_lms;
       expected.push_back(combiner.combine(c, a, b, model.state[c].converged, 0, 0));
       model.pair(c, a_q, gb, a_bad[c] | b_bad[c], rate);
     end
+
+    // publication after the last tick of a block
+    if (run_ticks % PairBlock == PairBlock - 1) begin
+      for (int c = 0; c < NumChannels; c++) published[c].push_back(model.applied_trim(c));
+    end
+    run_ticks++;
 
     for (int s = 0; s < NumStreams; s++) send(samples[s]);
 
@@ -398,6 +452,7 @@ module tb_btm_pair_lms;
 
   task automatic do_reset();
     rst_n = 1'b0;
+    restart_run();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
@@ -415,6 +470,7 @@ module tb_btm_pair_lms;
     cfg_gen[1].run = 1'b1;
     model.start_all();
     combiner.restart_all();
+    restart_run();
     @(negedge clk);
     while (!in_ready) @(negedge clk);
   endtask
@@ -433,6 +489,7 @@ module tb_btm_pair_lms;
     expected.delete();
     model.start_all();
     combiner.restart_all();
+    restart_run();
     repeat (3) @(negedge clk);
     ignore_outputs = 1'b0;
     rst_n = 1'b1;
@@ -610,8 +667,7 @@ module tb_btm_pair_lms;
             0
         )) / real'(1 << 22) * signal_at(
             0,
-            real'(tick - 1) + (real'(model.applied_trim(
-                0)) / real'(1 << 24) - skew[0]) * samples_per_period()
+            real'(tick - 1) + (real'(last_used[0]) / real'(1 << 24) - skew[0]) * samples_per_period()
         );
         step_sum += (0.5 * (a_value + b_value) - a_value) ** 2;
         signal_sum += a_value ** 2;
@@ -659,11 +715,34 @@ module tb_btm_pair_lms;
     end
   endtask
 
+  // generation and rate changes inside a run, off the block boundaries: the numbering, the
+  // blocks and the published trims carry on
+  task automatic test_generation();
+    real worst_delay[NumChannels], worst_gain[NumChannels];
+    for (int c = 0; c < NumChannels; c++) begin
+      make_signal(c, -20.0);
+      skew[c]   = ((c % 2) ? -300.0 : 300.0) / PeriodNs;
+      b_gain[c] = (c % 2) ? 0.995 : 1.005;
+    end
+    repeat (1203) run_tick();
+    generation = 1'b1;
+    cfg_gen[1].rate = RateW'(1);
+    rate = 1;
+    repeat (1500) run_tick();
+    generation = 1'b0;
+    cfg_gen[0].rate = RateW'(0);
+    rate = 0;
+    repeat (1009) run_tick();
+    run_measured(1500, 1500, worst_delay, worst_gain);
+    check_target("generation", worst_delay, worst_gain);
+  endtask
+
   initial begin
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("latency=%d", latency));
+    void'($value$plusargs("lead=%d", lead));
     void'($value$plusargs("rate=%d", rate));
     void'($value$plusargs("mu_delay=%d", mu_delay));
     void'($value$plusargs("settle_ticks=%d", settle_ticks));
@@ -706,6 +785,7 @@ module tb_btm_pair_lms;
       "unstable": test_unstable();
       "limits": test_limits();
       "restart": test_restart();
+      "generation": test_generation();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -717,6 +797,7 @@ module tb_btm_pair_lms;
     $display("%0d ticks, %0d outputs and %0d readouts checked, %0d model updates, %0d cycles",
              tick, checked, readouts, model.updates, cycles);
     $display("deferred write-backs: %0d history, %0d loop state", hist_deferred, loop_deferred);
+    $display("%0d trim reads checked, largest lead %0d ticks", trim_reads, lead_max);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

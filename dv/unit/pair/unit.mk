@@ -60,13 +60,13 @@ pair_lms_rate4_ARGS := +test=converge +seed=12 +rate=4 +mu_delay=12 +update_limi
 	+converge_count=2048 \
 	+settle_ticks=40000 +max_cycles=$(pair_lms_rate4_CYCLES)
 
-# twice the resampler-to-estimator latency of the chain
+# twice the H6 delay between the resampler and the estimator
 TESTS += pair_lms_latency
 pair_lms_latency_CYCLES := 750000
 pair_lms_latency_TOP := tb_btm_pair_lms
 pair_lms_latency_SRC := $(PAIR_LMS_SRC)
 pair_lms_latency_BUILD := pair_lms
-pair_lms_latency_ARGS := +test=converge +seed=13 +latency=24 +max_cycles=$(pair_lms_latency_CYCLES)
+pair_lms_latency_ARGS := +test=converge +seed=13 +latency=16 +max_cycles=$(pair_lms_latency_CYCLES)
 
 TESTS += pair_lms_low_energy
 pair_lms_low_energy_CYCLES := 800000
@@ -132,3 +132,19 @@ pair_lms_c8_SRC := $(PAIR_LMS_SRC)
 pair_lms_c8_BUILD := pair_lms_c8
 pair_lms_c8_PARAMS := -GNumChannels=8
 pair_lms_c8_ARGS := +test=converge +seed=21 +check_every=25 +max_cycles=$(pair_lms_c8_CYCLES)
+
+# trim reads always at the largest lead the publication allows
+TESTS += pair_lms_lead
+pair_lms_lead_CYCLES := 1500000
+pair_lms_lead_TOP := tb_btm_pair_lms
+pair_lms_lead_SRC := $(PAIR_LMS_SRC)
+pair_lms_lead_BUILD := pair_lms_c3
+pair_lms_lead_ARGS := +test=converge +seed=22 +lead=15 +max_cycles=$(pair_lms_lead_CYCLES)
+
+# generation and rate changes inside a run, off the block boundaries
+TESTS += pair_lms_generation
+pair_lms_generation_CYCLES := 1500000
+pair_lms_generation_TOP := tb_btm_pair_lms
+pair_lms_generation_SRC := $(PAIR_LMS_SRC)
+pair_lms_generation_BUILD := pair_lms
+pair_lms_generation_ARGS := +test=generation +seed=23 +max_cycles=$(pair_lms_generation_CYCLES)
