@@ -2,6 +2,7 @@ rtl/btm_pkg.sv
 rtl/btm_coef_pkg.sv
 rtl/btm_hb_pkg.sv
 rtl/btm_resampler_pkg.sv
+rtl/btm_pair_pkg.sv
 rtl/btm_cycle_counter.sv
 rtl/btm_dfe.sv
 rtl/btm_droop.sv
@@ -25,6 +26,8 @@ rtl/btm_modif_clock.sv
 rtl/btm_modif_detect.sv
 rtl/btm_modif_pulse.sv
 rtl/btm_modif_serial.sv
+rtl/btm_pair_lms_mult.sv
+rtl/btm_pair_lms.sv
 rtl/btm_pair.sv
 rtl/btm_pair_combiner.sv
 rtl/btm_pair_fifo.sv

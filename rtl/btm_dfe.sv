@@ -90,6 +90,11 @@ module btm_dfe
   capture_cfg_t regs_modif_capture_cfg;
   inst_cfg_t regs_modif_inst_cfg;
   pair_cfg_t regs_pair_cfg;
+  btm_pair_pkg::lms_cfg_t regs_pair_lms_cfg;
+  logic regs_pair_read_en;
+  logic [ChannelW-1:0] regs_pair_read_channel;
+  logic [btm_pair_pkg::ReadoutSelectW-1:0] regs_pair_read_select;
+  logic [btm_pair_pkg::ReadoutW-1:0] pair_regs_read_data;
   logic regs_modif_reset_pulse_valid;
   logic [StreamW-1:0] regs_modif_reset_pulse_stream;
   logic regs_coef_write_valid;
@@ -101,6 +106,7 @@ module btm_dfe
   logic resampler_regs_gd_rd_generation;
   logic resampler_pair_trim_rd_en;
   logic [ChannelW-1:0] resampler_pair_trim_rd_channel;
+  logic [TrimTickW-1:0] resampler_pair_trim_rd_tick;
   logic signed [TrimW-1:0] pair_resampler_trim;
   logic [5:0] framer_resampler_free_records;
   logic [8:0] grid_span[2];
@@ -252,6 +258,11 @@ module btm_dfe
       .capture_cfg_o              (regs_modif_capture_cfg),
       .inst_cfg_o                 (regs_modif_inst_cfg),
       .pair_cfg_o                 (regs_pair_cfg),
+      .lms_cfg_o                  (regs_pair_lms_cfg),
+      .pair_read_en_o             (regs_pair_read_en),
+      .pair_read_channel_o        (regs_pair_read_channel),
+      .pair_read_select_o         (regs_pair_read_select),
+      .pair_read_data_i           (pair_regs_read_data),
       .reset_pulse_valid_o        (regs_modif_reset_pulse_valid),
       .reset_pulse_stream_o       (regs_modif_reset_pulse_stream),
       .coef_write_valid_o         (regs_coef_write_valid),
@@ -384,6 +395,7 @@ module btm_dfe
       .gd_rd_data_i         (regs_group_delay_rd_data),
       .trim_rd_en_o         (resampler_pair_trim_rd_en),
       .trim_rd_channel_o    (resampler_pair_trim_rd_channel),
+      .trim_rd_tick_o       (resampler_pair_trim_rd_tick),
       .trim_i               (pair_resampler_trim),
       .coef_write_valid_i   (regs_coef_write_valid),
       .coef_write_i         (regs_coef_write),
@@ -399,25 +411,31 @@ module btm_dfe
       .NumChannels  (NumChannels),
       .NumModulators(NumModulators)
   ) u_pair (
-      .clk              (clk),
-      .rst_ni           (rst_sync_n),
-      .cfg_i            (regs_cfg),
-      .cfg_gen_i        (regs_cfg_gen),
-      .pair_cfg_i       (regs_pair_cfg),
-      .converged_i      ('0),
-      .in_valid_i       (hb_pair_valid),
-      .in_i             (hb_pair_sample),
-      .in_ready_o       (pair_hb_ready),
-      .health_stream_o  (pair_modif_health_stream),
-      .health_i         (modif_pair_health),
-      .out_valid_o      (pair_fir_valid),
-      .out_o            (pair_fir_sample),
-      .out_ready_i      (fir_pair_ready),
-      .fallback_o       (pair_regs_fallback),
-      .trim_rd_en_i     (resampler_pair_trim_rd_en),
-      .trim_rd_channel_i(resampler_pair_trim_rd_channel),
-      .trim_o           (pair_resampler_trim),
-      .overrun_o        (unit_regs_overrun[OverrunPair])
+      .clk                 (clk),
+      .rst_ni              (rst_sync_n),
+      .cfg_i               (regs_cfg),
+      .cfg_gen_i           (regs_cfg_gen),
+      .pair_cfg_i          (regs_pair_cfg),
+      .lms_cfg_i           (regs_pair_lms_cfg),
+      .converged_i         ('0),
+      .in_valid_i          (hb_pair_valid),
+      .in_i                (hb_pair_sample),
+      .in_ready_o          (pair_hb_ready),
+      .health_stream_o     (pair_modif_health_stream),
+      .health_i            (modif_pair_health),
+      .out_valid_o         (pair_fir_valid),
+      .out_o               (pair_fir_sample),
+      .out_ready_i         (fir_pair_ready),
+      .fallback_o          (pair_regs_fallback),
+      .trim_rd_en_i        (resampler_pair_trim_rd_en),
+      .trim_rd_channel_i   (resampler_pair_trim_rd_channel),
+      .trim_rd_tick_i      (resampler_pair_trim_rd_tick),
+      .trim_o              (pair_resampler_trim),
+      .readout_rd_en_i     (regs_pair_read_en),
+      .readout_rd_channel_i(regs_pair_read_channel),
+      .readout_rd_select_i (regs_pair_read_select),
+      .readout_o           (pair_regs_read_data),
+      .overrun_o           (unit_regs_overrun[OverrunPair])
   );
 
   btm_final_fir #(

@@ -51,7 +51,7 @@ module btm_pair_lms
   localparam logic [FillW-1:0] HistoryFull = FillW'(HistoryDepth);
   localparam logic [ChannelAddrW-1:0] LastChannel = ChannelAddrW'(NumChannels - 1);
   localparam int unsigned BlockTickW = PairBlockLog + 1;
-  localparam logic [PairBlockLog-1:0] LastBlockTick = '1;
+  localparam logic [PairBlockLog-1:0] LastBlockTick = PairBlockLog'(PairBlock - 1);
 
   typedef struct packed {
     sample_t a1;
@@ -204,7 +204,7 @@ module btm_pair_lms
   logic signed [         GainW-1:0] out_gain;
   logic signed [         TrimW-1:0] out_trim;
   logic        [               1:0] slot_write;
-  logic signed [         TrimW-1:0] slot_trim         [2];
+  logic signed [         TrimW-1:0] slot_trim            [       2];
   logic                             slot_select_q;
   logic                             slot_select_2q;
   logic                             slot_zero_q;

@@ -49,6 +49,11 @@ module btm_regs #(
     output btm_pkg::capture_cfg_t capture_cfg_o,
     output btm_pkg::inst_cfg_t inst_cfg_o,
     output btm_pkg::pair_cfg_t pair_cfg_o,
+    output btm_pair_pkg::lms_cfg_t lms_cfg_o,
+    output logic pair_read_en_o,
+    output logic [6:0] pair_read_channel_o,
+    output logic [1:0] pair_read_select_o,
+    input logic [31:0] pair_read_data_i,
     output logic reset_pulse_valid_o,
     output logic [7:0] reset_pulse_stream_o,
     output logic coef_write_valid_o,
@@ -124,6 +129,14 @@ module btm_regs #(
     IdxPairCrossfade,
     IdxPairDisagreeLimit,
     IdxPairDisagreeTime,
+    IdxPairLmsStep,
+    IdxPairLmsEnergy,
+    IdxPairLmsSlope,
+    IdxPairLmsUpdateLimit,
+    IdxPairLmsResidualLimit,
+    IdxPairLmsCount,
+    IdxPairRead,
+    IdxPairReadData,
     IdxBank0Cfg,
     IdxBank0Delay,
     IdxBank1Cfg,
@@ -163,77 +176,85 @@ module btm_regs #(
     end
     if (word[AddrW-1:8] == RegTestBase[AddrW-1:8]) return IdxTest;
     case (word)
-      RegId:                return IdxId;
-      RegBuild:             return IdxBuild;
-      RegCtrl:              return IdxCtrl;
-      RegApplyLabel:        return IdxApplyLabel;
-      RegShRun:             return IdxShRun;
-      RegShRate:            return IdxShRate;
-      RegShBank:            return IdxShBank;
-      RegShPhase:           return IdxShPhase;
-      RegShPulsePeriod:     return IdxShPulsePeriod;
-      RegActive0:           return IdxActive0;
-      RegActive1:           return IdxActive1;
-      RegStatus:            return IdxStatus;
-      RegIrqStatus:         return IdxIrqStatus;
-      RegIrqEnable:         return IdxIrqEnable;
-      RegErrorInfo:         return IdxErrorInfo;
-      RegCycleLo:           return IdxCycleLo;
-      RegCycleHi:           return IdxCycleHi;
-      RegTimestampLo:       return IdxTimestampLo;
-      RegTimestampHi:       return IdxTimestampHi;
-      RegLastLabel:         return IdxLastLabel;
-      RegNextLabel:         return IdxNextLabel;
-      RegWindow:            return IdxWindow;
-      RegMissLimit:         return IdxMissLimit;
-      RegGlitchCount:       return IdxGlitchCount;
-      RegMissedCount:       return IdxMissedCount;
-      RegTimeStatus:        return IdxTimeStatus;
-      RegLocalStart:        return IdxLocalStart;
-      RegPhaseError:        return IdxPhaseError;
-      RegFreqError:         return IdxFreqError;
-      RegDrift:             return IdxDrift;
-      RegSlewRemaining:     return IdxSlewRemaining;
-      RegCapture:           return IdxCapture;
-      RegInstRunLimit:      return IdxInstRunLimit;
-      RegInstDensityWindow: return IdxInstDensityWindow;
-      RegInstDensityLimits: return IdxInstDensityLimits;
-      RegResetWidth:        return IdxResetWidth;
-      RegBlanking:          return IdxBlanking;
-      RegResetCtrl:         return IdxResetCtrl;
-      RegResetPulse:        return IdxResetPulse;
-      RegInstabilityCount:  return IdxInstabilityCount;
-      RegInstabilityLast:   return IdxInstabilityLast;
-      RegPairCrossfade:     return IdxPairCrossfade;
-      RegPairDisagreeLimit: return IdxPairDisagreeLimit;
-      RegPairDisagreeTime:  return IdxPairDisagreeTime;
-      RegBank0Cfg:          return IdxBank0Cfg;
-      RegBank0Delay:        return IdxBank0Delay;
-      RegBank1Cfg:          return IdxBank1Cfg;
-      RegBank1Delay:        return IdxBank1Delay;
-      RegCoefSelect:        return IdxCoefSelect;
-      RegCoefData:          return IdxCoefData;
-      RegCoefAddr:          return IdxCoefAddr;
-      RegCoefCrc:           return IdxCoefCrc;
-      RegCoefCheck:         return IdxCoefCheck;
-      RegCoefCrcActual:     return IdxCoefCrcActual;
-      RegGapCount:          return IdxGapCount;
-      RegConfigErrorCount:  return IdxConfigErrorCount;
-      RegRecordCount:       return IdxRecordCount;
-      RegCounterClear:      return IdxCounterClear;
-      RegGainTrackPhase:    return IdxGainTrackPhase;
-      RegGainTrackFreq:     return IdxGainTrackFreq;
-      RegGainTrackDrift:    return IdxGainTrackDrift;
-      RegGainAcqPhase:      return IdxGainAcqPhase;
-      RegGainAcqFreq:       return IdxGainAcqFreq;
-      RegGainAcqDrift:      return IdxGainAcqDrift;
-      RegSettleLimit:       return IdxSettleLimit;
-      RegSettleCount:       return IdxSettleCount;
-      RegStepThreshold:     return IdxStepThreshold;
-      RegSlewRate:          return IdxSlewRate;
-      RegSlewLimit:         return IdxSlewLimit;
-      RegBiasLimit:         return IdxBiasLimit;
-      default:              return IdxNone;
+      RegId:                   return IdxId;
+      RegBuild:                return IdxBuild;
+      RegCtrl:                 return IdxCtrl;
+      RegApplyLabel:           return IdxApplyLabel;
+      RegShRun:                return IdxShRun;
+      RegShRate:               return IdxShRate;
+      RegShBank:               return IdxShBank;
+      RegShPhase:              return IdxShPhase;
+      RegShPulsePeriod:        return IdxShPulsePeriod;
+      RegActive0:              return IdxActive0;
+      RegActive1:              return IdxActive1;
+      RegStatus:               return IdxStatus;
+      RegIrqStatus:            return IdxIrqStatus;
+      RegIrqEnable:            return IdxIrqEnable;
+      RegErrorInfo:            return IdxErrorInfo;
+      RegCycleLo:              return IdxCycleLo;
+      RegCycleHi:              return IdxCycleHi;
+      RegTimestampLo:          return IdxTimestampLo;
+      RegTimestampHi:          return IdxTimestampHi;
+      RegLastLabel:            return IdxLastLabel;
+      RegNextLabel:            return IdxNextLabel;
+      RegWindow:               return IdxWindow;
+      RegMissLimit:            return IdxMissLimit;
+      RegGlitchCount:          return IdxGlitchCount;
+      RegMissedCount:          return IdxMissedCount;
+      RegTimeStatus:           return IdxTimeStatus;
+      RegLocalStart:           return IdxLocalStart;
+      RegPhaseError:           return IdxPhaseError;
+      RegFreqError:            return IdxFreqError;
+      RegDrift:                return IdxDrift;
+      RegSlewRemaining:        return IdxSlewRemaining;
+      RegCapture:              return IdxCapture;
+      RegInstRunLimit:         return IdxInstRunLimit;
+      RegInstDensityWindow:    return IdxInstDensityWindow;
+      RegInstDensityLimits:    return IdxInstDensityLimits;
+      RegResetWidth:           return IdxResetWidth;
+      RegBlanking:             return IdxBlanking;
+      RegResetCtrl:            return IdxResetCtrl;
+      RegResetPulse:           return IdxResetPulse;
+      RegInstabilityCount:     return IdxInstabilityCount;
+      RegInstabilityLast:      return IdxInstabilityLast;
+      RegPairCrossfade:        return IdxPairCrossfade;
+      RegPairDisagreeLimit:    return IdxPairDisagreeLimit;
+      RegPairDisagreeTime:     return IdxPairDisagreeTime;
+      RegPairLmsStep:          return IdxPairLmsStep;
+      RegPairLmsEnergy:        return IdxPairLmsEnergy;
+      RegPairLmsSlope:         return IdxPairLmsSlope;
+      RegPairLmsUpdateLimit:   return IdxPairLmsUpdateLimit;
+      RegPairLmsResidualLimit: return IdxPairLmsResidualLimit;
+      RegPairLmsCount:         return IdxPairLmsCount;
+      RegPairRead:             return IdxPairRead;
+      RegPairReadData:         return IdxPairReadData;
+      RegBank0Cfg:             return IdxBank0Cfg;
+      RegBank0Delay:           return IdxBank0Delay;
+      RegBank1Cfg:             return IdxBank1Cfg;
+      RegBank1Delay:           return IdxBank1Delay;
+      RegCoefSelect:           return IdxCoefSelect;
+      RegCoefData:             return IdxCoefData;
+      RegCoefAddr:             return IdxCoefAddr;
+      RegCoefCrc:              return IdxCoefCrc;
+      RegCoefCheck:            return IdxCoefCheck;
+      RegCoefCrcActual:        return IdxCoefCrcActual;
+      RegGapCount:             return IdxGapCount;
+      RegConfigErrorCount:     return IdxConfigErrorCount;
+      RegRecordCount:          return IdxRecordCount;
+      RegCounterClear:         return IdxCounterClear;
+      RegGainTrackPhase:       return IdxGainTrackPhase;
+      RegGainTrackFreq:        return IdxGainTrackFreq;
+      RegGainTrackDrift:       return IdxGainTrackDrift;
+      RegGainAcqPhase:         return IdxGainAcqPhase;
+      RegGainAcqFreq:          return IdxGainAcqFreq;
+      RegGainAcqDrift:         return IdxGainAcqDrift;
+      RegSettleLimit:          return IdxSettleLimit;
+      RegSettleCount:          return IdxSettleCount;
+      RegStepThreshold:        return IdxStepThreshold;
+      RegSlewRate:             return IdxSlewRate;
+      RegSlewLimit:            return IdxSlewLimit;
+      RegBiasLimit:            return IdxBiasLimit;
+      default:                 return IdxNone;
     endcase
   endfunction
 
@@ -243,7 +264,7 @@ module btm_regs #(
       IdxTimestampHi, IdxLastLabel, IdxGlitchCount, IdxMissedCount, IdxTimeStatus, IdxLocalStart,
       IdxPhaseError, IdxFreqError, IdxDrift, IdxSlewRemaining,
       IdxInstabilityCount, IdxInstabilityLast, IdxCoefAddr, IdxCoefCrcActual, IdxGapCount,
-      IdxConfigErrorCount, IdxRecordCount:
+      IdxConfigErrorCount, IdxRecordCount, IdxPairReadData:
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -346,47 +367,54 @@ module btm_regs #(
 
   // half a period after each edge, so pad and clock-to-output delays of a few ns still land in the right period
   localparam logic [PhaseW-1:0] DefaultCapture = PhaseW'(100);
-  inst_cfg_t                     inst_q;
-  pair_cfg_t                     pair_q;
-  logic       [     StreamW-1:0] reset_stream_q;
-  logic                          reset_pulse_valid_q;
-  logic       [            31:0] cycle_hi_q;
-  logic       [      CycleW-1:0] timestamp_q;
-  logic       [      LabelW-1:0] last_label_q;
-  logic       [     StreamW-1:0] instability_last_q;
+  inst_cfg_t                                 inst_q;
+  pair_cfg_t                                 pair_q;
+  logic                   [     StreamW-1:0] reset_stream_q;
+  logic                                      reset_pulse_valid_q;
+  btm_pair_pkg::lms_cfg_t                    lms_q;
+  logic                                      pair_read_q;
+  logic                                      pair_read_2q;
+  logic                                      pair_read_3q;
+  logic                   [             6:0] pair_read_channel_q;
+  logic                   [             1:0] pair_read_select_q;
+  logic                   [            31:0] pair_read_data_q;
+  logic                   [            31:0] cycle_hi_q;
+  logic                   [      CycleW-1:0] timestamp_q;
+  logic                   [      LabelW-1:0] last_label_q;
+  logic                   [     StreamW-1:0] instability_last_q;
 
-  servo_cfg_t                    servo_q;
+  servo_cfg_t                                servo_q;
 
   // submodule outputs
-  logic                          armed;
-  logic                          apply_done;
-  logic                          apply_refused;
-  logic       [             4:0] apply_reasons;
-  logic                          in_transition;
-  bank_cfg_t                     bank_cfg            [2];
-  logic       [             1:0] coef_select;
-  logic       [            13:0] coef_addr;
-  logic       [            31:0] coef_crc;
-  logic       [            31:0] coef_crc_actual;
-  logic       [             2:0] coef_valid;
-  logic       [             1:0] bank_valid_next;
-  logic       [             2:0] coef_protected;
-  logic                          crc_error;
-  logic       [    IrqCount-1:0] irq_status;
-  logic       [    IrqCount-1:0] irq_enable;
-  logic       [OverrunCount-1:0] error_info;
-  logic       [            31:0] glitch_count;
-  logic       [            31:0] missed_count;
-  logic       [            31:0] instability_count;
-  logic       [            31:0] gap_count;
-  logic       [            31:0] config_error_count;
-  logic       [            31:0] record_count;
+  logic                                      armed;
+  logic                                      apply_done;
+  logic                                      apply_refused;
+  logic                   [             4:0] apply_reasons;
+  logic                                      in_transition;
+  bank_cfg_t                                 bank_cfg            [2];
+  logic                   [             1:0] coef_select;
+  logic                   [            13:0] coef_addr;
+  logic                   [            31:0] coef_crc;
+  logic                   [            31:0] coef_crc_actual;
+  logic                   [             2:0] coef_valid;
+  logic                   [             1:0] bank_valid_next;
+  logic                   [             2:0] coef_protected;
+  logic                                      crc_error;
+  logic                   [    IrqCount-1:0] irq_status;
+  logic                   [    IrqCount-1:0] irq_enable;
+  logic                   [OverrunCount-1:0] error_info;
+  logic                   [            31:0] glitch_count;
+  logic                   [            31:0] missed_count;
+  logic                   [            31:0] instability_count;
+  logic                   [            31:0] gap_count;
+  logic                   [            31:0] config_error_count;
+  logic                   [            31:0] record_count;
 
   // register words as read
-  logic       [            31:0] word_build;
-  logic       [            31:0] word_active0;
-  logic       [            31:0] word_active1;
-  logic       [            31:0] word_status;
+  logic                   [            31:0] word_build;
+  logic                   [            31:0] word_active0;
+  logic                   [            31:0] word_active1;
+  logic                   [            31:0] word_status;
 
   assign word_build = {7'd0, 9'(MaxTaps), 6'd0, 2'(NumModulators), 8'(NumChannels)};
   assign word_active0 = {
@@ -473,6 +501,22 @@ module btm_regs #(
     register_word[IdxPairCrossfade] = {16'd0, pair_q.crossfade_length};
     register_word[IdxPairDisagreeLimit] = {8'd0, pair_q.disagree_limit};
     register_word[IdxPairDisagreeTime] = {16'd0, pair_q.disagree_time};
+    register_word[IdxPairLmsStep] = {
+      16'd0, lms_q.metric_shift, lms_q.energy_shift, lms_q.mu_delay, lms_q.mu_gain
+    };
+    register_word[IdxPairLmsEnergy] = {1'b0, lms_q.energy_threshold};
+    register_word[IdxPairLmsSlope] = {1'b0, lms_q.slope_threshold};
+    register_word[IdxPairLmsUpdateLimit] = {1'b0, lms_q.update_limit};
+    register_word[IdxPairLmsResidualLimit] = {1'b0, lms_q.residual_limit};
+    register_word[IdxPairLmsCount] = {16'd0, lms_q.converge_count};
+    register_word[IdxPairRead] = {
+      pair_read_q | pair_read_2q | pair_read_3q,
+      21'd0,
+      pair_read_select_q,
+      1'b0,
+      pair_read_channel_q
+    };
+    register_word[IdxPairReadData] = pair_read_data_q;
     register_word[IdxBank0Cfg] = {15'd0, bank_cfg[0].mode, 7'd0, bank_cfg[0].length};
     register_word[IdxBank0Delay] = {8'd0, bank_cfg[0].delay};
     register_word[IdxBank1Cfg] = {15'd0, bank_cfg[1].mode, 7'd0, bank_cfg[1].length};
@@ -572,6 +616,13 @@ module btm_regs #(
   logic req_crossfade;
   logic req_disagree_limit;
   logic req_disagree_time;
+  logic req_lms_step;
+  logic req_lms_energy;
+  logic req_lms_slope;
+  logic req_lms_update_limit;
+  logic req_lms_residual_limit;
+  logic req_lms_count;
+  logic req_pair_read;
   logic [1:0] req_bank_cfg;
   logic [1:0] req_bank_delay;
   logic req_coef_select;
@@ -612,6 +663,13 @@ module btm_regs #(
   assign req_crossfade = is_write(cmd_index_q, IdxPairCrossfade, write_req);
   assign req_disagree_limit = is_write(cmd_index_q, IdxPairDisagreeLimit, write_req);
   assign req_disagree_time = is_write(cmd_index_q, IdxPairDisagreeTime, write_req);
+  assign req_lms_step = is_write(cmd_index_q, IdxPairLmsStep, write_req);
+  assign req_lms_energy = is_write(cmd_index_q, IdxPairLmsEnergy, write_req);
+  assign req_lms_slope = is_write(cmd_index_q, IdxPairLmsSlope, write_req);
+  assign req_lms_update_limit = is_write(cmd_index_q, IdxPairLmsUpdateLimit, write_req);
+  assign req_lms_residual_limit = is_write(cmd_index_q, IdxPairLmsResidualLimit, write_req);
+  assign req_lms_count = is_write(cmd_index_q, IdxPairLmsCount, write_req);
+  assign req_pair_read = is_write(cmd_index_q, IdxPairRead, write_req);
   assign req_bank_cfg[0] = is_write(cmd_index_q, IdxBank0Cfg, write_req);
   assign req_bank_cfg[1] = is_write(cmd_index_q, IdxBank1Cfg, write_req);
   assign req_bank_delay[0] = is_write(cmd_index_q, IdxBank0Delay, write_req);
@@ -967,6 +1025,51 @@ module btm_regs #(
       if (req_disagree_time) pair_q.disagree_time <= merged[15:0];
     end
   end
+
+  // pair estimator settings, direct like the combiner's
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lms_q               <= btm_pair_pkg::DefaultLmsCfg;
+      pair_read_channel_q <= '0;
+      pair_read_select_q  <= '0;
+    end else if (write_done) begin
+      if (req_lms_step) begin
+        lms_q.mu_gain      <= merged[3:0];
+        lms_q.mu_delay     <= merged[7:4];
+        lms_q.energy_shift <= merged[11:8];
+        lms_q.metric_shift <= merged[15:12];
+      end
+      if (req_lms_energy) lms_q.energy_threshold <= merged[30:0];
+      if (req_lms_slope) lms_q.slope_threshold <= merged[30:0];
+      if (req_lms_update_limit) lms_q.update_limit <= merged[30:0];
+      if (req_lms_residual_limit) lms_q.residual_limit <= merged[30:0];
+      if (req_lms_count) lms_q.converge_count <= merged[15:0];
+      if (req_pair_read) begin
+        pair_read_channel_q <= merged[6:0];
+        pair_read_select_q  <= merged[9:8];
+      end
+    end
+  end
+
+  // a PAIR_READ write reads the estimator, whose value arrives two cycles later
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_read_q      <= 1'b0;
+      pair_read_2q     <= 1'b0;
+      pair_read_3q     <= 1'b0;
+      pair_read_data_q <= '0;
+    end else begin
+      pair_read_q  <= write_done & req_pair_read;
+      pair_read_2q <= pair_read_q;
+      pair_read_3q <= pair_read_2q;
+      if (pair_read_3q) pair_read_data_q <= pair_read_data_i;
+    end
+  end
+
+  assign lms_cfg_o            = lms_q;
+  assign pair_read_en_o       = pair_read_q;
+  assign pair_read_channel_o  = pair_read_channel_q;
+  assign pair_read_select_o   = pair_read_select_q;
 
   assign window_o             = window_q;
   assign miss_limit_o         = miss_limit_q;

@@ -22,6 +22,8 @@ module btm_pair_lms_chk
 );
 
   localparam int unsigned Last = 15;
+  localparam int unsigned TickW = TrimTickW - 1;
+  localparam int unsigned BlockW = TrimTickW - PairBlockLog - 1;
 
   logic [NumChannels-1:0] pending_q;
   logic                   loop_written;
@@ -135,10 +137,7 @@ module btm_pair_lms_chk
   else $error("unknown gain read");
 
   trim_known :
-  assert property (@(posedge clk) disable iff (!rst_ni)
-    trim_rd_en_i |=> ##1 !$isunknown(
-      trim_o
-  ))
+  assert property (@(posedge clk) disable iff (!rst_ni) trim_rd_en_i |=> ##1 !$isunknown(trim_o))
   else $error("unknown trim read");
 
   readout_known :
@@ -149,15 +148,15 @@ module btm_pair_lms_chk
   else $error("unknown readout");
 
   // trim publication: ticks written back and blocks published per channel in the run
-  logic [TrimTickW-1:0] done_q     [NumChannels];
-  logic [TrimTickW-1:0] published_q[NumChannels];
+  logic [TrimTickW-1:0] done_q        [NumChannels];
+  logic [TrimTickW-1:0] published_q   [NumChannels];
   logic                 final_write;
   logic [ ChannelW-1:0] final_channel;
   logic                 final_publish;
   logic [ ChannelW-1:0] read_channel;
-  logic [TrimTickW-1:0] read_lead;
-  logic [TrimTickW-1:0] read_block;
-  logic [TrimTickW-1:0] read_behind;
+  logic [    TickW-1:0] read_lead;
+  logic [   BlockW-1:0] read_block;
+  logic [   BlockW-1:0] read_behind;
   logic                 read_checked;
 
   assign final_write   = btm_pair_lms.loop_write_due & ~sweep_o;
@@ -182,29 +181,40 @@ module btm_pair_lms_chk
   end
 
   assign read_channel = (32'(trim_rd_channel_i) < NumChannels) ? trim_rd_channel_i : '0;
-  assign read_lead = (trim_rd_tick_i >> 1) - done_q[read_channel];
-  assign read_block = trim_rd_tick_i >> (PairBlockLog + 1);
-  assign read_behind = read_block - published_q[read_channel];
+  // the read's tick index wraps, so pair ticks and blocks compare in its range
+  assign read_lead = TickW'(trim_rd_tick_i >> 1) - TickW'(done_q[read_channel]);
+  assign read_block = BlockW'(trim_rd_tick_i >> (PairBlockLog + 1));
+  assign read_behind = read_block - BlockW'(published_q[read_channel]);
   assign read_checked = trim_rd_en_i && run_i && !sweep_o && !start_i &&
       32'(trim_rd_channel_i) < NumChannels;
 
   // the resampler never runs more than a block ahead of the write-backs
   trim_lead_bound :
   assert property (@(posedge clk) disable iff (!rst_ni)
-    read_checked |-> read_lead < TrimTickW'(PairBlock))
-  else $error("trim read of channel %0d leads the estimator by %0d ticks", read_channel,
-              $signed(read_lead));
+    read_checked |-> read_lead < TickW'(PairBlock))
+  else
+    $error(
+        "trim read of channel %0d leads the estimator by %0d ticks",
+        read_channel,
+        $signed(
+            read_lead
+        )
+    );
 
   // block b reads slot b mod 2: block b - 2 is published there and block b is not yet
   trim_slot_current :
-  assert property (@(posedge clk) disable iff (!rst_ni)
-    read_checked |-> read_behind <= TrimTickW'(1))
-  else $error("trim read of channel %0d in block %0d with %0d blocks published", read_channel,
-              read_block, published_q[read_channel]);
+  assert property (@(posedge clk) disable iff (!rst_ni) read_checked |-> read_behind <= BlockW'(1))
+  else
+    $error(
+        "trim read of channel %0d in block %0d with %0d blocks published",
+        read_channel,
+        read_block,
+        published_q[read_channel]
+    );
 
   cover_lead_block :
   cover property (@(posedge clk) disable iff (!rst_ni)
-    read_checked && read_lead >= TrimTickW'(PairBlock / 2));
+    read_checked && read_lead >= TickW'(PairBlock / 2));
 
   cover_update :
   cover property (@(posedge clk) disable iff (!rst_ni)
@@ -221,19 +231,19 @@ endmodule
 bind btm_pair_lms btm_pair_lms_chk #(
     .NumChannels(NumChannels)
 ) u_btm_pair_lms_chk (
-    .clk           (clk),
-    .rst_ni        (rst_ni),
-    .run_i         (run_i),
-    .start_i       (start_i),
-    .pair_valid_i  (pair_valid_i),
-    .pair_channel_i(pair_channel_i),
-    .busy_o        (busy_o),
-    .sweep_o       (sweep_o),
-    .converged_o   (converged_o),
-    .gain_o        (gain_o),
+    .clk              (clk),
+    .rst_ni           (rst_ni),
+    .run_i            (run_i),
+    .start_i          (start_i),
+    .pair_valid_i     (pair_valid_i),
+    .pair_channel_i   (pair_channel_i),
+    .busy_o           (busy_o),
+    .sweep_o          (sweep_o),
+    .converged_o      (converged_o),
+    .gain_o           (gain_o),
     .trim_rd_en_i     (trim_rd_en_i),
     .trim_rd_channel_i(trim_rd_channel_i),
     .trim_rd_tick_i   (trim_rd_tick_i),
-    .trim_o        (trim_o),
-    .readout_o     (readout_o)
+    .trim_o           (trim_o),
+    .readout_o        (readout_o)
 );

@@ -16,7 +16,7 @@ proof: abc pdr
 reach: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS --blackboxed-module btm_regs_crc --top btm_regs_fv btm_pkg.sv btm_ram_1r1w.sv btm_regs_crc.sv btm_regs_apb.sv btm_regs_counter.sv btm_regs_events.sv btm_regs_apply.sv btm_regs_coef.sv btm_regs_group_delay.sv btm_regs.sv btm_regs_fv.sv
+read_slang -D SYNTHESIS --blackboxed-module btm_regs_crc --top btm_regs_fv btm_pkg.sv btm_pair_pkg.sv btm_ram_1r1w.sv btm_regs_crc.sv btm_regs_apb.sv btm_regs_counter.sv btm_regs_events.sv btm_regs_apply.sv btm_regs_coef.sv btm_regs_group_delay.sv btm_regs.sv btm_regs_fv.sv
 hierarchy -top btm_regs_fv
 cutpoint -blackbox
 prep -top btm_regs_fv
@@ -29,6 +29,7 @@ reach: chformal -assert -remove
 
 [files]
 rtl/btm_pkg.sv
+rtl/btm_pair_pkg.sv
 rtl/btm_ram_1r1w.sv
 rtl/btm_regs_crc.sv
 rtl/btm_regs_apb.sv

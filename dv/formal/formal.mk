@@ -26,7 +26,7 @@ formal: | $(BUILD)
 	[ $$fail -eq 0 ]
 
 # the properties of the proofs, bound as checkers into the units' own testbenches
-REGS_FV_SRC := rtl/btm_pkg.sv rtl/btm_ram_core.sv rtl/btm_ram_1r1w.sv rtl/btm_regs_crc.sv \
+REGS_FV_SRC := rtl/btm_pkg.sv rtl/btm_pair_pkg.sv rtl/btm_ram_core.sv rtl/btm_ram_1r1w.sv rtl/btm_regs_crc.sv \
 	rtl/btm_regs_apb.sv rtl/btm_regs_counter.sv rtl/btm_regs_events.sv rtl/btm_regs_apply.sv \
 	rtl/btm_regs_coef.sv rtl/btm_regs_group_delay.sv rtl/btm_regs.sv \
 	dv/checkers/btm_apb_chk.sv dv/checkers/btm_regs_chk.sv dv/checkers/btm_regs_fv_chk.sv \

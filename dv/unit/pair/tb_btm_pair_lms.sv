@@ -284,7 +284,7 @@ module tb_btm_pair_lms;
   endfunction
 
   function automatic void restart_run();
-    run_ticks = 0;
+    run_ticks   = 0;
     reader_tick = 0;
     for (int c = 0; c < NumChannels; c++) begin
       used_trim[c].delete();

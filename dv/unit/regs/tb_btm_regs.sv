@@ -58,6 +58,10 @@ module tb_btm_regs;
   capture_cfg_t capture_cfg;
   inst_cfg_t inst_cfg;
   pair_cfg_t pair_cfg;
+  btm_pair_pkg::lms_cfg_t lms_cfg;
+  logic pair_read_en;
+  logic [6:0] pair_read_channel;
+  logic [1:0] pair_read_select;
   logic reset_pulse_valid;
   logic [7:0] reset_pulse_stream;
   logic coef_write_valid;
@@ -126,6 +130,11 @@ module tb_btm_regs;
       .capture_cfg_o              (capture_cfg),
       .inst_cfg_o                 (inst_cfg),
       .pair_cfg_o                 (pair_cfg),
+      .lms_cfg_o                  (lms_cfg),
+      .pair_read_en_o             (pair_read_en),
+      .pair_read_channel_o        (pair_read_channel),
+      .pair_read_select_o         (pair_read_select),
+      .pair_read_data_i           ({22'h2a_5a5a, pair_read_select, 1'b0, pair_read_channel}),
       .reset_pulse_valid_o        (reset_pulse_valid),
       .reset_pulse_stream_o       (reset_pulse_stream),
       .coef_write_valid_o         (coef_write_valid),
@@ -434,6 +443,14 @@ module tb_btm_regs;
       RegPairCrossfade: r = '{1, 0, 1, 32'hffff, 64};
       RegPairDisagreeLimit: r = '{1, 0, 1, 32'hff_ffff, 32'h8_0000};
       RegPairDisagreeTime: r = '{1, 0, 1, 32'hffff, 256};
+      RegPairLmsStep: r = '{1, 0, 1, 32'hffff, 32'h6686};
+      RegPairLmsEnergy: r = '{1, 0, 1, 32'h7fff_ffff, 2048};
+      RegPairLmsSlope: r = '{1, 0, 1, 32'h7fff_ffff, 256};
+      RegPairLmsUpdateLimit: r = '{1, 0, 1, 32'h7fff_ffff, 8192};
+      RegPairLmsResidualLimit: r = '{1, 0, 1, 32'h7fff_ffff, 16384};
+      RegPairLmsCount: r = '{1, 0, 1, 32'hffff, 1024};
+      RegPairRead: r = '{1, 0, 0, 0, 0};
+      RegPairReadData: r = '{1, 1, 0, 0, 0};
       RegBank0Cfg: r = '{1, 0, 1, 32'h1_01ff, 64};
       RegBank0Delay: r = '{1, 0, 1, 32'hff_ffff, 0};
       RegBank1Cfg: r = '{1, 0, 1, 32'h1_01ff, 64};
@@ -893,6 +910,17 @@ module tb_btm_regs;
           pair_cfg.disagree_limit == model[RegPairDisagreeLimit][23:0] &&
           pair_cfg.disagree_time == model[RegPairDisagreeTime][15:0],
         "pair_cfg_o");
+    check(
+        lms_cfg.mu_gain == model[RegPairLmsStep][3:0] &&
+          lms_cfg.mu_delay == model[RegPairLmsStep][7:4] &&
+          lms_cfg.energy_shift == model[RegPairLmsStep][11:8] &&
+          lms_cfg.metric_shift == model[RegPairLmsStep][15:12] &&
+          lms_cfg.energy_threshold == model[RegPairLmsEnergy][30:0] &&
+          lms_cfg.slope_threshold == model[RegPairLmsSlope][30:0] &&
+          lms_cfg.update_limit == model[RegPairLmsUpdateLimit][30:0] &&
+          lms_cfg.residual_limit == model[RegPairLmsResidualLimit][30:0] &&
+          lms_cfg.converge_count == model[RegPairLmsCount][15:0],
+        "lms_cfg_o");
     for (int b = 0; b < 2; b++) begin
       logic [31:0] bank_word;
       logic [31:0] delay_word;

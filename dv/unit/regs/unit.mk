@@ -12,7 +12,7 @@ regs_servo_CYCLES := 8000
 regs_group_delay_CYCLES := 8000
 regs_prototype_CYCLES := 60000
 
-REGS_SRC := rtl/btm_pkg.sv rtl/btm_ram_core.sv rtl/btm_ram_1r1w.sv rtl/btm_regs_crc.sv \
+REGS_SRC := rtl/btm_pkg.sv rtl/btm_pair_pkg.sv rtl/btm_ram_core.sv rtl/btm_ram_1r1w.sv rtl/btm_regs_crc.sv \
 	rtl/btm_regs_apb.sv rtl/btm_regs_counter.sv rtl/btm_regs_events.sv rtl/btm_regs_apply.sv \
 	rtl/btm_regs_coef.sv rtl/btm_regs_group_delay.sv rtl/btm_regs.sv \
 	dv/checkers/btm_apb_chk.sv dv/checkers/btm_regs_chk.sv dv/unit/regs/tb_btm_regs.sv
