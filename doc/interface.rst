@@ -157,6 +157,14 @@ Offset    Name                 Access   Reset       Fields
 0x0B0     PAIR_CROSSFADE       RW       64          15:0 crossfade length in samples at 2 fs
 0x0B4     PAIR_DISAGREE_LIMIT  RW       0x080000    23:0 limit on the smoothed difference
 0x0B8     PAIR_DISAGREE_TIME   RW       256         15:0 samples above the limit before a fallback
+0x0BC     PAIR_LMS_STEP        RW       0x6686      3:0 mu_gain, 7:4 mu_delay, 11:8 energy_shift, 15:12 metric_shift
+0x0C0     PAIR_LMS_ENERGY      RW       2048        30:0 energy threshold of the pair estimator
+0x0C4     PAIR_LMS_SLOPE       RW       256         30:0 slope energy threshold for trim updates
+0x0C8     PAIR_LMS_UPD_LIMIT   RW       8192        30:0 convergence limit on the smoothed trim step, 2^-28 periods per tick
+0x0CC     PAIR_LMS_RES_LIMIT   RW       16384       30:0 convergence limit on the smoothed normalized error
+0x0D0     PAIR_LMS_COUNT       RW       1024        15:0 ticks within both limits before a channel is converged
+0x0D4     PAIR_READ            RW       0           6:0 channel, 9:8 select (0 trim, 1 gain, 2 status), 31 read pending (RO), a write reads
+0x0D8     PAIR_READ_DATA       RO       0           31:0 value of the last PAIR_READ, see `Pair estimator registers`_
 0x100     BANK0_CFG            RW       64, linear  8:0 length L, 16 mode (0 linear, 1 minimum phase)
 0x104     BANK0_DELAY          RW       0           23:0 bank delay in ticks, 16 fraction bits
 0x108     BANK1_CFG            RW       64, linear  as BANK0_CFG
@@ -198,6 +206,32 @@ A write to NEXT_LABEL strobes ``next_label_valid_o`` for one cycle, in the cycle
 with the written value on ``next_label_o``. A write to RESET_PULSE strobes ``reset_pulse_valid_o`` in the
 same way, with the stream on ``reset_pulse_stream_o``. WINDOW, MISS_LIMIT, CAPTURE, the INST registers,
 RESET_WIDTH, BLANKING, RESET_CTRL, the PAIR registers and the BANK registers drive their outputs directly.
+
+Pair estimator registers
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+The PAIR_LMS registers drive ``lms_cfg_o`` (``btm_pair_pkg::lms_cfg_t``) directly, like the combiner's
+settings, and the estimator uses a change from its next pair. Their fields and the arithmetic they
+enter are defined in the pair unit's document. The settings apply to every channel and every rate. At
+r = 4 a smaller trim step is needed (mu_delay 12 with PAIR_LMS_UPD_LIMIT 512, metric_shift 8 and
+PAIR_LMS_COUNT 2048).
+
+A write to PAIR_READ strobes ``pair_read_en_o`` in the cycle after the access cycle, with the written
+channel and select, and bit 31 of PAIR_READ reads 1 until PAIR_READ_DATA has taken the estimator's
+answer three cycles later. Software reads PAIR_READ_DATA once bit 31 is clear.
+
+======  ==============================================================================================
+Select  PAIR_READ_DATA
+======  ==============================================================================================
+0       live trim of B, signed, 2^-24 modulator periods
+1       gain G applied to B, signed Q2.22 (0x00400000 is one)
+2       0 converged, 1 energy above the threshold, 2 slope energy above its threshold, 3 last pair
+        flagged unstable
+3       zero
+======  ==============================================================================================
+
+The trim read here is the estimator's live value. The resampler uses the published value of two blocks
+earlier, so the two differ by up to 32 ticks of updates while the loop moves.
 
 Time base and servo registers
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -55,8 +55,10 @@ time (modulator interface, sinc, droop, H1 to H5) take it only when the resample
 tick of the old configuration, at the next 1,024-period block. Each record carries the label of its pulse
 interval and its index in that interval, and it represents the grid instant of that tag.
 
-Not built yet
--------------
+Pair loop
+---------
 
-The LMS pair estimator, which sets B's delay trim and gain, is later work. Until it exists, the trim read
-by the resampler is zero and the combiner never enters the average on its own.
+The pair unit's LMS estimator sets B's gain, which the combiner applies, and B's delay trim, which the
+resampler applies. The resampler sees the trim only in steps of 16 pair ticks, two blocks after the
+estimator publishes it, so the records depend on the sample stream alone and not on backpressure. A
+channel is averaged only after the estimator has reported it converged.

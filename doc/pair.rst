@@ -296,7 +296,7 @@ The readout port returns, two cycles after the read, for the channel and selecti
 ======  ============================================================================================
 Select  Value
 ======  ============================================================================================
-0       trim_o, sign-extended to 32 bits (2^-24 periods)
+0       live trim floor(trim / 2^4), sign-extended to 32 bits (2^-24 periods)
 1       G, sign-extended to 32 bits (Q2.22, one is 0x0040_0000)
 2       status, bit 0 converged, 1 energy_ok, 2 slope_ok, 3 flagged (of the last pair), 31:4 zero
 3       zero
@@ -342,27 +342,9 @@ at C = 128, against the 51,200 cycles of a tick at r = 0.
 Registers
 ^^^^^^^^^
 
-The estimator's settings and readouts need these registers, proposed here for the register unit
-(addresses are a proposal in the free range after PAIR_DISAGREE_TIME). The settings are static and
-drive ``lms_cfg_i`` directly.
-
-========  =======================  ======  ============  ==================================================
-Offset    Name                     Access  Reset         Fields
-========  =======================  ======  ============  ==================================================
-0x0BC     PAIR_LMS_STEP            RW      0x0000_6686   3:0 mu_gain, 7:4 mu_delay, 11:8 energy_shift,
-                                                         15:12 metric_shift
-0x0C0     PAIR_LMS_ENERGY          RW      2048          30:0 energy_threshold
-0x0C4     PAIR_LMS_SLOPE           RW      256           30:0 slope_threshold
-0x0C8     PAIR_LMS_UPDATE_LIMIT    RW      8192          30:0 update_limit, 2^-28 periods per tick
-0x0CC     PAIR_LMS_RESIDUAL_LIMIT  RW      16384         30:0 residual_limit
-0x0D0     PAIR_LMS_COUNT           RW      1024          15:0 converge_count, ticks
-0x0D4     PAIR_READ                RW      0             6:0 channel, 9:8 select, a write starts a read
-0x0D8     PAIR_READ_DATA           RO      0             the value of the last read (Readouts)
-========  =======================  ======  ============  ==================================================
-
-A write to PAIR_READ drives ``readout_rd_en_i`` for one cycle with the channel and select, and
-PAIR_READ_DATA takes ``readout_o`` two cycles later. A read of PAIR_READ_DATA in the next APB access
-therefore returns it.
+The settings are the host registers PAIR_LMS_STEP to PAIR_LMS_COUNT (0x0BC to 0x0D0), which drive
+``lms_cfg_i`` directly, and the readouts go through PAIR_READ and PAIR_READ_DATA (0x0D4 and 0x0D8).
+The interface document gives their layout.
 
 Combiner state
 --------------
@@ -537,19 +519,25 @@ queue bound.
 The estimator's testbench ``dv/unit/pair/tb_btm_pair_lms.sv`` builds the whole unit. Each channel's A is
 band-limited noise (48 tones of random phase from 0.005 to 0.225 of the 2 fs rate, -20 dBFS rms),
 evaluated analytically in double precision. B is the same signal times B's gain, evaluated at
-t + (trim - skew) / (128 x 2^r) samples with the trim read from ``trim_o`` a given number of ticks
-earlier (the loop latency, 12 by default), plus independent Gaussian noise of 8 LSB rms, and both are
-rounded to 24 bits. So the bench stands in for the resampler and H6. A model of this document
-(``btm_pair_lms_model_pkg``) computes gB, the estimator state and, through the combiner model, every
-output. Every output, the trim port and all three readouts of every channel are compared bit-exactly
-after every tick (every 7 to 50 ticks in the back-to-back tests). The testbench counts the deferred
-write-backs: pair_lms_c8 defers 35,000 history and 10,000 loop state write-backs, and the smaller builds
-defer only history write-backs. The residuals are measured against
-the true skew and gain: the delay residual is the model's trim minus the skew, the gain residual
-is G x (B's gain) - 1. The checker ``btm_pair_lms_chk`` asserts that no pair of a channel enters before
-its previous write-back, that pairs are spaced, that the deferred writes never meet a read, that g and
-the trim do not move for a flagged pair, below the energy threshold or (the trim) below the slope
-threshold, that a flagged pair clears convergence, and that g stays within its limits.
+t + (trim - skew) / (128 x 2^r) samples, plus independent Gaussian noise of 8 LSB rms, and both are
+rounded to 24 bits. The bench stands in for the resampler and H6. Its resampler reads the trim port
+ahead of the estimator, each pair tick once with the index of one of its two resampler ticks, at a
+lead drawn from 0 to 15 ticks before every tick (always 15 in pair_lms_lead). It compares every read
+with the value published at the end of block b - 2, which it keeps from the model's trim at every block
+end, and the B samples of pair tick n use the value read for tick n - 8 (n - 16 in pair_lms_latency),
+which stands for H6. A model of this document (``btm_pair_lms_model_pkg``) computes gB, the estimator
+state and, through the combiner model, every output. Every output, every trim read and all three
+readouts of every channel are compared bit-exactly after every tick (every 7 to 50 ticks in the
+back-to-back tests, where the reads in between take the expected value). The testbench counts the
+deferred write-backs: pair_lms_c8 defers history and loop state write-backs, and the smaller builds
+defer only history write-backs. The residuals are measured against the true skew and gain: the delay
+residual is the model's trim minus the skew, the gain residual is G x (B's gain) - 1. The checker
+``btm_pair_lms_chk`` asserts that no pair of a channel enters before its previous write-back, that
+pairs are spaced, that the deferred writes never meet a read, that g and the trim do not move for a
+flagged pair, below the energy threshold or (the trim) below the slope threshold, that a flagged pair
+clears convergence, that g stays within its limits, and for every trim read while running that the
+lead is below K and that the block read is neither published yet nor more than one block ahead of the
+last publication.
 
 The cycle budgets in ``dv/unit/pair/unit.mk`` are about three times the counts below. Every test is run
 by ``make test-NAME``.
