@@ -163,7 +163,7 @@ Offset    Name                 Access   Reset       Fields
 0x0C8     PAIR_LMS_UPD_LIMIT   RW       8192        30:0 convergence limit on the smoothed trim step, 2^-28 periods per tick
 0x0CC     PAIR_LMS_RES_LIMIT   RW       16384       30:0 convergence limit on the smoothed normalized error
 0x0D0     PAIR_LMS_COUNT       RW       1024        15:0 ticks within both limits before a channel is converged
-0x0D4     PAIR_READ            RW       0           6:0 channel, 9:8 select (0 trim, 1 gain, 2 status), 31 read pending (RO), a write reads
+0x0D4     PAIR_READ            RW       0           6:0 channel, 9:8 select (0 trim, 1 gain, 2 status), 31 read in progress (RO), a write reads
 0x0D8     PAIR_READ_DATA       RO       0           31:0 value of the last PAIR_READ, see `Pair estimator registers`_
 0x100     BANK0_CFG            RW       64, linear  8:0 length L, 16 mode (0 linear, 1 minimum phase)
 0x104     BANK0_DELAY          RW       0           23:0 bank delay in ticks, 16 fraction bits
@@ -216,9 +216,11 @@ enter are defined in the pair unit's document. The settings apply to every chann
 r = 4 a smaller trim step is needed (mu_delay 12 with PAIR_LMS_UPD_LIMIT 512, metric_shift 8 and
 PAIR_LMS_COUNT 2048).
 
-A write to PAIR_READ strobes ``pair_read_en_o`` in the cycle after the access cycle, with the written
-channel and select, and bit 31 of PAIR_READ reads 1 until PAIR_READ_DATA has taken the estimator's
-answer three cycles later. Software reads PAIR_READ_DATA once bit 31 is clear.
+A write to PAIR_READ reads the estimator in its access cycle (``pair_read_en_o``), with the channel and
+select of the written value, so byte lanes 0 and 1 must be strobed. PAIR_READ_DATA shows the answer
+from the second cycle after that access cycle until the next PAIR_READ write, so a read of it whose
+setup phase comes at least one idle cycle after the write returns the new value. Bit 31 of PAIR_READ
+is high in the cycle in between. PAIR_READ_DATA reads zero until the first PAIR_READ.
 
 ======  ==============================================================================================
 Select  PAIR_READ_DATA

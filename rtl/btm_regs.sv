@@ -373,11 +373,9 @@ module btm_regs #(
   logic                                      reset_pulse_valid_q;
   btm_pair_pkg::lms_cfg_t                    lms_q;
   logic                                      pair_read_q;
-  logic                                      pair_read_2q;
-  logic                                      pair_read_3q;
+  logic                                      pair_read_valid_q;
   logic                   [             6:0] pair_read_channel_q;
   logic                   [             1:0] pair_read_select_q;
-  logic                   [            31:0] pair_read_data_q;
   logic                   [            31:0] cycle_hi_q;
   logic                   [      CycleW-1:0] timestamp_q;
   logic                   [      LabelW-1:0] last_label_q;
@@ -510,13 +508,9 @@ module btm_regs #(
     register_word[IdxPairLmsResidualLimit] = {1'b0, lms_q.residual_limit};
     register_word[IdxPairLmsCount] = {16'd0, lms_q.converge_count};
     register_word[IdxPairRead] = {
-      pair_read_q | pair_read_2q | pair_read_3q,
-      21'd0,
-      pair_read_select_q,
-      1'b0,
-      pair_read_channel_q
+      pair_read_q, 21'd0, pair_read_select_q, 1'b0, pair_read_channel_q
     };
-    register_word[IdxPairReadData] = pair_read_data_q;
+    register_word[IdxPairReadData] = pair_read_valid_q ? pair_read_data_i : '0;
     register_word[IdxBank0Cfg] = {15'd0, bank_cfg[0].mode, 7'd0, bank_cfg[0].length};
     register_word[IdxBank0Delay] = {8'd0, bank_cfg[0].delay};
     register_word[IdxBank1Cfg] = {15'd0, bank_cfg[1].mode, 7'd0, bank_cfg[1].length};
@@ -1051,25 +1045,23 @@ module btm_regs #(
     end
   end
 
-  // a PAIR_READ write reads the estimator, whose value arrives two cycles later
+  // A PAIR_READ write reads the estimator in its access cycle with the written channel and
+  // select, so the answer is there for a read access that starts two cycles later. The estimator
+  // holds its answer until the next read, and reads zero until the first one.
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      pair_read_q      <= 1'b0;
-      pair_read_2q     <= 1'b0;
-      pair_read_3q     <= 1'b0;
-      pair_read_data_q <= '0;
+      pair_read_q       <= 1'b0;
+      pair_read_valid_q <= 1'b0;
     end else begin
-      pair_read_q  <= write_done & req_pair_read;
-      pair_read_2q <= pair_read_q;
-      pair_read_3q <= pair_read_2q;
-      if (pair_read_3q) pair_read_data_q <= pair_read_data_i;
+      pair_read_q <= pair_read_en_o;
+      if (pair_read_q) pair_read_valid_q <= 1'b1;
     end
   end
 
   assign lms_cfg_o            = lms_q;
-  assign pair_read_en_o       = pair_read_q;
-  assign pair_read_channel_o  = pair_read_channel_q;
-  assign pair_read_select_o   = pair_read_select_q;
+  assign pair_read_en_o       = write_done & req_pair_read;
+  assign pair_read_channel_o  = cmd_wdata[6:0];
+  assign pair_read_select_o   = cmd_wdata[9:8];
 
   assign window_o             = window_q;
   assign miss_limit_o         = miss_limit_q;
