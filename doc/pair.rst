@@ -18,7 +18,8 @@ convergence of each channel comes from ``converged_i``. The combiner's own testb
 
 The combiner keeps its per-channel state in a single-port RAM of C words of 51 bits. The estimator keeps
 a history RAM of C words of 147 bits and a loop RAM of C words of 206 bits, both single-port, plus
-read-only copies of the gain, the trim and the readouts in four small two-port arrays. All are behind
+read-only copies of the gain and the readouts and the two slots of published trims in five small
+two-port arrays. All are behind
 ``btm_ram_sp`` and ``btm_ram_1r1w``. The unit takes one stream sample per cycle.
 
 Ports and parameters
@@ -236,9 +237,15 @@ resampler 17 to 32 ticks after n. H6 adds about 7.5 ticks to the centre of its w
 estimator takes every quantity two ticks back, so the total loop delay L lies between about 27 and 42
 ticks. With a closing fraction G per tick, the loop is stable while G x L < 1.5, and it settles without
 overshoot while G x L < 0.37. The default mu_delay = 8 (G up to 0.012) gives G x L below 0.5 at the
-longest delay, so the loop is stable with a margin of three and barely overshoots. mu_delay = 7 would
-still be stable but rings. The testbench models H6 by a delay of 8 ticks, and of 16 in
-pair_lms_latency.
+longest delay, so the loop is stable with a margin of three and barely overshoots. The testbench
+models H6 by a delay of 8 ticks, and of 16 in pair_lms_latency. The binary of make test-pair_lms_converge,
+run by hand with +mu_delay=6 +update_limit=131072, still converges but leaves 1.6 ns of worst delay
+residual, against 0.5 ns with +mu_delay=7 +update_limit=32768 and 0.4 ns at the defaults.
+
+P and Pd start from zero after a start or a flagged pair and need about 2^energy_shift ticks to reach
+the signal's energy. Until then the updates are normalized by too small an energy and can be many times
+too large, and the publication delay lets them accumulate before the loop sees them. The trim can
+therefore overshoot at the start of a run before it settles, the more so with a large gain step. The combiner keeps A alone meanwhile, so no record is affected.
 
 The trim noise from the modulators' own noise, in periods, grows with the length of a sample, so at
 slow rates the step must be smaller. Every halving of mu gives about 1.4 times less noise. The
@@ -325,7 +332,7 @@ e11    trim
 e12    V input
 e13    V
 e14    count, converged and the new loop state
-e15    loop state written back, with the gain, trim and readout copies and the converged flag
+e15    loop state written back, with the gain and readout copies, the converged flag and, at a block end, the published trim
 =====  =============================================================================================
 
 Each multiply is 24 x 24 in three stages (two partial products, then the upper sum in two halves with

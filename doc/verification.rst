@@ -537,8 +537,11 @@ again on the integrated design, so their wall times in the table are those of th
 servo and resampler. ``top_power5`` passed every check of the testbench and the scoreboard from
 power-up seed 5 (the model's SETTLING rule aside).
 
-The pair loop is not built, so the pair-loop target and the corner case of a modulator going unstable
-while its pair trim converges have no top-level test. The test unit is built, but no top-level test
+The pair loop is built and its target is met in the unit bench (``pair_lms_*``, see the pair unit's
+document), but the top-level model has no estimator yet. The pair-loop target and a modulator going
+unstable while its trim converges therefore have no top-level test, and ``top_unstable`` differs from
+the model by 1 to 2 LSB in the records where the combiner uses B alone, because B then carries the
+estimator's gain. The test unit is built, but no top-level test
 injects a test signal, loops the test DAC into a modulator or reads its counters. The timing target is
 measured at C = 1 only and with 1 kHz pulses, at r = 0 and r = 2, and the slower rates r = 3 and 4
 keep only their bit-exact checks. A late holdover return (the confirming edge less than half a period
