@@ -557,7 +557,7 @@ pair_c5                     C = 5, M = 2  combiner, random input gaps and backpr
 pair_c5_stream              C = 5, M = 2  combiner, back-to-back input, sink always ready, 3,365 outputs   pass
 pair_m1_c5                  C = 5, M = 1  pass-through, 448 outputs                                        pass
 pair_lms_converge           C = 2         skews +300 and -300 ns, gains +0.5 and -0.5 %, 5,000 ticks       pass
-pair_lms_latency            C = 2         as converge with a loop latency of 24 ticks                      pass
+pair_lms_latency            C = 2         as converge with H6 stood in by 16 ticks                         pass
 pair_lms_rate4              C = 2         as converge at r = 4, mu_delay 12, 42,000 ticks                  pass
 pair_lms_low_energy         C = 2         600 ticks at -75 dBFS (no update), then -20 dBFS                 pass
 pair_lms_unstable           C = 2         B of channel 0 and A of channel 1 unstable while converging,     pass
@@ -569,39 +569,51 @@ pair_lms_back_to_back       C = 3         ticks back to back, each one held by t
 pair_lms_backpressure       C = 3         20 % input gaps, sink ready 60 % of the cycles                   pass
 pair_lms_c1                 C = 1         ticks back to back at one channel                                pass
 pair_lms_c8                 C = 8         ticks back to back, loop write-backs wait for reads              pass
+pair_lms_lead               C = 3         every trim read at a lead of 15 ticks, 15,045 reads              pass
+pair_lms_generation         C = 2         generation and rate changes (r = 0, 1, 0) at ticks 1,203 and     pass
+                                          2,703, off the block boundaries
 ==========================  ============  ===============================================================  ========
 
-Measured residuals, worst over the measuring window (2,000 ticks after 3,000 ticks of settling, 40,000
-at r = 4, and 1,000 to 1,500 ticks in the later tests), with the delay residual at the tick where the
-channel first reported convergence:
+Measured residuals, worst over the measuring window (2,000 ticks after 3,000 ticks of settling, 2,000
+after 40,000 at r = 4, and 1,000 to 1,500 ticks in the later tests), with the delay residual at the tick
+where the channel first reported convergence:
 
 =====================  =======  ============  ==============  ===============  ============  ==========
 Test                   Channel  Converged at  Residual then   Worst delay      Mean delay    Worst gain
 =====================  =======  ============  ==============  ===============  ============  ==========
-pair_lms_converge      0        tick 1,009    -0.17 ns        0.79 ns          -0.017 ns     0.0003 %
-pair_lms_converge      1        tick 1,011    -0.18 ns        0.74 ns          -0.021 ns     0.0003 %
-pair_lms_latency       0        tick 1,012    0.19 ns         0.91 ns          -0.016 ns     0.0004 %
-pair_lms_latency       1        tick 1,013    0.12 ns         1.44 ns          -0.012 ns     0.0003 %
-pair_lms_rate4         0        tick 10,803   -1.51 ns        0.34 ns          -0.010 ns     0.0003 %
-pair_lms_rate4         1        tick 12,494   0.29 ns         0.63 ns          -0.263 ns     0.0003 %
-pair_lms_back_to_back  0 to 2   tick 1,009    -0.11 to 0.13   0.63 to 1.21 ns  below 0.06    0.0003 %
-pair_lms_backpressure  0 to 2   tick 1,009    -0.31 to 0.03   0.57 to 0.95 ns  below 0.02    0.0004 %
-pair_lms_c1            0        tick 1,009    -0.07 ns        0.67 ns          0.040 ns      0.0003 %
-pair_lms_c8            0 to 7                                 0.74 to 1.09 ns                0.0004 %
-pair_lms_unstable      0 and 1  1,007 later                   0.63, 0.82 ns    0.04, 0.02    0.0004 %
-pair_lms_restart       0 to 2   yes                           0.55 to 1.20 ns  below 0.04    0.0003 %
+pair_lms_converge      0        tick 1,009    -0.17 ns        0.33 ns          -0.012 ns     0.0003 %
+pair_lms_converge      1        tick 1,011    0.02 ns         0.40 ns          -0.054 ns     0.0004 %
+pair_lms_latency       0        tick 1,010    0.09 ns         0.33 ns          0.046 ns      0.0003 %
+pair_lms_latency       1        tick 1,010    0.12 ns         0.32 ns          -0.003 ns     0.0003 %
+pair_lms_rate4         0        tick 11,168   -1.37 ns        0.55 ns          -0.215 ns     0.0003 %
+pair_lms_rate4         1        tick 14,197   0.16 ns         0.85 ns          -0.454 ns     0.0003 %
+pair_lms_back_to_back  0 to 2   tick 1,009    -0.13 to 0.04   0.31 to 0.41 ns  below 0.09    0.0004 %
+pair_lms_backpressure  0 to 2   tick 1,009    -0.12 to 0.17   0.29 to 0.37 ns  below 0.07    0.0004 %
+pair_lms_c1            0        tick 1,010    0.18 ns         0.31 ns          0.014 ns      0.0003 %
+pair_lms_c8            0 to 7   tick 1,009    -0.08 to 0.27   0.25 to 0.38 ns  below 0.11    0.0005 %
+pair_lms_unstable      0 and 1  1,007 later                   0.27, 0.25 ns    0.04, 0.01    0.0004 %
+pair_lms_restart       0 to 2   yes                           0.20 to 0.32 ns  below 0.02    0.0004 %
+pair_lms_lead          0 to 2   tick 1,011    0.01 to 0.09    0.24 to 0.32 ns  below 0.02    0.0003 %
+pair_lms_generation    0 and 1  yes                           0.24, 0.36 ns    0.00, 0.09    0.0004 %
 =====================  =======  ============  ==============  ===============  ============  ==========
 
 The pair target (under 2 ns and 0.01 %) is met in every test. In pair_lms_unstable, leaving the average
-for A alone when B is lost after convergence changes the output by -118 dB of the signal, so the
+for A alone when B is lost after convergence changes the output by -123 dB of the signal, so the
 fallback makes no step. In pair_lms_limits the channel with B's gain at 0.7 holds g at its limit and
 never converges, and the channel with a skew of -2.5 periods converges to it. In pair_lms_low_energy
-no update is made below the threshold, and the energy bit of the status stays clear.
+no update is made below the threshold, and the energy bit of the status stays clear. Every test reads
+the trim port at leads up to 15 ticks, and every read returns the value published at the end of block
+b - 2.
 
-Lint (Verilator -Wall and slang) and the Yosys elaboration checks were run on ``btm_pair`` alone at
-C = 1, 4 and 128, with one and two modulators. At C = 4 Yosys maps the unit to about 41,800 generic
-cells with 10,600 flops, RAMs included. Most flops belong to the estimator's pipeline and do not grow
-with C.
+``make lint`` and ``make elab`` pass on the whole block with the estimator connected. Before the
+publication slots replaced the trim copy (one more array of C x 28 bits), Yosys mapped the unit at
+C = 4 to about 41,800 generic cells with 10,600 flops, RAMs included. Most flops belong to the
+estimator's pipeline and do not grow with C.
 
-Not run: the estimator inside the whole block (the integrator connects it), rates 1 to 3, the stability
-bound above by a test that makes the loop ring, synthesis and timing in the ASAP7 flow.
+At the top level, ``top_smoke``, ``top_c5``, ``top_m1_c3`` and ``top_backpressure`` pass with the
+estimator running. They are too short for a channel to converge (converge_count is 1,024 ticks).
+``top_unstable`` differs from the top-level model, which has no estimator yet, by 1 to 2 LSB in the
+records where the combiner uses B alone, because B then carries the estimator's gain.
+
+Not run: the pair-loop target at the top level, rates 1 to 3 (rate 1 only inside pair_lms_generation),
+the stability bound above by a test that makes the loop ring, synthesis and timing in the ASAP7 flow.

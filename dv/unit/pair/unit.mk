@@ -135,7 +135,7 @@ pair_lms_c8_ARGS := +test=converge +seed=21 +check_every=25 +max_cycles=$(pair_l
 
 # trim reads always at the largest lead the publication allows
 TESTS += pair_lms_lead
-pair_lms_lead_CYCLES := 1500000
+pair_lms_lead_CYCLES := 1000000
 pair_lms_lead_TOP := tb_btm_pair_lms
 pair_lms_lead_SRC := $(PAIR_LMS_SRC)
 pair_lms_lead_BUILD := pair_lms_c3
@@ -143,7 +143,7 @@ pair_lms_lead_ARGS := +test=converge +seed=22 +lead=15 +max_cycles=$(pair_lms_le
 
 # generation and rate changes inside a run, off the block boundaries
 TESTS += pair_lms_generation
-pair_lms_generation_CYCLES := 1500000
+pair_lms_generation_CYCLES := 800000
 pair_lms_generation_TOP := tb_btm_pair_lms
 pair_lms_generation_SRC := $(PAIR_LMS_SRC)
 pair_lms_generation_BUILD := pair_lms
