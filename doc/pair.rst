@@ -238,18 +238,20 @@ estimator takes every quantity two ticks back, so the total loop delay L lies be
 ticks. With a closing fraction G per tick, the loop is stable while G x L < 1.5, and it settles without
 overshoot while G x L < 0.37. The default mu_delay = 8 (G up to 0.012) gives G x L below 0.5 at the
 longest delay, so the loop is stable with a margin of three and barely overshoots. The testbench
-models H6 by a delay of 8 ticks, and of 16 in pair_lms_latency. The binary of make test-pair_lms_converge,
-run by hand with +mu_delay=6 +update_limit=131072, still converges but leaves 1.6 ns of worst delay
-residual, against 0.5 ns with +mu_delay=7 +update_limit=32768 and 0.4 ns at the defaults.
+models H6 by a delay of 8 ticks, and of 16 in pair_lms_latency. The binary of
+``make test-pair_lms_converge``, run by hand with +mu_delay=6 +update_limit=131072, still converges
+but leaves 1.6 ns of worst delay residual, against 0.5 ns with +mu_delay=7 +update_limit=32768 and
+0.4 ns at the defaults.
 
 P and Pd start from zero after a start or a flagged pair and need about 2^energy_shift ticks to reach
 the signal's energy. Until then the updates are normalized by too small an energy and can be many times
 too large, and the publication delay lets them accumulate before the loop sees them. The trim can
-therefore overshoot at the start of a run before it settles, the more so with a large gain step. The combiner keeps A alone meanwhile, so no record is affected.
+therefore overshoot at the start of a run before it settles, the more so with a large gain step.
+The combiner keeps A alone meanwhile, so no record is affected.
 
 The trim noise from the modulators' own noise, in periods, grows with the length of a sample, so at
 slow rates the step must be smaller. Every halving of mu gives about 1.4 times less noise. The
-values tested are mu_delay = 6 at r = 0 and mu_delay = 12 at r = 4, where the loop then needs about
+values tested are mu_delay = 8 at r = 0 and mu_delay = 12 at r = 4, where the loop then needs about
 12,000 ticks (24 s) to converge from 300 ns.
 
 Convergence
@@ -258,7 +260,7 @@ Convergence
 V is the running mean of the signed trim steps. While the loop still moves the trim, V is about G x
 (remaining error), while its noise averages out, so update_limit sets the remaining error at which
 counting starts: update_limit = G x E with E the acceptable remaining error in 2^-28 periods. The
-default 32,768 corresponds to about 6 ns at mu_delay = 6. With a smaller mu the limit must shrink by
+default 8,192 corresponds to about 6 ns at mu_delay = 8. With a smaller mu the limit must shrink by
 the same factor. R is the error power relative to the signal power, in units of about 2^-40. It rejects
 a gain mismatch and a gross delay error, and it keeps a channel whose gain is held at a limit from ever
 converging. The count then has to outlast the loop's settling, so converge_count should be several

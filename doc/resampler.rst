@@ -45,6 +45,7 @@ gd_rd_generation_o     out   logic                generation of the token being 
 gd_rd_data_i           in    24 bits              group delay, two cycles after the request
 trim_rd_en_o           out   logic                trim read request
 trim_rd_channel_o      out   7 bits               channel of the request
+trim_rd_tick_o         out   16 bits              index of the checked token within its run, with the request
 trim_i                 in    28 bits signed       B's trim in 2^-24 periods, two cycles after the request
 coef_write_valid_i     in    logic                coefficient write strobe
 coef_write_i           in    ``coef_write_t``     target 2 writes prototype entry ``addr`` (13 bits)
@@ -58,7 +59,11 @@ overrun_o              out   logic                design-error strobe, a history
 
 Both streams and the token port follow the valid/ready rules of the block. ``gen_done_o`` is high in the
 cycle after the handshake of stream S - 1 of a token with ``last`` set. The unit does not use the
-group delay or trim data outside the two cycles after its own request.
+group delay or trim data outside the two cycles after its own request. ``trim_rd_tick_o`` is the index m
+of the held token in its run, modulo 2^16, as defined in "Grid time" (section Pair trim). The unit
+numbers a token when the token register takes it. The index is 0 for the first token after reset, and
+for a token that follows one with ``last`` set while ``cfg_gen_i`` of the other generation bit than its
+own has ``run`` clear. Otherwise it is the previous started token's index plus one.
 
 Readings of "Grid time"
 -----------------------
