@@ -508,8 +508,10 @@ Run and reset
 While ``cfg_i.run`` is low (sampled one cycle earlier), input samples are accepted and discarded and the
 pipeline is emptied, but samples already in the output queue are still delivered. When ``cfg_i.run``
 rises, the sweeps write the start state into every channel of the combiner and of the estimator, so
-the gain returns to one and the trim to zero. A reset empties the pipelines and the output queue and
-starts the same sweeps. Pairs still in the estimator when ``cfg_i.run`` rises are dropped.
+the gain returns to one, the trim and both of its published slots to zero, and the tick numbering
+starts again. A reset empties the pipelines and the output queue and starts the same sweeps. Pairs
+still in the estimator when ``cfg_i.run`` rises are dropped. A trim read while ``cfg_i.run`` is low
+returns 0, because its tick belongs to no run of the estimator.
 
 ``overrun_o`` strobes if a sample is pushed into a full output queue. It is a design error and never
 happens while the queue rule above holds.
