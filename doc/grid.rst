@@ -304,8 +304,8 @@ resampler ticks of pair block b,
 
    trim_c = the trim of c published at the end of pair block b - 2, or 0 for b = 0 and 1.
 
-A read issued during the pair unit's clearing sweep returns 0. The same value is used for the A stream,
-where it is ignored.
+A read issued while the pair unit is stopped (``cfg_i.run`` low) or during its clearing sweep returns 0.
+The same value is used for the A stream, where it is ignored.
 
 **Special cases.** A reset pulse of either modulator flags the channel's samples. The estimator then
 keeps the trim, the numbering goes on and the kept trim is published as usual. A rate change is a
