@@ -387,7 +387,7 @@ module btm_pair_lms
       .rd_data_o(gain_o)
   );
 
-  // published trims, slot by block parity; the sweep clears both
+  // published trims, slot by block parity
   assign slot_write[0] = sweep_q | (loop_write_due & pipe_q[Stages].publish & ~pipe_q[Stages].slot);
   assign slot_write[1] = sweep_q | (loop_write_due & pipe_q[Stages].publish & pipe_q[Stages].slot);
 

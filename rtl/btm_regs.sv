@@ -1045,9 +1045,8 @@ module btm_regs #(
     end
   end
 
-  // A PAIR_READ write reads the estimator in its access cycle with the written channel and
-  // select, so the answer is there for a read access that starts two cycles later. The estimator
-  // holds its answer until the next read, and reads zero until the first one.
+  // a PAIR_READ write reads the estimator in its own access cycle, so the answer is there for
+  // a read access that starts two cycles later
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       pair_read_q       <= 1'b0;

@@ -178,8 +178,8 @@ module btm_resampler
     if (token_valid_i && token_ready_o) token_q <= token_i;
   end
 
-  // tick index within the run, for the pair trim; a new generation whose other
-  // generation is stopped follows a stop, so it starts a new run
+  // tick index within the run, for the pair trim. A new generation whose other
+  // generation is stopped follows a stop, so it starts a new run.
   assign run_start = !started_any_q || (started_last_q && !cfg_gen_i[!token_i.generation].run);
 
   always_ff @(posedge clk or negedge rst_ni) begin

@@ -147,7 +147,7 @@ module btm_pair_lms_chk
   ))
   else $error("unknown readout");
 
-  // trim publication: ticks written back and blocks published per channel in the run
+  // ticks written back and blocks published per channel in the run
   logic [TrimTickW-1:0] done_q        [NumChannels];
   logic [TrimTickW-1:0] published_q   [NumChannels];
   logic                 final_write;
@@ -201,7 +201,7 @@ module btm_pair_lms_chk
         )
     );
 
-  // block b reads slot b mod 2: block b - 2 is published there and block b is not yet
+  // block b reads slot b mod 2, so block b - 2 must be published there and block b not yet
   trim_slot_current :
   assert property (@(posedge clk) disable iff (!rst_ni) read_checked |-> read_behind <= BlockW'(1))
   else

@@ -275,8 +275,7 @@ module tb_btm_pair_lms;
     end
   endtask
 
-  // the trim that the resampler uses for pair tick p of the run: published at the end of
-  // block b - 2, zero in the first two blocks
+  // trim used for pair tick p of the run, published at the end of block b - 2
   function automatic longint expected_trim(input int c, input longint p);
     longint block;
     block = p / PairBlock;
@@ -715,8 +714,7 @@ module tb_btm_pair_lms;
     end
   endtask
 
-  // generation and rate changes inside a run, off the block boundaries: the numbering, the
-  // blocks and the published trims carry on
+  // generation and rate changes inside a run, off the block boundaries
   task automatic test_generation();
     real worst_delay[NumChannels], worst_gain[NumChannels];
     for (int c = 0; c < NumChannels; c++) begin
