@@ -246,8 +246,11 @@ but leaves 1.6 ns of worst delay residual, against 0.5 ns with +mu_delay=7 +upda
 P and Pd start from zero after a start or a flagged pair and need about 2^energy_shift ticks to reach
 the signal's energy. Until then the updates are normalized by too small an energy and can be many times
 too large, and the publication delay lets them accumulate before the loop sees them. The trim can
-therefore overshoot at the start of a run before it settles, the more so with a large gain step.
-The combiner keeps A alone meanwhile, so no record is affected.
+therefore overshoot at the start of a run before it settles. For skews of +300 and -300 ns the trim
+peaks at 368 and -372 ns in ``make test-pair_lms_converge`` and at up to 580 ns in
+``make test-pair_lms_lead`` (other signals), and at 301 ns at r = 4 (``make test-pair_lms_rate4``).
+The combiner keeps A alone meanwhile, so no record is affected. Holding the updates until P and Pd
+have had 2^energy_shift ticks to settle would remove the overshoot, but is not built.
 
 The trim noise from the modulators' own noise, in periods, grows with the length of a sample, so at
 slow rates the step must be smaller. Every halving of mu gives about 1.4 times less noise. The

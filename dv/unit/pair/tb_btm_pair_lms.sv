@@ -538,15 +538,20 @@ module tb_btm_pair_lms;
     real worst_delay[NumChannels], worst_gain[NumChannels];
     int converged_at[NumChannels];
     real entry_delay[NumChannels], entry_gain[NumChannels];
+    real peak_trim[NumChannels];
     for (int c = 0; c < NumChannels; c++) begin
       make_signal(c, -20.0);
       skew[c] = ((c % 2) ? -300.0 : 300.0) / PeriodNs;
       b_gain[c] = (c % 2) ? 0.995 : 1.005;
       converged_at[c] = -1;
+      peak_trim[c] = 0.0;
     end
     for (int i = 0; i < settle_ticks; i++) begin
       run_tick();
       for (int c = 0; c < NumChannels; c++) begin
+        real trim_ns;
+        trim_ns = real'(model.state[c].trim) / real'(64'd1 << 28) * PeriodNs;
+        if (magnitude(trim_ns) > magnitude(peak_trim[c])) peak_trim[c] = trim_ns;
         if (converged_at[c] < 0 && model.state[c].converged) begin
           converged_at[c] = i;
           entry_delay[c]  = delay_residual_ns(c);
@@ -557,6 +562,8 @@ module tb_btm_pair_lms;
     for (int c = 0; c < NumChannels; c++) begin
       $display("channel %0d converged at tick %0d with residuals %0.3f ns and %0.5f %%", c,
                converged_at[c], entry_delay[c], entry_gain[c] * 100.0);
+      $display("channel %0d: largest trim %0.1f ns for a skew of %0.1f ns", c, peak_trim[c],
+               skew[c] * PeriodNs);
       if (magnitude(entry_delay[c]) >= 2.0 || magnitude(entry_gain[c]) >= 1.0e-4) begin
         $display("ERROR: channel %0d reported converged outside the pair target", c);
         errors++;
