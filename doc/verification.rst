@@ -650,12 +650,12 @@ again on the integrated design, so their wall times in the table are those of th
 servo and resampler. ``top_power5`` passed every check of the testbench and the scoreboard from
 power-up seed 5 (the model's SETTLING rule aside).
 
-The pair loop is not built, so the pair-loop target and the corner case of a modulator going unstable
-while its pair trim converges have no top-level test. The top-level tests of the test unit use one
-build (C = 2) at r = 0 and fit tones at 250 Hz only. They do not reach the saturation of the counts
-or COUNT_STATUS.LOST, and no test stalls the sinc long enough to move an injected value. The timing
-target is measured at C = 1 only and with 1 kHz pulses, at r = 0 and r = 2, and the slower rates r = 3
-and 4 keep only their bit-exact checks. A late holdover return (the confirming edge less than half a period
+The pair loop's target is met in the unit bench (``pair_lms_*``, see the pair unit's document). The
+top-level tests of the test unit use one build (C = 2) at r = 0 and fit tones at 250 Hz only. They do
+not reach the saturation of the counts or COUNT_STATUS.LOST, and no test stalls the sinc long enough to
+move an injected value. The timing target is measured at C = 1 only and with 1 kHz pulses, at r = 0 and
+r = 2, and the slower rates r = 3 and 4 keep only their bit-exact checks. A late holdover return (the
+confirming edge less than half a period
 after the last stand-in) is recognized by the time base model but made by no test, and the model has no
 call for it yet. MISS_LIMIT and GROUP_DELAY keep their reset values in every test, and the step
 threshold and slew rate are set to 250 ns and 2^31 in the holdover tests, so that a slew finishes in
