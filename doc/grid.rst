@@ -56,8 +56,8 @@ Servo
 -----
 
 The servo keeps the phase estimate theta (position), the tick length v, the drift a, the slew O, a mode
-(idle, acquire, track, holdover), a settle count and a bias filter b (48 bits signed, 2^-32 periods). It
-works once per pulse event (accepted or stand-in), in event order. P_prev is the base tick count of the
+(idle, acquire, track, holdover), a settle count, a lock count n (16 bits) and a bias filter b (48 bits
+signed, 2^-32 periods). It works once per pulse event (accepted or stand-in), in event order. P_prev is the base tick count of the
 interval that the event ends, as stored in the previous context.
 
 **Prediction.** With the state left by the previous event:
@@ -68,7 +68,8 @@ interval that the event ends, as stored in the previous context.
 
    O_next = slew(P_prev), with slew(k) = sign(O) x max(abs(O) - k x R, 0)
 
-where R is the slew rate stored in the previous context.
+where R is the slew rate stored in the previous context. After a late return (below) the next event
+takes O_next = O instead, because the late return leaves O already decayed to the end of its interval.
 
 **First pulse.** In idle, an accepted pulse sets theta = t, v = 64 x 2^48, a = 0, O = 0, b = 0, the
 settle count to 0 and the mode to acquire. No prediction is made. A stand-in cannot occur in idle.
@@ -86,16 +87,16 @@ pulse (acquire or track, each a mantissa M and a shift S):
    O = O_next
 
 Then, in acquire, the settle count increments when abs(e) <= SETTLE_LIMIT (zero-extended) and clears
-otherwise. When it reaches max(SETTLE_COUNT, 1) the mode changes to track and b is cleared. In track,
-the bias filter takes b = b + ((es - b) >> 10). When abs(b) > BIAS_LIMIT, the mode changes to acquire,
-the settle count clears and lock is lost.
+otherwise. When it reaches max(SETTLE_COUNT, 1) the mode changes to track, and b and n are cleared. In
+track, n increments unless it is 65,535, and the bias filter takes b = b + ((es - b) >> 10). When
+abs(b) > BIAS_LIMIT, the mode changes to acquire, the settle count clears and lock is lost.
 
 **Stand-in.** A stand-in (``predicted`` set) updates theta = theta_p, v = (v + a) modulo 2^56 and
 O = O_next, and leaves a. In acquire it clears the settle count. If the front end enters holdover with
 this stand-in (``holdover_enter``), the mode changes to holdover.
 
 **Return.** An accepted pulse in holdover is the confirmed return. With e as above, theta = t, v = (v +
-a) modulo 2^56, b = 0 and the mode changes to track. If abs(e) <= STEP_THRESHOLD x 2^16, the error is
+a) modulo 2^56, b = 0, n = 0 and the mode changes to track. If abs(e) <= STEP_THRESHOLD x 2^16, the error is
 slewed: O = O_next - e x 2^8, limited to the 48-bit range. Otherwise the grid steps: O = 0, the context
 carries the step flag and the STEP interrupt is raised.
 
@@ -103,13 +104,18 @@ carries the step flag and the STEP interrupt is raised.
 edge comes less than half a pulse period after the last stand-in, the stand-in already stood for its
 second, so the edge starts no interval: the front end reports it as a late return (no pulse, no label)
 and takes it as its anchor. In holdover the servo then takes e = t - theta (theta is the start of the
-current interval, set by that stand-in), sets theta = t, b = 0 and the mode to track, and leaves v and
-a. If abs(e) <= STEP_THRESHOLD x 2^16, O = O - e x 2^8, limited to the 48-bit range, so the grid keeps
-its course and slews from the next context on. Otherwise O = 0, the next context carries the step flag
-and the STEP interrupt is raised. No context is pushed for a late return.
+current interval, set by that stand-in), sets theta = t, b = 0, n = 0 and the mode to track, and leaves
+v and a. If abs(e) <= STEP_THRESHOLD x 2^16, O = slew(P_prev) - e x 2^8, limited to the 48-bit range,
+where slew(P_prev) is the slew of the stand-in's context decayed over its whole interval (P_prev and R of
+that context). The next event takes this O as O_next without a further decay, so the grid of the next
+interval starts where the stand-in's interval ends and slews from there. Otherwise O = 0, the next
+context carries the step flag and the STEP interrupt is raised. No context is pushed for a late return.
 
-**Lock.** After each event the servo reports locked when the mode is track and abs(O) <= SLEW_LIMIT x
-2^8, and slewing when abs(O) > SLEW_LIMIT x 2^8. LOCK_LOST is raised when locked falls.
+**Lock.** After each event the servo reports locked when the mode is track, n >= LOCK_COUNT and abs(O)
+<= SLEW_LIMIT x 2^8, and slewing when abs(O) > SLEW_LIMIT x 2^8. LOCK_LOST is raised when locked falls.
+The lock count holds lock back after every entry into track, from acquisition and from a return, until
+the transient of the switch to the tracking gains and the jitter of the single pulse that a return
+takes as its phase have decayed. A LOCK_COUNT of 0 reports lock on entry.
 
 The gains are stored as ``servo_gain_t`` (mantissa 15:0, shift 21:16). At 1 s pulses the tracking
 defaults place the loop's natural frequency at about 0.045 rad/s (timebase.rst gives the study), where the

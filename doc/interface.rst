@@ -183,6 +183,7 @@ Offset    Name                 Access   Reset       Fields
 0x1A4     SLEW_RATE            RW       7036874     31:0 slew per base tick, 2^-40 periods
 0x1A8     SLEW_LIMIT           RW       3518437     21:0 slew above which records are SLEWING, 2^-32 periods, at most 3,518,437
 0x1AC     BIAS_LIMIT           RW       6596820     31:0 tracking bias bound, 2^-32 periods
+0x1B0     LOCK_COUNT           RW       256         15:0 pulses in track before lock is reported
 0x400+4c  GROUP_DELAY[c]       SH, RAM  0           23:0 group delay of channel c < C in ticks, 16 fraction bits, at most 0x07FFFF
 ========  ===================  =======  ==========  ============================================================================================
 
@@ -202,7 +203,7 @@ RESET_WIDTH, BLANKING, RESET_CTRL, the PAIR registers and the BANK registers dri
 Time base and servo registers
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The servo settings at 0x180 to 0x1AC are ordinary RW registers. They drive ``servo_cfg_o``
+The servo settings at 0x180 to 0x1B0 are ordinary RW registers. They drive ``servo_cfg_o``
 (``servo_cfg_t``) directly, so a write reaches the port in the cycle after its access cycle and is used
 by the servo from its next pulse event on. SLEW_RATE and SLEW_LIMIT are also copied into the interval
 context that the servo pushes after each pulse, so a change acts on the grid from the next interval. The
@@ -228,6 +229,7 @@ SLEW_RATE           2^-40 periods per base tick                 7,036,874 (6.25 
                                                                 100 ns/s)
 SLEW_LIMIT          2^-32 periods                               3,518,437 (0.80 ns)              remaining slew above which the time base is slewing, not locked
 BIAS_LIMIT          2^-32 periods                               6,596,820 (1.50 ns)              largest filtered error in track before the servo returns to acquire
+LOCK_COUNT          pulses                                      256                              accepted pulses in track, after acquisition or a return, before lock
 ==================  ==========================================  ===============================  ==================================================================
 
 The readouts take ``servo_status_i`` (``servo_status_t``) in the setup cycle of the read, as every

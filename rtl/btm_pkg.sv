@@ -125,6 +125,7 @@ package btm_pkg;
   localparam int unsigned SlewW = 48;
   localparam int unsigned SlewRateW = 32;
   localparam int unsigned SlewLimitW = 22;
+  localparam int unsigned LockCountW = 16;
   localparam int unsigned BaseTicksW = 14;
   localparam int unsigned ContextDepth = 128;
   localparam int unsigned TrimW = 28;
@@ -177,6 +178,7 @@ package btm_pkg;
     logic [SlewRateW-1:0]  slew_rate;
     logic [SlewLimitW-1:0] slew_limit;
     logic [31:0]           bias_limit;
+    logic [LockCountW-1:0] lock_count;
   } servo_cfg_t;
 
   typedef enum logic [1:0] {
@@ -210,6 +212,7 @@ package btm_pkg;
   localparam logic [SlewLimitW-1:0] DefaultSlewLimit = 22'd3_518_437;
   localparam logic [SlewLimitW-1:0] MaxSlewLimit = 22'd3_518_437;
   localparam logic [31:0] DefaultBiasLimit = 32'd6_596_820;
+  localparam logic [LockCountW-1:0] DefaultLockCount = 16'd256;
   localparam logic [GroupDelayW-1:0] MaxGroupDelay = 24'h07_ffff;
 
   // configuration applied at the epoch
@@ -378,6 +381,7 @@ package btm_pkg;
   localparam logic [AddrW-1:0] RegSlewRate = 12'h1a4;
   localparam logic [AddrW-1:0] RegSlewLimit = 12'h1a8;
   localparam logic [AddrW-1:0] RegBiasLimit = 12'h1ac;
+  localparam logic [AddrW-1:0] RegLockCount = 12'h1b0;
   localparam logic [AddrW-1:0] RegTestBase = 12'h200;
   localparam logic [AddrW-1:0] RegGroupDelayBase = 12'h400;
 

@@ -150,6 +150,7 @@ module btm_regs #(
     IdxSlewRate,
     IdxSlewLimit,
     IdxBiasLimit,
+    IdxLockCount,
     IdxGroupDelay,
     IdxTest
   } reg_index_e;
@@ -233,6 +234,7 @@ module btm_regs #(
       RegSlewRate:          return IdxSlewRate;
       RegSlewLimit:         return IdxSlewLimit;
       RegBiasLimit:         return IdxBiasLimit;
+      RegLockCount:         return IdxLockCount;
       default:              return IdxNone;
     endcase
   endfunction
@@ -496,6 +498,7 @@ module btm_regs #(
     register_word[IdxSlewRate] = servo_q.slew_rate;
     register_word[IdxSlewLimit] = {10'd0, servo_q.slew_limit};
     register_word[IdxBiasLimit] = servo_q.bias_limit;
+    register_word[IdxLockCount] = {16'd0, servo_q.lock_count};
   end
 
   assign read_data = register_word[read_index];
@@ -587,6 +590,7 @@ module btm_regs #(
   logic req_slew_rate;
   logic req_slew_limit;
   logic req_bias_limit;
+  logic req_lock_count;
 
   assign req_ctrl = is_write(cmd_index_q, IdxCtrl, write_req);
   assign req_apply_label = is_write(cmd_index_q, IdxApplyLabel, write_req);
@@ -634,6 +638,7 @@ module btm_regs #(
   assign req_slew_rate = is_write(cmd_index_q, IdxSlewRate, write_req);
   assign req_slew_limit = is_write(cmd_index_q, IdxSlewLimit, write_req);
   assign req_bias_limit = is_write(cmd_index_q, IdxBiasLimit, write_req);
+  assign req_lock_count = is_write(cmd_index_q, IdxLockCount, write_req);
 
   // refused writes held here; the coefficient port refuses its own
   logic phase_refuse;
@@ -907,7 +912,8 @@ module btm_regs #(
           step_threshold: DefaultStepThreshold,
           slew_rate: DefaultSlewRate,
           slew_limit: DefaultSlewLimit,
-          bias_limit: DefaultBiasLimit
+          bias_limit: DefaultBiasLimit,
+          lock_count: DefaultLockCount
       };
     end else if (write_done) begin
       if (req_gain[0]) servo_q.track_phase <= servo_gain_t'(merged[21:0]);
@@ -922,6 +928,7 @@ module btm_regs #(
       if (req_slew_rate) servo_q.slew_rate <= merged;
       if (req_slew_limit && !slew_limit_refuse) servo_q.slew_limit <= merged_slew_limit;
       if (req_bias_limit) servo_q.bias_limit <= merged;
+      if (req_lock_count) servo_q.lock_count <= merged[LockCountW-1:0];
     end
   end
 

@@ -133,6 +133,7 @@ module btm_servo
   // servo state
   servo_mode_e mode_q;
   logic [SettleW-1:0] settle_q;
+  logic [LockCountW-1:0] lock_count_q;
   logic [GridPosW-1:0] theta_q;
   logic [TickLenW-1:0] tick_q;
   logic [DriftW-1:0] drift_q;
@@ -178,6 +179,8 @@ module btm_servo
   logic [ClampW-1:0] error_clamped;
   logic [SettleW-1:0] settle_target;
   logic [SettleW-1:0] settle_more;
+  logic lock_ready;
+  logic lock_now;
   logic error_sign;
   logic bias_sign;
   logic slew_sign;
@@ -304,6 +307,8 @@ module btm_servo
   assign settle_target = (event_servo_cfg_q.settle_count == '0) ? SettleOne :
       event_servo_cfg_q.settle_count;
   assign settle_more = (&settle_q) ? settle_q : settle_q + 1'b1;
+  assign lock_ready = lock_count_q >= event_servo_cfg_q.lock_count;
+  assign lock_now = (mode_q == ServoTrack) && lock_ready && !result_negative;
 
   assign slew_fits = (&alu_result[OperandW-1:SlewW-1]) || !(|alu_result[OperandW-1:SlewW-1]);
   assign slew_limited = slew_fits ? alu_result[SlewW-1:0] :
@@ -406,7 +411,7 @@ module btm_servo
         alu_carry = 1'b1;
       end
       StepSlewIn: begin
-        alu_x = sext48(event_late_q ? slew_q : slew_next_q);
+        alu_x = sext48(slew_next_q);
         alu_y = ~(sext64(error_q) << SlewScale);
         alu_carry = 1'b1;
       end
@@ -515,16 +520,16 @@ module btm_servo
       StepReturn: step_next = StepThreshold;
       StepThreshold: begin
         if (!result_negative) step_next = StepSlewIn;
-        else if (event_late_q) step_next = StepSlewMagnitude;
+        else if (event_late_q) step_next = StepPredictProduct;
         else step_next = StepMean;
       end
-      StepSlewIn: step_next = event_late_q ? StepSlewMagnitude : StepMean;
+      StepSlewIn: step_next = event_late_q ? StepPredictProduct : StepMean;
       StepMean: step_next = StepSlewMagnitude;
-      StepSlewMagnitude: step_next = event_late_q ? StepPredictProduct : StepLock;
+      StepSlewMagnitude: step_next = StepLock;
       StepLock: step_next = StepFreqError;
       StepFreqError: step_next = StepPredictProduct;
       StepPredictProduct: step_next = StepPredict;
-      StepPredict: step_next = StepSlewProduct;
+      StepPredict: step_next = event_late_q ? StepIdle : StepSlewProduct;
       StepSlewProduct: step_next = StepSlewRemain;
       StepSlewRemain: step_next = result_negative ? StepIdle : StepSlewSign;
       StepSlewSign: step_next = StepIdle;
@@ -578,6 +583,7 @@ module btm_servo
     if (!rst_ni) begin
       mode_q <= ServoIdle;
       settle_q <= '0;
+      lock_count_q <= '0;
       theta_q <= '0;
       tick_q <= '0;
       drift_q <= '0;
@@ -607,8 +613,9 @@ module btm_servo
         StepMagnitude: begin
           if (event_late_q) begin
             theta_q <= stamp_q;
-            bias_q  <= '0;
-            mode_q  <= ServoTrack;
+            bias_q <= '0;
+            lock_count_q <= '0;
+            mode_q <= ServoTrack;
           end
         end
         StepPhase: theta_q <= alu_result[GridPosW-1:0];
@@ -616,6 +623,7 @@ module btm_servo
         StepDrift: begin
           drift_q <= alu_result[DriftW-1:0];
           slew_q  <= slew_next_q;
+          if ((mode_q == ServoTrack) && !(&lock_count_q)) lock_count_q <= lock_count_q + 1'b1;
         end
         StepSettle: begin
           if (result_negative) begin
@@ -625,6 +633,7 @@ module btm_servo
             if (settle_more >= settle_target) begin
               mode_q <= ServoTrack;
               bias_q <= '0;
+              lock_count_q <= '0;
             end
           end
         end
@@ -637,9 +646,10 @@ module btm_servo
         end
         StepReturn: begin
           theta_q <= stamp_q;
-          tick_q  <= alu_result[TickLenW-1:0];
-          bias_q  <= '0;
-          mode_q  <= ServoTrack;
+          tick_q <= alu_result[TickLenW-1:0];
+          bias_q <= '0;
+          lock_count_q <= '0;
+          mode_q <= ServoTrack;
         end
         StepThreshold: begin
           if (result_negative) begin
@@ -668,6 +678,12 @@ module btm_servo
           ticks_q <= BaseTicksW'(event_period_ms_q) << 4;
           slew_rate_q <= event_servo_cfg_q.slew_rate;
         end
+        StepThreshold: begin
+          if (event_late_q && result_negative) slew_next_q <= '0;
+        end
+        StepSlewIn: begin
+          if (event_late_q) slew_next_q <= slew_limited;
+        end
         StepPredict: theta_pred_q <= alu_result[GridPosW-1:0];
         StepSlewRemain: begin
           if (result_negative) slew_next_q <= '0;
@@ -690,8 +706,8 @@ module btm_servo
       step_strobe_q <= 1'b0;
       ctx_valid_q   <= 1'b0;
       if (step_done && (step_state_q == StepLock)) begin
-        locked_q <= (mode_q == ServoTrack) && !result_negative;
-        lock_lost_q <= locked_q && !((mode_q == ServoTrack) && !result_negative);
+        locked_q <= lock_now;
+        lock_lost_q <= locked_q && !lock_now;
         step_strobe_q <= step_q;
         ctx_valid_q <= 1'b1;
       end
@@ -712,7 +728,7 @@ module btm_servo
       ctx_q.generation <= event_generation_q;
       ctx_q.run <= event_run_q;
       ctx_q.epoch <= event_epoch_q;
-      ctx_q.locked <= (mode_q == ServoTrack) && !result_negative;
+      ctx_q.locked <= lock_now;
       ctx_q.holdover <= (mode_q == ServoHoldover);
       ctx_q.step <= step_q;
     end
@@ -725,7 +741,7 @@ module btm_servo
     end else begin
       if (step_done && (step_state_q == StepLock)) begin
         status_q.mode <= mode_q;
-        status_q.locked <= (mode_q == ServoTrack) && !result_negative;
+        status_q.locked <= lock_now;
         status_q.slewing <= result_negative;
         if (accepted_q) begin
           status_q.phase_error <= saturate(shift_right(sext64(error_q), 6'(ErrorReadShift)));

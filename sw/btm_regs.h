@@ -93,6 +93,7 @@
 #define BTM_REG_SLEW_RATE            0x1A4u
 #define BTM_REG_SLEW_LIMIT           0x1A8u
 #define BTM_REG_BIAS_LIMIT           0x1ACu
+#define BTM_REG_LOCK_COUNT           0x1B0u
 #define BTM_REG_GROUP_DELAY(c)       (0x400u + 4u * (c))
 
 #define BTM_ID_VALUE                 0x42544D01u
@@ -208,6 +209,7 @@
 #define BTM_GAIN_SHIFT_MASK          0x003F0000u
 #define BTM_GAIN(mantissa, shift)    (((uint32_t)(shift) << 16) | (uint32_t)(mantissa))
 #define BTM_SETTLE_COUNT_MASK        0x000000FFu
+#define BTM_LOCK_COUNT_MASK          0x0000FFFFu
 #define BTM_SLEW_LIMIT_MASK          0x003FFFFFu
 #define BTM_SLEW_LIMIT_MAX           3518437u
 #define BTM_SETTLE_LIMIT_FRACTION_BITS   32
@@ -229,6 +231,7 @@
 #define BTM_DEFAULT_SLEW_RATE        7036874u  /* 100 ns/s */
 #define BTM_DEFAULT_SLEW_LIMIT       3518437u  /* 0.8 ns */
 #define BTM_DEFAULT_BIAS_LIMIT       6596820u  /* 1.5 ns */
+#define BTM_DEFAULT_LOCK_COUNT       256u
 
 /* CAPTURE */
 #define BTM_CAPTURE_A_SHIFT          0

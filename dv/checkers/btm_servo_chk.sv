@@ -1,20 +1,22 @@
 module btm_servo_chk
   import btm_pkg::*;
 (
-    input logic          clk,
-    input logic          rst_ni,
-    input logic          pulse_valid_i,
-    input logic          holdover_enter_i,
-    input pulse_t        pulse_i,
-    input logic          late_valid_i,
-    input logic          ctx_valid_o,
-    input interval_ctx_t ctx_o,
-    input servo_status_t status_o,
-    input logic          lock_lost_o,
-    input logic          step_o,
-    input logic          inbox_valid_i,
-    input logic          take_i,
-    input logic          event_run_i
+    input logic                 clk,
+    input logic                 rst_ni,
+    input logic                 pulse_valid_i,
+    input logic                 holdover_enter_i,
+    input pulse_t               pulse_i,
+    input logic                 late_valid_i,
+    input logic                 ctx_valid_o,
+    input interval_ctx_t        ctx_o,
+    input servo_status_t        status_o,
+    input logic                 lock_lost_o,
+    input logic                 step_o,
+    input logic                 inbox_valid_i,
+    input logic                 take_i,
+    input logic                 event_run_i,
+    input logic                 lock_ready_i,
+    input logic          [15:0] lock_count_i
 );
 
   localparam int unsigned CountW = 8;
@@ -105,7 +107,12 @@ module btm_servo_chk
   // context flags and modes
   locked_means_track :
   assert property (@(posedge clk) disable iff (!rst_ni)
-    ctx_valid_o |-> (ctx_o.locked == ((status_o.mode == ServoTrack) && !status_o.slewing)));
+    ctx_valid_o |-> (ctx_o.locked ==
+      ((status_o.mode == ServoTrack) && !status_o.slewing && lock_ready_i)));
+
+  return_waits_for_lock :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    (ctx_valid_o && (mode_q == ServoHoldover) && (lock_count_i != '0)) |-> !ctx_o.locked);
 
   holdover_flag :
   assert property (@(posedge clk) disable iff (!rst_ni)
@@ -151,5 +158,7 @@ bind btm_servo btm_servo_chk u_servo_chk (
     .step_o          (step_o),
     .inbox_valid_i   (inbox_valid_q),
     .take_i          (event_take),
-    .event_run_i     (event_run_q)
+    .event_run_i     (event_run_q),
+    .lock_ready_i    (lock_ready),
+    .lock_count_i    (event_servo_cfg_q.lock_count)
 );

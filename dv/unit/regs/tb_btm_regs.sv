@@ -390,6 +390,7 @@ module tb_btm_regs;
       RegSlewRate: return '{1, 0, 1, 32'hffff_ffff, 7_036_874};
       RegSlewLimit: return '{1, 0, 1, 32'h3f_ffff, 3_518_437};
       RegBiasLimit: return '{1, 0, 1, 32'hffff_ffff, 6_596_820};
+      RegLockCount: return '{1, 0, 1, 32'hffff, 256};
       RegLocalStart, RegPhaseError, RegFreqError, RegDrift, RegSlewRemaining:
       return '{1, 1, 0, 0, 0};
       default: ;

@@ -138,6 +138,9 @@ module tb_btm_servo;
   longint steady_count;
   interval_ctx_t last_ctx;
   int unsigned ctx_seen = 0;
+  longint continuity_label = -1;
+  bit continuity_after_late;
+  real continuity_jump;
 
   always @(posedge clk) cycle_count++;
 
@@ -187,6 +190,28 @@ module tb_btm_servo;
     end
   endfunction
 
+  // The grid must not jump where a return hands over to the next context. After a late return the
+  // next pulse is an ordinary tracking update, so its phase correction is the only jump allowed.
+  task automatic check_continuity(interval_ctx_t c);
+    wide_t end_pos;
+    wide_t start_pos;
+    real   allowed;
+    end_pos = grid_position(last_ctx, wide_t'(last_ctx.base_ticks) * Two16);
+    start_pos = grid_position(c, 0);
+    continuity_jump = real'(wrap_signed(start_pos - end_pos, Two64)) / 4294967296.0 * 976.5625;
+    allowed = 0.1;
+    if (continuity_after_late)
+      allowed += 0.1 * real'(absolute(model.last_error)) / 4294967296.0 * 976.5625;
+    if ((continuity_jump < 0.0 ? -continuity_jump : continuity_jump) > allowed)
+      fail($sformatf(
+           "grid jumps by %.3f ns at label %0d, at most %.3f ns allowed",
+           continuity_jump,
+           c.label,
+           allowed
+           ));
+    continuity_label = -1;
+  endtask
+
   // context monitor
   initial begin : monitor
     forever begin
@@ -223,6 +248,7 @@ module tb_btm_servo;
                  e.epoch
                  ));
           end
+          if (longint'(ctx.label) == continuity_label && !ctx.step) check_continuity(ctx);
           if (lock_lost) strobe_lock_lost++;
           if (step) strobe_step++;
           contexts++;
@@ -370,7 +396,11 @@ module tb_btm_servo;
             send(anchor, 1, 32'(n), 0, (c - due < EventGap) ? int'(c - due) : EventGap, apply);
             send_late(c);
             return_label = n;
+            continuity_label = n + 1;
+            continuity_after_late = 1;
           end else begin
+            continuity_label = n;
+            continuity_after_late = 0;
             send(c, 0, 32'(n), 0, EventGap, apply);
             returns++;
             return_label = n;
@@ -415,6 +445,8 @@ module tb_btm_servo;
     first_lock = -1;
     late_returns = 0;
     returns = 0;
+    continuity_label = -1;
+    continuity_jump = 0.0;
     return_label = -1000000;
     return_peak = 0.0;
     settled_peak = 0.0;
@@ -593,7 +625,7 @@ module tb_btm_servo;
     slew_contexts = 0;
     was_slewing = !expect_step;
     slew_prev = longint'($signed(last_ctx.slew));
-    for (longint n = 620; n < 800; n++) begin
+    for (longint n = 620; n < 800 + longint'(servo_cfg.lock_count); n++) begin
       longint s;
       second(n, 1);
       s = longint'($signed(last_ctx.slew));
@@ -611,6 +643,9 @@ module tb_btm_servo;
         "RESULT return %.3f us at %0d ppm: late %0d, step %0d, slewing intervals %0d, locked at end %0d, mode %0d",
         offset_s * 1e6, int'(offset_ppm), late_returns, steps, slew_contexts, last_ctx.locked,
         status.mode);
+    if (!expect_step)
+      $display("RESULT   grid jump at the first context after the return %.3f ns", continuity_jump);
+    if (!expect_step && continuity_label >= 0) fail("continuity not checked");
     if (!last_ctx.locked) fail("not locked after the return");
     if (expect_step && slew_contexts != 0) fail("slew after a step");
     if (!expect_step && slew_contexts < 90) fail("slew too short for the programmed rate");
@@ -658,7 +693,8 @@ module tb_btm_servo;
         step_threshold: DefaultStepThreshold,
         slew_rate: DefaultSlewRate,
         slew_limit: DefaultSlewLimit,
-        bias_limit: DefaultBiasLimit
+        bias_limit: DefaultBiasLimit,
+        lock_count: DefaultLockCount
     };
     // register overrides, for gain studies
     begin
@@ -671,6 +707,7 @@ module tb_btm_servo;
       if ($value$plusargs("acq_drift=%h", value)) servo_cfg.acq_drift = servo_gain_t'(value);
       if ($value$plusargs("settle_limit=%h", value)) servo_cfg.settle_limit = value;
       if ($value$plusargs("settle_count=%h", value)) servo_cfg.settle_count = 8'(value);
+      if ($value$plusargs("lock_count=%h", value)) servo_cfg.lock_count = LockCountW'(value);
     end
     if (!$value$plusargs("test=%s", name)) name = "noise";
     if (!$value$plusargs("seeds=%d", seeds)) seeds = 1;

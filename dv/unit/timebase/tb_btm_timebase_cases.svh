@@ -346,7 +346,8 @@ task automatic case_servo_glitch();
       step_threshold: DefaultStepThreshold,
       slew_rate: DefaultSlewRate,
       slew_limit: DefaultSlewLimit,
-      bias_limit: DefaultBiasLimit
+      bias_limit: DefaultBiasLimit,
+      lock_count: 16'd8
   };
 
   // pulses at +50 ppm with up to 15 cycles of jitter
@@ -401,7 +402,8 @@ task automatic case_servo_return();
       step_threshold: 32'd3_355,
       slew_rate: DefaultSlewRate,
       slew_limit: DefaultSlewLimit,
-      bias_limit: DefaultBiasLimit
+      bias_limit: DefaultBiasLimit,
+      lock_count: 16'd8
   };
 
   for (int n = 0; n < Pulses; n++) begin
