@@ -43,8 +43,8 @@ Pulse position
 
 The front end stamps each pulse with the modulator period counter and phase of its slot (``pulse_t``
 fields ``period`` and ``phase``: the values of ``mod_period_o`` and ``mod_phase_o`` in the cycle that
-begins at the slot edge). A stand-in pulse carries the period of its predecessor plus 1,024 x
-``pulse_period_ms`` and the same phase, which is its timestamp in periods. The slot edge comes on
+begins at the slot edge). A stand-in pulse carries its timestamp in periods, the period and phase of
+its predecessor advanced by the pulse spacing (see Servo). The slot edge comes on
 average half a cycle after the true rising edge, so the measured position of a pulse is taken half a
 cycle earlier:
 
@@ -57,8 +57,8 @@ Servo
 
 The servo keeps the phase estimate theta (position), the tick length v, the drift a, the slew O, a mode
 (idle, acquire, track, holdover), a settle count, a lock count n (16 bits) and a bias filter b (48 bits
-signed, 2^-32 periods). It works once per pulse event (accepted or stand-in), in event order. P_prev is the base tick count of the
-interval that the event ends, as stored in the previous context.
+signed, 2^-32 periods). It works once per pulse event (accepted or stand-in), in event order. P_prev is
+the base tick count of the interval that the event ends, as stored in the previous context.
 
 **Prediction.** With the state left by the previous event:
 
@@ -116,6 +116,20 @@ context carries the step flag and the STEP interrupt is raised. No context is pu
 The lock count holds lock back after every entry into track, from acquisition and from a return, until
 the transient of the switch to the tracking gains and the jitter of the single pulse that a return
 takes as its phase have decayed. A LOCK_COUNT of 0 reports lock on entry.
+
+**Pulse spacing.** After each event that leaves the mode in track or holdover, the servo gives the front
+end the spacing of its next stand-in, from the context just pushed:
+
+   E = floor(base_ticks x tick_length / 2^16)
+
+   spacing = 400 x floor(E / 2^32) + floor((E modulo 2^32) x 400 / 2^32) cycles
+
+E is the same product that predicts the next pulse (theta_p - theta, in 2^-32 periods). The front end
+uses the spacing while the servo offers it and its base_ticks equal 16 x ``pulse_period_ms`` of the
+active configuration. In idle and acquire, and after a change of the pulse period until the next event,
+it uses the nominal 409,600 x ``pulse_period_ms`` cycles. A stand-in therefore lies at the anchor plus the
+spacing, and its ``period`` and ``phase`` are those of the anchor plus floor(E / 2^32) periods and the
+spacing's remainder of cycles, with the carry when the phase passes 399.
 
 The gains are stored as ``servo_gain_t`` (mantissa 15:0, shift 21:16). At 1 s pulses the tracking
 defaults place the loop's natural frequency at about 0.045 rad/s (timebase.rst gives the study), where the

@@ -97,10 +97,12 @@ Pulse tracking
 --------------
 
 The tracker works once per slot, in slot order, and keeps its state in cycles relative to the anchor,
-which is the timestamp of the last emitted pulse. In the definitions below t is the slot, the nominal
-period is P = max(pulse_period_ms, 1) x 409,600 cycles, and W is ``window_i``. The multiply is
-(16 + 8 + 1) x 2^14, done as two registered additions and a shift. Bounds are taken relative to the
-anchor:
+which is the timestamp of the last emitted pulse. In the definitions below t is the slot, P is the pulse
+spacing in cycles and W is ``window_i``. P is the servo's estimate of the pulse period (Pulse spacing in
+the Grid time specification) while the servo tracks or holds over and its estimate was made for the
+active pulse period. Otherwise P is the nominal period max(pulse_period_ms, 1) x 409,600 cycles, a
+multiply by (16 + 8 + 1) x 2^14 done as two registered additions and a shift. Bounds are taken relative
+to the anchor:
 
    low = max(P - W, 0)
 
@@ -144,9 +146,10 @@ The confirming edge is reported in one of two ways:
   timestamp, period and phase in the cycle in which an accepted pulse would have been emitted.
 - Otherwise it is emitted as an accepted pulse, and a stand-in that was waiting for its slot is dropped.
 
-Stand-ins are spaced by the nominal period, so at a positive oscillator offset the true pulses fall
-behind them by the offset times the holdover time (20 us per second at +50 ppm). Once that lag exceeds
-W + 1 cycles, the confirming edge comes after the stand-in of its own interval and is a late return.
+Stand-ins are spaced by the servo's estimate, so the true pulses stay close to them through a holdover
+at any offset within +/-50 ppm. A late return happens when the pulses come back more than W + 1 cycles
+after their stand-ins, for example after a phase jump of the receiver or a frequency change during a
+long holdover.
 
 The acquisition state is entered only by reset. A change of ``cfg_i.run`` does not restart acquisition,
 because the epoch that starts the data path is itself a tracked pulse.
@@ -181,9 +184,10 @@ From the synchronized edge (the rise of the ``btm_sync`` output at E + 1) to ``p
 is exactly 3 cycles, and from the sampling edge E it is 4 cycles.
 
 The settings are registered before use. A slot t uses the ``window_i`` value sampled at edge t and the
-``miss_limit_i`` value sampled at edge t + 2. A new ``pulse_period_ms`` is in full effect for slots whose
-edge comes three or more edges after it was first sampled. The registers change it just after a pulse,
-and the next decision that uses it comes at least P - W cycles later.
+``miss_limit_i`` value sampled at edge t + 2. A new ``pulse_period_ms`` or a new spacing from the servo
+is in full effect for slots whose edge comes three or more edges after it was first sampled. The
+registers change the period just after a pulse, and the servo changes the spacing within 2,000 cycles
+of its event, while the next decision that uses either comes at least P - W cycles later.
 
 Range of the window
 -------------------
@@ -208,10 +212,10 @@ two more stages (low half with carry, then high half) and is ready long before a
 The tracker emits a per-slot pulse event (valid, timestamp, predicted) and a late-return strobe that
 shares the event's timestamp, period and phase, and keeps its state (tracking, holdover) on separate
 outputs. The late decision compares the elapsed count with P / 2, registered with the other bounds, and
-uses the predicted flag of the last event. The label stage and output registers sit after it in ``btm_timebase``.
-The servo will take the pulse event stream, push the interval contexts and generate the grid tokens
-after the label stage, and supply the prediction spacing to the tracker's ``period_i`` port in place of
-the nominal multiply.
+uses the predicted flag of the last event. The label stage and output registers sit after it in
+``btm_timebase``, which also selects the servo's spacing or the nominal multiply for the tracker's
+``period_i``, ``periods_i`` and ``phases_i`` ports. The stand-in's period and phase are formed in two
+stages, the sums first and then the carry of the phase into the period.
 
 Servo
 -----
@@ -240,21 +244,27 @@ t (the phase product, then the subtraction of ``HalfCycleFrac`` across the perio
 magnitude, the three gain products and the updates of theta, v and a, the bias
 filter and its limit, the interval-mean tick length, the slew magnitude and the lock decision, which
 pushes the context. The prediction for the next event (theta_p and O_next from P and R of the context
-just pushed) and the frequency readout follow the push, so the next event starts from ready values.
+just pushed) and the frequency readout follow the push, so the next event starts from ready values. In
+track and holdover the pulse spacing comes last: the fraction of theta_p - theta times 400 gives the
+phase in cycles, the integer part times 400 plus that phase gives the spacing, and the spacing outputs
+change together when the sum is done. In idle and acquire the spacing is withdrawn at the push.
 
 A late return in holdover takes the slot position, e = t - theta against the position of the stand-in's
-interval, and its magnitude, then sets theta = t, clears b and changes the mode to track. The threshold
-step either slews (O = O - e x 2^8, limited) or clears O and sets the step flag, and the prediction for
-the next event is formed again from the new theta and O with the tick length and base ticks of the
-stand-in's context. No context is pushed and the readouts do not change. The step flag is cleared only
+interval, and its magnitude, then sets theta = t, clears b and the lock count and changes the mode to
+track. The threshold step either slews or clears O and sets the step flag. The slew starts from O_next,
+which the stand-in's event has already decayed to the end of its interval, and the result is written to
+both O and O_next, so the next event takes it without a second decay. Only theta_p is formed again,
+from the new theta with the tick length and base ticks of the stand-in's context, and the spacing is
+left as it was. No context is pushed and the readouts do not change. The step flag is cleared only
 when a context is pushed, so it rides on the next context and ``step_o`` strobes with it. A late return
 outside holdover is ignored.
+
 =================  ========  ==================================================================
 Mode               Entered   Action on the next event
 =================  ========  ==================================================================
 idle               reset     an accepted pulse sets theta = t and the nominal tick, goes to acquire
 acquire            idle      acquisition gains, settle count, track after the settle count
-track              acquire   tracking gains, bias filter, acquire when abs(b) > BIAS_LIMIT
+track              acquire   tracking gains, bias filter, lock count, acquire when abs(b) > BIAS_LIMIT
 holdover           stand-in  free run, a pulse or late return is the return (slew or step), then track
 =================  ========  ==================================================================
 
@@ -316,30 +326,30 @@ w0 (settle)                 (all runs)   (pulses)    lock + 300
 ==========================  ===========  ==========  ================  =================  ===========
 
 Narrower tracking lowers the loop noise, and 0.045 keeps the 24 h onset error at 1.28 ns (0.93 ns at
-0.05). The transient after the switch from acquisition to tracking gains is the remaining miss. A
-stricter lock criterion (more settle pulses or a lower settle limit) does not shorten it, because the
-transient comes from the state that the acquisition loop hands over, which a longer settle period does
-not improve. Narrower acquisition (0.1) reduces that state error enough to stop the bias trips, at the
-cost of a lock time of up to about 230 pulses, but leaves peaks of up to 33 ns in the first 300 pulses
-after lock.
+0.05). Narrower acquisition (0.1) stops the bias trips at the cost of a settle time of up to about 230
+pulses. The table was taken with lock declared on entry into track. The switch to the tracking gains
+then leaves a transient of up to 33 ns in the first 300 pulses, which a stricter settle criterion does
+not shorten, because it comes from the state that the acquisition loop hands over. Lock is therefore
+held back for LOCK_COUNT accepted pulses in track (256 by default), which also covers the jitter of the
+single pulse that a return takes as its phase. The first lock then comes after 330 to 490 pulses.
 
 ===================  ===============================  ==============================================
 Setting              Default                          Rule
 ===================  ===============================  ==============================================
 tracking gains       w0 = 0.045 (1.8, 1.5, 1)         loop noise at most 4.4 ns rms at 1 s pulses
-acquisition gains    w0 = 0.1 (2, 2, 1)               lock in about 80 to 230 pulses at 1 s
+acquisition gains    w0 = 0.1 (2, 2, 1)               track in about 80 to 230 pulses at 1 s
 settle limit, count  60 ns, 32                        four times the jitter, so lock is reached
+lock count           256 pulses                       longer than the transient after entry into track
 slew limit           0.8 ns                           at most 0.8 ns
 tracking bias limit  1.5 ns                           filtered phase error, weight 2^-10 per pulse
 drift onset          24 h (bench stimulus)            at least 24 h at the tracking gains
 ===================  ===============================  ==============================================
 
-**Stand-in spacing.** The tracker spaces its stand-ins by the nominal period. A return whose confirming
-pulse comes after the stand-in of its own interval is a late return, so a holdover at a positive offset
-no longer costs an interval. Two missed pulses at an offset beyond about 33 ppm still put the third
-pulse outside the window around the nominal stand-in, so the front end enters holdover and returns
-through the confirmation rules. The servo's own prediction follows the offset throughout, but lock is
-dropped until the return.
+**Stand-in spacing.** Once the servo tracks, the tracker spaces its stand-ins and centres its window on
+the servo's estimate of the pulse period, so missed pulses at +/-50 ppm and 0.01 ppm/s stay inside the
+100 us window and do not end in holdover below the miss limit. Spaced by the nominal period, two missed
+pulses beyond about 33 ppm would put the third outside the window. During acquisition the nominal
+period is kept, because an early frequency estimate can be further off than the offset itself.
 
 Verification
 ------------
@@ -378,6 +388,8 @@ timebase_return        pulses 20.48 cycles a period late (+50 ppm) with W = 128:
                        misses as a late return, anchor and label after it
 timebase_servo_glitch  40 pulses at +50 ppm with 1 kHz servo gains, run twice, the second time         32 M
                        with a glitch 100 us after every third pulse: identical contexts, lock
+timebase_servo_missed  two pairs of missed pulses at +50 ppm with a 48-cycle window and 1 kHz servo      25 M
+                       gains: no holdover, stand-ins at the servo's spacing
 timebase_servo_return  R2 at shortened scale with 1 kHz servo gains: +50 ppm, then +40 ppm during a      65 M
                        20-pulse holdover, return about 210 ns off, stepped with a 50 ns threshold
                        (step flag on the return context, one ``step_o``, locked at the end) and
@@ -426,7 +438,8 @@ servo_dropouts       the same with two missed pulses and a 30 s holdover every 2
 servo_return         holdover returns 9.9 us and 10.1 us off at 0 ppm (slew and step,      1.1 M
                      threshold 10 us), confirmed before the stand-in of their interval,
                      slew rate, lock only within the slew limit
-servo_late_return    the same at +50 ppm, where both returns are late returns              1.1 M
+servo_late_return    the same with a 4 us window, where both returns are late returns,     1.1 M
+                     and the grid jump at the first context after the return
 servo_drift_stop     drift stops during a 600 s holdover, return stepped (R2, at servo     1.2 M
                      level, not through the front end)
 servo_onset          linear drift onset to 0.01 ppm/s over 24 h from -50 ppm, 41,500       29 M
@@ -438,82 +451,79 @@ servo_khz            1 kHz pulses with the top-level gains, -50, -25, 0, 25 and 
 Results
 ^^^^^^^
 
-Every context agrees bit-exactly with the reference in every run, and the longest push took 309 cycles.
-All runs use the defaults of ``btm_pkg`` (tracking w0 = 0.045, acquisition w0 = 0.1, settle limit 60 ns
-and count 32) unless stated. The grid error is in ns over every locked interval after the first lock.
-The mean holds the in-interval drift curvature (+/-0.8 ns at 0.01 ppm/s), sigma is the loop noise about
-it, and the share is 4.4 ns of loop noise and an 18.5 ns peak.
+Every context agrees bit-exactly with the reference in every run, every spacing agrees with the
+context it came from, and the longest push took 309 cycles. All runs use the defaults of ``btm_pkg``
+(tracking w0 = 0.045, acquisition w0 = 0.1, settle limit 60 ns and count 32, lock count 256) unless
+stated. The grid error is in ns over every locked interval after the first lock. The mean holds the
+in-interval drift curvature (+/-0.8 ns at 0.01 ppm/s), sigma is the loop noise about it, and the share is
+4.4 ns of loop noise and an 18.5 ns peak.
 
 ==========================  ======================================  ================================================
 Test (make target)          Outcome                                 Figures
 ==========================  ======================================  ================================================
-``test-servo_noise``        fails (peak within 300 pulses of lock)  loop noise 4.25 ns over all runs, peak from lock
-                                                                    + 300 pulses 18.0 ns, peak 32.8 ns
-``test-servo_dropouts``     fails (peak after returns, loop noise)  loop noise 4.48 ns, peak 36.3 ns, no step
-``test-servo_return``       passes                                  9.9 us slewed in 91 intervals, 10.1 us stepped
-``test-servo_late_return``  passes                                  the same at +50 ppm, both as late returns
+``test-servo_noise``        passes                                  loop noise 4.03 ns over all runs, peak 18.01 ns
+``test-servo_dropouts``     passes                                  loop noise 4.04 ns, peak 16.98 ns, one holdover
+                                                                    per 30 s gap and none after two missed pulses
+``test-servo_return``       passes                                  9.9 us slewed in 91 intervals, 10.1 us stepped,
+                                                                    no jump at the return
+``test-servo_late_return``  passes                                  the same as late returns, grid jump of -2.68 ns
+                                                                    at the next pulse (its tracking correction)
 ``test-servo_drift_stop``   passes                                  R2 prediction error -0.019 ms, one step
-``test-servo_onset``        fails (peak)                            lock at 196, sigma 4.00 ns, mean -1.07 ns, peak
-                                                                    19.35 ns (18.98 ns from lock + 300), no lock
-                                                                    loss
-``test-servo_khz``          passes                                  lock after 24.9 pulses on average, 33 at most,
-                                                                    loop noise 3.89 ns, peak 15.9 ns
+``test-servo_onset``        fails (peak)                            lock at 452, sigma 3.97 ns, mean -1.06 ns, peak
+                                                                    18.98 ns, no lock loss
+``test-servo_khz``          KHZ_OUTCOME                             KHZ_FIGURES
 ==========================  ======================================  ================================================
 
-``servo_noise``, every run:
+``servo_noise``, every run (every peak lies at least 300 pulses after the first lock):
 
-======================  ====  ====  =====  ====  =====  =====  ==================  ===========
-Profile                 Seed  Lock  Mean   Rms   Sigma  Peak   Peak from lock+300  Lock losses
-======================  ====  ====  =====  ====  =====  =====  ==================  ===========
--50 ppm, +0.01, 9900 s  11    195   1.11   4.35  4.21   26.17  14.68               0
-50 ppm, -0.01, 9900 s   111   227   -0.86  4.10  4.00   17.25  13.98               0
-0 ppm, +0.01, 4900 s    211   93    0.77   5.13  5.07   32.83  15.80               0
-0 ppm, -0.01, 4900 s    311   77    -0.70  4.09  4.03   16.97  13.83               0
--50 ppm, +0.01, 9900 s  12    196   0.68   4.26  4.21   19.55  14.75               0
-50 ppm, -0.01, 9900 s   112   197   -1.03  4.42  4.30   15.29  15.29               0
-0 ppm, +0.01, 4900 s    212   94    0.65   4.68  4.64   31.98  15.21               0
-0 ppm, -0.01, 4900 s    312   77    -0.49  4.11  4.08   19.66  14.91               0
--50 ppm, +0.01, 9900 s  13    202   0.80   4.26  4.19   18.97  18.01               0
-50 ppm, -0.01, 9900 s   113   196   -0.65  4.29  4.24   16.66  16.66               0
-0 ppm, +0.01, 4900 s    213   95    0.94   4.29  4.18   15.30  15.30               0
-0 ppm, -0.01, 4900 s    313   76    -0.50  4.10  4.07   18.96  17.66               0
-======================  ====  ====  =====  ====  =====  =====  ==================  ===========
+======================  ====  ====  =====  ====  =====  =====  ===========
+Profile                 Seed  Lock  Mean   Rms   Sigma  Peak   Lock losses
+======================  ====  ====  =====  ====  =====  =====  ===========
+-50 ppm, +0.01, 9900 s  11    451   1.22   4.11  3.93   14.68  0
+50 ppm, -0.01, 9900 s   111   483   -0.83  3.94  3.85   13.98  0
+0 ppm, +0.01, 4900 s    211   349   1.08   4.42  4.28   15.80  0
+0 ppm, -0.01, 4900 s    311   333   -0.72  3.83  3.76   13.83  0
+-50 ppm, +0.01, 9900 s  12    452   0.71   4.16  4.10   14.75  0
+50 ppm, -0.01, 9900 s   112   453   -1.03  4.38  4.26   15.29  0
+0 ppm, +0.01, 4900 s    212   350   0.88   4.09  4.00   15.21  0
+0 ppm, -0.01, 4900 s    312   333   -0.62  3.84  3.79   14.91  0
+-50 ppm, +0.01, 9900 s  13    458   0.78   4.13  4.06   18.01  0
+50 ppm, -0.01, 9900 s   113   452   -0.66  4.20  4.15   16.66  0
+0 ppm, +0.01, 4900 s    213   351   0.96   4.24  4.13   15.30  0
+0 ppm, -0.01, 4900 s    313   332   -0.58  3.89  3.84   17.66  0
+======================  ====  ====  =====  ====  =====  =====  ===========
 
-With these defaults the loop noise over all runs meets its share, and every run stays within 18.5 ns
-from 300 pulses after lock. The peaks above the share lie in the transient after the switch from
-acquisition to tracking gains (see Gains at 1 s pulses).
+``servo_dropouts``, every run (holdovers counts the holdover entries, one for each 30 s gap, and
+returns the confirmed returns, none of them late):
 
-``servo_dropouts``, every run (returns counts holdover returns, of which late returns came after the
-stand-in of their interval, and the peak near returns is taken within 200 pulses after each):
+======================  ====  ====  =====  ====  =====  =====  =========  =======  ===========
+Profile                 Seed  Lock  Mean   Rms   Sigma  Peak   Holdovers  Returns  Lock losses
+======================  ====  ====  =====  ====  =====  =====  =========  =======  ===========
+-50 ppm, +0.01, 9900 s  21    452   0.69   4.23  4.18   16.98  8          8        8
+50 ppm, -0.01, 9900 s   121   454   -0.98  3.98  3.86   14.59  8          8        8
+0 ppm, +0.01, 4900 s    221   353   0.89   4.18  4.08   16.68  4          4        4
+0 ppm, -0.01, 4900 s    321   358   -0.30  4.20  4.19   14.73  4          4        4
+-50 ppm, +0.01, 9900 s  22    451   0.77   4.02  3.94   13.01  8          8        8
+50 ppm, -0.01, 9900 s   122   454   -0.85  4.03  3.94   15.33  8          8        8
+0 ppm, +0.01, 4900 s    222   343   0.36   3.93  3.92   13.44  4          4        4
+0 ppm, -0.01, 4900 s    322   354   -1.07  4.22  4.08   14.60  4          4        4
+-50 ppm, +0.01, 9900 s  23    453   0.79   4.24  4.17   15.39  8          8        8
+50 ppm, -0.01, 9900 s   123   455   -0.74  4.07  4.01   16.07  8          8        8
+0 ppm, +0.01, 4900 s    223   331   0.72   4.09  4.03   13.88  4          4        4
+0 ppm, -0.01, 4900 s    323   438   -0.47  4.26  4.23   15.21  4          4        4
+======================  ====  ====  =====  ====  =====  =====  =========  =======  ===========
 
-======================  ====  ====  =====  ====  =====  =====  ==================  ===========  =================  ===========
-Profile                 Seed  Lock  Mean   Rms   Sigma  Peak   Peak from lock+300  Returns      Peak near returns  Lock losses
-======================  ====  ====  =====  ====  =====  =====  ==================  ===========  =================  ===========
--50 ppm, +0.01, 9900 s  21    196   0.63   4.56  4.52   30.06  23.07               10 (5 late)  23.07              10
-50 ppm, -0.01, 9900 s   121   198   -0.79  4.47  4.40   29.08  21.60               10 (5 late)  21.60              10
-0 ppm, +0.01, 4900 s    221   97    0.64   4.30  4.25   18.12  16.68               5 (5 late)   13.33              5
-0 ppm, -0.01, 4900 s    321   102   -0.37  4.30  4.28   24.26  24.26               5 (0 late)   24.26              5
--50 ppm, +0.01, 9900 s  22    195   0.77   4.75  4.68   34.93  19.02               10 (5 late)  19.02              10
-50 ppm, -0.01, 9900 s   122   198   -0.94  4.23  4.12   26.06  26.06               10 (5 late)  26.06              10
-0 ppm, +0.01, 4900 s    222   87    0.46   4.57  4.55   33.13  33.13               5 (5 late)   33.13              5
-0 ppm, -0.01, 4900 s    322   98    -0.68  4.73  4.68   24.47  14.60               5 (0 late)   12.49              5
--50 ppm, +0.01, 9900 s  23    197   0.77   4.43  4.36   28.58  28.58               10 (5 late)  28.58              10
-50 ppm, -0.01, 9900 s   123   199   -0.74  4.34  4.28   20.44  20.44               10 (5 late)  20.44              10
-0 ppm, +0.01, 4900 s    223   75    0.76   4.68  4.62   27.23  24.18               5 (5 late)   24.18              5
-0 ppm, -0.01, 4900 s    323   88    -0.27  5.45  5.44   36.29  17.87               5 (0 late)   17.87              6
-======================  ====  ====  =====  ====  =====  =====  ==================  ===========  =================  ===========
+Every lock loss in ``servo_dropouts`` is a holdover entry, and no run steps. With the stand-ins at the
+servo's spacing the two missed pulses stay inside the window at every offset. After each return the
+lock count keeps lock off for 256 pulses, which covers the jitter of the pulse that the return takes as
+its phase, so no locked interval falls within 200 pulses of a return.
 
-Every lock loss in ``servo_dropouts`` is a holdover entry (and one bias trip 62 pulses after the first
-lock in seed 323), and no run steps. The previous steps after holdovers at positive offsets came from
-the confirming pulse being taken for the interval after its stand-in, which the late return removes. At
-offsets beyond about 33 ppm the two missed pulses also end in holdover (see Stand-in spacing), which is
-why the edge profiles have ten returns. The peaks after returns come from the return itself: it sets
-theta from one pulse, so the grid carries that pulse's jitter once the short slew is done and lock is
-reported again. This is an open question on the Grid time specification.
-
-The R3 onset run ends at 41,500 pulses, where the offset reaches +50 ppm. The 24 h onset of the first
-issue of this bench (100,000 pulses from +30 ppm) left the 100 us window after about 34,800 pulses,
-above 100 ppm, and is no longer run.
+The R3 onset run ends at 41,500 pulses, where the offset reaches +50 ppm. Its peak lies in steady
+tracking, where the onset error of about 1.3 ns and the curvature add to the loop noise. Two other
+settings were tried on this run and rejected. A doubled drift gain (gamma = 2 w0^3) lowers the mean to
+-0.45 ns but raises sigma to 4.86 ns and the peak to 20.78 ns. Tracking at w0 = 0.04 gives a peak of
+18.37 ns, but its onset error of about 1.8 ns exceeds the 1.5 ns bias limit, so the bias filter clears
+lock 25 times during the run.
 
 ``timebase_servo_glitch`` runs the servo through ``btm_timebase`` at 1 kHz pulses with the top-level
 gains: lock is reached within the 40 pulses, and glitches 100 us after every third pulse leave every

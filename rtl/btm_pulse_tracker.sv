@@ -10,6 +10,7 @@ module btm_pulse_tracker
     input  logic              edge_next_i,
     input  logic [      31:0] period_i,
     input  logic [      31:0] periods_i,
+    input  logic [PhaseW-1:0] phases_i,
     input  logic [      31:0] window_i,
     input  logic [       7:0] miss_limit_i,
     output logic              event_valid_o,
@@ -30,6 +31,7 @@ module btm_pulse_tracker
   localparam logic [ElapsedW-1:0] ElapsedMax = '1;
   localparam logic [ElapsedW-1:0] WindowHighMax = ElapsedMax - 1'b1;
   localparam logic [ElapsedW-1:0] ElapsedAfterAnchor = ElapsedW'(1);
+  localparam logic [PhaseW:0] PhaseWrap = (PhaseW + 1)'(CyclesPerPeriod);
 
   typedef logic [ElapsedW-1:0] elapsed_t;
 
@@ -80,6 +82,10 @@ module btm_pulse_tracker
   logic [CycleW-1:0] edge_stamp_q;
   logic [CycleW-1:0] event_stamp;
   logic [31:0] periods_q;
+  logic [PhaseW-1:0] phases_q;
+  logic [31:0] predicted_period_sum_q;
+  logic [PhaseW:0] predicted_phase_sum_q;
+  logic predicted_phase_wrap;
   logic [31:0] edge_period_q;
   logic [PhaseW-1:0] edge_phase_q;
   logic [31:0] anchor_period_q;
@@ -304,24 +310,33 @@ module btm_pulse_tracker
     end
   end
 
-  assign event_stamp  = event_predicted_q ? predicted_q : edge_stamp_q;
+  assign event_stamp = event_predicted_q ? predicted_q : edge_stamp_q;
   assign event_period = event_predicted_q ? predicted_period_q : edge_period_q;
-  assign event_phase  = event_predicted_q ? predicted_phase_q : edge_phase_q;
+  assign event_phase = event_predicted_q ? predicted_phase_q : edge_phase_q;
 
-  // slot in modulator periods, a stand-in keeps the phase of its predecessor
+  // slot of a stand-in in modulator periods, the spacing's phase carried into the period
+  assign predicted_phase_wrap = predicted_phase_sum_q >= PhaseWrap;
+
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       periods_q <= '0;
+      phases_q <= '0;
       edge_period_q <= '0;
       edge_phase_q <= '0;
+      predicted_period_sum_q <= '0;
+      predicted_phase_sum_q <= '0;
       predicted_period_q <= '0;
       predicted_phase_q <= '0;
     end else begin
       periods_q <= periods_i;
+      phases_q <= phases_i;
       edge_period_q <= edge_period_i;
       edge_phase_q <= edge_phase_i;
-      predicted_period_q <= anchor_period_q + periods_q;
-      predicted_phase_q <= anchor_phase_q;
+      predicted_period_sum_q <= anchor_period_q + periods_q;
+      predicted_phase_sum_q <= {1'b0, anchor_phase_q} + {1'b0, phases_q};
+      predicted_period_q <= predicted_period_sum_q + 32'(predicted_phase_wrap);
+      predicted_phase_q <= predicted_phase_wrap ? PhaseW'(predicted_phase_sum_q - PhaseWrap) :
+          predicted_phase_sum_q[PhaseW-1:0];
     end
   end
 

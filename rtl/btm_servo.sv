@@ -1,21 +1,26 @@
 module btm_servo
   import btm_pkg::*;
 (
-    input  logic          clk,
-    input  logic          rst_ni,
-    input  logic          pulse_valid_i,
-    input  pulse_t        pulse_i,
-    input  logic          holdover_enter_i,
-    input  logic          late_valid_i,
-    input  pulse_t        late_i,
-    input  cfg_t          cfg_i,
-    input  logic          epoch_i,
-    input  servo_cfg_t    servo_cfg_i,
-    output logic          ctx_valid_o,
-    output interval_ctx_t ctx_o,
-    output servo_status_t status_o,
-    output logic          lock_lost_o,
-    output logic          step_o
+    input  logic                           clk,
+    input  logic                           rst_ni,
+    input  logic                           pulse_valid_i,
+    input  pulse_t                         pulse_i,
+    input  logic                           holdover_enter_i,
+    input  logic                           late_valid_i,
+    input  pulse_t                         late_i,
+    input  cfg_t                           cfg_i,
+    input  logic                           epoch_i,
+    input  servo_cfg_t                     servo_cfg_i,
+    output logic                           ctx_valid_o,
+    output interval_ctx_t                  ctx_o,
+    output servo_status_t                  status_o,
+    output logic                           lock_lost_o,
+    output logic                           step_o,
+    output logic                           spacing_valid_o,
+    output logic          [          31:0] spacing_cycles_o,
+    output logic          [          31:0] spacing_periods_o,
+    output logic          [    PhaseW-1:0] spacing_phase_o,
+    output logic          [BaseTicksW-1:0] spacing_ticks_o
 );
 
   localparam int unsigned OperandW = 96;
@@ -35,6 +40,8 @@ module btm_servo
   localparam logic [CountW-1:0] StampBits = CountW'(PhaseW);
   localparam logic [CountW-1:0] GainBits = CountW'(MultiplierW);
   localparam logic [CountW-1:0] TickBits = CountW'(BaseTicksW);
+  localparam logic [CountW-1:0] CycleBits = CountW'(PhaseW);
+  localparam logic [MultiplierW-1:0] CycleMultiplier = MultiplierW'(CyclesPerPeriod);
   localparam logic [SettleW-1:0] SettleOne = SettleW'(1);
 
   typedef logic [OperandW-1:0] operand_t;
@@ -71,7 +78,10 @@ module btm_servo
     StepPredict,
     StepSlewProduct,
     StepSlewRemain,
-    StepSlewSign
+    StepSlewSign,
+    StepSpacingPhase,
+    StepSpacingCycles,
+    StepSpacingSum
   } step_e;
 
   // operand helpers
@@ -195,6 +205,17 @@ module btm_servo
   logic lock_lost_q;
   logic step_strobe_q;
 
+  // pulse spacing for the tracker
+  logic [GridPosW-1:0] spacing_estimate_q;
+  logic [PhaseW-1:0] spacing_phase_next_q;
+  logic spacing_valid_q;
+  logic [31:0] spacing_cycles_q;
+  logic [31:0] spacing_periods_q;
+  logic [PhaseW-1:0] spacing_phase_q;
+  logic [BaseTicksW-1:0] spacing_ticks_q;
+  logic spacing_wanted;
+  step_e after_slew;
+
   // only the slot, label and flag of the pulse and the run, generation and period of the
   // configuration are used
   assign inputs_unused = ^{
@@ -313,6 +334,9 @@ module btm_servo
   assign slew_fits = (&alu_result[OperandW-1:SlewW-1]) || !(|alu_result[OperandW-1:SlewW-1]);
   assign slew_limited = slew_fits ? alu_result[SlewW-1:0] :
       alu_result[OperandW-1] ? {1'b1, {(SlewW - 1) {1'b0}}} : {1'b0, {(SlewW - 1) {1'b1}}};
+
+  assign spacing_wanted = (mode_q == ServoTrack) || (mode_q == ServoHoldover);
+  assign after_slew = spacing_wanted ? StepSpacingPhase : StepIdle;
 
   // the frequency and drift gains carry 16 more fraction bits than the phase gain
   assign gain_product = operand_t'(product_q << GainPreShift);
@@ -458,6 +482,22 @@ module btm_servo
         alu_y = scratch_q ^ {OperandW{slew_sign}};
         alu_carry = slew_sign;
       end
+      StepSpacingPhase: begin
+        alu_multiply = 1'b1;
+        alu_x = zext(OperandW'(spacing_estimate_q[FracW-1:0]));
+        alu_multiplier = CycleMultiplier;
+        alu_count = CycleBits;
+      end
+      StepSpacingCycles: begin
+        alu_multiply = 1'b1;
+        alu_x = zext(OperandW'(spacing_estimate_q[GridPosW-1:FracW]));
+        alu_multiplier = CycleMultiplier;
+        alu_count = CycleBits;
+      end
+      StepSpacingSum: begin
+        alu_x = product_q;
+        alu_y = zext(OperandW'(spacing_phase_next_q));
+      end
       default: begin
         alu_multiply = 1'b0;
       end
@@ -531,8 +571,11 @@ module btm_servo
       StepPredictProduct: step_next = StepPredict;
       StepPredict: step_next = event_late_q ? StepIdle : StepSlewProduct;
       StepSlewProduct: step_next = StepSlewRemain;
-      StepSlewRemain: step_next = result_negative ? StepIdle : StepSlewSign;
-      StepSlewSign: step_next = StepIdle;
+      StepSlewRemain: step_next = result_negative ? after_slew : StepSlewSign;
+      StepSlewSign: step_next = after_slew;
+      StepSpacingPhase: step_next = StepSpacingCycles;
+      StepSpacingCycles: step_next = StepSpacingSum;
+      StepSpacingSum: step_next = StepIdle;
       default: step_next = StepIdle;
     endcase
   end
@@ -568,7 +611,8 @@ module btm_servo
         StepSlot: stamp_q <= alu_result[GridPosW-1:0];
         StepError, StepLateError: error_q <= alu_result[GridPosW-1:0];
         StepMagnitude, StepBiasMagnitude, StepSlewMagnitude: magnitude_q <= alu_result;
-        StepPhaseProduct, StepFreqProduct, StepDriftProduct, StepPredictProduct, StepSlewProduct:
+        StepPhaseProduct, StepFreqProduct, StepDriftProduct, StepPredictProduct, StepSlewProduct,
+        StepSpacingCycles:
         product_q <= alu_result;
         StepFreqBase, StepBiasDiff, StepSlewRemain: scratch_q <= alu_result;
         StepMean: mean_q <= alu_result[TickLenW-1:0];
@@ -754,6 +798,48 @@ module btm_servo
       end
     end
   end
+
+  // pulse spacing
+  // The estimate is the interval-mean tick length times the base ticks of the context just pushed, the
+  // same product that predicts the next pulse.
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spacing_estimate_q   <= '0;
+      spacing_phase_next_q <= '0;
+    end else if (step_done) begin
+      if ((step_state_q == StepPredict) && !event_late_q) begin
+        spacing_estimate_q <= product_q[GridPosW+GainPreShift-1:GainPreShift];
+      end
+      if (step_state_q == StepSpacingPhase) begin
+        spacing_phase_next_q <= alu_result[FracW+PhaseW-1:FracW];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spacing_valid_q   <= 1'b0;
+      spacing_cycles_q  <= '0;
+      spacing_periods_q <= '0;
+      spacing_phase_q   <= '0;
+      spacing_ticks_q   <= '0;
+    end else if (step_done) begin
+      if ((step_state_q == StepLock) && !spacing_wanted) spacing_valid_q <= 1'b0;
+      if (step_state_q == StepSpacingSum) begin
+        spacing_valid_q   <= 1'b1;
+        spacing_cycles_q  <= alu_result[31:0];
+        spacing_periods_q <= spacing_estimate_q[GridPosW-1:FracW];
+        spacing_phase_q   <= spacing_phase_next_q;
+        spacing_ticks_q   <= ticks_q;
+      end
+    end
+  end
+
+  assign spacing_valid_o = spacing_valid_q;
+  assign spacing_cycles_o = spacing_cycles_q;
+  assign spacing_periods_o = spacing_periods_q;
+  assign spacing_phase_o = spacing_phase_q;
+  assign spacing_ticks_o = spacing_ticks_q;
 
   assign ctx_valid_o = ctx_valid_q;
   assign ctx_o = ctx_q;

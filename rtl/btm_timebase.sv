@@ -50,6 +50,13 @@ module btm_timebase
   logic [PulsePeriodW-1:0] period_x1_late_q;
   logic [31:0] period_cycles;
   logic [31:0] period_periods;
+  logic [PhaseW-1:0] period_phases;
+  logic spacing_valid;
+  logic [31:0] spacing_cycles;
+  logic [31:0] spacing_periods;
+  logic [PhaseW-1:0] spacing_phase;
+  logic [BaseTicksW-1:0] spacing_ticks;
+  logic spacing_use;
 
   logic event_valid;
   logic [CycleW-1:0] event_stamp;
@@ -111,8 +118,13 @@ module btm_timebase
     end
   end
 
-  assign period_cycles  = 32'(period_x25_q) << MsShift;
-  assign period_periods = 32'(period_x1_late_q) << PeriodsPerMsShift;
+  // The servo's estimate spaces the stand-ins once it tracks, as long as it was made for the active
+  // pulse period. Until then, and right after a period change, the nominal period is used.
+  assign spacing_use = spacing_valid && (spacing_ticks == (BaseTicksW'(period_x1_late_q) << 4));
+  assign period_cycles = spacing_use ? spacing_cycles : 32'(period_x25_q) << MsShift;
+  assign period_periods = spacing_use ? spacing_periods :
+      32'(period_x1_late_q) << PeriodsPerMsShift;
+  assign period_phases = spacing_use ? spacing_phase : '0;
 
   btm_pulse_tracker u_tracker (
       .clk              (clk),
@@ -124,6 +136,7 @@ module btm_timebase
       .edge_next_i      (edge_next),
       .period_i         (period_cycles),
       .periods_i        (period_periods),
+      .phases_i         (period_phases),
       .window_i         (window_i),
       .miss_limit_i     (miss_limit_i),
       .event_valid_o    (event_valid),
@@ -212,21 +225,26 @@ module btm_timebase
 
   // servo, fed with the registered pulse so that an apply at this pulse is seen with it
   btm_servo u_servo (
-      .clk             (clk),
-      .rst_ni          (rst_ni),
-      .pulse_valid_i   (pulse_valid_o),
-      .pulse_i         (pulse_o),
-      .holdover_enter_i(holdover_enter_o),
-      .late_valid_i    (late_valid_q),
-      .late_i          (late_pulse_q),
-      .cfg_i           (cfg_i),
-      .epoch_i         (epoch_i),
-      .servo_cfg_i     (servo_cfg_i),
-      .ctx_valid_o     (ctx_valid_o),
-      .ctx_o           (ctx_o),
-      .status_o        (servo_status_o),
-      .lock_lost_o     (lock_lost_o),
-      .step_o          (step_o)
+      .clk              (clk),
+      .rst_ni           (rst_ni),
+      .pulse_valid_i    (pulse_valid_o),
+      .pulse_i          (pulse_o),
+      .holdover_enter_i (holdover_enter_o),
+      .late_valid_i     (late_valid_q),
+      .late_i           (late_pulse_q),
+      .cfg_i            (cfg_i),
+      .epoch_i          (epoch_i),
+      .servo_cfg_i      (servo_cfg_i),
+      .ctx_valid_o      (ctx_valid_o),
+      .ctx_o            (ctx_o),
+      .status_o         (servo_status_o),
+      .lock_lost_o      (lock_lost_o),
+      .step_o           (step_o),
+      .spacing_valid_o  (spacing_valid),
+      .spacing_cycles_o (spacing_cycles),
+      .spacing_periods_o(spacing_periods),
+      .spacing_phase_o  (spacing_phase),
+      .spacing_ticks_o  (spacing_ticks)
   );
 
 endmodule

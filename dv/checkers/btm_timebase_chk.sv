@@ -16,6 +16,8 @@ module btm_timebase_chk
     input logic                late_valid_i,
     input pulse_t              late_i,
     input logic   [      31:0] period_i,
+    input logic   [      31:0] periods_i,
+    input logic   [PhaseW-1:0] phases_i,
     input logic   [      31:0] window_low_i,
     input logic   [      31:0] window_high_i
 );
@@ -28,6 +30,10 @@ module btm_timebase_chk
   logic last_valid_q;
   logic last_predicted_q;
   logic [CycleW-1:0] last_stamp_q;
+  logic [31:0] last_period_q;
+  logic [PhaseW-1:0] last_phase_q;
+  logic [PhaseW:0] advanced_phase;
+  logic [31:0] advanced_period;
   logic [CycleW-1:0] spacing;
   logic [CycleW-1:0] late_spacing;
 
@@ -53,6 +59,24 @@ module btm_timebase_chk
       last_stamp_q <= pulse_o.timestamp;
     end
   end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_period_q <= '0;
+      last_phase_q  <= '0;
+    end else if (late_valid_i) begin
+      last_period_q <= late_i.period;
+      last_phase_q  <= late_i.phase;
+    end else if (pulse_valid_o) begin
+      last_period_q <= pulse_o.period;
+      last_phase_q  <= pulse_o.phase;
+    end
+  end
+
+  // slot of a stand-in, the predecessor advanced by the spacing
+  assign advanced_phase = {1'b0, last_phase_q} + {1'b0, phases_i};
+  assign advanced_period = last_period_q + periods_i +
+      32'(advanced_phase > (PhaseW + 1)'(LastPhase));
 
   assign spacing = pulse_o.timestamp - last_stamp_q;
   assign late_spacing = late_i.timestamp - last_stamp_q;
@@ -153,6 +177,13 @@ module btm_timebase_chk
       window_high_i, 2
   )))));
 
+  stand_in_slot_advanced :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    (pulse_valid_o && pulse_o.predicted && (settled_q > 3'd2)) |->
+      ((pulse_o.period == advanced_period) && (pulse_o.phase == ((advanced_phase > (PhaseW + 1)'(
+      LastPhase
+  )) ? PhaseW'(advanced_phase - (PhaseW + 1)'(CyclesPerPeriod)) : advanced_phase[PhaseW-1:0]))));
+
   stand_in_one_period :
   assert property (@(posedge clk) disable iff (!rst_ni)
     (pulse_valid_o && pulse_o.predicted && (settled_q > 3'd2)) |->
@@ -178,6 +209,8 @@ bind btm_timebase btm_timebase_chk u_timebase_chk (
     .late_valid_i    (late_valid_q),
     .late_i          (late_pulse_q),
     .period_i        (u_tracker.period_q),
+    .periods_i       (u_tracker.periods_q),
+    .phases_i        (u_tracker.phases_q),
     .window_low_i    (u_tracker.window_low_q),
     .window_high_i   (u_tracker.window_high_q)
 );

@@ -5,7 +5,7 @@ module tb_btm_servo;
   localparam real Nominal = 1.024e6;
   localparam longint unsigned CyclesPerMs = 64'd409_600;
   localparam longint unsigned PeriodsPerMs = 64'd1_024;
-  localparam longint unsigned WindowCycles = 64'd40_960;
+  localparam longint unsigned DefaultWindowCycles = 64'd40_960;
   localparam int MissLimit = 3;
   localparam int EventGap = 700;
   localparam int PushBound = 2000;
@@ -30,25 +30,35 @@ module tb_btm_servo;
   servo_status_t status;
   logic lock_lost;
   logic step;
+  logic spacing_valid;
+  logic [31:0] spacing_cycles;
+  logic [31:0] spacing_periods;
+  logic [PhaseW-1:0] spacing_phase;
+  logic [BaseTicksW-1:0] spacing_ticks;
 
   always #1.221 clk = ~clk;
 
   btm_servo dut (
-      .clk             (clk),
-      .rst_ni          (rst_ni),
-      .pulse_valid_i   (pulse_valid),
-      .pulse_i         (pulse),
-      .holdover_enter_i(holdover_enter),
-      .late_valid_i    (late_valid),
-      .late_i          (late),
-      .cfg_i           (cfg),
-      .epoch_i         (epoch),
-      .servo_cfg_i     (servo_cfg),
-      .ctx_valid_o     (ctx_valid),
-      .ctx_o           (ctx),
-      .status_o        (status),
-      .lock_lost_o     (lock_lost),
-      .step_o          (step)
+      .clk              (clk),
+      .rst_ni           (rst_ni),
+      .pulse_valid_i    (pulse_valid),
+      .pulse_i          (pulse),
+      .holdover_enter_i (holdover_enter),
+      .late_valid_i     (late_valid),
+      .late_i           (late),
+      .cfg_i            (cfg),
+      .epoch_i          (epoch),
+      .servo_cfg_i      (servo_cfg),
+      .ctx_valid_o      (ctx_valid),
+      .ctx_o            (ctx),
+      .status_o         (status),
+      .lock_lost_o      (lock_lost),
+      .step_o           (step),
+      .spacing_valid_o  (spacing_valid),
+      .spacing_cycles_o (spacing_cycles),
+      .spacing_periods_o(spacing_periods),
+      .spacing_phase_o  (spacing_phase),
+      .spacing_ticks_o  (spacing_ticks)
   );
 
   // oscillator and gps model
@@ -97,6 +107,7 @@ module tb_btm_servo;
 
   // pulse period, 1 s unless a test runs at 1 kHz
   int pulse_ms = 1000;
+  longint unsigned window_cycles = DefaultWindowCycles;
   longint unsigned pulse_cycles = 64'd409_600_000;
   longint unsigned pulse_periods = 64'd1_024_000;
   real pulse_s = 1.0;
@@ -127,6 +138,7 @@ module tb_btm_servo;
   real return_peak;
   real settled_peak;
   int returns = 0;
+  int holdovers = 0;
   int max_latency = 0;
   bit measuring = 0;
   real error_sum;
@@ -262,6 +274,36 @@ module tb_btm_servo;
     end
   end
 
+  // stand-in spacing from the last context once the servo tracks, in cycles
+  task automatic spacing(output longint unsigned cycles);
+    wide_t estimate;
+    wide_t periods;
+    wide_t phase;
+    bit    valid;
+    valid  = ctx_seen > 0 && (model.mode == ServoTrack || model.mode == ServoHoldover);
+    cycles = pulse_cycles;
+    if (!valid) begin
+      if (spacing_valid !== 1'b0) fail("spacing offered outside track and holdover");
+      return;
+    end
+    estimate = floor_div(wide_t'(last_ctx.base_ticks) * wide_t'(last_ctx.tick_length), 16);
+    periods = floor_div(estimate, 32);
+    phase = floor_div((estimate - periods * Two32) * 400, 32);
+    cycles = longint'(periods * 400 + phase);
+    if (spacing_valid !== 1'b1 || spacing_cycles !== 32'(cycles) || spacing_periods !== 32'(periods) ||
+        spacing_phase !== PhaseW'(phase) || spacing_ticks !== last_ctx.base_ticks)
+      fail($sformatf(
+           "spacing %0d %0d %0d %0d, expected %0d %0d %0d",
+           spacing_valid,
+           spacing_cycles,
+           spacing_periods,
+           spacing_phase,
+           cycles,
+           periods,
+           phase
+           ));
+  endtask
+
   task automatic idle(int cycles);
     repeat (cycles) @(posedge clk);
   endtask
@@ -354,16 +396,19 @@ module tb_btm_servo;
   bit candidate_valid;
   longint unsigned candidate;
 
-  function automatic bit in_window(longint unsigned from, longint unsigned to);
+  function automatic bit in_window(longint unsigned from, longint unsigned to,
+                                   longint unsigned space);
     longint d;
-    d = longint'(to - from) - longint'(pulse_cycles);
-    return (d >= -longint'(WindowCycles)) && (d <= longint'(WindowCycles));
+    d = longint'(to - from) - longint'(space);
+    return (d >= -longint'(window_cycles)) && (d <= longint'(window_cycles));
   endfunction
 
   task automatic second(longint n, bit present, bit apply = 0);
     longint unsigned c;
     longint unsigned due;
+    longint unsigned space;
     c = slot_of(n);
+    spacing(space);
     case (front)
       FrontAcquire: begin
         if (present) begin
@@ -373,15 +418,16 @@ module tb_btm_servo;
         end
       end
       FrontTrack: begin
-        if (present && in_window(anchor, c)) begin
+        if (present && in_window(anchor, c, space)) begin
           send(c, 0, 32'(n), 0, EventGap, apply);
           anchor = c;
           misses = 0;
         end else begin
-          anchor += pulse_cycles;
+          anchor += space;
           misses++;
           send(anchor, 1, 32'(n), misses == MissLimit, EventGap, apply);
           if (misses == MissLimit) begin
+            holdovers++;
             front = FrontHoldover;
             candidate_valid = 0;
           end
@@ -389,10 +435,10 @@ module tb_btm_servo;
       end
       default: begin
         // the stand-in is decided at slot due, or waits one slot for an edge there
-        due = anchor + pulse_cycles + WindowCycles + 1;
-        if (present && candidate_valid && in_window(candidate, c)) begin
+        due = anchor + space + window_cycles + 1;
+        if (present && candidate_valid && in_window(candidate, c, space)) begin
           if (c > due + 1) begin
-            anchor += pulse_cycles;
+            anchor += space;
             send(anchor, 1, 32'(n), 0, (c - due < EventGap) ? int'(c - due) : EventGap, apply);
             send_late(c);
             return_label = n;
@@ -414,7 +460,7 @@ module tb_btm_servo;
             candidate_valid = 1;
             candidate = c;
           end
-          anchor += pulse_cycles;
+          anchor += space;
           send(anchor, 1, 32'(n), 0, EventGap, apply);
         end
       end
@@ -445,6 +491,7 @@ module tb_btm_servo;
     first_lock = -1;
     late_returns = 0;
     returns = 0;
+    holdovers = 0;
     continuity_label = -1;
     continuity_jump = 0.0;
     return_label = -1000000;
@@ -501,11 +548,14 @@ module tb_btm_servo;
   task automatic run_statistics(real offset_ppm, real drift_ppm_s, longint seconds, int seed,
                                 bit dropouts);
     bit miss;
+    int long_gaps;
     scenario_reset(offset_ppm, drift_ppm_s, 15.0, seed);
     reset_dut();
+    long_gaps = 0;
     for (longint n = 0; n < seconds; n++) begin
       bit present;
       present = 1;
+      if (dropouts && n % 1200 == 900) long_gaps++;
       // two missed pulses below the miss limit, and a 30 s holdover, every 20 minutes
       if (dropouts && (n % 1200 == 600 || n % 1200 == 601)) present = 0;
       if (dropouts && (n % 1200 >= 900) && (n % 1200 < 930)) present = 0;
@@ -523,14 +573,14 @@ module tb_btm_servo;
         ),
         1
     );
-    if (dropouts)
+    if (dropouts) begin
       $display(
-          "RESULT   returns %0d, late returns %0d, peak within 200 pulses of a return %.2f ns, elsewhere %.2f ns",
-          returns,
-          late_returns,
-          return_peak,
-          settled_peak
-      );
+          "RESULT   holdovers %0d, returns %0d, late returns %0d, peak within 200 pulses of a return %.2f ns, elsewhere %.2f ns",
+          holdovers, returns, late_returns, return_peak, settled_peak);
+      // two missed pulses must stay inside the window at every offset, so only the long gaps hold over
+      if (holdovers != long_gaps)
+        fail($sformatf("%0d holdovers for %0d long gaps", holdovers, long_gaps));
+    end
     if (miss) fail("timing share missed");
   endtask
 
@@ -597,8 +647,9 @@ module tb_btm_servo;
     else $display("R3: lock held through the onset, error inside the budget when no MISS above");
   endtask
 
-  // holdover return with the oscillator moved by jump seconds during the holdover, at 0 ppm the
-  // confirming pulse comes before the stand-in of its second, at +50 ppm after it (late return)
+  // holdover return with the oscillator moved by jump seconds during the holdover, the confirming
+  // pulse comes before the stand-in of its second, or after it (late return) when the window is
+  // narrower than the jump
   task automatic run_return(real offset_s, bit expect_step, real offset_ppm = 0.0,
                             real drift_ppm_s = 0.01);
     int slew_contexts;
@@ -606,7 +657,7 @@ module tb_btm_servo;
     bit was_slewing;
     bit expect_late;
     scenario_reset(offset_ppm, drift_ppm_s, 15.0, 51);
-    expect_late = offset_ppm > 10.0;
+    expect_late = window_cycles < 4096;
     reset_dut();
     for (longint n = 0; n < 600; n++) second(n, 1);
     jump_at = 605.5;
@@ -720,8 +771,10 @@ module tb_btm_servo;
         run_return(10.1e-6, 1);
       end
       "late_return": begin
-        run_return(9.9e-6, 0, 50.0, -0.01);
-        run_return(10.1e-6, 1, 50.0, -0.01);
+        // a 4 us window puts the returning pulses, 10 us late, after the stand-in of their interval
+        window_cycles = 64'd1_638;
+        run_return(9.9e-6, 0);
+        run_return(10.1e-6, 1);
       end
       "drift_stop": run_drift_stop();
       "onset": run_onset();

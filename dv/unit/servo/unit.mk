@@ -21,14 +21,14 @@ servo_return_TOP := tb_btm_servo
 servo_return_SRC := $(SERVO_SRC)
 servo_return_BUILD := servo
 servo_return_ARGS := +test=return
-servo_return_CYCLES := 1200000
+servo_return_CYCLES := 1900000
 
 TESTS += servo_late_return
 servo_late_return_TOP := tb_btm_servo
 servo_late_return_SRC := $(SERVO_SRC)
 servo_late_return_BUILD := servo
 servo_late_return_ARGS := +test=late_return
-servo_late_return_CYCLES := 1200000
+servo_late_return_CYCLES := 1900000
 
 TESTS += servo_drift_stop
 servo_drift_stop_TOP := tb_btm_servo

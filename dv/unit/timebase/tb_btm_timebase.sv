@@ -34,6 +34,8 @@ module tb_btm_timebase #(
   // slot model in absolute time, written from the unit's document
   class timebase_model;
     longint unsigned period;
+    int unsigned periods;
+    int unsigned phases;
     longint unsigned window;
     int unsigned miss_limit;
     model_state_e state;
@@ -112,9 +114,14 @@ module tb_btm_timebase #(
           result.predicted = 1;
           result.missed = 1;
           result.stamp = anchor;
-          anchor_period = anchor_period + 1024 * int'(period / CyclesPerMsTb);
+          anchor_period = anchor_period + periods;
+          anchor_phase = anchor_phase + phases;
+          if (anchor_phase >= 400) begin
+            anchor_phase -= 400;
+            anchor_period++;
+          end
           result.period = anchor_period;
-          result.phase = anchor_phase;
+          result.phase  = anchor_phase;
           if (misses < 255) misses++;
           if (state == ModelTrack && misses >= limit) begin
             state = ModelHoldover;
@@ -232,9 +239,52 @@ module tb_btm_timebase #(
     return (k >= 2) && rise_at.exists(k);
   endfunction
 
-  function automatic longint unsigned period_cycles();
-    return longint'((cfg.pulse_period_ms == 0) ? 1 : cfg.pulse_period_ms) * CyclesPerMsTb;
+  function automatic longint unsigned period_ms();
+    return longint'((cfg.pulse_period_ms == 0) ? 1 : cfg.pulse_period_ms);
   endfunction
+
+  // the servo's spacing once it tracks and was made for the active pulse period, else the nominal one
+  function automatic bit spacing_used();
+    return dut.spacing_valid === 1'b1 && longint'(dut.spacing_ticks) == 16 * period_ms();
+  endfunction
+
+  function automatic longint unsigned period_cycles();
+    return spacing_used() ? longint'(dut.spacing_cycles) : period_ms() * CyclesPerMsTb;
+  endfunction
+
+  function automatic int unsigned period_periods();
+    return spacing_used() ? int'(dut.spacing_periods) : int'(period_ms()) * 1024;
+  endfunction
+
+  function automatic int unsigned period_phases();
+    return spacing_used() ? int'(dut.spacing_phase) : 0;
+  endfunction
+
+  task automatic check_spacing(interval_ctx_t c);
+    logic [127:0] estimate;
+    longint unsigned periods;
+    longint unsigned phase;
+    bit tracks;
+    tracks = servo_status.mode == ServoTrack || servo_status.mode == ServoHoldover;
+    if (dut.spacing_valid !== tracks) begin
+      fail($sformatf("spacing valid %b in servo mode %0d", dut.spacing_valid, servo_status.mode));
+      return;
+    end
+    if (!tracks) return;
+    estimate = (128'(c.base_ticks) * 128'(c.tick_length)) >> 16;
+    periods = 64'(estimate >> 32);
+    phase = 64'(((estimate & 128'hffff_ffff) * 400) >> 32);
+    if (dut.spacing_periods !== 32'(periods) || dut.spacing_phase !== PhaseW'(phase) ||
+        dut.spacing_cycles !== 32'(periods * 400 + phase) || dut.spacing_ticks !== c.base_ticks)
+      fail($sformatf(
+           "spacing %0d cycles, %0d periods, phase %0d, expected %0d %0d",
+           dut.spacing_cycles,
+           dut.spacing_periods,
+           dut.spacing_phase,
+           periods,
+           phase
+           ));
+  endtask
 
   task automatic fail(string message);
     errors++;
@@ -292,6 +342,8 @@ module tb_btm_timebase #(
         // slot n - 1 uses the window sampled at its own edge
         if (n >= 2) begin
           model.period = period_cycles();
+          model.periods = period_periods();
+          model.phases = period_phases();
           model.window = window_prev;
           model.miss_limit = miss_limit;
           expect_at[n+3] =
@@ -398,6 +450,10 @@ module tb_btm_timebase #(
                e.label
                ));
 
+        // spacing against the last context, once the servo has had time to finish its event
+        if (pulse_valid === 1'b1 && contexts.size() > 0 && ev_edge.size() > 0 &&
+            n - ev_edge[$] > 4000)
+          check_spacing(contexts[$]);
         if (pulse_valid === 1'b1) begin
           ev_edge.push_back(n);
           ev_stamp.push_back(pulse.timestamp);
@@ -561,6 +617,7 @@ module tb_btm_timebase #(
       "return": case_return();
       "servo_glitch": case_servo_glitch();
       "servo_return": case_servo_return();
+      "servo_missed": case_servo_missed();
       "labels": case_labels();
       "wrap": case_wrap();
       "reset": case_reset();

@@ -453,6 +453,45 @@ task automatic case_servo_return();
   servo_cfg = '0;
 endtask
 
+// Two missed pulses at +50 ppm with a 48-cycle window: spaced by the nominal period, the pulse after
+// them would lie 61 cycles late and the front end would hold over. About 25 M cycles.
+task automatic case_servo_missed();
+  localparam int Pulses = 60;
+  longint k[Pulses];
+  budget = 26_000_000;
+  servo_cfg = '{
+      track_phase: '{shift: 6'd19, mantissa: 16'd47186},
+      track_freq: '{shift: 6'd28, mantissa: 16'd62915},
+      track_drift: '0,
+      acq_phase: '{shift: 6'd17, mantissa: 16'd36700},
+      acq_freq: '{shift: 6'd24, mantissa: 16'd41943},
+      acq_drift: '0,
+      settle_limit: 32'd263_882_791,
+      settle_count: 8'd16,
+      step_threshold: DefaultStepThreshold,
+      slew_rate: DefaultSlewRate,
+      slew_limit: DefaultSlewLimit,
+      bias_limit: DefaultBiasLimit,
+      lock_count: 16'd8
+  };
+  window = 48;
+
+  for (int n = 0; n < Pulses; n++)
+    k[n] = 1000 + longint'(n) * P + (longint'(n) * 2048) / 100 + longint'($urandom_range(10)) - 5;
+
+  apply_reset(3);
+  clear_events();
+  for (int n = 0; n < Pulses; n++) if (!(n inside {45, 46, 52, 53})) pulse_at(k[n], 20);
+  finish_run(k[Pulses-1] + 2000);
+
+  if (enter_edges.size() != 0) fail($sformatf("%0d holdover entries", enter_edges.size()));
+  expect_counts(Pulses - 4, 4, 0, 0);
+  if (contexts.size() != Pulses) fail($sformatf("%0d contexts", contexts.size()));
+  if (contexts.size() > 44 && contexts[44].locked !== 1'b1) fail("not locked before the first gap");
+  window = DefaultWindow;
+  servo_cfg = '0;
+endtask
+
 // about 3.3 M cycles
 task automatic case_labels();
   longint t[9];

@@ -81,3 +81,10 @@ timebase_servo_return_SRC := $(TIMEBASE_SRC)
 timebase_servo_return_BUILD := timebase
 timebase_servo_return_ARGS := +test=servo_return +seed=11
 timebase_servo_return_CYCLES := 68000000
+
+TESTS += timebase_servo_missed
+timebase_servo_missed_TOP := tb_btm_timebase
+timebase_servo_missed_SRC := $(TIMEBASE_SRC)
+timebase_servo_missed_BUILD := timebase
+timebase_servo_missed_ARGS := +test=servo_missed +seed=12
+timebase_servo_missed_CYCLES := 26000000
