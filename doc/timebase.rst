@@ -403,7 +403,7 @@ timebase_wrap          counter started 3,000 cycles below 2^32, stamp 2^32 - 1, 
                        the carry, stamp 2^32
 =====================  ==============================================================================  ===========
 
-Every test passes (``make BUILD=build-servo2 test-timebase_NAME``). The bench simulates about 0.4 to
+Every test passes (``make BUILD=build-servo test-timebase_NAME``). The bench simulates about 0.4 to
 0.7 M cycles per second, so ``timebase_servo_glitch`` and ``timebase_servo_return`` take 60 to 90 s
 and the others at most 20 s.
 
@@ -414,9 +414,10 @@ Servo testbench
 ``+pulse_ms`` says otherwise, and jumps simulated time between pulses. A double-precision oscillator
 model (offset, drift from the start or a linear onset, a drift that stops, a phase jump) and a GPS model
 with 15 ns rms Gaussian jitter give each pulse's instant, which is quantized to the slot as the front end
-does. A pulse-level copy of the front-end rules makes the stand-ins (anchor + P, holdover entry at the
-miss limit), confirms returns by spacing and reports a confirmation that comes after the stand-in of its
-interval as a late return. Every context and the status are compared bit-exactly with a reference of
+does. A pulse-level copy of the front-end rules makes the stand-ins (the anchor plus the spacing that
+the bench computes from the last context, holdover entry at the miss limit), confirms returns by spacing
+and reports a confirmation that comes after the stand-in of its interval as a late return. The spacing
+outputs of the servo are compared with that spacing at every pulse. Every context and the status are compared bit-exactly with a reference of
 the Grid time arithmetic written in the testbench on 128-bit integers, and ``btm_servo_chk`` checks the
 strobes, one context per event, the 2,000-cycle push bound and the mode transitions. For every locked
 interval the grid position of every 500th base tick (every tick at 1 kHz) is converted to GPS time with
@@ -434,18 +435,19 @@ Test                 Scenario                                                   
 ===================  ====================================================================  =========
 servo_noise          the four drift profiles, seeds 11 to 13                               62 M
 servo_dropouts       the same with two missed pulses and a 30 s holdover every 20          62 M
-                     minutes, seeds 21 to 23
-servo_return         holdover returns 9.9 us and 10.1 us off at 0 ppm (slew and step,      1.1 M
+                     minutes, seeds 21 to 23, one holdover for each 30 s gap
+servo_return         holdover returns 9.9 us and 10.1 us off at 0 ppm (slew and step,      1.8 M
                      threshold 10 us), confirmed before the stand-in of their interval,
                      slew rate, lock only within the slew limit
-servo_late_return    the same with a 4 us window, where both returns are late returns,     1.1 M
+servo_late_return    the same with a 4 us window, where both returns are late returns,     1.8 M
                      and the grid jump at the first context after the return
 servo_drift_stop     drift stops during a 600 s holdover, return stepped (R2, at servo     1.2 M
                      level, not through the front end)
 servo_onset          linear drift onset to 0.01 ppm/s over 24 h from -50 ppm, 41,500       29 M
                      pulses, where the offset reaches +50 ppm (R3)
-servo_khz            1 kHz pulses with the top-level gains, -50, -25, 0, 25 and 50 ppm,    28 M
-                     0.01 ppm/s either way, 2,000 pulses, seeds 1 and 2 (20 runs)
+servo_khz            1 kHz pulses with the top-level gains and a lock count of 32, -50,    28 M
+                     -25, 0, 25 and 50 ppm, 0.01 ppm/s either way, 2,000 pulses, seeds 1
+                     and 2 (20 runs)
 ===================  ====================================================================  =========
 
 Results
@@ -471,7 +473,8 @@ Test (make target)          Outcome                                 Figures
 ``test-servo_drift_stop``   passes                                  R2 prediction error -0.019 ms, one step
 ``test-servo_onset``        fails (peak)                            lock at 452, sigma 3.97 ns, mean -1.06 ns, peak
                                                                     18.98 ns, no lock loss
-``test-servo_khz``          KHZ_OUTCOME                             KHZ_FIGURES
+``test-servo_khz``          passes                                  lock after 56.9 pulses on average, 65 at most,
+                                                                    loop noise 3.85 ns, peak 15.91 ns
 ==========================  ======================================  ================================================
 
 ``servo_noise``, every run (every peak lies at least 300 pulses after the first lock):
@@ -526,17 +529,19 @@ settings were tried on this run and rejected. A doubled drift gain (gamma = 2 w0
 lock 25 times during the run.
 
 ``timebase_servo_glitch`` runs the servo through ``btm_timebase`` at 1 kHz pulses with the top-level
-gains: lock is reached within the 40 pulses, and glitches 100 us after every third pulse leave every
-context identical to the run without them. ``timebase_servo_return`` runs R2 through ``btm_timebase``
-at a shortened scale (a 10 ppm frequency change in a 20 ms holdover in place of a drift that stops in
-a 600 s one), with the step threshold scaled to match. The glitch case has not been run at 1 s pulses.
+gains and a lock count of 8: lock is reached within the 40 pulses, and glitches 100 us after every third
+pulse leave every context identical to the run without them. ``timebase_servo_missed`` drops two pairs
+of pulses at +50 ppm with a 48-cycle window, where the nominal spacing would put the next pulse
+61 cycles late, and checks that no holdover is entered. ``timebase_servo_return`` runs R2 through
+``btm_timebase`` at a shortened scale (a 10 ppm frequency change in a 20 ms holdover in place of a drift
+that stops in a 600 s one), with the step threshold scaled to match. The glitch case has not been run
+at 1 s pulses.
 
-Not run in this issue: R2 through ``btm_timebase`` at full scale, the glitch case at 1 s pulses, the top-level tests, ``make lint`` and ``make elab`` on the whole design
-(the time base alone was linted with Verilator ``-Wall``), and synthesis.
+Not run: R2 through ``btm_timebase`` at full scale, the glitch case at 1 s pulses, the top-level tests
+with the lock count and the spacing, and synthesis.
 
-The known failures listed in ``dv/unit/servo/unit.mk`` are ``servo_noise`` and ``servo_onset`` (peaks
-just after lock, and 19.35 ns in the onset run) and ``servo_dropouts`` (peaks after holdover returns and
-4.48 ns of loop noise).
+The only known failure listed in ``dv/unit/servo/unit.mk`` is ``servo_onset`` (18.98 ns peak in steady
+tracking).
 
 A trial synthesis of the unit alone (Yosys with the flow's speed script for ABC, ASAP7 RVT cells at the
 slow corner, timed by OpenSTA with ideal clock and no wires) gives 4,943 cells, of which 991 are flops,

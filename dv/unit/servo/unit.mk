@@ -51,8 +51,8 @@ servo_khz_SRC := $(SERVO_SRC)
 servo_khz_BUILD := servo
 servo_khz_ARGS := +test=khz +pulse_ms=1 +seeds=2 +seed=1 +track_phase=0013B852 +track_freq=001CF5C3 \
 	+track_drift=0 +acq_phase=00118F5C +acq_freq=0018A3D7 +acq_drift=0 +settle_limit=0FBA8827 \
-	+settle_count=10
+	+settle_count=10 +lock_count=20
 servo_khz_CYCLES := 29000000
 
-# peaks above the 18.5 ns share just after lock and after holdover returns, see timebase.rst
-KNOWN_FAIL += servo_noise servo_dropouts servo_onset
+# the 24 h drift onset peaks above the 18.5 ns share in steady tracking, see timebase.rst
+KNOWN_FAIL += servo_onset

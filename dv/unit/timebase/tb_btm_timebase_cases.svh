@@ -454,7 +454,9 @@ task automatic case_servo_return();
 endtask
 
 // Two missed pulses at +50 ppm with a 48-cycle window: spaced by the nominal period, the pulse after
-// them would lie 61 cycles late and the front end would hold over. About 25 M cycles.
+// them would lie 61 cycles late and the front end would hold over. The first pulse sits at phase 260,
+// so the phase of the first pair of stand-ins passes 399 and carries into the period. About 25 M
+// cycles.
 task automatic case_servo_missed();
   localparam int Pulses = 60;
   longint k[Pulses];
@@ -477,7 +479,7 @@ task automatic case_servo_missed();
   window = 48;
 
   for (int n = 0; n < Pulses; n++)
-    k[n] = 1000 + longint'(n) * P + (longint'(n) * 2048) / 100 + longint'($urandom_range(10)) - 5;
+    k[n] = 1060 + longint'(n) * P + (longint'(n) * 2048) / 100 + longint'($urandom_range(10)) - 5;
 
   apply_reset(3);
   clear_events();
