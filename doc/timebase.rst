@@ -441,7 +441,7 @@ servo_return         holdover returns 9.9 us and 10.1 us off at 0 ppm (slew and 
                      slew rate, lock only within the slew limit
 servo_late_return    the same with a 4 us window, where both returns are late returns,     1.8 M
                      and the grid jump at the first context after the return
-servo_drift_stop     drift stops during a 600 s holdover, return stepped (R2, at servo     1.2 M
+servo_drift_stop     drift stops during a 600 s holdover, return stepped (R2, at servo     1.4 M
                      level, not through the front end)
 servo_onset          linear drift onset to 0.01 ppm/s over 24 h from -50 ppm, 41,500       29 M
                      pulses, where the offset reaches +50 ppm (R3)

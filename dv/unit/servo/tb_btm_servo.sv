@@ -709,7 +709,7 @@ module tb_btm_servo;
     for (longint n = 0; n < 900; n++) second(n, 1);
     stop_at = 905.0;
     for (longint n = 900; n < 1500; n++) second(n, 0);
-    for (longint n = 1500; n < 1700; n++) begin
+    for (longint n = 1500; n < 1700 + longint'(servo_cfg.lock_count); n++) begin
       second(n, 1);
       if (n == 1510) begin
         $display("R2: prediction error at return %.3f ms, steps %0d", real'($signed

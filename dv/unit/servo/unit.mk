@@ -35,7 +35,7 @@ servo_drift_stop_TOP := tb_btm_servo
 servo_drift_stop_SRC := $(SERVO_SRC)
 servo_drift_stop_BUILD := servo
 servo_drift_stop_ARGS := +test=drift_stop
-servo_drift_stop_CYCLES := 1200000
+servo_drift_stop_CYCLES := 1600000
 
 TESTS += servo_onset
 servo_onset_TOP := tb_btm_servo
