@@ -314,10 +314,17 @@ function automatic void time_record(input btm_record record);
     return;
   end
   foreach (meters[c]) meters[c].add(instant, real'(record.sample[c]) / 8388608.0);
+`ifdef BTM_GRID
+  if (grid_trace) trace_record(record);
+`endif
 endfunction
 
 task automatic start_timing(input int unsigned block);
   timing_unlocked = $test$plusargs("timing_unlocked");
+`ifdef BTM_GRID
+  grid_trace = $test$plusargs("grid_trace");
+  if (grid_trace) model.keep_tokens = 1;
+`endif
   foreach (meters[c]) begin
     meters[c] = new(board.tone_frequency[c], block);
     meters[c].reference_phase = modulator_a[c].tones.phase[0];
@@ -330,6 +337,7 @@ task automatic report_timing(input real limit_ns, input int unsigned minimum_blo
   measure_timing = 0;
 `ifdef BTM_GRID
   show_servo();
+  if (grid_trace) report_contexts();
 `endif
   foreach (meters[c]) begin
     $display(
@@ -350,6 +358,78 @@ task automatic report_timing(input real limit_ns, input int unsigned minimum_blo
            ));
   end
 endtask
+
+`ifdef BTM_GRID
+// position error of the grid against the oscillator model: each token's position against the true
+// local instant of its projected tick, and each context against its pulse
+bit grid_trace = 0;
+real token_error_ns[bit [63:0]];
+int unsigned tokens_traced = 0;
+real record_grid_sum = 0.0;
+int unsigned record_grid_count = 0;
+
+function automatic real local_periods_of_gps(input real gps);
+  return (oscillator.local_of_gps(gps) / CycleSeconds - real'(period0_cycle)) / 400.0;
+endfunction
+
+function automatic real periods_of_position(input logic [63:0] position);
+  return real'(position[63:32]) + real'(position[31:0]) / 4294967296.0;
+endfunction
+
+function automatic void trace_tokens();
+  btm_model_token made_token;
+  real offset_ticks, gps;
+  while (tokens_traced < model.done_tokens.size()) begin
+    made_token = model.done_tokens[tokens_traced++];
+    if (!label_gps.exists(made_token.token.tag.label)) continue;
+    offset_ticks = real'(made_token.tick) + real'(RecordAlign) +
+        real'(made_token.setting.bank.delay) / 65536.0;
+    gps = label_gps[made_token.token.tag.label] +
+        offset_ticks * output_interval_s(made_token.setting.rate) / 4.0;
+    token_error_ns[{made_token.token.tag.label, 32'(made_token.tick)}] =
+        (periods_of_position(made_token.token.position) - local_periods_of_gps(gps)) * 1e9 /
+        ModulatorHz;
+  end
+endfunction
+
+// grid error of a measured record at its centre tick
+function automatic void trace_record(input btm_record record);
+  bit [63:0] key;
+  trace_tokens();
+  key = {record.label, 32'(4 * record.index)};
+  if (!token_error_ns.exists(key)) return;
+  record_grid_sum += token_error_ns[key];
+  record_grid_count++;
+endfunction
+
+function automatic void report_contexts();
+  real gps, error_ns, true_length, ppm;
+  for (int k = 0; k < model.servo.contexts.size(); k++) begin
+    interval_ctx_t ictx;
+    ictx = model.servo.contexts[k];
+    if (!label_gps.exists(ictx.label)) continue;
+    gps = label_gps[ictx.label];
+    error_ns = (periods_of_position(ictx.position) - local_periods_of_gps(gps)) * 1e9 / ModulatorHz;
+    true_length = (local_periods_of_gps(gps + 0.5 * real'(active_period_ms) * 1e-3) -
+                   local_periods_of_gps(gps)) / (0.5 * real'(active_period_ms) * 16.0);
+    ppm = (real'(ictx.tick_length) / 281474976710656.0 / true_length - 1.0) * 1e6;
+    $display("grid: context %0d label %0d position error %.2f ns, tick length error %.4f ppm%s%s",
+             k, ictx.label, error_ns, ppm, ictx.locked ? " locked" : "",
+             ictx.holdover ? " holdover" : "");
+  end
+  foreach (tracker.emitted[k]) begin
+    if (!label_gps.exists(tracker.emitted[k].label)) continue;
+    $display("grid: pulse label %0d slot %0d, %.2f ns after its true instant%s",
+             tracker.emitted[k].label, tracker.emitted[k].timestamp,
+             (real'(tracker.emitted[k].timestamp - longint'(period0_cycle)) - 0.5 -
+              local_periods_of_gps(label_gps[tracker.emitted[k].label]) * 400.0) * 1e9 / ClockHz,
+             tracker.emitted[k].predicted ? " predicted" : "");
+  end
+  if (record_grid_count > 0)
+    $display("grid: %0d measured records, mean token position error %.2f ns", record_grid_count,
+             record_grid_sum / real'(record_grid_count));
+endfunction
+`endif
 
 longint unsigned period0_cycle;
 longint unsigned first_edge_a;

@@ -53,7 +53,9 @@ task automatic bring_up(input real period_s);
   reset_dut();
   host.check(RegBuild, {7'h0, 9'(MaxTaps), 6'h0, 2'(M), 8'(C)});
   load_prototype();
-  program_servo(int'(period_s * 1000.0 + 0.5));
+  // $rtoi truncates, where int'() would round the added half once more and turn 1 ms into 2 ms,
+  // which halves the frequency gains
+  program_servo($rtoi(period_s * 1000.0 + 0.5));
 endtask
 
 // the first pulse after reset is accepted at once, so it carries the first apply
