@@ -392,13 +392,39 @@ function automatic void trace_tokens();
   end
 endfunction
 
-// grid error of a measured record at its centre tick
+// grid error of a measured record: the token errors of its ticks weighted by h6 and the bank of the
+// run (bank 0), which is the time error the tone fit should see if the data path adds none
 function automatic void trace_record(input btm_record record);
+  real weight, weighted, total;
+  int unsigned ticks;
+  int tick;
+  bit [31:0] label;
   bit [63:0] key;
   trace_tokens();
-  key = {record.label, 32'(4 * record.index)};
-  if (!token_error_ns.exists(key)) return;
-  record_grid_sum += token_error_ns[key];
+  ticks = (16 * active_period_ms) >> record.rate;
+  weighted = 0.0;
+  total = 0.0;
+  for (int q = 0; q < bank_taps[0].size(); q++) begin
+    for (int n = 0; n < btm_coef_pkg::H6Taps; n++) begin
+      int distance;
+      distance = n - int'(btm_coef_pkg::H6Taps / 2);
+      if (distance == 0) weight = real'(btm_coef_pkg::H6Centre);
+      else if (distance % 2 != 0) weight = real'(btm_coef_pkg::H6Coef[((distance < 0 ? -distance : distance) - 1) / 2]);
+      else continue;
+      weight = weight * real'(bank_taps[0][q]);
+      label = record.label;
+      tick = 4 * int'(record.index) + 3 - 2 * q - n;
+      while (tick < 0) begin
+        label--;
+        tick += int'(ticks);
+      end
+      key = {label, 32'(tick)};
+      if (!token_error_ns.exists(key)) return;
+      weighted += weight * token_error_ns[key];
+      total += weight;
+    end
+  end
+  record_grid_sum += weighted / total;
   record_grid_count++;
 endfunction
 
@@ -426,7 +452,8 @@ function automatic void report_contexts();
              tracker.emitted[k].predicted ? " predicted" : "");
   end
   if (record_grid_count > 0)
-    $display("grid: %0d measured records, mean token position error %.2f ns", record_grid_count,
+    $display("grid: %0d measured records, mean filtered token position error %.2f ns",
+             record_grid_count,
              record_grid_sum / real'(record_grid_count));
 endfunction
 `endif

@@ -370,6 +370,7 @@ task automatic run_test(input string name);
     "reset": test_reset();
     "timepulse": test_timepulse();
     "holdover_return": test_holdover_return();
+    "holdover_late": test_holdover_late();
     "bank_shorten": test_bank_shorten();
     "stop_protect": test_stop_protect();
     "rate_epoch": test_rate_epoch();
@@ -461,6 +462,55 @@ task automatic test_holdover_return();
   if (over && step_records == 0) fail("no record carries STEP after a step");
   if (!over && step_records != 0) fail("a slewed return flagged STEP");
   if (!over && slewing_records == 0) fail("no record carries SLEWING after a slewed return");
+endtask
+
+// a late return: with a narrow acceptance window, a phase hit in holdover makes the confirming pulse
+// come after the stand-in of its own interval, so the servo takes it without a context and slews
+task automatic test_holdover_late();
+  int first_missing;
+  int unsigned window;
+  real hit;
+  bit [31:0] value;
+  set_tones(0.25, plusarg_real("tone_hz", 500.0));
+  bring_up(1e-3);
+  window = plusarg_int("window", 100);
+  host.write(RegWindow, window);
+  tracker.window = window;
+  prepare_bank(0, 64, 0);
+  start_first(0, 0, 200, 1);
+  run_records(plusarg_int("records", 100));
+  wait_converged(10.0, 8, 200);
+
+  // five pulses missing, holdover at the third stand-in, the hit before the first returning pulse
+  @(pulse_event);
+  first_missing = pulse_number + 1;
+  for (int k = 0; k < 5; k++) pulses.dropout[first_missing+k] = 1;
+  hit = plusarg_real("hit_ns", 200.0) * 1e-9;
+  oscillator.phase_hit(pulses.gps_of_pulse(first_missing + 3) + 0.5e-3, hit);
+  board.tone_tolerance = 2e-3;
+  $display("phase hit of %.1f ns in holdover, window %0d cycles, step threshold %.1f ns", hit * 1e9,
+           window, step_threshold_s() * 1e9);
+  host.write(RegIrqStatus, '1);
+  step_records = 0;
+  slewing_records = 0;
+  while (pulse_number < first_missing + 8) @(pulse_event);
+  repeat (4000) @(posedge clk);
+  if (tracker.late_returns != 1)
+    fail($sformatf("%0d late returns in the time base model, expected 1", tracker.late_returns));
+  read_register(RegIrqStatus, value);
+  if (value[IrqHoldover] != 1) fail("no HOLDOVER interrupt while five pulses were missing");
+  if (value[IrqStep] != 0) fail("STEP interrupt after a late return under the threshold");
+  read_register(RegTimeStatus, value);
+  if (value[1:0] != 2'b01) fail($sformatf("TIME_STATUS %0h after the late return", value));
+
+  // every record on the way is checked by the model, timing once the slew is within its limit
+  start_timing(8);
+  run_records(plusarg_int("records_after", 100));
+  report_timing(20.0, 4);
+  $display("records flagged after the late return: %0d step, %0d slewing", step_records,
+           slewing_records);
+  if (step_records != 0) fail("a record carries STEP after a slewed late return");
+  if (slewing_records == 0) fail("no record carries SLEWING after the late return");
 endtask
 
 // a shorter lead: 256 to 64 taps at an epoch, with INVALID and SETTLING records and N records

@@ -172,9 +172,14 @@ module tb_btm_dfe #(
 
   function automatic void sampled_rise();
     longint sampling_edge;
+    int unsigned late_before;
     sampling_edge = longint'($ceil(($realtime - PeriodNs / 2.0) / PeriodNs));
+    late_before = tracker.late_returns;
     tracker.rising(sampling_edge);
     report_emitted(pulses.gps_of_pulse(pulse_number));
+`ifdef BTM_GRID
+    if (tracker.late_returns != late_before) model.late_return(sampling_edge);
+`endif
   endfunction
 
   // every pulse the time base emits goes to the model in order, after the apply it carries

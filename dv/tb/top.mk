@@ -40,7 +40,7 @@ TOP_FAST += top_timing_p50_r0_l64 top_stop_protect
 TOP_LONG := top_c4 top_c16 top_c128 top_rate3_settled top_rate4_settled top_precision \
 	top_timing_m50_r0_l64 top_timing_p50_r0_l256 top_timing_m50_r0_l256 top_timing_p50_r2_l64 \
 	top_timing_m50_r2_l64 top_timing_p50_r2_l256 top_timing_m50_r2_l256 top_holdover_under \
-	top_holdover_over top_bank_shorten top_rate_epoch_two top_rate_epoch_none
+	top_holdover_over top_holdover_late top_bank_shorten top_rate_epoch_two top_rate_epoch_none
 
 $(eval $(call top_test,top_smoke,top_c1_m2,$(C1M2),+test=smoke +check_clock_phase +seed=1,9000000))
 $(eval $(call top_test,top_rate1,top_c1_m2,$(C1M2),+test=run +rate=1 +taps=64 +minimum=1 +records=24 +seed=2,8000000))
@@ -82,6 +82,11 @@ $(eval $(call top_test,top_timing_m50_r2_l256,top_c1_m2,$(C1M2),$(TIMING) +offse
 HOLDOVER := +test=holdover_return +offset_ppm=20 +step_threshold=16777 +slew_rate=2147483648 +records=60 +records_after=110
 $(eval $(call top_test,top_holdover_under,top_c1_m2,$(C1M2),$(HOLDOVER) +step_over=0 +seed=50,48000000))
 $(eval $(call top_test,top_holdover_over,top_c1_m2,$(C1M2),$(HOLDOVER) +step_over=1 +seed=51,48000000))
+
+# a late return: a 200 ns hit in holdover behind a window of 100 cycles, slewed under the threshold
+LATE := +test=holdover_late +offset_ppm=20 +jitter_ns=15 +step_threshold=16777 +slew_rate=2147483648 +window=100
+$(eval $(call top_test,top_holdover_late,top_c1_m2,$(C1M2),$(LATE) +hit_ns=200 +seed=56,40000000))
+
 $(eval $(call top_test,top_bank_shorten,top_c2_m2,$(C2M2),+test=bank_shorten +offset_ppm=-30 +jitter_ns=15 +seed=52,44000000))
 $(eval $(call top_test,top_stop_protect,top_c1_m2,$(C1M2),+test=stop_protect +seed=53,30000000))
 $(eval $(call top_test,top_rate_epoch_two,top_c1_m2,$(C1M2),+test=rate_epoch +offset_ppm=50 +rate_new=2 +seed=54,48000000))
