@@ -108,6 +108,8 @@
     logic signed [SlewW-1:0] slew;
     logic signed [47:0] bias;
     int unsigned settle;
+    int unsigned lock_n;
+    bit late_slew;
     bit locked;
     bit slewing;
     int unsigned lock_lost;
@@ -129,6 +131,8 @@
       slew = '0;
       bias = '0;
       settle = 0;
+      lock_n = 0;
+      late_slew = 0;
       locked = 0;
       slewing = 0;
       lock_lost = 0;
@@ -160,7 +164,9 @@
         vm = wide_t'({72'h0, vm[TickLenW-1:0]});
         theta_p = wide_t'({64'h0, theta}) + ((wide_t'({114'h0, previous.base_ticks}) * vm) >>> 16);
         theta_p = wide_t'({64'h0, theta_p[63:0]});
-        slew_next = slew_after(slew, previous.slew_rate, wide_t'({114'h0, previous.base_ticks}));
+        slew_next = late_slew ? wide_t'(slew) :
+            slew_after(slew, previous.slew_rate, wide_t'({114'h0, previous.base_ticks}));
+        late_slew = 0;
       end
 
       // a stand-in in idle, which the front end never emits, starts acquisition like a pulse
@@ -188,6 +194,7 @@
           theta = t;
           v = TickLenW'(wide_t'({72'h0, v}) + wide_t'(a));
           bias = '0;
+          lock_n = 0;
           mode = ServoTrack;
           if (wide_abs(error) <= (wide_t'({96'h0, cfg.step_threshold}) <<< 16)) begin
             slew_wide = slew_next - (error <<< 8);
@@ -220,8 +227,10 @@
             if (settle >= ((cfg.settle_count > 0) ? cfg.settle_count : 1)) begin
               mode = ServoTrack;
               bias = '0;
+              lock_n = 0;
             end
           end else begin
+            if (lock_n < 65535) lock_n++;
             term = (limited - wide_t'(bias)) >>> 10;
             bias = 48'(wide_t'(bias) + term);
             if (wide_abs(wide_t'(bias)) > wide_t'({96'h0, cfg.bias_limit})) begin
@@ -232,7 +241,7 @@
         end
       end
 
-      locked = (mode == ServoTrack) &&
+      locked = (mode == ServoTrack) && lock_n >= int'(cfg.lock_count) &&
           (wide_abs(wide_t'(slew)) <= (wide_t'({106'h0, cfg.slew_limit}) <<< 8));
       slewing = wide_abs(wide_t'(slew)) > (wide_t'({106'h0, cfg.slew_limit}) <<< 8);
       if (was_locked && !locked) lock_lost++;
@@ -256,9 +265,9 @@
     endfunction
 
     // confirming edge less than half a period after the last stand-in: no context, the grid keeps
-    // its course and slews (or steps at the next context) onto the edge
+    // its course to the end of the stand-in's interval and slews (or steps at the next context) from there
     function void late_return(input logic [63:0] t, input servo_cfg_t cfg);
-      wide_t error, slew_wide, bound;
+      wide_t error, slew_wide, bound, slew_end;
       bit was_locked;
       if (mode != ServoHoldover) return;
       was_locked = locked;
@@ -268,9 +277,14 @@
       last_error = error[63:0];
       theta = t;
       bias = '0;
+      lock_n = 0;
       mode = ServoTrack;
+      late_slew = 1;
+      slew_end = wide_t'(slew);
+      if (contexts.size() > 0)
+        slew_end = slew_after(slew, contexts[$].slew_rate, wide_t'({114'h0, contexts[$].base_ticks}));
       if (wide_abs(error) <= (wide_t'({96'h0, cfg.step_threshold}) <<< 16)) begin
-        slew_wide = wide_t'(slew) - (error <<< 8);
+        slew_wide = slew_end - (error <<< 8);
         bound = wide_t'(1) <<< (SlewW - 1);
         if (slew_wide >= bound) slew_wide = bound - 1;
         if (slew_wide < -bound) slew_wide = -bound;
@@ -280,8 +294,8 @@
         step_pending = 1;
         steps++;
       end
-      locked = (wide_abs(wide_t'(slew)) <= (wide_t'({106'h0, cfg.slew_limit}) <<< 8));
-      slewing = !locked;
+      slewing = wide_abs(wide_t'(slew)) > (wide_t'({106'h0, cfg.slew_limit}) <<< 8);
+      locked = lock_n >= int'(cfg.lock_count) && !slewing;
       if (was_locked && !locked) lock_lost++;
     endfunction
   endclass

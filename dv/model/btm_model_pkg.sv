@@ -870,6 +870,7 @@ package btm_model_pkg;
         RegSlewRate: servo_cfg.slew_rate = data;
         RegSlewLimit: servo_cfg.slew_limit = data[SlewLimitW-1:0];
         RegBiasLimit: servo_cfg.bias_limit = data;
+        RegLockCount: servo_cfg.lock_count = data[LockCountW-1:0];
         RegMissLimit: miss_limit = data[7:0];
         default: begin
           if (addr >= RegGroupDelayBase && addr < RegGroupDelayBase + 4 * channels)

@@ -200,6 +200,7 @@ task automatic program_servo(input int unsigned period_ms);
   servo_setting.slew_rate = DefaultSlewRate;
   servo_setting.slew_limit = DefaultSlewLimit;
   servo_setting.bias_limit = DefaultBiasLimit;
+  servo_setting.lock_count = DefaultLockCount;
   if (period_ms < 1000) begin
     extra = $clog2(period_ms);
     servo_setting.track_phase = gain_of(47186, 19);
@@ -210,7 +211,9 @@ task automatic program_servo(input int unsigned period_ms);
     servo_setting.acq_drift = gain_of(0, 0);
     servo_setting.settle_limit = 32'd263_882_791;
     servo_setting.settle_count = 8'd16;
+    servo_setting.lock_count = 16'd16;
   end
+  servo_setting.lock_count = 16'(plusarg_int("lock_count", servo_setting.lock_count));
   servo_setting.step_threshold = plusarg_int("step_threshold", servo_setting.step_threshold);
   servo_setting.slew_rate = plusarg_int("slew_rate", servo_setting.slew_rate);
   write_servo();
@@ -230,6 +233,7 @@ task automatic write_servo();
   host.write(RegSlewRate, servo_setting.slew_rate);
   host.write(RegSlewLimit, 32'(servo_setting.slew_limit));
   host.write(RegBiasLimit, servo_setting.bias_limit);
+  host.write(RegLockCount, 32'(servo_setting.lock_count));
   model.set_servo(servo_setting);
 `endif
 endtask

@@ -80,6 +80,8 @@ package btm_servo_ref_pkg;
     wide_t bias;
     wide_t ticks_prev;
     wide_t rate_prev;
+    int unsigned lock_n;
+    bit late_slew;
     bit locked;
     servo_status_t status;
     bit lock_lost;
@@ -101,6 +103,8 @@ package btm_servo_ref_pkg;
       bias = 0;
       ticks_prev = 0;
       rate_prev = 0;
+      lock_n = 0;
+      late_slew = 0;
       locked = 0;
       status = '0;
       lock_lost = 0;
@@ -126,9 +130,13 @@ package btm_servo_ref_pkg;
       last_error = e;
       theta = t;
       bias = 0;
+      lock_n = 0;
       mode = ServoTrack;
+
+      // the slew is taken to the end of the stand-in's interval here, so the next event uses it as is
+      late_slew = 1;
       if (absolute(e) <= wide_t'(sc.step_threshold) * Two16) begin
-        slew = limit(slew - e * 256, -Two47, Two47 - 1);
+        slew = limit(slew_at(slew, ticks_prev, rate_prev) - e * 256, -Two47, Two47 - 1);
       end else begin
         slew = 0;
         step_pending = 1;
@@ -160,7 +168,8 @@ package btm_servo_ref_pkg;
       end else begin
         vm = v + floor_div(a, 1);
         theta_p = wrap_unsigned(theta + floor_div(ticks_prev * vm, 16), Two64);
-        slew_next = slew_at(slew, ticks_prev, rate_prev);
+        slew_next = late_slew ? slew : slew_at(slew, ticks_prev, rate_prev);
+        late_slew = 0;
         e = wrap_signed(t - theta_p, Two64);
         es = limit(e, -Two43, Two43 - 1);
         if (pulse.predicted) begin
@@ -175,6 +184,7 @@ package btm_servo_ref_pkg;
           theta = t;
           v = wrap_unsigned(v + a, Two56);
           bias = 0;
+          lock_n = 0;
           mode = ServoTrack;
           if (absolute(e) <= wide_t'(sc.step_threshold) * Two16) begin
             slew = limit(slew_next - e * 256, -Two47, Two47 - 1);
@@ -199,8 +209,10 @@ package btm_servo_ref_pkg;
             if (settle >= ((sc.settle_count == 0) ? 1 : sc.settle_count)) begin
               mode = ServoTrack;
               bias = 0;
+              lock_n = 0;
             end
           end else begin
+            if (lock_n < 65535) lock_n++;
             bias = wrap_signed(bias + floor_div(es - bias, 10), Two48);
             if (absolute(bias) > wide_t'(sc.bias_limit)) begin
               mode   = ServoAcquire;
@@ -213,7 +225,7 @@ package btm_servo_ref_pkg;
       mean = wrap_unsigned(v + floor_div(a, 1), Two56);
       slewing = absolute(slew) > wide_t'(sc.slew_limit) * 256;
       locked_before = locked;
-      locked = (mode == ServoTrack) && !slewing;
+      locked = (mode == ServoTrack) && lock_n >= int'(sc.lock_count) && !slewing;
       lock_lost = locked_before && !locked;
 
       ctx = '0;
