@@ -278,8 +278,9 @@ Latency
 
 The context of an accepted pulse in track is pushed 309 cycles after ``pulse_valid_o`` (measured),
 against the specification's bound of 2,000. The prediction for the next event is ready about 140 cycles
-later. Events closer than about 450 cycles wait in the inbox, and a second event pushes its context
-within 800 cycles of its own strobe.
+later and the spacing about 90 cycles after that. Events closer than about 550 cycles wait in the
+inbox, so a second event pushes its context later, still inside the 2,000-cycle bound that the checker
+asserts.
 
 The status readouts change with the context (``phase_error`` only for an accepted pulse after the first,
 ``freq_error`` a few cycles later). ``mode``, ``locked`` and ``slewing`` in ``servo_status_o`` change in the
