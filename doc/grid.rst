@@ -96,9 +96,9 @@ O = O_next, and leaves a. In acquire it clears the settle count. If the front en
 this stand-in (``holdover_enter``), the mode changes to holdover.
 
 **Return.** An accepted pulse in holdover is the confirmed return. With e as above, theta = t, v = (v +
-a) modulo 2^56, b = 0, n = 0 and the mode changes to track. If abs(e) <= STEP_THRESHOLD x 2^16, the error is
-slewed: O = O_next - e x 2^8, limited to the 48-bit range. Otherwise the grid steps: O = 0, the context
-carries the step flag and the STEP interrupt is raised.
+a) modulo 2^56, b = 0, n = 0 and the mode changes to track. If abs(e) <= STEP_THRESHOLD x 2^16, the
+error is slewed: O = O_next - e x 2^8, limited to the 48-bit range. Otherwise the grid steps: O = 0, the
+context carries the step flag and the STEP interrupt is raised.
 
 **Late return.** The front end confirms a return by the next edge at the expected spacing. When that
 edge comes less than half a pulse period after the last stand-in, the stand-in already stood for its
@@ -127,9 +127,9 @@ end the spacing of its next stand-in, from the context just pushed:
 E is the same product that predicts the next pulse (theta_p - theta, in 2^-32 periods). The front end
 uses the spacing while the servo offers it and its base_ticks equal 16 x ``pulse_period_ms`` of the
 active configuration. In idle and acquire, and after a change of the pulse period until the next event,
-it uses the nominal 409,600 x ``pulse_period_ms`` cycles. A stand-in therefore lies at the anchor plus the
-spacing, and its ``period`` and ``phase`` are those of the anchor plus floor(E / 2^32) periods and the
-spacing's remainder of cycles, with the carry when the phase passes 399.
+it uses the nominal 409,600 x ``pulse_period_ms`` cycles. A stand-in therefore lies at the anchor plus
+the spacing, and its ``period`` and ``phase`` are those of the anchor plus floor(E / 2^32) periods and
+the spacing's remainder of cycles, with the carry when the phase passes 399.
 
 The gains are stored as ``servo_gain_t`` (mantissa 15:0, shift 21:16). At 1 s pulses the tracking
 defaults place the loop's natural frequency at about 0.045 rad/s (timebase.rst gives the study), where the
