@@ -538,8 +538,7 @@ of pulses at +50 ppm with a 48-cycle window, where the nominal spacing would put
 that stops in a 600 s one), with the step threshold scaled to match. The glitch case has not been run
 at 1 s pulses.
 
-Not run: R2 through ``btm_timebase`` at full scale, the glitch case at 1 s pulses, the top-level tests
-with the lock count and the spacing, and synthesis.
+Not run: R2 through ``btm_timebase`` at full scale, the glitch case at 1 s pulses, and synthesis.
 
 The only known failure listed in ``dv/unit/servo/unit.mk`` is ``servo_onset`` (18.98 ns peak in steady
 tracking).
