@@ -41,7 +41,8 @@ time base model        the acceptance window, stand-ins, holdover return and lab
                        40,960 cycles so that stand-ins are emitted when due. Every emitted pulse
                        goes to the model in order, with the cycle of an armed apply first, and its
                        label is mapped to its GPS instant (a stand-in to its predecessor's plus one
-                       period).
+                       period). A late return goes to the model as an event of its own, after the
+                       stand-in that it follows.
 timing meter           least-squares fit of amplitude and phase of the known tone over blocks of
                        records (8 unless stated), against the true grid instants of the records,
                        below
@@ -68,6 +69,7 @@ GAIN_ACQ_FREQ     41,943       24     0.04 over the 16 base ticks of a pulse
 GAIN_*_DRIFT      0            0      none
 SETTLE_LIMIT      263,882,791         60 ns
 SETTLE_COUNT      16
+LOCK_COUNT        16                  16 pulses in track before lock
 ================  ===========  =====  =========================================
 
 The frequency gains act per base tick, so at 2 ms and 4 ms pulses their shifts grow by one and two.

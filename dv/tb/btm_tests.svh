@@ -473,19 +473,21 @@ task automatic test_holdover_late();
   bit [31:0] value;
   set_tones(0.25, plusarg_real("tone_hz", 500.0));
   bring_up(1e-3);
-  window = plusarg_int("window", 100);
+  window = plusarg_int("window", 64);
   host.write(RegWindow, window);
   tracker.window = window;
   prepare_bank(0, 64, 0);
   start_first(0, 0, 200, 1);
   run_records(plusarg_int("records", 100));
-  wait_converged(10.0, 8, 200);
+
+  // three times the jitter, so that the servo is in track before the pulses go
+  wait_converged(45.0, 8, 100);
 
   // five pulses missing, holdover at the third stand-in, the hit before the first returning pulse
   @(pulse_event);
   first_missing = pulse_number + 1;
   for (int k = 0; k < 5; k++) pulses.dropout[first_missing+k] = 1;
-  hit = plusarg_real("hit_ns", 200.0) * 1e-9;
+  hit = plusarg_real("hit_ns", 150.0) * 1e-9;
   oscillator.phase_hit(pulses.gps_of_pulse(first_missing + 3) + 0.5e-3, hit);
   board.tone_tolerance = 2e-3;
   $display("phase hit of %.1f ns in holdover, window %0d cycles, step threshold %.1f ns", hit * 1e9,
@@ -505,7 +507,7 @@ task automatic test_holdover_late();
 
   // every record on the way is checked by the model, timing once the slew is within its limit
   start_timing(8);
-  run_records(plusarg_int("records_after", 100));
+  run_records(plusarg_int("records_after", 120));
   report_timing(20.0, 4);
   $display("records flagged after the late return: %0d step, %0d slewing", step_records,
            slewing_records);

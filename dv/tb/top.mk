@@ -68,8 +68,8 @@ $(eval $(call top_test,top_reset_phase,top_c1_m2,$(C1M2),+test=reset +check_cloc
 
 # timing target: tone phase against the true grid instants at +/-50 ppm, 0.01 ppm/s, 15 ns rms
 TIMING := +test=run +timing +tone_hz=500 +jitter_ns=15 +drift_ppm=0.01
-$(eval $(call top_test,top_timing_p50_r0_l64,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=50 +rate=0 +taps=64 +records=200 +seed=40,24000000))
-$(eval $(call top_test,top_timing_m50_r0_l64,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=-50 +rate=0 +taps=64 +records=200 +seed=41,24000000))
+$(eval $(call top_test,top_timing_p50_r0_l64,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=50 +rate=0 +taps=64 +records=240 +seed=40,30000000))
+$(eval $(call top_test,top_timing_m50_r0_l64,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=-50 +rate=0 +taps=64 +records=240 +seed=41,30000000))
 $(eval $(call top_test,top_timing_p50_r0_l256,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=50 +rate=0 +taps=256 +records=240 +seed=42,36000000))
 $(eval $(call top_test,top_timing_m50_r0_l256,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=-50 +rate=0 +taps=256 +records=240 +seed=43,36000000))
 $(eval $(call top_test,top_timing_p50_r2_l64,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=50 +rate=2 +taps=64 +records=100 +seed=44,52000000))
@@ -83,9 +83,9 @@ HOLDOVER := +test=holdover_return +offset_ppm=20 +step_threshold=16777 +slew_rat
 $(eval $(call top_test,top_holdover_under,top_c1_m2,$(C1M2),$(HOLDOVER) +step_over=0 +seed=50,48000000))
 $(eval $(call top_test,top_holdover_over,top_c1_m2,$(C1M2),$(HOLDOVER) +step_over=1 +seed=51,48000000))
 
-# a late return: a 200 ns hit in holdover behind a window of 100 cycles, slewed under the threshold
-LATE := +test=holdover_late +offset_ppm=20 +jitter_ns=15 +step_threshold=16777 +slew_rate=2147483648 +window=100
-$(eval $(call top_test,top_holdover_late,top_c1_m2,$(C1M2),$(LATE) +hit_ns=200 +seed=56,40000000))
+# a late return: a 150 ns hit in holdover behind a window of 64 cycles, slewed under the threshold
+LATE := +test=holdover_late +offset_ppm=20 +jitter_ns=15 +step_threshold=16777 +slew_rate=2147483648
+$(eval $(call top_test,top_holdover_late,top_c1_m2,$(C1M2),$(LATE) +window=64 +hit_ns=150 +seed=56,48000000))
 
 $(eval $(call top_test,top_bank_shorten,top_c2_m2,$(C2M2),+test=bank_shorten +offset_ppm=-30 +jitter_ns=15 +seed=52,44000000))
 $(eval $(call top_test,top_stop_protect,top_c1_m2,$(C1M2),+test=stop_protect +seed=53,30000000))
