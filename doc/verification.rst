@@ -316,8 +316,8 @@ running.
    * - top_timing_p50_r0_l64
      - C1 M2
      - timing target at +50 ppm, 0.01 ppm/s, 15 ns rms jitter, 1 kHz pulses, r = 0, 64-tap linear
-       bank, 500 Hz tone, 200 records
-     - 24 M
+       bank, 500 Hz tone, 240 records
+     - 30 M
      - 248 s
      - fast
    * - top_stop_protect
@@ -367,7 +367,7 @@ running.
    * - top_timing_m50_r0_l64
      - C1 M2
      - as top_timing_p50_r0_l64 at -50 ppm
-     - 24 M
+     - 30 M
      - 306 s
      - long
    * - top_timing_p50_r0_l256, top_timing_m50_r0_l256
@@ -397,6 +397,17 @@ running.
        on every record, timing within 20 ns before and after
      - 48 M
      - 523 s
+     - long
+   * - top_holdover_late
+     - C1 M2
+     - +20 ppm, 15 ns rms jitter, WINDOW 64 cycles, STEP_THRESHOLD 16,777 (250 ns), SLEW_RATE 2^31:
+       100 records, then until PHASE_ERROR stays within 45 ns for 8 pulses, five pulses missing with
+       a phase hit of 150 ns in holdover, so that the confirming pulse comes after the stand-in of its
+       own interval. Checked: exactly one late return in the time base model, HOLDOVER and no STEP
+       interrupt, TIME_STATUS back to tracking, every record against the model through the return,
+       SLEWING records and none with STEP, then 120 records with timing within 20 ns once locked
+     - 48 M
+     - @LW
      - long
    * - top_bank_shorten
      - C2 M2
@@ -430,37 +441,44 @@ fails when any block lies outside +/-20 ns or fewer than 4 blocks were measured 
 ``top_bank_shorten``). ``make test-top_timing_p50_r0_l64`` runs the fast-tier case, and ``make
 test-long`` the rest.
 
-The figures below come from the design as integrated at the time of writing (servo, token generator,
-resampler and local switch), with the 1 kHz gains above. Blocks are 8 records (2 ms at r = 0). The
-runs were made while the model still ended SETTLING at the first record without INVALID, so only the
-timing and the scoreboard results are taken from them. The model now follows the GridSpan rule.
+With ``+grid_trace`` the testbench also measures the grid itself. Each token's position is compared
+with the local instant of its projected grid instant through the oscillator map, and each measured
+record gets the errors of its ticks weighted by the H6 and bank coefficients, which is the time error
+that the tone fit would show if the data path added none. Each context's position and tick length are
+compared with the true pulse, and each emitted pulse's slot with its true instant. The trace only prints
+and changes no result.
 
-=========================  ===========================================  ======  ========================  ===============  ======
-Test                       Stimulus                                     Blocks  Mean                      Rms              Peak
-=========================  ===========================================  ======  ========================  ===============  ======
-top_timing_p50_r0_l64      +50 ppm, 0.01 ppm/s, 15 ns jitter, 64 taps   6       5.1 ns                    5.8 ns           9.6 ns
-top_timing_m50_r0_l64      -50 ppm, 0.01 ppm/s, 15 ns jitter, 64 taps   5       -16.8 ns 17.0 ns 18.9 ns
-top_timing_p50_r0_l256     +50 ppm, 0.01 ppm/s, 15 ns jitter, 256 taps  12      8.8 ns                    10.3 ns 16.2 ns
-top_holdover_over, before  +20 ppm, no jitter, 64 taps, first lock      9       40.4 ns                   41.2 ns 48.3 ns
-top_holdover_over, after   the same after the step                      8       25.2 ns                   25.5 ns 29.2 ns
-top_holdover_under, after  +20 ppm, converged, slewed return            7       -4.7 ns                   4.7 ns           4.8 ns
-=========================  ===========================================  ======  ========================  ===============  ======
+Earlier runs missed the target at r = 2 (16.1 ns mean, 23.0 ns peak at +50 ppm) and came close at
+-50 ppm (-16.8 ns mean at r = 0) because the testbench programmed the servo with half of the frequency
+gains in the table above. It converted the pulse period with ``int'(period_s * 1000.0 + 0.5)``, and
+``int'()`` of a real rounds by itself, so 1 ms became 2 ms and both frequency shifts grew by one. The
+trace showed the fault directly: between consecutive contexts the tick length moved by 0.0200 ppm per
+ns of phase error in acquisition, where 41,943 x 2^-24 per base tick gives 0.040. The servo model fed
+with the same pulse slots and the documented gains locked at pulse 27 with 0.2 ppm left, while with half
+the gains the servo locked at pulse 38 with 1.4 ppm left (seed 40, +50 ppm) and 2.6 ppm (seed 44). The
+tracking integrator at half gain removes that error with a time constant of about 40 pulses, so the grid
+lagged the oscillator by 11 to 20 ns through the measured records. The servo starts at the nominal
+tick length, so the frequency error that it carries into lock is a fraction of the offset with the
+offset's sign, and so is the time error. The rate played no part: the traced position error over the
+measured records was -11.1 ns at r = 0 and -12.1 ns at r = 2, and the tone fit differed from it by a
+few nanoseconds either way because the records average a grid error that moves from pulse to pulse.
+The grid arithmetic of the specification needed no change.
 
-The three timing runs at +/-50 ppm stay within +/-20 ns (make long-NAME for the long ones, make
-test-top_timing_p50_r0_l64 for the fast one), but with little margin at -50 ppm. The servo declares its
-first lock while its frequency estimate is still several ppm off: at +20 ppm without jitter it locks at
-13.8 ppm with a phase error of 28 to 33 ns, which grows to 54 ns before the bias filter drops lock
-about 32 pulses later, after which the acquisition gains converge within about 8 pulses (0.5 ns, 20.29
-ppm) and lock again. The records of that first lock are 40 to 48 ns off, and after the step of the
-holdover case, which keeps the frequency estimate, 25 to 29 ns. This is reported as a design fault of
-the 1 kHz servo settings (settle limit of 60 ns). The holdover cases now wait until PHASE_ERROR stays
-within 10 ns for 8 pulses before the phase hit, so that the threshold cases are decided by the hit
-alone. With that wait, ``top_holdover_under`` (hit of 237.5 ns against 250 ns) raised no STEP
-interrupt, flagged 30 records SLEWING and none STEP, and its locked records after the slew lay within
-4.8 ns. Its only testbench failure was that a single block was measured in the 40 records before the
-holdover, so that phase now takes 60 records and needs 2 blocks (not run again). ``top_holdover_over``
-was run only before the wait was added: it raised STEP, flagged 44 records STEP and none SLEWING, and
-the model agreed on every flag.
+The testbench now truncates after adding the half. LOCK_COUNT holds lock back for 16 pulses after the
+switch to tracking, so the 64-tap runs at r = 0 take 240 records to measure at least four blocks.
+
+=========================  ===========================================  ======  =======  ======  ======  ============
+Test                       Stimulus                                     Blocks  Mean     Rms     Peak    Traced grid
+=========================  ===========================================  ======  =======  ======  ======  ============
+top_timing_p50_r0_l64      +50 ppm, 0.01 ppm/s, 15 ns jitter, 64 taps   @P0B    @P0M     @P0R    @P0P    @P0T
+top_timing_m50_r0_l64      -50 ppm, 0.01 ppm/s, 15 ns jitter, 64 taps   9       0.40 ns  3.87    6.09    -1.20
+top_timing_p50_r2_l64      +50 ppm, r = 2, 64 taps                      7       -4.12    5.56    9.52    -1.11
+top_holdover_late, after   +20 ppm, 15 ns jitter, late return           @LB     @LM      @LR     @LP
+=========================  ===========================================  ======  =======  ======  ======  ============
+
+Figures are in ns. The traced grid error is the negated mean position error of the centre ticks, so
+it has the sign of the tone fit. The -50 ppm and r = 2 rows were run without the lock count (records
+of 200 and 100 as before), the other rows with it.
 
 ``top_bank_shorten`` (C = 2, -30 ppm, 15 ns jitter) measured -11.1 ns mean and 14.8 ns peak with the
 256-tap bank (4 blocks on each channel) and -5.8 ns mean and 7.3 ns peak after the change to 64 taps
@@ -476,10 +494,9 @@ nanoseconds aside). Apart from the model's SETTLING rule, all 208 records agreed
 records per interval held across both epochs, and the tone recurrence held on the settled records.
 ``top_rate_epoch_none`` was not run.
 
-``top_timing_p50_r2_l64`` (r = 2, +50 ppm, 64 taps) was run once on the final design: its 100 records
-agreed with the model, and 7 blocks of 8 records at 125 Hz measured 16.1 ns mean, 16.6 ns rms and
-23.0 ns peak, so it misses the +/-20 ns target. The other runs at r = 2 and ``top_timing_m50_r0_l256``
-were not run in the time available.
+``top_holdover_under`` and ``top_holdover_over`` were last run with the halved gains, when the records
+of the first lock lay 40 to 48 ns off and those after the step 25 to 29 ns off, and have not been run
+again. The other runs at r = 2 and the 256-tap runs at r = 0 were not run with the corrected gains.
 
 Simulation speed
 ----------------
@@ -543,9 +560,9 @@ The pair loop is not built, so the pair-loop target and the corner case of a mod
 while its pair trim converges have no top-level test. The test unit is built, but no top-level test
 injects a test signal, loops the test DAC into a modulator or reads its counters. The timing target is
 measured at C = 1 only and with 1 kHz pulses, at r = 0 and r = 2, and the slower rates r = 3 and 4
-keep only their bit-exact checks. A late holdover return (the confirming edge less than half a period
-after the last stand-in) is recognized by the time base model but made by no test, and the model has no
-call for it yet. MISS_LIMIT and GROUP_DELAY keep their reset values in every test, and the step
+keep only their bit-exact checks. A late holdover return is made only by ``top_holdover_late``, behind
+a narrow window and with a slewed error, so a late return that steps has no top-level test. MISS_LIMIT,
+WINDOW (apart from that test) and GROUP_DELAY keep their reset values in every test, and the step
 threshold and slew rate are set to 250 ns and 2^31 in the holdover tests, so that a slew finishes in
 8 ms of simulated time, and are not exercised at their reset values at the top level.
 
@@ -568,6 +585,5 @@ floating-point quotient came out at or just above the edge. A probe of the desig
 the origin at the reset release, the clock at phase 0 and every timestamp as specified. Both tests now
 pass and run in the fast tier.
 
-``top_holdover_over`` and ``top_holdover_under`` miss the +/-20 ns target in some runs because of the
-early first lock described under `Timing target`_, and ``top_timing_m50_r0_l64`` passed it with 1.1 ns
-to spare. Both holdover tests are in the long tier.
+``top_holdover_over`` and ``top_holdover_under`` missed the +/-20 ns target in some runs with the
+halved servo gains described under `Timing target`_. Both are in the long tier and were not run again.

@@ -413,7 +413,8 @@ function automatic void trace_record(input btm_record record);
       int distance;
       distance = n - int'(btm_coef_pkg::H6Taps / 2);
       if (distance == 0) weight = real'(btm_coef_pkg::H6Centre);
-      else if (distance % 2 != 0) weight = real'(btm_coef_pkg::H6Coef[((distance < 0 ? -distance : distance) - 1) / 2]);
+      else if (distance % 2 != 0)
+        weight = real'(btm_coef_pkg::H6Coef[((distance < 0 ? -distance : distance) - 1) / 2]);
       else continue;
       weight = weight * real'(bank_taps[0][q]);
       label = record.label;
@@ -456,9 +457,8 @@ function automatic void report_contexts();
              tracker.emitted[k].predicted ? " predicted" : "");
   end
   if (record_grid_count > 0)
-    $display("grid: %0d measured records, mean filtered token position error %.2f ns",
-             record_grid_count,
-             record_grid_sum / real'(record_grid_count));
+    $display("grid: %0d measured records, mean error of the grid as the tone fit sees it %.2f ns",
+             record_grid_count, -record_grid_sum / real'(record_grid_count));
 endfunction
 `endif
 

@@ -66,8 +66,9 @@ $(eval $(call top_test,top_power7,top_c1_m2,$(C1M2),+test=run +rate=2 +taps=64 +
 $(eval $(call top_test,top_power11,top_c2_m2,$(C2M2),+test=run +taps=256 +records=8 +seed=33 +verilator+seed+11,10000000))
 $(eval $(call top_test,top_reset_phase,top_c1_m2,$(C1M2),+test=reset +check_clock_phase +seed=34,16000000))
 
-# timing target: tone phase against the true grid instants at +/-50 ppm, 0.01 ppm/s, 15 ns rms
-TIMING := +test=run +timing +tone_hz=500 +jitter_ns=15 +drift_ppm=0.01
+# timing target: tone phase against the true grid instants at +/-50 ppm, 0.01 ppm/s, 15 ns rms,
+# with the grid's own error traced beside it
+TIMING := +test=run +timing +grid_trace +tone_hz=500 +jitter_ns=15 +drift_ppm=0.01
 $(eval $(call top_test,top_timing_p50_r0_l64,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=50 +rate=0 +taps=64 +records=240 +seed=40,30000000))
 $(eval $(call top_test,top_timing_m50_r0_l64,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=-50 +rate=0 +taps=64 +records=240 +seed=41,30000000))
 $(eval $(call top_test,top_timing_p50_r0_l256,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=50 +rate=0 +taps=256 +records=240 +seed=42,36000000))
@@ -84,7 +85,7 @@ $(eval $(call top_test,top_holdover_under,top_c1_m2,$(C1M2),$(HOLDOVER) +step_ov
 $(eval $(call top_test,top_holdover_over,top_c1_m2,$(C1M2),$(HOLDOVER) +step_over=1 +seed=51,48000000))
 
 # a late return: a 150 ns hit in holdover behind a window of 64 cycles, slewed under the threshold
-LATE := +test=holdover_late +offset_ppm=20 +jitter_ns=15 +step_threshold=16777 +slew_rate=2147483648
+LATE := +test=holdover_late +grid_trace +offset_ppm=20 +jitter_ns=15 +step_threshold=16777 +slew_rate=2147483648
 $(eval $(call top_test,top_holdover_late,top_c1_m2,$(C1M2),$(LATE) +window=64 +hit_ns=150 +seed=56,48000000))
 
 $(eval $(call top_test,top_bank_shorten,top_c2_m2,$(C2M2),+test=bank_shorten +offset_ppm=-30 +jitter_ns=15 +seed=52,44000000))
