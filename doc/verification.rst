@@ -400,9 +400,9 @@ running.
      - long
    * - top_holdover_late
      - C1 M2
-     - +20 ppm, 15 ns rms jitter, WINDOW 64 cycles, STEP_THRESHOLD 16,777 (250 ns), SLEW_RATE 2^31:
+     - +20 ppm, 15 ns rms jitter, WINDOW 64 cycles, STEP_THRESHOLD 33,554 (500 ns), SLEW_RATE 2^31:
        100 records, then until PHASE_ERROR stays within 45 ns for 8 pulses, five pulses missing with
-       a phase hit of 150 ns in holdover, so that the confirming pulse comes after the stand-in of its
+       a phase hit of 250 ns in holdover, so that the confirming pulse comes after the stand-in of its
        own interval. Checked: exactly one late return in the time base model, HOLDOVER and no STEP
        interrupt, TIME_STATUS back to tracking, every record against the model through the return,
        SLEWING records and none with STEP, then 120 records with timing within 20 ns once locked

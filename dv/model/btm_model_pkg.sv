@@ -1242,6 +1242,24 @@ package btm_model_pkg;
       advance_grid();
     endfunction
 
+    // stand-in spacing from the last context while the servo tracks or holds over with the active
+    // pulse period, otherwise the nominal period
+    function bit spacing_of(input int unsigned period_ms, output longint periods,
+                            output int unsigned phase);
+      wide_t estimate;
+      interval_ctx_t ictx;
+      periods = 1024 * longint'(period_ms);
+      phase = 0;
+      if (servo.contexts.size() == 0) return 0;
+      if (servo.mode != ServoTrack && servo.mode != ServoHoldover) return 0;
+      ictx = servo.contexts[$];
+      if (int'(ictx.base_ticks) != 16 * int'(period_ms)) return 0;
+      estimate = (wide_t'({114'h0, ictx.base_ticks}) * wide_t'({72'h0, ictx.tick_length})) >>> 16;
+      periods = longint'(estimate >>> 32);
+      phase = int'(((estimate & wide_t'(64'hffff_ffff)) * 400) >>> 32);
+      return 1;
+    endfunction
+
     function void process_pulses();
       btm_servo_event event_item;
       logic [63:0] t;
@@ -1253,8 +1271,23 @@ package btm_model_pkg;
         period = cycle_offset >= 0 ? cycle_offset / 400 : (cycle_offset - 399) / 400;
         phase = int'(cycle_offset - 400 * period);
         if (event_item.predicted && have_anchor) begin
-          period = anchor_period + 64 * longint'(servo.contexts[$].base_ticks);
-          phase  = anchor_phase;
+          longint spacing_periods;
+          int unsigned spacing_phase;
+          spacing_of(event_item.setting.period_ms, spacing_periods, spacing_phase);
+          period = anchor_period + spacing_periods;
+          phase  = anchor_phase + spacing_phase;
+          if (phase >= 400) begin
+            phase -= 400;
+            period++;
+          end
+          if (period * 400 + longint'(phase) != cycle_offset)
+            model_error($sformatf(
+                        "stand-in of label %0d at period %0d phase %0d, the time base model has cycle %0d",
+                        event_item.label,
+                        period,
+                        phase,
+                        cycle_offset
+                        ));
         end
         anchor_period = period;
         anchor_phase = phase;
@@ -1307,8 +1340,8 @@ package btm_model_pkg;
       btm_model_token made_token;
       btm_local_generation source;
       resampler_position_t position[];
-      if (local_gens.size() == 0) return;
       process_pulses();
+      if (local_gens.size() == 0) return;
       position = new[streams];
       forever begin
         if (tokens.size() == 0) begin

@@ -957,6 +957,8 @@ package btm_tb_pkg;
     longint anchor;
     longint window_end;
     longint period;
+    longint spacing;
+    bit spacing_valid;
     longint window;
     int unsigned miss_limit;
     int unsigned misses;
@@ -986,15 +988,21 @@ package btm_tb_pkg;
       window = 40960;
       miss_limit = 3;
       period = 1000 * 409600;
+      spacing_valid = 0;
       emitted.delete();
     endfunction
 
+    // the servo's estimate of the pulse period while it offers one, else the nominal period
+    function longint pulse_spacing();
+      return spacing_valid ? spacing : period;
+    endfunction
+
     function longint low();
-      return (period - window > 0) ? period - window : 0;
+      return (pulse_spacing() - window > 0) ? pulse_spacing() - window : 0;
     endfunction
 
     function longint high();
-      return period + window;
+      return pulse_spacing() + window;
     endfunction
 
     function void emit(input longint timestamp, input longint emit_cycle, input bit predicted);
@@ -1014,7 +1022,7 @@ package btm_tb_pkg;
       while (state != Acquisition && anchor + high() + 1 < t) begin
         longint due;
         due = anchor + high() + 1;
-        anchor = anchor + period;
+        anchor = anchor + pulse_spacing();
         missed++;
         misses++;
         emit(anchor, due + 4, 1);
@@ -1051,7 +1059,7 @@ package btm_tb_pkg;
             state = Tracking;
 
             // an edge less than half a period after the last stand-in starts no interval
-            if (t - anchor < period / 2) begin
+            if (t - anchor < pulse_spacing() / 2) begin
               late_returns++;
               anchor = t;
             end else begin

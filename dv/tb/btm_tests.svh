@@ -487,7 +487,7 @@ task automatic test_holdover_late();
   @(pulse_event);
   first_missing = pulse_number + 1;
   for (int k = 0; k < 5; k++) pulses.dropout[first_missing+k] = 1;
-  hit = plusarg_real("hit_ns", 150.0) * 1e-9;
+  hit = plusarg_real("hit_ns", 250.0) * 1e-9;
   oscillator.phase_hit(pulses.gps_of_pulse(first_missing + 3) + 0.5e-3, hit);
   board.tone_tolerance = 2e-3;
   $display("phase hit of %.1f ns in holdover, window %0d cycles, step threshold %.1f ns", hit * 1e9,

@@ -178,7 +178,20 @@ module tb_btm_dfe #(
     tracker.rising(sampling_edge);
     report_emitted(pulses.gps_of_pulse(pulse_number));
 `ifdef BTM_GRID
-    if (tracker.late_returns != late_before) model.late_return(sampling_edge);
+    if (tracker.late_returns != late_before) begin
+      model.late_return(sampling_edge);
+      follow_spacing();
+    end
+`endif
+  endfunction
+
+  // the stand-in spacing that the servo offers the front end after its last event
+  function automatic void follow_spacing();
+`ifdef BTM_GRID
+    longint periods;
+    int unsigned phase;
+    tracker.spacing_valid = model.spacing_of(int'(tracker.period / 409600), periods, phase);
+    tracker.spacing = 400 * periods + longint'(phase);
 `endif
   endfunction
 
@@ -204,6 +217,7 @@ module tb_btm_dfe #(
       model.pulse(pulse.label, pulse.timestamp, pulse.predicted, pulse.holdover_enter);
 `endif
     end
+    follow_spacing();
   endfunction
 
   // stand-ins are due without a rising edge, so the time base model is advanced on its own

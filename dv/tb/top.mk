@@ -84,9 +84,10 @@ HOLDOVER := +test=holdover_return +offset_ppm=20 +step_threshold=16777 +slew_rat
 $(eval $(call top_test,top_holdover_under,top_c1_m2,$(C1M2),$(HOLDOVER) +step_over=0 +seed=50,48000000))
 $(eval $(call top_test,top_holdover_over,top_c1_m2,$(C1M2),$(HOLDOVER) +step_over=1 +seed=51,48000000))
 
-# a late return: a 150 ns hit in holdover behind a window of 64 cycles, slewed under the threshold
-LATE := +test=holdover_late +grid_trace +offset_ppm=20 +jitter_ns=15 +step_threshold=16777 +slew_rate=2147483648
-$(eval $(call top_test,top_holdover_late,top_c1_m2,$(C1M2),$(LATE) +window=64 +hit_ns=150 +seed=56,48000000))
+# a late return: a 250 ns hit in holdover behind a window of 64 cycles, slewed under a threshold of
+# 500 ns
+LATE := +test=holdover_late +grid_trace +offset_ppm=20 +jitter_ns=15 +step_threshold=33554 +slew_rate=2147483648
+$(eval $(call top_test,top_holdover_late,top_c1_m2,$(C1M2),$(LATE) +window=64 +hit_ns=250 +seed=56,48000000))
 
 $(eval $(call top_test,top_bank_shorten,top_c2_m2,$(C2M2),+test=bank_shorten +offset_ppm=-30 +jitter_ns=15 +seed=52,44000000))
 $(eval $(call top_test,top_stop_protect,top_c1_m2,$(C1M2),+test=stop_protect +seed=53,30000000))
