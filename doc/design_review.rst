@@ -27,9 +27,9 @@ would hang, and Medium where a target or a budget would be missed.
        tick length. Local delays stay local.
      - ``top_timing_p50_r0_l64`` (fast tier), ``top_timing_m50_r0_l64``, ``top_timing_p50_r0_l256`` and
        the other ``top_timing_*`` runs in ``make test-long``: tone phase against the true grid instants
-       at +/-50 ppm with 64- and 256-tap banks (verification.rst). At r = 2, ``top_timing_p50_r2_l64``
-       misses the target (23.0 ns peak), listed in the README's known issues.
-       ``resampler_delays`` checks the group-delay conversion bit-exactly.
+       at +/-50 ppm with 64- and 256-tap banks and at r = 2 (verification.rst), each with the grid's own
+       error traced beside the tone fit. ``resampler_delays`` checks the group-delay conversion
+       bit-exactly.
    * - 2
      - One servo state for all ticks tags the last ticks of an interval with the next pulse's label.
      - High
