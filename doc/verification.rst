@@ -319,7 +319,7 @@ running.
      - timing target at +50 ppm, 0.01 ppm/s, 15 ns rms jitter, 1 kHz pulses, r = 0, 64-tap linear
        bank, 500 Hz tone, 240 records
      - 30 M
-     - 248 s
+     - 400 s
      - fast
    * - top_stop_protect
      - C1 M2
@@ -369,7 +369,7 @@ running.
      - C1 M2
      - as top_timing_p50_r0_l64 at -50 ppm
      - 30 M
-     - 306 s
+     - 568 s
      - long
    * - top_timing_p50_r0_l256, top_timing_m50_r0_l256
      - C1 M2
@@ -381,7 +381,7 @@ running.
      - C1 M2
      - timing target at +50 and -50 ppm, r = 2 (one record a pulse), 64 taps, 125 Hz tone, 100 records
      - 52 M
-     - not run
+     - 793 s, not run
      - long
    * - top_timing_p50_r2_l256, top_timing_m50_r2_l256
      - C1 M2
@@ -454,16 +454,17 @@ Earlier runs missed the target at r = 2 (16.1 ns mean, 23.0 ns peak at +50 ppm) 
 gains in the table above. It converted the pulse period with ``int'(period_s * 1000.0 + 0.5)``, and
 ``int'()`` of a real rounds by itself, so 1 ms became 2 ms and both frequency shifts grew by one. The
 trace showed the fault directly: between consecutive contexts the tick length moved by 0.0200 ppm per
-ns of phase error in acquisition, where 41,943 x 2^-24 per base tick gives 0.040. The servo model fed
-with the same pulse slots and the documented gains locked at pulse 27 with 0.2 ppm left, while with half
-the gains the servo locked at pulse 38 with 1.4 ppm left (seed 40, +50 ppm) and 2.6 ppm (seed 44). The
+ns of phase error in acquisition, where 41,943 x 2^-24 per base tick gives 0.040. The servo arithmetic
+replayed on the same pulse slots with the documented gains locks at pulse 27 with 0.2 ppm left, while
+with half the gains the servo locked at pulse 38 with 1.4 ppm left (seed 40, +50 ppm) and 2.6 ppm (seed
+44). The
 tracking integrator at half gain removes that error with a time constant of about 40 pulses, so the grid
 lagged the oscillator by 11 to 20 ns through the measured records. The servo starts at the nominal
 tick length, so the frequency error that it carries into lock is a fraction of the offset with the
-offset's sign, and so is the time error. The rate played no part: the traced position error over the
-measured records was -11.1 ns at r = 0 and -12.1 ns at r = 2, and the tone fit differed from it by a
-few nanoseconds either way because the records average a grid error that moves from pulse to pulse.
-The grid arithmetic of the specification needed no change.
+offset's sign, and so is the time error. The rate played no part: the grid lagged by 11.1 ns at r = 0
+and 12.1 ns at r = 2 on average at the centre ticks of the measured records, and the differences in the
+tone fit came from the pulses over which each run measured. The grid arithmetic of the specification
+needed no change.
 
 The testbench now truncates after adding the half. LOCK_COUNT holds lock back for 16 pulses after the
 switch to tracking, so the 64-tap runs at r = 0 take 240 records to measure at least four blocks.
@@ -471,15 +472,23 @@ switch to tracking, so the 64-tap runs at r = 0 take 240 records to measure at l
 =========================  ===========================================  ======  =======  ======  ======  ============
 Test                       Stimulus                                     Blocks  Mean     Rms     Peak    Traced grid
 =========================  ===========================================  ======  =======  ======  ======  ============
-top_timing_p50_r0_l64      +50 ppm, 0.01 ppm/s, 15 ns jitter, 64 taps   @P0B    @P0M     @P0R    @P0P    @P0T
+top_timing_p50_r0_l64      +50 ppm, 0.01 ppm/s, 15 ns jitter, 64 taps   8       2.11     2.59    4.67    2.12
 top_timing_m50_r0_l64      -50 ppm, 0.01 ppm/s, 15 ns jitter, 64 taps   6       -0.86    1.66    2.59    -0.83
 top_timing_p50_r2_l64      +50 ppm, r = 2, 64 taps                      7       -3.66    5.46    10.62   -3.55
 top_holdover_late, after   +20 ppm, 15 ns jitter, late return           5       1.89     2.73    4.77    2.04
 =========================  ===========================================  ======  =======  ======  ======  ============
 
 Figures are in ns, and the last column is the mean of the traced grid error over the measured records.
-It agrees with the tone fit within 0.11 ns, so the resampler, H6, the bank and the record alignment add
-no measurable time error, and what is left is the servo's own error.
+It agrees with the tone fit within 0.15 ns, so the resampler, H6, the bank and the record alignment add
+no measurable time error, and what is left is the servo's own error. The wall times in the test table
+were taken at a machine load of about 20.
+
+In ``top_holdover_late`` the time base model saw one late return, the confirming pulse lying 259 ns
+after its stand-in against a window of 64 cycles (156 ns). No STEP interrupt was raised, 38 records
+carried SLEWING and none STEP, every interval kept its N records, and all 289 records agreed with the
+model through the return, so the design hands the next context the slew decayed to the end of the
+stand-in's interval as specified. The records measured once lock returned (LOCK_COUNT of 16) lay
+within 4.8 ns.
 
 ``top_bank_shorten`` (C = 2, -30 ppm, 15 ns jitter) measured -11.1 ns mean and 14.8 ns peak with the
 256-tap bank (4 blocks on each channel) and -5.8 ns mean and 7.3 ns peak after the change to 64 taps
