@@ -38,10 +38,12 @@ timepulse              pulses at multiples of the pulse period in GPS time, 10 u
                        defined.
 time base model        the acceptance window, stand-ins, holdover return and labels of the pulse
                        front end, fed with the sampling edge of every rise and advanced every
-                       40,960 cycles so that stand-ins are emitted when due. Every emitted pulse
+                       40,960 cycles so that stand-ins are emitted when due. Its pulse spacing
+                       is taken from the grid model's servo after every event. Every emitted pulse
                        goes to the model in order, with the cycle of an armed apply first, and its
                        label is mapped to its GPS instant (a stand-in to its predecessor's plus one
-                       period).
+                       period). A late return goes to the model as an event of its own, after the
+                       stand-in that it follows.
 timing meter           least-squares fit of amplitude and phase of the known tone over blocks of
                        records (8 unless stated), against the true grid instants of the records,
                        below
@@ -71,6 +73,7 @@ GAIN_ACQ_FREQ     41,943       24     0.04 over the 16 base ticks of a pulse
 GAIN_*_DRIFT      0            0      none
 SETTLE_LIMIT      263,882,791         60 ns
 SETTLE_COUNT      16
+LOCK_COUNT        16                  16 pulses in track before lock
 ================  ===========  =====  =========================================
 
 The frequency gains act per base tick, so at 2 ms and 4 ms pulses their shifts grow by one and two.
@@ -322,9 +325,9 @@ running.
    * - top_timing_p50_r0_l64
      - C1 M2
      - timing target at +50 ppm, 0.01 ppm/s, 15 ns rms jitter, 1 kHz pulses, r = 0, 64-tap linear
-       bank, 500 Hz tone, 200 records
-     - 24 M
-     - 248 s
+       bank, 500 Hz tone, 240 records
+     - 30 M
+     - 400 s
      - fast
    * - top_stop_protect
      - C1 M2
@@ -410,8 +413,8 @@ running.
    * - top_timing_m50_r0_l64
      - C1 M2
      - as top_timing_p50_r0_l64 at -50 ppm
-     - 24 M
-     - 306 s
+     - 30 M
+     - 568 s
      - long
    * - top_timing_p50_r0_l256, top_timing_m50_r0_l256
      - C1 M2
@@ -423,7 +426,7 @@ running.
      - C1 M2
      - timing target at +50 and -50 ppm, r = 2 (one record a pulse), 64 taps, 125 Hz tone, 100 records
      - 52 M
-     - not run
+     - 793 s, not run
      - long
    * - top_timing_p50_r2_l256, top_timing_m50_r2_l256
      - C1 M2
@@ -440,6 +443,17 @@ running.
        on every record, timing within 20 ns before and after
      - 48 M
      - 523 s
+     - long
+   * - top_holdover_late
+     - C1 M2
+     - +20 ppm, 15 ns rms jitter, WINDOW 64 cycles, STEP_THRESHOLD 33,554 (500 ns), SLEW_RATE 2^31:
+       100 records, then until PHASE_ERROR stays within 45 ns for 8 pulses, five pulses missing with
+       a phase hit of 250 ns in holdover, so that the confirming pulse comes after the stand-in of its
+       own interval. Checked: exactly one late return in the time base model, HOLDOVER and no STEP
+       interrupt, TIME_STATUS back to tracking, every record against the model through the return,
+       SLEWING records and none with STEP, then 120 records with timing within 20 ns once locked
+     - 48 M
+     - 413 s
      - long
    * - top_bank_shorten
      - C2 M2
@@ -473,37 +487,53 @@ fails when any block lies outside +/-20 ns or fewer than 4 blocks were measured 
 ``top_bank_shorten``). ``make test-top_timing_p50_r0_l64`` runs the fast-tier case, and ``make
 test-long`` the rest.
 
-The figures below come from the design as integrated at the time of writing (servo, token generator,
-resampler and local switch), with the 1 kHz gains above. Blocks are 8 records (2 ms at r = 0). The
-runs were made while the model still ended SETTLING at the first record without INVALID, so only the
-timing and the scoreboard results are taken from them. The model now follows the GridSpan rule.
+With ``+grid_trace`` the testbench also measures the grid itself. Each token's position is compared
+with the local instant of its projected grid instant through the oscillator map, and each measured
+record gets the errors of its ticks weighted by the H6 and bank coefficients, which is the time error
+that the tone fit would show if the data path added none. Each context's position and tick length are
+compared with the true pulse, and each emitted pulse's slot with its true instant. The trace only prints
+and changes no result.
 
-=========================  ===========================================  ======  ========================  ===============  ======
-Test                       Stimulus                                     Blocks  Mean                      Rms              Peak
-=========================  ===========================================  ======  ========================  ===============  ======
-top_timing_p50_r0_l64      +50 ppm, 0.01 ppm/s, 15 ns jitter, 64 taps   6       5.1 ns                    5.8 ns           9.6 ns
-top_timing_m50_r0_l64      -50 ppm, 0.01 ppm/s, 15 ns jitter, 64 taps   5       -16.8 ns 17.0 ns 18.9 ns
-top_timing_p50_r0_l256     +50 ppm, 0.01 ppm/s, 15 ns jitter, 256 taps  12      8.8 ns                    10.3 ns 16.2 ns
-top_holdover_over, before  +20 ppm, no jitter, 64 taps, first lock      9       40.4 ns                   41.2 ns 48.3 ns
-top_holdover_over, after   the same after the step                      8       25.2 ns                   25.5 ns 29.2 ns
-top_holdover_under, after  +20 ppm, converged, slewed return            7       -4.7 ns                   4.7 ns           4.8 ns
-=========================  ===========================================  ======  ========================  ===============  ======
+Earlier runs missed the target at r = 2 (16.1 ns mean, 23.0 ns peak at +50 ppm) and came close at
+-50 ppm (-16.8 ns mean at r = 0) because the testbench programmed the servo with half of the frequency
+gains in the table above. It converted the pulse period with ``int'(period_s * 1000.0 + 0.5)``, and
+``int'()`` of a real rounds by itself, so 1 ms became 2 ms and both frequency shifts grew by one. The
+trace showed the fault directly: between consecutive contexts the tick length moved by 0.0200 ppm per
+ns of phase error in acquisition, where 41,943 x 2^-24 per base tick gives 0.040. The servo arithmetic
+replayed on the same pulse slots with the documented gains locks at pulse 27 with 0.2 ppm left, while
+with half the gains the servo locked at pulse 38 with 1.4 ppm left (seed 40, +50 ppm) and 2.6 ppm (seed
+44). The
+tracking integrator at half gain removes that error with a time constant of about 40 pulses, so the grid
+lagged the oscillator by 11 to 20 ns through the measured records. The servo starts at the nominal
+tick length, so the frequency error that it carries into lock is a fraction of the offset with the
+offset's sign, and so is the time error. The rate played no part: the grid lagged by 11.1 ns at r = 0
+and 12.1 ns at r = 2 on average at the centre ticks of the measured records, and the differences in the
+tone fit came from the pulses over which each run measured. The grid arithmetic of the specification
+needed no change.
 
-The three timing runs at +/-50 ppm stay within +/-20 ns (make long-NAME for the long ones, make
-test-top_timing_p50_r0_l64 for the fast one), but with little margin at -50 ppm. The servo declares its
-first lock while its frequency estimate is still several ppm off: at +20 ppm without jitter it locks at
-13.8 ppm with a phase error of 28 to 33 ns, which grows to 54 ns before the bias filter drops lock
-about 32 pulses later, after which the acquisition gains converge within about 8 pulses (0.5 ns, 20.29
-ppm) and lock again. The records of that first lock are 40 to 48 ns off, and after the step of the
-holdover case, which keeps the frequency estimate, 25 to 29 ns. This is reported as a design fault of
-the 1 kHz servo settings (settle limit of 60 ns). The holdover cases now wait until PHASE_ERROR stays
-within 10 ns for 8 pulses before the phase hit, so that the threshold cases are decided by the hit
-alone. With that wait, ``top_holdover_under`` (hit of 237.5 ns against 250 ns) raised no STEP
-interrupt, flagged 30 records SLEWING and none STEP, and its locked records after the slew lay within
-4.8 ns. Its only testbench failure was that a single block was measured in the 40 records before the
-holdover, so that phase now takes 60 records and needs 2 blocks (not run again). ``top_holdover_over``
-was run only before the wait was added: it raised STEP, flagged 44 records STEP and none SLEWING, and
-the model agreed on every flag.
+The testbench now truncates after adding the half. LOCK_COUNT holds lock back for 16 pulses after the
+switch to tracking, so the 64-tap runs at r = 0 take 240 records to measure at least four blocks.
+
+=========================  ===========================================  ======  =======  ======  ======  ============
+Test                       Stimulus                                     Blocks  Mean     Rms     Peak    Traced grid
+=========================  ===========================================  ======  =======  ======  ======  ============
+top_timing_p50_r0_l64      +50 ppm, 0.01 ppm/s, 15 ns jitter, 64 taps   8       2.11     2.59    4.67    2.12
+top_timing_m50_r0_l64      -50 ppm, 0.01 ppm/s, 15 ns jitter, 64 taps   6       -0.86    1.66    2.59    -0.83
+top_timing_p50_r2_l64      +50 ppm, r = 2, 64 taps                      7       -3.66    5.46    10.62   -3.55
+top_holdover_late, after   +20 ppm, 15 ns jitter, late return           5       1.89     2.73    4.77    2.04
+=========================  ===========================================  ======  =======  ======  ======  ============
+
+Figures are in ns, and the last column is the mean of the traced grid error over the measured records.
+It agrees with the tone fit within 0.15 ns, so the resampler, H6, the bank and the record alignment add
+no measurable time error, and what is left is the servo's own error. The wall times in the test table
+were taken at a machine load of about 20.
+
+In ``top_holdover_late`` the time base model saw one late return, the confirming pulse lying 259 ns
+after its stand-in against a window of 64 cycles (156 ns). No STEP interrupt was raised, 38 records
+carried SLEWING and none STEP, every interval kept its N records, and all 289 records agreed with the
+model through the return, so the design hands the next context the slew decayed to the end of the
+stand-in's interval as specified. The records measured once lock returned (LOCK_COUNT of 16) lay
+within 4.8 ns.
 
 ``top_bank_shorten`` (C = 2, -30 ppm, 15 ns jitter) measured -11.1 ns mean and 14.8 ns peak with the
 256-tap bank (4 blocks on each channel) and -5.8 ns mean and 7.3 ns peak after the change to 64 taps
@@ -519,10 +549,9 @@ nanoseconds aside). Apart from the model's SETTLING rule, all 208 records agreed
 records per interval held across both epochs, and the tone recurrence held on the settled records.
 ``top_rate_epoch_none`` was not run.
 
-``top_timing_p50_r2_l64`` (r = 2, +50 ppm, 64 taps) was run once on the final design: its 100 records
-agreed with the model, and 7 blocks of 8 records at 125 Hz measured 16.1 ns mean, 16.6 ns rms and
-23.0 ns peak, so it misses the +/-20 ns target. The other runs at r = 2 and ``top_timing_m50_r0_l256``
-were not run in the time available.
+``top_holdover_under`` and ``top_holdover_over`` were last run with the halved gains, when the records
+of the first lock lay 40 to 48 ns off and those after the step 25 to 29 ns off, and have not been run
+again. The other runs at r = 2 and the 256-tap runs at r = 0 were not run with the corrected gains.
 
 Test unit
 ---------
@@ -654,10 +683,10 @@ The pair loop's target is met in the unit bench (``pair_lms_*``, see the pair un
 top-level tests of the test unit use one build (C = 2) at r = 0 and fit tones at 250 Hz only. They do
 not reach the saturation of the counts or COUNT_STATUS.LOST, and no test stalls the sinc long enough to
 move an injected value. The timing target is measured at C = 1 only and with 1 kHz pulses, at r = 0 and
-r = 2, and the slower rates r = 3 and 4 keep only their bit-exact checks. A late holdover return (the
-confirming edge less than half a period
-after the last stand-in) is recognized by the time base model but made by no test, and the model has no
-call for it yet. MISS_LIMIT and GROUP_DELAY keep their reset values in every test, and the step
+r = 2, and the slower rates r = 3 and 4 keep only their bit-exact checks. A late holdover return is made
+only by ``top_holdover_late``, behind a narrow window and with a slewed error, so a late return that
+steps has no top-level test. MISS_LIMIT, WINDOW (apart from that test) and GROUP_DELAY keep their reset
+values in every test, and the step
 threshold and slew rate are set to 250 ns and 2^31 in the holdover tests, so that a slew finishes in
 8 ms of simulated time, and are not exercised at their reset values at the top level.
 
@@ -680,6 +709,5 @@ floating-point quotient came out at or just above the edge. A probe of the desig
 the origin at the reset release, the clock at phase 0 and every timestamp as specified. Both tests now
 pass and run in the fast tier.
 
-``top_holdover_over`` and ``top_holdover_under`` miss the +/-20 ns target in some runs because of the
-early first lock described under `Timing target`_, and ``top_timing_m50_r0_l64`` passed it with 1.1 ns
-to spare. Both holdover tests are in the long tier.
+``top_holdover_over`` and ``top_holdover_under`` missed the +/-20 ns target in some runs with the
+halved servo gains described under `Timing target`_. Both are in the long tier and were not run again.

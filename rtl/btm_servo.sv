@@ -1,21 +1,26 @@
 module btm_servo
   import btm_pkg::*;
 (
-    input  logic          clk,
-    input  logic          rst_ni,
-    input  logic          pulse_valid_i,
-    input  pulse_t        pulse_i,
-    input  logic          holdover_enter_i,
-    input  logic          late_valid_i,
-    input  pulse_t        late_i,
-    input  cfg_t          cfg_i,
-    input  logic          epoch_i,
-    input  servo_cfg_t    servo_cfg_i,
-    output logic          ctx_valid_o,
-    output interval_ctx_t ctx_o,
-    output servo_status_t status_o,
-    output logic          lock_lost_o,
-    output logic          step_o
+    input  logic                           clk,
+    input  logic                           rst_ni,
+    input  logic                           pulse_valid_i,
+    input  pulse_t                         pulse_i,
+    input  logic                           holdover_enter_i,
+    input  logic                           late_valid_i,
+    input  pulse_t                         late_i,
+    input  cfg_t                           cfg_i,
+    input  logic                           epoch_i,
+    input  servo_cfg_t                     servo_cfg_i,
+    output logic                           ctx_valid_o,
+    output interval_ctx_t                  ctx_o,
+    output servo_status_t                  status_o,
+    output logic                           lock_lost_o,
+    output logic                           step_o,
+    output logic                           spacing_valid_o,
+    output logic          [          31:0] spacing_cycles_o,
+    output logic          [          31:0] spacing_periods_o,
+    output logic          [    PhaseW-1:0] spacing_phase_o,
+    output logic          [BaseTicksW-1:0] spacing_ticks_o
 );
 
   localparam int unsigned OperandW = 96;
@@ -35,6 +40,8 @@ module btm_servo
   localparam logic [CountW-1:0] StampBits = CountW'(PhaseW);
   localparam logic [CountW-1:0] GainBits = CountW'(MultiplierW);
   localparam logic [CountW-1:0] TickBits = CountW'(BaseTicksW);
+  localparam logic [CountW-1:0] CycleBits = CountW'(PhaseW);
+  localparam logic [MultiplierW-1:0] CycleMultiplier = MultiplierW'(CyclesPerPeriod);
   localparam logic [SettleW-1:0] SettleOne = SettleW'(1);
 
   typedef logic [OperandW-1:0] operand_t;
@@ -71,7 +78,10 @@ module btm_servo
     StepPredict,
     StepSlewProduct,
     StepSlewRemain,
-    StepSlewSign
+    StepSlewSign,
+    StepSpacingPhase,
+    StepSpacingCycles,
+    StepSpacingSum
   } step_e;
 
   // operand helpers
@@ -133,6 +143,7 @@ module btm_servo
   // servo state
   servo_mode_e mode_q;
   logic [SettleW-1:0] settle_q;
+  logic [LockCountW-1:0] lock_count_q;
   logic [GridPosW-1:0] theta_q;
   logic [TickLenW-1:0] tick_q;
   logic [DriftW-1:0] drift_q;
@@ -178,6 +189,8 @@ module btm_servo
   logic [ClampW-1:0] error_clamped;
   logic [SettleW-1:0] settle_target;
   logic [SettleW-1:0] settle_more;
+  logic lock_ready;
+  logic lock_now;
   logic error_sign;
   logic bias_sign;
   logic slew_sign;
@@ -191,6 +204,17 @@ module btm_servo
   servo_status_t status_q;
   logic lock_lost_q;
   logic step_strobe_q;
+
+  // pulse spacing for the tracker
+  logic [GridPosW-1:0] spacing_estimate_q;
+  logic [PhaseW-1:0] spacing_phase_next_q;
+  logic spacing_valid_q;
+  logic [31:0] spacing_cycles_q;
+  logic [31:0] spacing_periods_q;
+  logic [PhaseW-1:0] spacing_phase_q;
+  logic [BaseTicksW-1:0] spacing_ticks_q;
+  logic spacing_wanted;
+  step_e after_slew;
 
   // only the slot, label and flag of the pulse and the run, generation and period of the
   // configuration are used
@@ -304,10 +328,15 @@ module btm_servo
   assign settle_target = (event_servo_cfg_q.settle_count == '0) ? SettleOne :
       event_servo_cfg_q.settle_count;
   assign settle_more = (&settle_q) ? settle_q : settle_q + 1'b1;
+  assign lock_ready = lock_count_q >= event_servo_cfg_q.lock_count;
+  assign lock_now = (mode_q == ServoTrack) && lock_ready && !result_negative;
 
   assign slew_fits = (&alu_result[OperandW-1:SlewW-1]) || !(|alu_result[OperandW-1:SlewW-1]);
   assign slew_limited = slew_fits ? alu_result[SlewW-1:0] :
       alu_result[OperandW-1] ? {1'b1, {(SlewW - 1) {1'b0}}} : {1'b0, {(SlewW - 1) {1'b1}}};
+
+  assign spacing_wanted = (mode_q == ServoTrack) || (mode_q == ServoHoldover);
+  assign after_slew = spacing_wanted ? StepSpacingPhase : StepIdle;
 
   // the frequency and drift gains carry 16 more fraction bits than the phase gain
   assign gain_product = operand_t'(product_q << GainPreShift);
@@ -406,7 +435,7 @@ module btm_servo
         alu_carry = 1'b1;
       end
       StepSlewIn: begin
-        alu_x = sext48(event_late_q ? slew_q : slew_next_q);
+        alu_x = sext48(slew_next_q);
         alu_y = ~(sext64(error_q) << SlewScale);
         alu_carry = 1'b1;
       end
@@ -452,6 +481,22 @@ module btm_servo
       StepSlewSign: begin
         alu_y = scratch_q ^ {OperandW{slew_sign}};
         alu_carry = slew_sign;
+      end
+      StepSpacingPhase: begin
+        alu_multiply = 1'b1;
+        alu_x = zext(OperandW'(spacing_estimate_q[FracW-1:0]));
+        alu_multiplier = CycleMultiplier;
+        alu_count = CycleBits;
+      end
+      StepSpacingCycles: begin
+        alu_multiply = 1'b1;
+        alu_x = zext(OperandW'(spacing_estimate_q[GridPosW-1:FracW]));
+        alu_multiplier = CycleMultiplier;
+        alu_count = CycleBits;
+      end
+      StepSpacingSum: begin
+        alu_x = product_q;
+        alu_y = zext(OperandW'(spacing_phase_next_q));
       end
       default: begin
         alu_multiply = 1'b0;
@@ -515,19 +560,22 @@ module btm_servo
       StepReturn: step_next = StepThreshold;
       StepThreshold: begin
         if (!result_negative) step_next = StepSlewIn;
-        else if (event_late_q) step_next = StepSlewMagnitude;
+        else if (event_late_q) step_next = StepPredictProduct;
         else step_next = StepMean;
       end
-      StepSlewIn: step_next = event_late_q ? StepSlewMagnitude : StepMean;
+      StepSlewIn: step_next = event_late_q ? StepPredictProduct : StepMean;
       StepMean: step_next = StepSlewMagnitude;
-      StepSlewMagnitude: step_next = event_late_q ? StepPredictProduct : StepLock;
+      StepSlewMagnitude: step_next = StepLock;
       StepLock: step_next = StepFreqError;
       StepFreqError: step_next = StepPredictProduct;
       StepPredictProduct: step_next = StepPredict;
-      StepPredict: step_next = StepSlewProduct;
+      StepPredict: step_next = event_late_q ? StepIdle : StepSlewProduct;
       StepSlewProduct: step_next = StepSlewRemain;
-      StepSlewRemain: step_next = result_negative ? StepIdle : StepSlewSign;
-      StepSlewSign: step_next = StepIdle;
+      StepSlewRemain: step_next = result_negative ? after_slew : StepSlewSign;
+      StepSlewSign: step_next = after_slew;
+      StepSpacingPhase: step_next = StepSpacingCycles;
+      StepSpacingCycles: step_next = StepSpacingSum;
+      StepSpacingSum: step_next = StepIdle;
       default: step_next = StepIdle;
     endcase
   end
@@ -563,7 +611,8 @@ module btm_servo
         StepSlot: stamp_q <= alu_result[GridPosW-1:0];
         StepError, StepLateError: error_q <= alu_result[GridPosW-1:0];
         StepMagnitude, StepBiasMagnitude, StepSlewMagnitude: magnitude_q <= alu_result;
-        StepPhaseProduct, StepFreqProduct, StepDriftProduct, StepPredictProduct, StepSlewProduct:
+        StepPhaseProduct, StepFreqProduct, StepDriftProduct, StepPredictProduct, StepSlewProduct,
+        StepSpacingCycles:
         product_q <= alu_result;
         StepFreqBase, StepBiasDiff, StepSlewRemain: scratch_q <= alu_result;
         StepMean: mean_q <= alu_result[TickLenW-1:0];
@@ -578,6 +627,7 @@ module btm_servo
     if (!rst_ni) begin
       mode_q <= ServoIdle;
       settle_q <= '0;
+      lock_count_q <= '0;
       theta_q <= '0;
       tick_q <= '0;
       drift_q <= '0;
@@ -607,8 +657,9 @@ module btm_servo
         StepMagnitude: begin
           if (event_late_q) begin
             theta_q <= stamp_q;
-            bias_q  <= '0;
-            mode_q  <= ServoTrack;
+            bias_q <= '0;
+            lock_count_q <= '0;
+            mode_q <= ServoTrack;
           end
         end
         StepPhase: theta_q <= alu_result[GridPosW-1:0];
@@ -616,6 +667,7 @@ module btm_servo
         StepDrift: begin
           drift_q <= alu_result[DriftW-1:0];
           slew_q  <= slew_next_q;
+          if ((mode_q == ServoTrack) && !(&lock_count_q)) lock_count_q <= lock_count_q + 1'b1;
         end
         StepSettle: begin
           if (result_negative) begin
@@ -625,6 +677,7 @@ module btm_servo
             if (settle_more >= settle_target) begin
               mode_q <= ServoTrack;
               bias_q <= '0;
+              lock_count_q <= '0;
             end
           end
         end
@@ -637,9 +690,10 @@ module btm_servo
         end
         StepReturn: begin
           theta_q <= stamp_q;
-          tick_q  <= alu_result[TickLenW-1:0];
-          bias_q  <= '0;
-          mode_q  <= ServoTrack;
+          tick_q <= alu_result[TickLenW-1:0];
+          bias_q <= '0;
+          lock_count_q <= '0;
+          mode_q <= ServoTrack;
         end
         StepThreshold: begin
           if (result_negative) begin
@@ -668,6 +722,12 @@ module btm_servo
           ticks_q <= BaseTicksW'(event_period_ms_q) << 4;
           slew_rate_q <= event_servo_cfg_q.slew_rate;
         end
+        StepThreshold: begin
+          if (event_late_q && result_negative) slew_next_q <= '0;
+        end
+        StepSlewIn: begin
+          if (event_late_q) slew_next_q <= slew_limited;
+        end
         StepPredict: theta_pred_q <= alu_result[GridPosW-1:0];
         StepSlewRemain: begin
           if (result_negative) slew_next_q <= '0;
@@ -690,8 +750,8 @@ module btm_servo
       step_strobe_q <= 1'b0;
       ctx_valid_q   <= 1'b0;
       if (step_done && (step_state_q == StepLock)) begin
-        locked_q <= (mode_q == ServoTrack) && !result_negative;
-        lock_lost_q <= locked_q && !((mode_q == ServoTrack) && !result_negative);
+        locked_q <= lock_now;
+        lock_lost_q <= locked_q && !lock_now;
         step_strobe_q <= step_q;
         ctx_valid_q <= 1'b1;
       end
@@ -712,7 +772,7 @@ module btm_servo
       ctx_q.generation <= event_generation_q;
       ctx_q.run <= event_run_q;
       ctx_q.epoch <= event_epoch_q;
-      ctx_q.locked <= (mode_q == ServoTrack) && !result_negative;
+      ctx_q.locked <= lock_now;
       ctx_q.holdover <= (mode_q == ServoHoldover);
       ctx_q.step <= step_q;
     end
@@ -725,7 +785,7 @@ module btm_servo
     end else begin
       if (step_done && (step_state_q == StepLock)) begin
         status_q.mode <= mode_q;
-        status_q.locked <= (mode_q == ServoTrack) && !result_negative;
+        status_q.locked <= lock_now;
         status_q.slewing <= result_negative;
         if (accepted_q) begin
           status_q.phase_error <= saturate(shift_right(sext64(error_q), 6'(ErrorReadShift)));
@@ -738,6 +798,48 @@ module btm_servo
       end
     end
   end
+
+  // pulse spacing
+  // The estimate is the interval-mean tick length times the base ticks of the context just pushed, the
+  // same product that predicts the next pulse.
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spacing_estimate_q   <= '0;
+      spacing_phase_next_q <= '0;
+    end else if (step_done) begin
+      if ((step_state_q == StepPredict) && !event_late_q) begin
+        spacing_estimate_q <= product_q[GridPosW+GainPreShift-1:GainPreShift];
+      end
+      if (step_state_q == StepSpacingPhase) begin
+        spacing_phase_next_q <= alu_result[FracW+PhaseW-1:FracW];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spacing_valid_q   <= 1'b0;
+      spacing_cycles_q  <= '0;
+      spacing_periods_q <= '0;
+      spacing_phase_q   <= '0;
+      spacing_ticks_q   <= '0;
+    end else if (step_done) begin
+      if ((step_state_q == StepLock) && !spacing_wanted) spacing_valid_q <= 1'b0;
+      if (step_state_q == StepSpacingSum) begin
+        spacing_valid_q   <= 1'b1;
+        spacing_cycles_q  <= alu_result[31:0];
+        spacing_periods_q <= spacing_estimate_q[GridPosW-1:FracW];
+        spacing_phase_q   <= spacing_phase_next_q;
+        spacing_ticks_q   <= ticks_q;
+      end
+    end
+  end
+
+  assign spacing_valid_o = spacing_valid_q;
+  assign spacing_cycles_o = spacing_cycles_q;
+  assign spacing_periods_o = spacing_periods_q;
+  assign spacing_phase_o = spacing_phase_q;
+  assign spacing_ticks_o = spacing_ticks_q;
 
   assign ctx_valid_o = ctx_valid_q;
   assign ctx_o = ctx_q;

@@ -5,7 +5,7 @@ module tb_btm_servo;
   localparam real Nominal = 1.024e6;
   localparam longint unsigned CyclesPerMs = 64'd409_600;
   localparam longint unsigned PeriodsPerMs = 64'd1_024;
-  localparam longint unsigned WindowCycles = 64'd40_960;
+  localparam longint unsigned DefaultWindowCycles = 64'd40_960;
   localparam int MissLimit = 3;
   localparam int EventGap = 700;
   localparam int PushBound = 2000;
@@ -30,25 +30,35 @@ module tb_btm_servo;
   servo_status_t status;
   logic lock_lost;
   logic step;
+  logic spacing_valid;
+  logic [31:0] spacing_cycles;
+  logic [31:0] spacing_periods;
+  logic [PhaseW-1:0] spacing_phase;
+  logic [BaseTicksW-1:0] spacing_ticks;
 
   always #1.221 clk = ~clk;
 
   btm_servo dut (
-      .clk             (clk),
-      .rst_ni          (rst_ni),
-      .pulse_valid_i   (pulse_valid),
-      .pulse_i         (pulse),
-      .holdover_enter_i(holdover_enter),
-      .late_valid_i    (late_valid),
-      .late_i          (late),
-      .cfg_i           (cfg),
-      .epoch_i         (epoch),
-      .servo_cfg_i     (servo_cfg),
-      .ctx_valid_o     (ctx_valid),
-      .ctx_o           (ctx),
-      .status_o        (status),
-      .lock_lost_o     (lock_lost),
-      .step_o          (step)
+      .clk              (clk),
+      .rst_ni           (rst_ni),
+      .pulse_valid_i    (pulse_valid),
+      .pulse_i          (pulse),
+      .holdover_enter_i (holdover_enter),
+      .late_valid_i     (late_valid),
+      .late_i           (late),
+      .cfg_i            (cfg),
+      .epoch_i          (epoch),
+      .servo_cfg_i      (servo_cfg),
+      .ctx_valid_o      (ctx_valid),
+      .ctx_o            (ctx),
+      .status_o         (status),
+      .lock_lost_o      (lock_lost),
+      .step_o           (step),
+      .spacing_valid_o  (spacing_valid),
+      .spacing_cycles_o (spacing_cycles),
+      .spacing_periods_o(spacing_periods),
+      .spacing_phase_o  (spacing_phase),
+      .spacing_ticks_o  (spacing_ticks)
   );
 
   // oscillator and gps model
@@ -97,6 +107,7 @@ module tb_btm_servo;
 
   // pulse period, 1 s unless a test runs at 1 kHz
   int pulse_ms = 1000;
+  longint unsigned window_cycles = DefaultWindowCycles;
   longint unsigned pulse_cycles = 64'd409_600_000;
   longint unsigned pulse_periods = 64'd1_024_000;
   real pulse_s = 1.0;
@@ -127,6 +138,7 @@ module tb_btm_servo;
   real return_peak;
   real settled_peak;
   int returns = 0;
+  int holdovers = 0;
   int max_latency = 0;
   bit measuring = 0;
   real error_sum;
@@ -138,6 +150,9 @@ module tb_btm_servo;
   longint steady_count;
   interval_ctx_t last_ctx;
   int unsigned ctx_seen = 0;
+  longint continuity_label = -1;
+  bit continuity_after_late;
+  real continuity_jump;
 
   always @(posedge clk) cycle_count++;
 
@@ -187,6 +202,28 @@ module tb_btm_servo;
     end
   endfunction
 
+  // The grid must not jump where a return hands over to the next context. After a late return the
+  // next pulse is an ordinary tracking update, so its phase correction is the only jump allowed.
+  task automatic check_continuity(interval_ctx_t c);
+    wide_t end_pos;
+    wide_t start_pos;
+    real   allowed;
+    end_pos = grid_position(last_ctx, wide_t'(last_ctx.base_ticks) * Two16);
+    start_pos = grid_position(c, 0);
+    continuity_jump = real'(wrap_signed(start_pos - end_pos, Two64)) / 4294967296.0 * 976.5625;
+    allowed = 0.1;
+    if (continuity_after_late)
+      allowed += 0.1 * real'(absolute(model.last_error)) / 4294967296.0 * 976.5625;
+    if ((continuity_jump < 0.0 ? -continuity_jump : continuity_jump) > allowed)
+      fail($sformatf(
+           "grid jumps by %.3f ns at label %0d, at most %.3f ns allowed",
+           continuity_jump,
+           c.label,
+           allowed
+           ));
+    continuity_label = -1;
+  endtask
+
   // context monitor
   initial begin : monitor
     forever begin
@@ -223,6 +260,7 @@ module tb_btm_servo;
                  e.epoch
                  ));
           end
+          if (longint'(ctx.label) == continuity_label && !ctx.step) check_continuity(ctx);
           if (lock_lost) strobe_lock_lost++;
           if (step) strobe_step++;
           contexts++;
@@ -235,6 +273,36 @@ module tb_btm_servo;
       end
     end
   end
+
+  // stand-in spacing from the last context once the servo tracks, in cycles
+  task automatic spacing(output longint unsigned cycles);
+    wide_t estimate;
+    wide_t periods;
+    wide_t phase;
+    bit    valid;
+    valid  = ctx_seen > 0 && (model.mode == ServoTrack || model.mode == ServoHoldover);
+    cycles = pulse_cycles;
+    if (!valid) begin
+      if (spacing_valid !== 1'b0) fail("spacing offered outside track and holdover");
+      return;
+    end
+    estimate = floor_div(wide_t'(last_ctx.base_ticks) * wide_t'(last_ctx.tick_length), 16);
+    periods = floor_div(estimate, 32);
+    phase = floor_div((estimate - periods * Two32) * 400, 32);
+    cycles = longint'(periods * 400 + phase);
+    if (spacing_valid !== 1'b1 || spacing_cycles !== 32'(cycles) || spacing_periods !== 32'(periods) ||
+        spacing_phase !== PhaseW'(phase) || spacing_ticks !== last_ctx.base_ticks)
+      fail($sformatf(
+           "spacing %0d %0d %0d %0d, expected %0d %0d %0d",
+           spacing_valid,
+           spacing_cycles,
+           spacing_periods,
+           spacing_phase,
+           cycles,
+           periods,
+           phase
+           ));
+  endtask
 
   task automatic idle(int cycles);
     repeat (cycles) @(posedge clk);
@@ -328,16 +396,19 @@ module tb_btm_servo;
   bit candidate_valid;
   longint unsigned candidate;
 
-  function automatic bit in_window(longint unsigned from, longint unsigned to);
+  function automatic bit in_window(longint unsigned from, longint unsigned to,
+                                   longint unsigned space);
     longint d;
-    d = longint'(to - from) - longint'(pulse_cycles);
-    return (d >= -longint'(WindowCycles)) && (d <= longint'(WindowCycles));
+    d = longint'(to - from) - longint'(space);
+    return (d >= -longint'(window_cycles)) && (d <= longint'(window_cycles));
   endfunction
 
   task automatic second(longint n, bit present, bit apply = 0);
     longint unsigned c;
     longint unsigned due;
+    longint unsigned space;
     c = slot_of(n);
+    spacing(space);
     case (front)
       FrontAcquire: begin
         if (present) begin
@@ -347,15 +418,16 @@ module tb_btm_servo;
         end
       end
       FrontTrack: begin
-        if (present && in_window(anchor, c)) begin
+        if (present && in_window(anchor, c, space)) begin
           send(c, 0, 32'(n), 0, EventGap, apply);
           anchor = c;
           misses = 0;
         end else begin
-          anchor += pulse_cycles;
+          anchor += space;
           misses++;
           send(anchor, 1, 32'(n), misses == MissLimit, EventGap, apply);
           if (misses == MissLimit) begin
+            holdovers++;
             front = FrontHoldover;
             candidate_valid = 0;
           end
@@ -363,14 +435,18 @@ module tb_btm_servo;
       end
       default: begin
         // the stand-in is decided at slot due, or waits one slot for an edge there
-        due = anchor + pulse_cycles + WindowCycles + 1;
-        if (present && candidate_valid && in_window(candidate, c)) begin
+        due = anchor + space + window_cycles + 1;
+        if (present && candidate_valid && in_window(candidate, c, space)) begin
           if (c > due + 1) begin
-            anchor += pulse_cycles;
+            anchor += space;
             send(anchor, 1, 32'(n), 0, (c - due < EventGap) ? int'(c - due) : EventGap, apply);
             send_late(c);
             return_label = n;
+            continuity_label = n + 1;
+            continuity_after_late = 1;
           end else begin
+            continuity_label = n;
+            continuity_after_late = 0;
             send(c, 0, 32'(n), 0, EventGap, apply);
             returns++;
             return_label = n;
@@ -384,7 +460,7 @@ module tb_btm_servo;
             candidate_valid = 1;
             candidate = c;
           end
-          anchor += pulse_cycles;
+          anchor += space;
           send(anchor, 1, 32'(n), 0, EventGap, apply);
         end
       end
@@ -415,6 +491,9 @@ module tb_btm_servo;
     first_lock = -1;
     late_returns = 0;
     returns = 0;
+    holdovers = 0;
+    continuity_label = -1;
+    continuity_jump = 0.0;
     return_label = -1000000;
     return_peak = 0.0;
     settled_peak = 0.0;
@@ -469,11 +548,14 @@ module tb_btm_servo;
   task automatic run_statistics(real offset_ppm, real drift_ppm_s, longint seconds, int seed,
                                 bit dropouts);
     bit miss;
+    int long_gaps;
     scenario_reset(offset_ppm, drift_ppm_s, 15.0, seed);
     reset_dut();
+    long_gaps = 0;
     for (longint n = 0; n < seconds; n++) begin
       bit present;
       present = 1;
+      if (dropouts && n % 1200 == 900) long_gaps++;
       // two missed pulses below the miss limit, and a 30 s holdover, every 20 minutes
       if (dropouts && (n % 1200 == 600 || n % 1200 == 601)) present = 0;
       if (dropouts && (n % 1200 >= 900) && (n % 1200 < 930)) present = 0;
@@ -491,14 +573,14 @@ module tb_btm_servo;
         ),
         1
     );
-    if (dropouts)
+    if (dropouts) begin
       $display(
-          "RESULT   returns %0d, late returns %0d, peak within 200 pulses of a return %.2f ns, elsewhere %.2f ns",
-          returns,
-          late_returns,
-          return_peak,
-          settled_peak
-      );
+          "RESULT   holdovers %0d, returns %0d, late returns %0d, peak within 200 pulses of a return %.2f ns, elsewhere %.2f ns",
+          holdovers, returns, late_returns, return_peak, settled_peak);
+      // two missed pulses must stay inside the window at every offset, so only the long gaps hold over
+      if (holdovers != long_gaps)
+        fail($sformatf("%0d holdovers for %0d long gaps", holdovers, long_gaps));
+    end
     if (miss) fail("timing share missed");
   endtask
 
@@ -565,8 +647,9 @@ module tb_btm_servo;
     else $display("R3: lock held through the onset, error inside the budget when no MISS above");
   endtask
 
-  // holdover return with the oscillator moved by jump seconds during the holdover, at 0 ppm the
-  // confirming pulse comes before the stand-in of its second, at +50 ppm after it (late return)
+  // holdover return with the oscillator moved by jump seconds during the holdover, the confirming
+  // pulse comes before the stand-in of its second, or after it (late return) when the window is
+  // narrower than the jump
   task automatic run_return(real offset_s, bit expect_step, real offset_ppm = 0.0,
                             real drift_ppm_s = 0.01);
     int slew_contexts;
@@ -574,7 +657,7 @@ module tb_btm_servo;
     bit was_slewing;
     bit expect_late;
     scenario_reset(offset_ppm, drift_ppm_s, 15.0, 51);
-    expect_late = offset_ppm > 10.0;
+    expect_late = window_cycles < 4096;
     reset_dut();
     for (longint n = 0; n < 600; n++) second(n, 1);
     jump_at = 605.5;
@@ -593,7 +676,7 @@ module tb_btm_servo;
     slew_contexts = 0;
     was_slewing = !expect_step;
     slew_prev = longint'($signed(last_ctx.slew));
-    for (longint n = 620; n < 800; n++) begin
+    for (longint n = 620; n < 800 + longint'(servo_cfg.lock_count); n++) begin
       longint s;
       second(n, 1);
       s = longint'($signed(last_ctx.slew));
@@ -611,6 +694,9 @@ module tb_btm_servo;
         "RESULT return %.3f us at %0d ppm: late %0d, step %0d, slewing intervals %0d, locked at end %0d, mode %0d",
         offset_s * 1e6, int'(offset_ppm), late_returns, steps, slew_contexts, last_ctx.locked,
         status.mode);
+    if (!expect_step)
+      $display("RESULT   grid jump at the first context after the return %.3f ns", continuity_jump);
+    if (!expect_step && continuity_label >= 0) fail("continuity not checked");
     if (!last_ctx.locked) fail("not locked after the return");
     if (expect_step && slew_contexts != 0) fail("slew after a step");
     if (!expect_step && slew_contexts < 90) fail("slew too short for the programmed rate");
@@ -623,7 +709,7 @@ module tb_btm_servo;
     for (longint n = 0; n < 900; n++) second(n, 1);
     stop_at = 905.0;
     for (longint n = 900; n < 1500; n++) second(n, 0);
-    for (longint n = 1500; n < 1700; n++) begin
+    for (longint n = 1500; n < 1700 + longint'(servo_cfg.lock_count); n++) begin
       second(n, 1);
       if (n == 1510) begin
         $display("R2: prediction error at return %.3f ms, steps %0d", real'($signed
@@ -658,7 +744,8 @@ module tb_btm_servo;
         step_threshold: DefaultStepThreshold,
         slew_rate: DefaultSlewRate,
         slew_limit: DefaultSlewLimit,
-        bias_limit: DefaultBiasLimit
+        bias_limit: DefaultBiasLimit,
+        lock_count: DefaultLockCount
     };
     // register overrides, for gain studies
     begin
@@ -671,6 +758,7 @@ module tb_btm_servo;
       if ($value$plusargs("acq_drift=%h", value)) servo_cfg.acq_drift = servo_gain_t'(value);
       if ($value$plusargs("settle_limit=%h", value)) servo_cfg.settle_limit = value;
       if ($value$plusargs("settle_count=%h", value)) servo_cfg.settle_count = 8'(value);
+      if ($value$plusargs("lock_count=%h", value)) servo_cfg.lock_count = LockCountW'(value);
     end
     if (!$value$plusargs("test=%s", name)) name = "noise";
     if (!$value$plusargs("seeds=%d", seeds)) seeds = 1;
@@ -683,8 +771,10 @@ module tb_btm_servo;
         run_return(10.1e-6, 1);
       end
       "late_return": begin
-        run_return(9.9e-6, 0, 50.0, -0.01);
-        run_return(10.1e-6, 1, 50.0, -0.01);
+        // a 4 us window puts the returning pulses, 10 us late, after the stand-in of their interval
+        window_cycles = 64'd1_638;
+        run_return(9.9e-6, 0);
+        run_return(10.1e-6, 1);
       end
       "drift_stop": run_drift_stop();
       "onset": run_onset();
