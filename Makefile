@@ -102,11 +102,14 @@ test:
 # figures below the limit that the README lists as known issues do not fail the target
 COVERAGE_LIMIT ?= 90
 COVERAGE_KNOWN :=
+# the sine table is a generated constant case list, one line per entry, checked whole against its
+# generator by make test-sine-table
+COVERAGE_EXCLUDE := rtl/btm_test_sine_table.sv
 coverage:
 	@rm -rf $(BUILD)/coverage/cov
 	@$(MAKE) --no-print-directory COVERAGE=1 BUILD=$(BUILD)/coverage test
 	$(PYTHON) scripts/btm_coverage.py --dir $(BUILD)/coverage/cov --limit $(COVERAGE_LIMIT) \
-		--known "$(COVERAGE_KNOWN)"
+		--known "$(COVERAGE_KNOWN)" --exclude "$(COVERAGE_EXCLUDE)"
 
 known-issues:
 	@mkdir -p $(BUILD)/log
@@ -161,11 +164,14 @@ synth:
 pnr:
 	$(call FLOW_RUN,reduced,VERILOG_TOP_PARAMS="$(PNR_PARAMS)" finish)
 
-# the committed coefficient package must be what its generator writes
-coef-check: | $(BUILD)
+# the committed coefficient package, sine table and resampler prototype must be what their generators write
+coef-check: test-sine-table | $(BUILD)
 	$(PYTHON) scripts/btm_coef_gen.py --out $(BUILD)/btm_coef_pkg.sv
 	diff -u rtl/btm_coef_pkg.sv $(BUILD)/btm_coef_pkg.sv
 	@echo "coefficient package matches its generator"
+	$(PYTHON) scripts/btm_proto_gen.py --out $(BUILD)/btm_prototype.hex
+	diff -q dv/tests/cases/btm_prototype.hex $(BUILD)/btm_prototype.hex
+	@echo "resampler prototype matches its generator"
 
 # everything CI runs, in one command; coverage runs the whole suite, so test is not repeated
 ci: lint coef-check elab formal coverage mutants known-issues

@@ -21,6 +21,7 @@ def main():
     p.add_argument("--dir", required=True, help="folder of the tests' .dat files")
     p.add_argument("--limit", type=float, default=90.0, help="percent of lines and of branches")
     p.add_argument("--known", default="", help="figures below the limit that are listed known issues")
+    p.add_argument("--exclude", default="", help="rtl files left out, each with its reason in the Makefile")
     args = p.parse_args()
 
     data = sorted(glob.glob(os.path.join(args.dir, "*.dat")))
@@ -31,6 +32,9 @@ def main():
     run(["verilator_coverage", "--write", merged + ".dat", "--write-info", merged + ".info"] + data)
     rc = ["--rc", "branch_coverage=1", "--ignore-errors", "unused,unused"]
     run(["lcov", "--extract", merged + ".info", "rtl/*", "-o", merged + "_rtl.info"] + rc)
+    for f in args.exclude.split():
+        run(["lcov", "--remove", merged + "_rtl.info", f, "-o", merged + "_rtl.info"] + rc)
+        print(f"excluded: {f}")
     print(run(["lcov", "--list", merged + "_rtl.info"] + rc))
     summary = run(["lcov", "--summary", merged + "_rtl.info"] + rc)
 
