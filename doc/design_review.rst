@@ -3,8 +3,9 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the requirements and the plan. Each
 finding below is a failing case they could show, the fix now in the design, and the test or run that
-covers it. A second review of the plan added the cases R1 to R5, and the cases R6 to R12 were found while
-the servo, the token generator and the resampler were designed. Where the covering test does not exist
+covers it. A second review of the plan added the cases R1 to R5, the cases R6 to R12 were found while
+the servo, the token generator and the resampler were designed, and R13 to R15 while the pair estimator
+and the test unit were integrated and the servo was tuned. Where the covering test does not exist
 yet, the row says so.
 
 Severity is High where records would carry wrong data or wrong time without a flag, or the data path
@@ -95,9 +96,9 @@ would hang, and Medium where a target or a budget would be missed.
      - High
      - Fixed bounds plus 3.5 sigma, interval-mean tick length, jerk-limited drift onset.
      - ``servo_noise``, ``servo_dropouts`` and ``servo_onset`` (1 s pulses, hours of simulated time,
-       +/-50 ppm, 0.01 ppm/s, 15 ns jitter): loop noise 4.25 ns rms against 4.4 ns, but peaks above the
-       servo's 18.5 ns share just after lock and after holdover returns. Listed in the README's known
-       issues.
+       +/-50 ppm, 0.01 ppm/s, 15 ns jitter): loop noise 4.03 ns rms against 4.4 ns, peaks from lock
+       18.01 ns (16.98 ns with dropouts) against the servo's 18.5 ns share. The 24 h onset peaks at
+       18.98 ns (see R3).
    * - 11
      - Halfbands of 11 and 23 taps reach only about 100 and 117 dB.
      - Medium
@@ -144,7 +145,7 @@ would hang, and Medium where a target or a budget would be missed.
      - High
      - The drift onset to be covered is stated (timebase.rst), the gains are set against it, and lock
        is cleared back to the wide gains when the filtered phase error shows a tracking bias.
-     - ``servo_onset`` (24 h onset up to 0.01 ppm/s): no lock loss, peak 19.35 ns against the servo's
+     - ``servo_onset`` (24 h onset up to 0.01 ppm/s): no lock loss, peak 18.98 ns against the servo's
        18.5 ns share. Listed in the known issues.
    * - R4
      - Between the check at the pulse and the filter's switch to the new bank, a host write can
@@ -200,15 +201,43 @@ would hang, and Medium where a target or a budget would be missed.
      - The tracker spaces stand-ins by the nominal pulse period, so above about 33 ppm two missed pulses
        move the prediction out of the 100 us window and end in holdover.
      - Medium
-     - Not fixed: the tracker should take its spacing from the servo's estimate. Listed in the README's
-       known issues.
-     - ``servo_dropouts`` shows the holdover entries.
+     - Once the servo tracks, stand-ins and the acceptance window are spaced by the servo's estimate of
+       the pulse period (grid.rst, Pulse spacing).
+     - ``timebase_servo_missed`` (two pairs of missed pulses at +50 ppm, 48-cycle window, no holdover),
+       ``servo_dropouts`` (one holdover per 30 s gap).
    * - R12
      - After a late return the next context slews the correction from the start of the interval that the
        stand-in began, so the grid jumps by up to the pulse period times the slew rate (100 ns at 1 s
        pulses) at the next pulse. The records carry SLEWING there.
      - Medium
-     - Not fixed: the late return should hand the next context the slew already decayed to the end of
-       the current interval. Listed in the README's known issues.
-     - None yet: no test makes a late return at the top level, and ``servo_late_return`` follows the
-       rule as written.
+     - The late return hands the next context the slew of the stand-in's context decayed to the end of
+       its interval, so the grid is continuous at the next pulse.
+     - ``servo_late_return`` (jump at the next pulse checked, -2.68 ns), ``top_holdover_late`` (long
+       tier, late return at the top level, records bit-exact).
+   * - R13
+     - The resampler read B's pair trim in whatever cycle it computed a tick, while the estimator runs
+       behind it by a number of ticks that depends on the backpressure of the sink, so the same input
+       gave different records under different AXI timing.
+     - High
+     - The estimator publishes its trim once per block of 16 pair ticks into one of two slots, and the
+       resampler's tick m reads the value published at the end of pair block floor(m / 32) - 2. The
+       resampler's lead over the estimator is bounded below 16 ticks and asserted (pair.rst, grid.rst).
+     - ``pair_lms_lead`` and the random leads of every ``pair_lms_*`` test, the lead assertion in every
+       top-level test, the top-level pair tests against the model.
+   * - R14
+     - The test unit loaded the injected value of word k at the end of period 16k - 2, but the sinc takes
+       word k after its completion in period 16k + 15, so every injected sample carried the value of the
+       next word (15.6 us early).
+     - Medium
+     - Word k is prepared in period 16k + 14 and loaded at its end (test.rst), so the sample of word k
+       carries the value of word k and TEST_START names the first injected word.
+     - ``top_test_pulse``, ``top_test_step``, ``top_test_sine`` (bit-exact against the model, tone phase
+       within 0.2 ns of the word instants).
+   * - R15
+     - The servo declared lock at the first pulse within the settle limit, while its frequency estimate
+       could still be several ppm off and a return had just slewed out one pulse's jitter, so records
+       marked locked were up to 36 ns off at 1 s pulses.
+     - Medium
+     - Lock is held back for LOCK_COUNT accepted pulses after every entry into tracking (256 at 1 s
+       pulses), and a return never locks at its own context.
+     - ``servo_noise``, ``servo_dropouts``, ``servo_return`` (assertion on the return), ``servo_khz``.
