@@ -38,8 +38,10 @@ RTL is SystemVerilog for one 409.6 MHz clock on ASAP7.
   timepulse timestamps, acceptance window, glitch and missing-pulse handling, holdover with return by
   pulse spacing (late returns included), pulse labels.
 - Servo: third-order loop in modulator periods per pulse (phase, tick length, drift), acquisition and
-  tracking gains, lock only below the slew limit (0.8 ns), lock cleared on a tracking bias, holdover on
-  the frequency and drift estimates, bounded slew or flagged step at a return. One interval context per
+  tracking gains, lock only below the slew limit (0.8 ns) and after LOCK_COUNT pulses in tracking, lock
+  cleared on a tracking bias, holdover on the frequency and drift estimates, bounded slew or flagged step
+  at a return, continuous slew after a late return. Stand-ins and the acceptance window follow the
+  servo's estimate of the pulse period. One interval context per
   pulse in a 128-entry FIFO, one grid token per tick with the position of the tick's projected instant.
 - Resampler: 16-tap, 512-phase polyphase interpolator with linear interpolation between phases, the
   prototype in two RAM banks by index parity, a 32-input history per stream, grid delays (H6, bank delay,
@@ -92,9 +94,11 @@ Each figure names the make target that measured it.
 | The same at +50 ppm, 256-tap bank | +/-20 ns | 8.8 ns mean, 16.2 ns peak | `make long-top_timing_p50_r0_l256` |
 | The same at r = 2 (1 ms records), +50 ppm, 64-tap bank | +/-20 ns | 16.1 ns mean, 23.0 ns peak (missed) | `make long-top_timing_p50_r2_l64` |
 | The other r = 2 runs, and -50 ppm with the 256-tap bank | +/-20 ns | not run | `make test-long` |
-| Servo loop noise at 1 s pulses, +/-50 ppm, 0.01 ppm/s, 15 ns rms jitter, all runs together | 4.4 ns rms | 4.25 ns rms | `make test-servo_noise` |
-| Servo share of the time error at 1 s pulses (20 ns less the resampler's 0.5 ns and the pair's 1 ns) | 18.5 ns peak | 32.8 ns just after lock, 18.0 ns from 300 pulses after lock | `make test-servo_noise` |
-| Servo at 1 kHz pulses, the same stimulus | 4.4 ns rms, 18.5 ns peak | 3.89 ns rms, 15.9 ns peak | `make test-servo_khz` |
+| Servo loop noise at 1 s pulses, +/-50 ppm, 0.01 ppm/s, 15 ns rms jitter, all runs together | 4.4 ns rms | 4.03 ns rms | `make test-servo_noise` |
+| Servo share of the time error at 1 s pulses (20 ns less the resampler's 0.5 ns and the pair's 1 ns) | 18.5 ns peak | 18.01 ns from lock | `make test-servo_noise` |
+| The same with dropouts and 30 s holdovers | 4.4 ns rms, 18.5 ns peak | 4.04 ns rms, 16.98 ns peak | `make test-servo_dropouts` |
+| The same through a 24 h drift onset up to 0.01 ppm/s | 18.5 ns peak | 18.98 ns (missed) | `make test-servo_onset` |
+| Servo at 1 kHz pulses, the same stimulus | 4.4 ns rms, 18.5 ns peak | 3.85 ns rms, 15.91 ns peak (lock count 32) | `make test-servo_khz` |
 | Worst setup slack, whole design at full size, first floorplan step, SS, ideal clock | 0 ps or more at 2,441 ps | 469 ps | `make synth` |
 | Standard cells and macros at full size | | 385,770 cells, 62 macros | `make synth` |
 | Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | 41 of 42 killed, 1 waived as equivalent | `make mutants` |
@@ -115,12 +119,10 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   4,588 at full size), an injected test value can be applied to the neighbouring word. No top-level test
   stalls the sinc that long. The saturation of the clip and instability counts and COUNT_STATUS.LOST are
   checked only by the test unit's own bench.
-- `servo_noise`, `servo_dropouts` and `servo_onset` fail (run by `make known-issues`): at 1 s pulses the
-  time error peaks at 32.8 ns just after the first lock, 36.3 ns in the first pulses after a holdover
-  return, and 19.35 ns in the 24 h drift onset, against the servo's 18.5 ns share. Loop noise meets its
-  4.4 ns rms. A return goes straight to tracking, so lock returns after the short slew while the grid still
-  carries that one pulse's jitter. The drift-onset error at the default gains is 1.28 ns against its 1 ns
-  bound.
+- `servo_onset` fails (run by `make known-issues`): the 24 h drift onset peaks at 18.98 ns in steady
+  tracking against the servo's 18.5 ns share. The onset leaves about 1.3 ns of tracking error on top of
+  the curvature within an interval and 4 ns of loop noise. A doubled drift gain (20.78 ns) and narrower
+  tracking (18.37 ns, but 25 bias trips) were tried and were not kept.
 - The time error at r = 2 misses the target: `top_timing_p50_r2_l64` (+50 ppm, 0.01 ppm/s, 15 ns rms
   jitter, 64-tap bank) measures 16.1 ns mean and 23.0 ns peak against +/-20 ns, while its records match
   the model bit for bit. The mean error grows with the rate and changes sign with the offset (5.1 ns at
@@ -130,12 +132,6 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   frequency estimate is still several ppm off, and the bias filter drops it about 32 pulses later. Records
   of that first lock can be 40 to 48 ns off. `top_timing_m50_r0_l64` stays within 20 ns by 1.1 ns, and
   `top_holdover_over` and `top_holdover_under` (long tier) miss +/-20 ns in some runs because of it.
-- After a late return from holdover (the confirming edge less than half a period after the last
-  stand-in) the grid can jump at the next pulse by up to the pulse period times SLEW_RATE (100 ns at 1 s
-  pulses with the default rate), because the slew of the correction is counted from the start of the
-  interval that the stand-in began. No top-level test makes a late return.
-- The tracker spaces stand-ins by the nominal pulse period. Above about 33 ppm two missed pulses move the
-  prediction out of the 100 us window and end in holdover.
 - The timing runs at r = 2, `top_timing_m50_r0_l256`, `top_rate_epoch_none`, and the long tier as a whole
   were not run with the final design. The long tier's settled runs at r = 3 and r = 4 now also wait for
   the lead of 37.5 and 75 ms before their first record.
