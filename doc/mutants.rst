@@ -39,4 +39,14 @@ grid-time units were built: one framer row in place of row 24, whose line left t
 framer stopped counting record indices, three rows each from the servo, the token generator and the
 resampler, one from the local configuration switch and two from the test unit. Rows 32 and 35 fall on
 reset values that the next event overwrites, so the servo and token generator checkers assert the reset
-state of those registers. ``make mutants`` runs every row against the tests named in it.
+state of those registers.
+
+A third draw added rows 44 to 53 when the test unit's top-level tests, the pair estimator and the servo's
+lock count and pulse spacing were integrated: three rows from the test unit, four from the pair unit, two
+from the servo and one from the time base. The test unit's rows name the top-level test that catches
+them, because its own bench does not loop the DAC into the chain. Row 33's line moved when the servo
+gained its lock count, and its text now appears three times in the file, so the row gives the new line
+number.
+
+``make mutants`` runs each row's tests one after the other and ends the row at the first test that
+reports the fault.
