@@ -394,7 +394,7 @@ running.
      - +20 ppm, no jitter, STEP_THRESHOLD 16,777 (250 ns) and SLEW_RATE 2^31 (1.9 ns a base tick):
        60 records, then until PHASE_ERROR stays within 10 ns for 8 pulses, 40 records measured,
        five pulses missing with a phase hit of 0.95 or 1.05 times the threshold in holdover, then
-       110 records. Checked: HOLDOVER and STEP interrupts, SLEWING or STEP records, the model's flags
+       140 records. Checked: HOLDOVER and STEP interrupts, SLEWING or STEP records, the model's flags
        on every record, timing within 20 ns before and after
      - 48 M
      - 523 s

@@ -1273,7 +1273,7 @@ package btm_model_pkg;
         if (event_item.predicted && have_anchor) begin
           longint spacing_periods;
           int unsigned spacing_phase;
-          spacing_of(event_item.setting.period_ms, spacing_periods, spacing_phase);
+          void'(spacing_of(event_item.setting.period_ms, spacing_periods, spacing_phase));
           period = anchor_period + spacing_periods;
           phase  = anchor_phase + spacing_phase;
           if (phase >= 400) begin

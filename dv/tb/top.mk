@@ -80,7 +80,7 @@ $(eval $(call top_test,top_timing_m50_r2_l256,top_c1_m2,$(C1M2),$(TIMING) +offse
 
 # corner cases of the grid: holdover return at the step threshold (250 ns here, with a slew rate
 # that finishes in 8 ms), the change to a shorter lead, the stop window, rate-change epochs
-HOLDOVER := +test=holdover_return +offset_ppm=20 +step_threshold=16777 +slew_rate=2147483648 +records=60 +records_after=110
+HOLDOVER := +test=holdover_return +offset_ppm=20 +step_threshold=16777 +slew_rate=2147483648 +records=60 +records_after=140
 $(eval $(call top_test,top_holdover_under,top_c1_m2,$(C1M2),$(HOLDOVER) +step_over=0 +seed=50,48000000))
 $(eval $(call top_test,top_holdover_over,top_c1_m2,$(C1M2),$(HOLDOVER) +step_over=1 +seed=51,48000000))
 
