@@ -397,7 +397,7 @@ running.
        140 records. Checked: HOLDOVER and STEP interrupts, SLEWING or STEP records, the model's flags
        on every record, timing within 20 ns before and after
      - 48 M
-     - 523 s
+     - 465 s
      - long
    * - top_holdover_late
      - C1 M2
@@ -476,9 +476,13 @@ top_timing_p50_r0_l64      +50 ppm, 0.01 ppm/s, 15 ns jitter, 64 taps   8       
 top_timing_m50_r0_l64      -50 ppm, 0.01 ppm/s, 15 ns jitter, 64 taps   6       -0.86    1.66    2.59    -0.83
 top_timing_p50_r2_l64      +50 ppm, r = 2, 64 taps                      7       -3.66    5.46    10.62   -3.55
 top_holdover_late, after   +20 ppm, 15 ns jitter, late return           5       1.89     2.73    4.77    2.04
+top_holdover_under, before +20 ppm, no jitter, converged                2       1.11     1.13    1.33
+top_holdover_under, after  slewed return, 237.5 ns hit                  7       -0.55    0.56    0.73
+top_holdover_over, after   stepped return, 262.5 ns hit                 7       -0.62    0.62    0.74
 =========================  ===========================================  ======  =======  ======  ======  ============
 
-Figures are in ns, and the last column is the mean of the traced grid error over the measured records.
+Figures are in ns, and the last column is the mean of the traced grid error over the measured records
+(the holdover threshold tests run without the trace).
 It agrees with the tone fit within 0.15 ns, so the resampler, H6, the bank and the record alignment add
 no measurable time error, and what is left is the servo's own error. The wall times in the test table
 were taken at a machine load of about 20.
@@ -504,9 +508,10 @@ nanoseconds aside). Apart from the model's SETTLING rule, all 208 records agreed
 records per interval held across both epochs, and the tone recurrence held on the settled records.
 ``top_rate_epoch_none`` was not run.
 
-``top_holdover_under`` and ``top_holdover_over`` were last run with the halved gains, when the records
-of the first lock lay 40 to 48 ns off and those after the step 25 to 29 ns off, and have not been run
-again. The other runs at r = 2 and the 256-tap runs at r = 0 were not run with the corrected gains.
+``top_holdover_under`` raised no STEP interrupt and flagged 31 records SLEWING and none STEP, and
+``top_holdover_over`` raised STEP and flagged 44 records STEP and none SLEWING. The model agreed on
+every record and flag in both. With the halved gains the records of the first lock had lain 40 to 48 ns
+off and those after the step 25 to 29 ns off.
 
 Simulation speed
 ----------------
@@ -596,4 +601,5 @@ the origin at the reset release, the clock at phase 0 and every timestamp as spe
 pass and run in the fast tier.
 
 ``top_holdover_over`` and ``top_holdover_under`` missed the +/-20 ns target in some runs with the
-halved servo gains described under `Timing target`_. Both are in the long tier and were not run again.
+halved servo gains described under `Timing target`_. With the documented gains and the lock count both
+pass, with 140 records after the return so that four blocks are measured once lock returns.
