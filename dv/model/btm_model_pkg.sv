@@ -1249,7 +1249,7 @@ package btm_model_pkg;
       wide_t estimate;
       interval_ctx_t ictx;
       periods = 1024 * longint'(period_ms);
-      phase = 0;
+      phase   = 0;
       if (servo.contexts.size() == 0) return 0;
       if (servo.mode != ServoTrack && servo.mode != ServoHoldover) return 0;
       ictx = servo.contexts[$];

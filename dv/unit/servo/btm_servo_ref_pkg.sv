@@ -207,8 +207,8 @@ package btm_servo_ref_pkg;
             if (absolute(e) <= wide_t'(sc.settle_limit)) settle++;
             else settle = 0;
             if (settle >= ((sc.settle_count == 0) ? 1 : sc.settle_count)) begin
-              mode = ServoTrack;
-              bias = 0;
+              mode   = ServoTrack;
+              bias   = 0;
               lock_n = 0;
             end
           end else begin
