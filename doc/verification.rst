@@ -381,7 +381,7 @@ running.
      - C1 M2
      - timing target at +50 and -50 ppm, r = 2 (one record a pulse), 64 taps, 125 Hz tone, 100 records
      - 52 M
-     - 793 s, not run
+     - 793 s, 549 s
      - long
    * - top_timing_p50_r2_l256, top_timing_m50_r2_l256
      - C1 M2
@@ -476,6 +476,7 @@ top_timing_p50_r0_l64      +50 ppm, 0.01 ppm/s, 15 ns jitter, 64 taps   8       
 top_timing_m50_r0_l64      -50 ppm, 0.01 ppm/s, 15 ns jitter, 64 taps   6       -0.86    1.66    2.59    -0.83
 top_timing_p50_r0_l256     +50 ppm, 256 taps                            7       2.38     3.77    5.86    2.76
 top_timing_p50_r2_l64      +50 ppm, r = 2, 64 taps                      7       -3.66    5.46    10.62   -3.55
+top_timing_m50_r2_l64      -50 ppm, r = 2, 64 taps                      6       -4.63    4.83    6.26    -4.14
 top_holdover_late, after   +20 ppm, 15 ns jitter, late return           5       1.89     2.73    4.77    2.04
 top_holdover_under, before +20 ppm, no jitter, converged                2       1.11     1.13    1.33
 top_holdover_under, after  slewed return, 237.5 ns hit                  7       -0.55    0.56    0.73
@@ -484,9 +485,11 @@ top_holdover_over, after   stepped return, 262.5 ns hit                 7       
 
 Figures are in ns, and the last column is the mean of the traced grid error over the measured records
 (the holdover threshold tests run without the trace).
-It agrees with the tone fit within 0.4 ns, so the resampler, H6, the bank and the record alignment add
-less than their 0.5 ns share of the budget, and what is left is the servo's own error. The wall times in the test table
-were taken at a machine load of about 20.
+It agrees with the tone fit within 0.5 ns, so the resampler, H6, the bank and the record alignment add
+no more than their 0.5 ns share of the budget, and what is left is the servo's own error. The mean no
+longer follows the sign of the offset. ``top_timing_m50_r0_l256`` and the two r = 2 runs with the
+256-tap bank were not run with the corrected gains. The wall times in the test table were taken at a
+machine load of about 20.
 
 In ``top_holdover_late`` the time base model saw one late return, the confirming pulse lying 259 ns
 after its stand-in against a window of 64 cycles (156 ns). No STEP interrupt was raised, 38 records
