@@ -456,10 +456,9 @@ gains in the table above. It converted the pulse period with ``int'(period_s * 1
 trace showed the fault directly: between consecutive contexts the tick length moved by 0.0200 ppm per
 ns of phase error in acquisition, where 41,943 x 2^-24 per base tick gives 0.040. The servo arithmetic
 replayed on the same pulse slots with the documented gains locks at pulse 27 with 0.2 ppm left, while
-with half the gains the servo locked at pulse 38 with 1.4 ppm left (seed 40, +50 ppm) and 2.6 ppm (seed
-44). The
-tracking integrator at half gain removes that error with a time constant of about 40 pulses, so the grid
-lagged the oscillator by 11 to 20 ns through the measured records. The servo starts at the nominal
+with half the gains the servo locked at pulse 38 with 1.4 ppm left (seed 40, +50 ppm) and 2.6 ppm
+(seed 44). The tracking integrator at half gain removes that error with a time constant of about 40
+pulses, so the grid lagged the oscillator by 11 to 20 ns through the measured records. The servo starts at the nominal
 tick length, so the frequency error that it carries into lock is a fraction of the offset with the
 offset's sign, and so is the time error. The rate played no part: the grid lagged by 11.1 ns at r = 0
 and 12.1 ns at r = 2 on average at the centre ticks of the measured records, and the differences in the
@@ -484,8 +483,7 @@ top_holdover_over, after   stepped return, 262.5 ns hit                 7       
 =========================  ===========================================  ======  =======  ======  ======  ============
 
 Figures are in ns, and the last column is the mean of the traced grid error over the measured records
-(the holdover threshold tests run without the trace).
-It agrees with the tone fit within 0.5 ns, so the resampler, H6, the bank and the record alignment add
+(the holdover threshold tests run without the trace). It agrees with the tone fit within 0.5 ns, so the resampler, H6, the bank and the record alignment add
 no more than their 0.5 ns share of the budget, and what is left is the servo's own error. The mean no
 longer follows the sign of the offset. ``top_timing_m50_r0_l256`` and the two r = 2 runs with the
 256-tap bank were not run with the corrected gains. The wall times in the test table were taken at a
@@ -582,8 +580,9 @@ measured at C = 1 only and with 1 kHz pulses, at r = 0 and r = 2, and the slower
 keep only their bit-exact checks. A late holdover return is made only by ``top_holdover_late``, behind
 a narrow window and with a slewed error, so a late return that steps has no top-level test. MISS_LIMIT,
 WINDOW (apart from that test) and GROUP_DELAY keep their reset values in every test, and the step
-threshold and slew rate are set to 250 ns and 2^31 in the holdover tests, so that a slew finishes in
-8 ms of simulated time, and are not exercised at their reset values at the top level.
+threshold and slew rate are set to 250 ns (500 ns in ``top_holdover_late``) and 2^31 in the holdover
+tests, so that a slew finishes in 8 ms of simulated time, and are not exercised at their reset values at
+the top level. LOCK_COUNT is 16 in every test at 1 ms pulses.
 
 In ``top_rate_epoch_two`` and ``top_rate_epoch_none`` the station's phase is set from the true local
 instants, so the input boundary falls between the first two ticks of the new rate only when the
