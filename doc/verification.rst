@@ -375,7 +375,7 @@ running.
      - C1 M2
      - timing target at +50 and -50 ppm, r = 0, 256-tap linear bank, 240 records
      - 36 M
-     - 330 s, not run
+     - 330 s, 280 s
      - long
    * - top_timing_p50_r2_l64, top_timing_m50_r2_l64
      - C1 M2
@@ -474,6 +474,7 @@ Test                       Stimulus                                     Blocks  
 top_timing_p50_r0_l64      +50 ppm, 0.01 ppm/s, 15 ns jitter, 64 taps   8       2.11     2.59    4.67    2.12
 top_timing_m50_r0_l64      -50 ppm, 0.01 ppm/s, 15 ns jitter, 64 taps   6       -0.86    1.66    2.59    -0.83
 top_timing_p50_r0_l256     +50 ppm, 256 taps                            7       2.38     3.77    5.86    2.76
+top_timing_m50_r0_l256     -50 ppm, 256 taps                            7       5.25     5.31    6.06    5.22
 top_timing_p50_r2_l64      +50 ppm, r = 2, 64 taps                      7       -3.66    5.46    10.62   -3.55
 top_timing_m50_r2_l64      -50 ppm, r = 2, 64 taps                      6       -4.63    4.83    6.26    -4.14
 top_holdover_late, after   +20 ppm, 15 ns jitter, late return           5       1.89     2.73    4.77    2.04
@@ -485,8 +486,8 @@ top_holdover_over, after   stepped return, 262.5 ns hit                 7       
 Figures are in ns, and the last column is the mean of the traced grid error over the measured records
 (the holdover threshold tests run without the trace). It agrees with the tone fit within 0.5 ns, so the resampler, H6, the bank and the record alignment add
 no more than their 0.5 ns share of the budget, and what is left is the servo's own error. The mean no
-longer follows the sign of the offset. ``top_timing_m50_r0_l256`` and the two r = 2 runs with the
-256-tap bank were not run with the corrected gains. The wall times in the test table were taken at a
+longer follows the sign of the offset. The two r = 2 runs with the 256-tap bank were not run with the
+corrected gains. The wall times in the test table were taken at a
 machine load of about 20.
 
 In ``top_holdover_late`` the time base model saw one late return, the confirming pulse lying 259 ns
