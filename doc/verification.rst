@@ -420,13 +420,13 @@ running.
      - C1 M2
      - timing target at +50 and -50 ppm, r = 0, 256-tap linear bank, 240 records
      - 36 M
-     - 357 s, not run
+     - 330 s, 280 s
      - long
    * - top_timing_p50_r2_l64, top_timing_m50_r2_l64
      - C1 M2
      - timing target at +50 and -50 ppm, r = 2 (one record a pulse), 64 taps, 125 Hz tone, 100 records
      - 52 M
-     - 793 s, not run
+     - 793 s, 549 s
      - long
    * - top_timing_p50_r2_l256, top_timing_m50_r2_l256
      - C1 M2
@@ -439,10 +439,10 @@ running.
      - +20 ppm, no jitter, STEP_THRESHOLD 16,777 (250 ns) and SLEW_RATE 2^31 (1.9 ns a base tick):
        60 records, then until PHASE_ERROR stays within 10 ns for 8 pulses, 40 records measured,
        five pulses missing with a phase hit of 0.95 or 1.05 times the threshold in holdover, then
-       110 records. Checked: HOLDOVER and STEP interrupts, SLEWING or STEP records, the model's flags
+       140 records. Checked: HOLDOVER and STEP interrupts, SLEWING or STEP records, the model's flags
        on every record, timing within 20 ns before and after
      - 48 M
-     - 523 s
+     - 465 s
      - long
    * - top_holdover_late
      - C1 M2
@@ -501,10 +501,9 @@ gains in the table above. It converted the pulse period with ``int'(period_s * 1
 trace showed the fault directly: between consecutive contexts the tick length moved by 0.0200 ppm per
 ns of phase error in acquisition, where 41,943 x 2^-24 per base tick gives 0.040. The servo arithmetic
 replayed on the same pulse slots with the documented gains locks at pulse 27 with 0.2 ppm left, while
-with half the gains the servo locked at pulse 38 with 1.4 ppm left (seed 40, +50 ppm) and 2.6 ppm (seed
-44). The
-tracking integrator at half gain removes that error with a time constant of about 40 pulses, so the grid
-lagged the oscillator by 11 to 20 ns through the measured records. The servo starts at the nominal
+with half the gains the servo locked at pulse 38 with 1.4 ppm left (seed 40, +50 ppm) and 2.6 ppm
+(seed 44). The tracking integrator at half gain removes that error with a time constant of about 40
+pulses, so the grid lagged the oscillator by 11 to 20 ns through the measured records. The servo starts at the nominal
 tick length, so the frequency error that it carries into lock is a fraction of the offset with the
 offset's sign, and so is the time error. The rate played no part: the grid lagged by 11.1 ns at r = 0
 and 12.1 ns at r = 2 on average at the centre ticks of the measured records, and the differences in the
@@ -519,14 +518,22 @@ Test                       Stimulus                                     Blocks  
 =========================  ===========================================  ======  =======  ======  ======  ============
 top_timing_p50_r0_l64      +50 ppm, 0.01 ppm/s, 15 ns jitter, 64 taps   8       2.11     2.59    4.67    2.12
 top_timing_m50_r0_l64      -50 ppm, 0.01 ppm/s, 15 ns jitter, 64 taps   6       -0.86    1.66    2.59    -0.83
+top_timing_p50_r0_l256     +50 ppm, 256 taps                            7       2.38     3.77    5.86    2.76
+top_timing_m50_r0_l256     -50 ppm, 256 taps                            7       5.25     5.31    6.06    5.22
 top_timing_p50_r2_l64      +50 ppm, r = 2, 64 taps                      7       -3.66    5.46    10.62   -3.55
+top_timing_m50_r2_l64      -50 ppm, r = 2, 64 taps                      6       -4.63    4.83    6.26    -4.14
 top_holdover_late, after   +20 ppm, 15 ns jitter, late return           5       1.89     2.73    4.77    2.04
+top_holdover_under, before +20 ppm, no jitter, converged                2       1.11     1.13    1.33
+top_holdover_under, after  slewed return, 237.5 ns hit                  7       -0.55    0.56    0.73
+top_holdover_over, after   stepped return, 262.5 ns hit                 7       -0.62    0.62    0.74
 =========================  ===========================================  ======  =======  ======  ======  ============
 
-Figures are in ns, and the last column is the mean of the traced grid error over the measured records.
-It agrees with the tone fit within 0.15 ns, so the resampler, H6, the bank and the record alignment add
-no measurable time error, and what is left is the servo's own error. The wall times in the test table
-were taken at a machine load of about 20.
+Figures are in ns, and the last column is the mean of the traced grid error over the measured records
+(the holdover threshold tests run without the trace). It agrees with the tone fit within 0.5 ns, so the resampler, H6, the bank and the record alignment add
+no more than their 0.5 ns share of the budget, and what is left is the servo's own error. The mean no
+longer follows the sign of the offset. The two r = 2 runs with the 256-tap bank were not run with the
+corrected gains. The wall times in the test table were taken at a
+machine load of about 20.
 
 In ``top_holdover_late`` the time base model saw one late return, the confirming pulse lying 259 ns
 after its stand-in against a window of 64 cycles (156 ns). No STEP interrupt was raised, 38 records
@@ -549,9 +556,10 @@ nanoseconds aside). Apart from the model's SETTLING rule, all 208 records agreed
 records per interval held across both epochs, and the tone recurrence held on the settled records.
 ``top_rate_epoch_none`` was not run.
 
-``top_holdover_under`` and ``top_holdover_over`` were last run with the halved gains, when the records
-of the first lock lay 40 to 48 ns off and those after the step 25 to 29 ns off, and have not been run
-again. The other runs at r = 2 and the 256-tap runs at r = 0 were not run with the corrected gains.
+``top_holdover_under`` raised no STEP interrupt and flagged 31 records SLEWING and none STEP, and
+``top_holdover_over`` raised STEP and flagged 44 records STEP and none SLEWING. The model agreed on
+every record and flag in both. With the halved gains the records of the first lock had lain 40 to 48 ns
+off and those after the step 25 to 29 ns off.
 
 Test unit
 ---------
@@ -686,9 +694,10 @@ move an injected value. The timing target is measured at C = 1 only and with 1 k
 r = 2, and the slower rates r = 3 and 4 keep only their bit-exact checks. A late holdover return is made
 only by ``top_holdover_late``, behind a narrow window and with a slewed error, so a late return that
 steps has no top-level test. MISS_LIMIT, WINDOW (apart from that test) and GROUP_DELAY keep their reset
-values in every test, and the step
-threshold and slew rate are set to 250 ns and 2^31 in the holdover tests, so that a slew finishes in
-8 ms of simulated time, and are not exercised at their reset values at the top level.
+values in every test, and the step threshold and slew rate are set to 250 ns (500 ns in
+``top_holdover_late``) and 2^31 in the holdover tests, so that a slew finishes in 8 ms of simulated time,
+and are not exercised at their reset values at the top level. LOCK_COUNT is 16 in every test at 1 ms
+pulses.
 
 In ``top_rate_epoch_two`` and ``top_rate_epoch_none`` the station's phase is set from the true local
 instants, so the input boundary falls between the first two ticks of the new rate only when the
@@ -710,4 +719,5 @@ the origin at the reset release, the clock at phase 0 and every timestamp as spe
 pass and run in the fast tier.
 
 ``top_holdover_over`` and ``top_holdover_under`` missed the +/-20 ns target in some runs with the
-halved servo gains described under `Timing target`_. Both are in the long tier and were not run again.
+halved servo gains described under `Timing target`_. With the documented gains and the lock count both
+pass, with 140 records after the return so that four blocks are measured once lock returns.

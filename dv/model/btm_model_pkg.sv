@@ -1255,7 +1255,7 @@ package btm_model_pkg;
       wide_t estimate;
       interval_ctx_t ictx;
       periods = 1024 * longint'(period_ms);
-      phase = 0;
+      phase   = 0;
       if (servo.contexts.size() == 0) return 0;
       if (servo.mode != ServoTrack && servo.mode != ServoHoldover) return 0;
       ictx = servo.contexts[$];
@@ -1279,7 +1279,7 @@ package btm_model_pkg;
         if (event_item.predicted && have_anchor) begin
           longint spacing_periods;
           int unsigned spacing_phase;
-          spacing_of(event_item.setting.period_ms, spacing_periods, spacing_phase);
+          void'(spacing_of(event_item.setting.period_ms, spacing_periods, spacing_phase));
           period = anchor_period + spacing_periods;
           phase  = anchor_phase + spacing_phase;
           if (phase >= 400) begin
