@@ -410,50 +410,6 @@ package btm_model_pkg;
     endfunction
   endclass
 
-  // combiner of one channel with the pair loop absent (converged never set), so it only restarts and
-  // falls back on instability
-  class btm_pair_channel;
-    bit [1:0] source;
-    bit settling;
-    bit a_bad;
-    bit b_bad;
-
-    function new();
-      clear();
-    endfunction
-
-    function void clear();
-      source = 2'd0;
-      settling = 1;
-      a_bad = 0;
-      b_bad = 0;
-    endfunction
-
-    function model_sample_t combine(input model_sample_t a, input model_sample_t b,
-                                    output bit [1:0] out_source, output bit out_settling);
-      bit new_a_bad, new_b_bad;
-      model_sample_t out;
-      new_a_bad = a.flags[FlagUnstableBit];
-      new_b_bad = b.flags[FlagUnstableBit];
-      if ((a_bad && !new_a_bad) || (b_bad && !new_b_bad)) begin
-        source   = 2'd0;
-        settling = 1;
-      end
-      if (new_a_bad && new_b_bad) source = (source == 2'd1) ? 2'd1 : 2'd0;
-      else if (new_a_bad) source = 2'd1;
-      else if (new_b_bad) source = 2'd0;
-      a_bad = new_a_bad;
-      b_bad = new_b_bad;
-      out = (source == 2'd1) ? b : a;
-      out.generation = a.generation;
-      out.serial = a.serial;
-      out.tag = a.tag;
-      out_source = source;
-      out_settling = settling;
-      return out;
-    endfunction
-  endclass
-
   class btm_final_bank;
     int coefficient[];
     bit minimum_phase;
@@ -498,6 +454,7 @@ package btm_model_pkg;
   endclass
 
   `include "btm_grid_model.svh"
+  `include "btm_pair_model.svh"
 
   // inputs of the resampler of one generation, counted from its local start
   class btm_local_generation;
@@ -580,6 +537,10 @@ package btm_model_pkg;
     btm_final_channel final_channel[];
     model_sample_t grid[][$];
     btm_pair_channel pair[];
+    pair_setting_t pair_cfg;
+    int unsigned pair_health[];
+    longint pair_ticks;
+    int unsigned resampled_ticks;
     int unsigned h6_serial[];
     btm_expected_tick expected[$];
     int unsigned record_serial;
@@ -647,6 +608,7 @@ package btm_model_pkg;
       final_channel = new[channels];
       group_delay_shadow = new[channels];
       last_output = new[streams];
+      pair_health = new[streams];
       foreach (sinc[s]) begin
         sinc[s] = new();
         droop[s] = new();
@@ -781,6 +743,10 @@ package btm_model_pkg;
       done_tokens.delete();
       local_gens.delete();
       grid_serial = 0;
+      resampled_ticks = 0;
+      pair_cfg = default_pair_setting();
+      foreach (pair_health[s]) pair_health[s] = 0;
+      pair_ticks = 0;
       clear_local();
       clear_grid();
     endfunction
@@ -803,6 +769,7 @@ package btm_model_pkg;
         final_channel[c].clear();
         pair[c].clear();
       end
+      resampled_ticks = 0;
     endfunction
 
     // period 0 starts in the cycle after the edge that releases the reset synchronizer
@@ -876,6 +843,10 @@ package btm_model_pkg;
             set_group_delay((addr - RegGroupDelayBase) / 4, data[23:0]);
         end
       endcase
+    endfunction
+
+    function void set_pair(input pair_setting_t cfg);
+      pair_cfg = cfg;
     endfunction
 
     function void set_paced(input bit on);
@@ -1301,6 +1272,14 @@ package btm_model_pkg;
       end
     endfunction
 
+    // b's trim for a token, from the trims published by the estimator. the first token of a run
+    // reads the slots that its start clears
+    function longint b_trim(input int unsigned c, input btm_model_token made_token);
+      if (made_token.setting.serial != grid_serial && !config_before(made_token.setting).run)
+        return 0;
+      return pair[c].trim_for_tick(resampled_ticks);
+    endfunction
+
     // tokens whose inputs are complete, through the resampler and the grid stages
     function void advance_grid();
       btm_model_token made_token;
@@ -1337,7 +1316,7 @@ package btm_model_pkg;
             made_token.token.position,
             made_token.token.tick_length,
             source.setting.group_delay[c],
-            0,
+            is_b ? b_trim(c, made_token) : 0,
             source.setting.phase,
             is_b,
             source.start_period,
@@ -1361,6 +1340,7 @@ package btm_model_pkg;
         if (!prior.run) clear_grid();
         grid_serial = made_token.setting.serial;
       end
+      resampled_ticks++;
       foreach (position[s]) begin
         n = position[s].n;
         out.flags = '0;
@@ -1455,7 +1435,18 @@ package btm_model_pkg;
       a = grid[c*modulators].pop_front();
       if (modulators == 2) begin
         b = grid[c*modulators+1].pop_front();
-        in = pair[c].combine(a, b, source, settling);
+        in = pair[c].combine(
+            a,
+            b,
+            pair_health[c*modulators],
+            pair_health[c*modulators+1],
+            config_of(a.serial).rate,
+            pair_cfg,
+            1,
+            source,
+            settling
+        );
+        if (c == channels - 1) pair_ticks++;
         in.pair = {settling, source};
       end else begin
         in = a;

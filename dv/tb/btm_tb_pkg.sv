@@ -147,6 +147,17 @@ package btm_tb_pkg;
       this.phase.push_back(phase);
     endfunction
 
+    // band-limited noise: tones of equal amplitude, evenly spread in frequency with random phases
+    function void add_noise(input real rms, input int unsigned count, input real low_hz,
+                            input real high_hz, input btm_rng rng);
+      real amplitude, spacing;
+      amplitude = rms * $sqrt(2.0 / real'(count));
+      spacing = (high_hz - low_hz) / real'(count - 1);
+      for (int k = 0; k < count; k++)
+        add(amplitude, low_hz + spacing * (real'(k) + 0.5 * (rng.uniform() - 0.5)),
+            2.0 * Pi * rng.uniform());
+    endfunction
+
     function real value(input real gps);
       real sum, cycles;
       sum = 0.0;

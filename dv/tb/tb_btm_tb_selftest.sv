@@ -1211,7 +1211,54 @@ module tb_btm_tb_selftest;
              caught);
   endtask
 
+  // the pair model in a loop of its own: b lags a and has its own gain, and b is evaluated with the
+  // trim published for its resampler tick, a fixed number of ticks earlier as h6 would
+  task automatic check_pair_loop(input real skew_ns, input real gain_b, input int unsigned latency,
+                                 input int unsigned ticks);
+    btm_pair_channel channel;
+    btm_tones noise;
+    btm_rng rng;
+    pair_setting_t cfg;
+    model_sample_t a, b, out;
+    longint trims[$];
+    real t, delay_s, residual_ns, residual_gain;
+    bit [1:0] source;
+    bit settling;
+    int unsigned converged_at, averaged_at;
+    rng = new(77);
+    noise = new();
+    noise.add_noise(0.1, 48, 40.0, 1800.0, rng);
+    channel = new();
+    cfg = default_pair_setting();
+    a = '{default: 0};
+    b = '{default: 0};
+    converged_at = 0;
+    averaged_at = 0;
+    for (int k = 0; k < latency; k++) trims.push_back(0);
+    for (int n = 0; n < ticks; n++) begin
+      t = real'(n) / 8000.0;
+      delay_s = real'(trims.pop_front()) / 16777216.0 / ModulatorHz;
+      a.value = longint'($floor(noise.value(t) * 8388608.0 + 0.5 + 4.0 * rng.gauss()));
+      b.value = longint'($floor(
+          gain_b * noise.value(t + delay_s - skew_ns * 1e-9) * 8388608.0 + 0.5 + 4.0 * rng.gauss()));
+      out = channel.combine(a, b, 0, 0, 0, cfg, 1, source, settling);
+      trims.push_back(channel.trim_for_tick(2 * n));
+      if (converged_at == 0 && channel.estimator.converged) converged_at = n;
+      if (averaged_at == 0 && source == PairAverage) averaged_at = n;
+    end
+    residual_ns = real'(channel.estimator.trim_out()) / 16777216.0 / ModulatorHz * 1e9 - skew_ns;
+    residual_gain = real'(channel.estimator.gain_out()) / 4194304.0 * gain_b - 1.0;
+    $display("pair loop: skew %.0f ns, gain %.4f, latency %0d: converged at %0d, average at %0d, residual %.3f ns, %.5f %%",
+             skew_ns, gain_b, latency, converged_at, averaged_at, residual_ns, residual_gain * 100.0);
+    if (!channel.estimator.converged || averaged_at == 0)
+      fail("pair model never converged or never reached the average");
+    if (residual_ns > 2.0 || residual_ns < -2.0 || residual_gain > 1e-4 || residual_gain < -1e-4)
+      fail("pair model residual beyond 2 ns or 0.01 %");
+  endtask
+
   initial begin
+    check_pair_loop(300.0, 1.005, 8, 6000);
+    check_pair_loop(-300.0, 0.995, 8, 6000);
     check_history();
     check_holdover(3.0);
     check_holdover(15.0);
