@@ -489,6 +489,7 @@ package btm_model_pkg;
     tick_tag_t tag;
     model_sample_t sample[];
     bit filled[];
+    longint alone[];
   endclass
 
   // transaction-level model of the chain on the grid: local stages on the local configuration, servo,
@@ -537,6 +538,8 @@ package btm_model_pkg;
     btm_final_channel final_channel[];
     model_sample_t grid[][$];
     btm_pair_channel pair[];
+    btm_final_channel final_alone[];
+    longint alone_last[];
     pair_setting_t pair_cfg;
     int unsigned pair_health[];
     longint pair_ticks;
@@ -616,8 +619,11 @@ package btm_model_pkg;
         for (int k = 0; k < 6; k++) halfband[s][k] = new(k == 5);
       end
       pair = new[channels];
+      final_alone = new[channels];
+      alone_last = new[channels];
       foreach (final_channel[c]) begin
         final_channel[c] = new();
+        final_alone[c] = new();
         pair[c] = new();
       end
       capture[0] = 0;
@@ -767,6 +773,7 @@ package btm_model_pkg;
       end
       foreach (final_channel[c]) begin
         final_channel[c].clear();
+        final_alone[c].clear();
         pair[c].clear();
       end
       resampled_ticks = 0;
@@ -1426,7 +1433,8 @@ package btm_model_pkg;
 
     // combiner, then the final filter with the bank of the sample's generation
     function void combine(input int unsigned c);
-      model_sample_t in, out, a, b;
+      model_sample_t in, out, a, b, alone;
+      bit have_alone;
       bit [1:0] source;
       bit settling;
       btm_model_config setting;
@@ -1453,6 +1461,10 @@ package btm_model_pkg;
         in.pair = '0;
       end
       setting = config_of(in.serial);
+
+      // a alone through its own final filter, for the residual measured on the records
+      have_alone = final_alone[c].push(
+          a, setting.bank.coefficient, setting.bank.minimum_phase, setting.bank.length, max_taps, alone);
       if (!final_channel[c].push(
               in,
               setting.bank.coefficient,
@@ -1465,6 +1477,7 @@ package btm_model_pkg;
       tick = find_tick(out, c);
       tick.sample[c] = out;
       tick.filled[c] = 1;
+      tick.alone[c] = have_alone ? alone.value : 0;
       if (verbose)
         $display(
             "model: configuration %0d record %0d/%0d channel %0d = %0d flags %0h pair %0h%s",
@@ -1496,6 +1509,7 @@ package btm_model_pkg;
       tick.ordinal = ordinal_next++;
       tick.sample  = new[channels];
       tick.filled  = new[channels];
+      tick.alone   = new[channels];
       expected.push_back(tick);
       return tick;
     endfunction
@@ -1626,6 +1640,7 @@ package btm_model_pkg;
       repeat (found) void'(expected.pop_front());
       want = expected.pop_front();
       checked++;
+      foreach (alone_last[c]) alone_last[c] = want.alone[c];
 
       // tag flags of the last tick
       if (record.flags[FlagLocked] != want.tag.locked || record.flags[FlagHoldover] != want.tag.holdover ||

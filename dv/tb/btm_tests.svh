@@ -371,7 +371,7 @@ task automatic run_test(input string name);
     "bank_shorten": test_bank_shorten();
     "stop_protect": test_stop_protect();
     "rate_epoch": test_rate_epoch();
-    default: $fatal(1, "unknown test %s", name);
+    default: run_pair_test(name);
   endcase
 endtask
 
@@ -569,3 +569,5 @@ task automatic test_rate_epoch();
   run_until_settled(200);
   run_records(plusarg_int("records", 8));
 endtask
+
+`include "btm_tests_pair.svh"

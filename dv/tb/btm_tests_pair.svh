@@ -1,0 +1,534 @@
+localparam bit [11:0] PairLmsStepAddr = 12'h0bc;
+localparam bit [11:0] PairLmsEnergyAddr = 12'h0c0;
+localparam bit [11:0] PairLmsSlopeAddr = 12'h0c4;
+localparam bit [11:0] PairLmsUpdateLimitAddr = 12'h0c8;
+localparam bit [11:0] PairLmsResidualLimitAddr = 12'h0cc;
+localparam bit [11:0] PairLmsCountAddr = 12'h0d0;
+localparam bit [11:0] PairReadAddr = 12'h0d4;
+localparam bit [11:0] PairReadDataAddr = 12'h0d8;
+
+localparam int unsigned PairSelectTrim = 0;
+localparam int unsigned PairSelectGain = 1;
+localparam int unsigned PairSelectStatus = 2;
+
+localparam real TrimUnitsPerSecond = 16777216.0 * ModulatorHz;
+localparam real GainOneReadout = 4194304.0;
+
+pair_setting_t pair_setting;
+real pair_skew_s = 0.0;
+real pair_gain_b = 1.0;
+int unsigned readout_checks = 0;
+
+// the model finishes a pair tick, and the design gets half a tick to follow it
+task automatic pair_sync(output longint tick);
+  longint previous;
+  forever begin
+    previous = model.pair_ticks;
+    while (model.pair_ticks == previous) @(posedge clk);
+    tick = model.pair_ticks;
+    repeat (25600 << active_rate) @(posedge clk);
+    if (model.pair_ticks == tick) return;
+  end
+endtask
+
+// settings take effect from the next pair, so they are written between two ticks
+task automatic write_pair_settings(input pair_setting_t setting);
+  longint tick;
+  pair_sync(tick);
+  host.write(PairLmsStepAddr, {
+             16'h0,
+             4'(setting.metric_shift),
+             4'(setting.energy_shift),
+             4'(setting.mu_delay),
+             4'(setting.mu_gain)
+             });
+  host.write(PairLmsEnergyAddr, 32'(setting.energy_threshold));
+  host.write(PairLmsSlopeAddr, 32'(setting.slope_threshold));
+  host.write(PairLmsUpdateLimitAddr, 32'(setting.update_limit));
+  host.write(PairLmsResidualLimitAddr, 32'(setting.residual_limit));
+  host.write(PairLmsCountAddr, 32'(setting.converge_count));
+  host.write(RegPairCrossfade, 32'(setting.crossfade_length));
+  host.write(RegPairDisagreeLimit, 32'(setting.disagree_limit));
+  host.write(RegPairDisagreeTime, 32'(setting.disagree_time));
+  if (model.pair_ticks != tick) fail("pair settings were written across a pair tick");
+  model.set_pair(setting);
+  pair_setting = setting;
+endtask
+
+task automatic read_pair(input int unsigned c, input int unsigned select, output bit [31:0] value);
+  host.write(PairReadAddr, {22'h0, 2'(select), 1'b0, 7'(c)});
+  read_register(PairReadDataAddr, value);
+endtask
+
+function automatic real magnitude(input real value);
+  return value < 0.0 ? -value : value;
+endfunction
+
+function automatic real trim_ns(input longint trim);
+  return real'(trim) / TrimUnitsPerSecond * 1e9;
+endfunction
+
+// readouts of every channel against the model, between two pair ticks
+task automatic check_pair_readouts(input string when, input bit show = 1);
+  longint tick;
+  bit [31:0] trim, gain, status;
+  btm_pair_estimator expected;
+  pair_sync(tick);
+  for (int c = 0; c < C; c++) begin
+    expected = model.pair[c].estimator;
+    read_pair(c, PairSelectTrim, trim);
+    read_pair(c, PairSelectGain, gain);
+    read_pair(c, PairSelectStatus, status);
+    readout_checks++;
+    if (trim != 32'(expected.trim_out()) || gain != 32'(expected.gain_out()) ||
+        status != expected.status())
+      fail($sformatf(
+           "%s, channel %0d after pair tick %0d: trim %0d gain %06h status %0h, model %0d %06h %0h",
+           when,
+           c,
+           tick,
+           signed'(trim),
+           gain,
+           status,
+           expected.trim_out(),
+           expected.gain_out(),
+           expected.status()
+           ));
+    if (show)
+      $display(
+          "pair %s: channel %0d tick %0d trim %.3f ns (residual %.3f ns) gain %.6f (residual %.5f %%) status %0h",
+          when, c, tick, trim_ns(signed'(trim)), trim_ns(signed'(trim)) - pair_skew_s * 1e9,
+          real'(signed'(gain)) / GainOneReadout,
+          (real'(signed'(gain)) / GainOneReadout * pair_gain_b - 1.0) * 100.0, status);
+  end
+  if (model.pair_ticks != tick) fail("pair readouts were taken across a pair tick");
+endtask
+
+// b lags a by the skew and has its own gain, and both see the same signal
+task automatic set_pair_signal(input real skew_ns, input real gain_b, input bit noise,
+                               input real level_dbfs, input real tone_hz = 500.0);
+  btm_rng noise_rng;
+  real high_hz;
+  noise_rng = new(seed + 101);
+  pair_skew_s = skew_ns * 1e-9;
+  pair_gain_b = gain_b;
+  high_hz = 0.4 * 4000.0 / real'(1 << plusarg_int("rate", 0));
+  for (int c = 0; c < C; c++) begin
+    modulator_a[c].tones = new();
+    if (noise) begin
+      modulator_a[c].tones.add_noise($pow(10.0, level_dbfs / 20.0), 48, high_hz / 40.0, high_hz,
+                                     noise_rng);
+      board.tone_frequency[c] = 0.0;
+    end else begin
+      modulator_a[c].tones.add($pow(10.0, level_dbfs / 20.0), tone_hz * (1.0 + 0.1 * c), 0.3 * c);
+      board.tone_frequency[c] = tone_hz * (1.0 + 0.1 * c);
+      board.tone_amplitude[c] = $pow(10.0, level_dbfs / 20.0);
+    end
+    modulator_b[c].tones = modulator_a[c].tones;
+    modulator_b[c].delay_s = pair_skew_s;
+    modulator_b[c].gain = gain_b;
+  end
+endtask
+
+// bring-up at r with a 64-tap linear bank, the pair settings written before the first pulse
+task automatic start_pair(input int unsigned rate, input pair_setting_t setting);
+  bring_up(default_period_ms(rate) * 1e-3);
+  prepare_bank(0, 64, 0);
+  host.write(PairLmsStepAddr, {
+             16'h0,
+             4'(setting.metric_shift),
+             4'(setting.energy_shift),
+             4'(setting.mu_delay),
+             4'(setting.mu_gain)
+             });
+  host.write(PairLmsEnergyAddr, 32'(setting.energy_threshold));
+  host.write(PairLmsSlopeAddr, 32'(setting.slope_threshold));
+  host.write(PairLmsUpdateLimitAddr, 32'(setting.update_limit));
+  host.write(PairLmsResidualLimitAddr, 32'(setting.residual_limit));
+  host.write(PairLmsCountAddr, 32'(setting.converge_count));
+  host.write(RegPairCrossfade, 32'(setting.crossfade_length));
+  host.write(RegPairDisagreeLimit, 32'(setting.disagree_limit));
+  host.write(RegPairDisagreeTime, 32'(setting.disagree_time));
+  model.set_pair(setting);
+  pair_setting = setting;
+  start_first(rate, 0, 200, default_period_ms(rate));
+endtask
+
+// settings for a short run: larger steps, faster metrics and a short count
+function automatic pair_setting_t quick_pair_setting();
+  pair_setting_t setting;
+  setting = default_pair_setting();
+  setting.mu_gain = 4;
+  setting.mu_delay = 7;
+  setting.metric_shift = 4;
+  setting.update_limit = 16384;
+  setting.converge_count = 128;
+  setting.disagree_time = 64;
+  return setting;
+endfunction
+
+// pair ticks until every channel reports convergence, read through the readouts
+task automatic wait_pair_converged(input int unsigned max_checks);
+  bit [31:0] status;
+  bit all;
+  longint tick;
+  for (int i = 0; i < max_checks; i++) begin
+    repeat (16) pair_sync(tick);
+    all = 1;
+    for (int c = 0; c < C; c++) begin
+      read_pair(c, PairSelectStatus, status);
+      if (status[0] != model.pair[c].estimator.converged)
+        fail($sformatf("channel %0d converged %0d at pair tick %0d, model %0d", c, status[0], tick,
+                       model.pair[c].estimator.converged));
+      all &= status[0];
+    end
+    if (all) begin
+      $display("pair: every channel converged at pair tick %0d", tick);
+      return;
+    end
+  end
+  check_pair_readouts("not converged");
+  fail($sformatf("no convergence within %0d pair ticks", 16 * max_checks));
+endtask
+
+// residuals of the readouts against the true skew and gain, worst over a number of checks
+task automatic measure_pair_residual(input int unsigned checks, input int unsigned spacing,
+                                     input real delay_limit_ns, input real gain_limit);
+  real worst_delay, worst_gain, delay, gain_error, sum_delay;
+  longint tick;
+  bit [31:0] trim, gain;
+  worst_delay = 0.0;
+  worst_gain = 0.0;
+  sum_delay = 0.0;
+  for (int i = 0; i < checks; i++) begin
+    repeat (spacing - 1) pair_sync(tick);
+    check_pair_readouts("measure", 0);
+    for (int c = 0; c < C; c++) begin
+      read_pair(c, PairSelectTrim, trim);
+      read_pair(c, PairSelectGain, gain);
+      delay = trim_ns(signed'(trim)) - pair_skew_s * 1e9;
+      gain_error = real'(signed'(gain)) / GainOneReadout * pair_gain_b - 1.0;
+      sum_delay += delay;
+      if (magnitude(delay) > worst_delay) worst_delay = magnitude(delay);
+      if (magnitude(gain_error) > worst_gain) worst_gain = magnitude(gain_error);
+    end
+  end
+  $display("pair residual over %0d checks %0d ticks apart: worst delay %.3f ns, mean %.3f ns, worst gain %.5f %%",
+           checks, spacing, worst_delay, sum_delay / real'(checks * C), worst_gain * 100.0);
+  if (worst_delay > delay_limit_ns)
+    fail($sformatf("pair delay residual %.3f ns beyond %.1f ns", worst_delay, delay_limit_ns));
+  if (worst_gain > gain_limit)
+    fail($sformatf("pair gain residual %.5f %% beyond %.4f %%", worst_gain * 100.0,
+                   gain_limit * 100.0));
+endtask
+
+// residual from the records: while averaging, y - a = (g - 1) a / 2 - d a' / 2 for a residual
+// gain g and delay d of b, with a the model's output of a alone through the same final filter.
+// runs of averaged records are fitted by least squares, a' from a windowed differentiator
+localparam int unsigned DiffHalf = 20;
+bit [7:0] last_status[C];
+bit fit_active = 0;
+real fit_y[C][$];
+real fit_a[C][$];
+real fit_sum[C][5];
+real differentiator[2*DiffHalf+1];
+
+function automatic void make_differentiator();
+  real slope, window;
+  for (int k = -int'(DiffHalf); k <= int'(DiffHalf); k++) begin
+    window = 0.42 + 0.5 * $cos(Pi * k / (DiffHalf + 1)) + 0.08 * $cos(2.0 * Pi * k / (DiffHalf + 1));
+    differentiator[k+DiffHalf] = (k == 0) ? 0.0 : window * $cos(Pi * k) / real'(k);
+  end
+
+  // a ramp gives exactly one
+  slope = 0.0;
+  for (int k = -int'(DiffHalf); k <= int'(DiffHalf); k++) slope += -real'(k) * differentiator[k+DiffHalf];
+  foreach (differentiator[i]) differentiator[i] = differentiator[i] / slope;
+endfunction
+
+function automatic void fit_flush(input int unsigned c);
+  real derivative, difference;
+  for (int n = DiffHalf; n + DiffHalf < fit_a[c].size(); n++) begin
+    derivative = 0.0;
+    for (int k = -int'(DiffHalf); k <= int'(DiffHalf); k++)
+      derivative += differentiator[k+DiffHalf] * fit_a[c][n-k];
+    difference = fit_y[c][n] - fit_a[c][n];
+    fit_sum[c][0] += fit_a[c][n] * fit_a[c][n];
+    fit_sum[c][1] += fit_a[c][n] * derivative;
+    fit_sum[c][2] += derivative * derivative;
+    fit_sum[c][3] += fit_a[c][n] * difference;
+    fit_sum[c][4] += derivative * difference;
+  end
+  fit_y[c].delete();
+  fit_a[c].delete();
+endfunction
+
+function automatic void pair_record(input btm_record record);
+  watch_record(record);
+  foreach (record.status[c]) begin
+    last_status[c] = record.status[c];
+    if (!fit_active) continue;
+    if (record.status[c][5:4] != 2'd2 || record.status[c][StatusInvalid] ||
+        record.flags[FlagGap] || record.flags[FlagEpoch]) begin
+      fit_flush(c);
+      continue;
+    end
+    fit_y[c].push_back(real'(record.sample[c]));
+    fit_a[c].push_back(real'(model.alone_last[c]));
+  end
+endfunction
+
+task automatic start_record_fit();
+  make_differentiator();
+  for (int c = 0; c < C; c++) begin
+    fit_y[c].delete();
+    fit_a[c].delete();
+    foreach (fit_sum[c][i]) fit_sum[c][i] = 0.0;
+  end
+  fit_active = 1;
+endtask
+
+task automatic report_record_fit(input real delay_limit_ns, input real gain_limit);
+  real determinant, half_gain, slope, delay_ns, gain_error;
+  fit_active = 0;
+  for (int c = 0; c < C; c++) begin
+    fit_flush(c);
+    determinant = fit_sum[c][0] * fit_sum[c][2] - fit_sum[c][1] * fit_sum[c][1];
+    if (fit_sum[c][0] == 0.0 || determinant <= 0.0) begin
+      fail($sformatf("channel %0d: no averaged records to fit", c));
+      continue;
+    end
+    half_gain = (fit_sum[c][3] * fit_sum[c][2] - fit_sum[c][4] * fit_sum[c][1]) / determinant;
+    slope = (fit_sum[c][0] * fit_sum[c][4] - fit_sum[c][1] * fit_sum[c][3]) / determinant;
+    gain_error = 2.0 * half_gain;
+    delay_ns = -2.0 * slope * output_interval_s(active_rate) * 1e9;
+    $display("pair residual from the records, channel %0d: delay %.3f ns, gain %.5f %%", c,
+             delay_ns, gain_error * 100.0);
+    if (magnitude(delay_ns) > delay_limit_ns)
+      fail($sformatf("channel %0d: record delay residual %.3f ns", c, delay_ns));
+    if (magnitude(gain_error) > gain_limit)
+      fail($sformatf("channel %0d: record gain residual %.5f %%", c, gain_error * 100.0));
+  end
+endtask
+
+// 300 ns and 0.5 % on band-limited noise at -20 dBFS with quick settings: trim and gain move
+// toward the truth, and every record and readout matches the model
+task automatic test_pair_short();
+  bit [31:0] trim, gain;
+  real first_delay, last_delay;
+  set_pair_signal(plusarg_real("skew_ns", 300.0), plusarg_real("gain_b", 1.005), 1, -20.0);
+  start_pair(0, quick_pair_setting());
+  run_records(8);
+  check_pair_readouts("start");
+  read_pair(0, PairSelectTrim, trim);
+  first_delay = trim_ns(signed'(trim)) - pair_skew_s * 1e9;
+  for (int k = 0; k < plusarg_int("checks", 6); k++) begin
+    run_records(plusarg_int("records", 16));
+    check_pair_readouts($sformatf("check %0d", k));
+  end
+  read_pair(0, PairSelectTrim, trim);
+  read_pair(0, PairSelectGain, gain);
+  last_delay = trim_ns(signed'(trim)) - pair_skew_s * 1e9;
+  if (magnitude(last_delay) > 0.5 * magnitude(first_delay))
+    fail($sformatf("trim residual went from %.1f ns to %.1f ns only", first_delay, last_delay));
+  if (magnitude(real'(signed'(gain)) / GainOneReadout * pair_gain_b - 1.0) > 1e-3)
+    fail("gain residual still above 0.1 %");
+endtask
+
+// the pair target at rate r: quick settings, then the default steps by register writes, then the
+// residuals of the readouts and of the records once converged
+task automatic test_pair_target();
+  int unsigned rate;
+  pair_setting_t setting;
+  rate = plusarg_int("rate", 0);
+  set_pair_signal(300.0, 1.005, 1, -20.0);
+  setting = quick_pair_setting();
+  setting.metric_shift = plusarg_int("metric_shift", 6);
+  setting.converge_count = plusarg_int("converge_count", 1024);
+  start_pair(rate, setting);
+  run_records(plusarg_int("quick_records", 80 >> rate));
+  check_pair_readouts("quick steps");
+  setting.mu_gain = 6;
+  setting.mu_delay = plusarg_int("mu_delay", 8);
+  setting.update_limit = plusarg_int("update_limit", 8192);
+  write_pair_settings(setting);
+  wait_pair_converged(plusarg_int("converge_checks", 200));
+  start_record_fit();
+  measure_pair_residual(plusarg_int("checks", 32), 16, 2.0, 1e-4);
+  report_record_fit(2.0, 1e-4);
+endtask
+
+// below the energy threshold nothing moves: trim 0, gain one, no convergence, then the signal
+// rises and the loop starts
+task automatic test_pair_low_energy();
+  set_pair_signal(300.0, 1.005, 1, plusarg_real("level_dbfs", -80.0));
+  start_pair(0, quick_pair_setting());
+  for (int k = 0; k < plusarg_int("checks", 4); k++) begin
+    run_records(8);
+    check_pair_readouts("quiet");
+    if (model.pair[0].estimator.trim_out() != 0 || model.pair[0].estimator.gain_out() != 24'h40_0000 ||
+        model.pair[0].estimator.energy_ok)
+      fail("the estimator moved below the energy threshold");
+  end
+  set_pair_signal(300.0, 1.005, 1, -20.0);
+  run_records(16);
+  check_pair_readouts("loud");
+  if (model.pair[0].estimator.trim_out() == 0) fail("the trim did not move above the threshold");
+endtask
+
+// a step in gain or time shows as a difference between the record and the model's output of a
+// alone, which is zero while a alone is the source. it is taken as the equivalent time step of the
+// channel's tone, |y - a| / (amplitude x 2 pi f)
+bit step_watch = 0;
+real worst_step_ns[C];
+
+function automatic void watch_record(input btm_record record);
+  real step_ns, slope;
+  if (!step_watch || record.flags[FlagGap]) return;
+  foreach (record.sample[c]) begin
+    if (record.status[c][StatusInvalid] || board.tone_frequency[c] <= 0.0) continue;
+    slope = board.tone_amplitude[c] * 8388608.0 * 2.0 * Pi * board.tone_frequency[c];
+    step_ns = magnitude(real'(record.sample[c]) - real'(model.alone_last[c])) / slope * 1e9;
+    if (step_ns > worst_step_ns[c]) worst_step_ns[c] = step_ns;
+  end
+endfunction
+
+task automatic start_step_watch();
+  foreach (worst_step_ns[c]) worst_step_ns[c] = 0.0;
+  step_watch = 1;
+endtask
+
+task automatic end_step_watch(input string name, input real limit_ns);
+  step_watch = 0;
+  foreach (worst_step_ns[c]) begin
+    $display("step watch %s: channel %0d, largest departure from a alone %.3f ns", name, c,
+             worst_step_ns[c]);
+    if (worst_step_ns[c] > limit_ns)
+      fail($sformatf("%s: channel %0d departs from a alone by %.3f ns", name, c, worst_step_ns[c]));
+  end
+endtask
+
+// convergence on a tone, then the crossfade into the average: the output never departs from a
+// alone by more than the residual, and the tone's recurrence holds on every record
+task automatic test_pair_crossfade();
+  set_pair_signal(300.0, 1.005, 0, -12.0);
+  start_pair(0, quick_pair_setting());
+  run_records(16);
+  start_step_watch();
+  wait_pair_converged(plusarg_int("converge_checks", 100));
+  run_records(plusarg_int("crossfade_records", 40));
+  check_pair_readouts("averaged");
+  end_step_watch("through the crossfade", 1.0);
+  for (int c = 0; c < C; c++)
+    if (last_status[c][5:4] != 2'd2) fail($sformatf("channel %0d not averaging", c));
+endtask
+
+// b of channel 0 lost halfway through convergence: a alone continues, the trim is frozen and the
+// channel restarts after the reset pulse. then, once converged and averaged, a of the last channel
+// is lost and b alone continues without a step. that detection leaves a flagged for a long blanking
+// time without a reset pulse, so b alone lasts long enough to be measured past the stuck words
+task automatic test_pair_unstable();
+  bit [31:0] frozen;
+  bit [31:0] value;
+  real tone_hz;
+  set_pair_signal(300.0, 1.005, 0, -12.0);
+  start_pair(0, quick_pair_setting());
+  host.write(RegResetCtrl, 32'h1);
+  model.limits.auto_reset = 1;
+  host.write(RegIrqEnable, 32'h1 << IrqInstability);
+  run_records(plusarg_int("half_records", 40));
+  check_pair_readouts("halfway");
+  start_step_watch();
+
+  // b of channel 0 oscillates until the detector pulses its reset
+  read_pair(0, PairSelectTrim, frozen);
+  modulator_b[0].mode = ModOscillate;
+  wait (irq);
+  read_register(RegInstabilityLast, value);
+  if (value[7:0] != 1) fail($sformatf("INSTABILITY_LAST %0d, expected stream 1", value[7:0]));
+  modulator_b[0].mode = ModNormal;
+  host.write(RegIrqStatus, '1);
+  check_pair_readouts("b flagged");
+  read_pair(0, PairSelectTrim, value);
+  if (value != frozen) fail("the trim moved while b was flagged");
+  run_records(24);
+  check_pair_readouts("restarted");
+
+  // converge and average, then lose a of the last channel
+  wait_pair_converged(plusarg_int("converge_checks", 100));
+  run_records(plusarg_int("crossfade_records", 40));
+  end_step_watch("b lost before convergence", 1.0);
+  host.write(RegResetCtrl, 32'h0);
+  model.limits.auto_reset = 0;
+  host.write(RegBlanking, 32'(plusarg_int("blanking", 2000)));
+  model.limits.blanking = plusarg_int("blanking", 2000);
+  tone_hz = board.tone_frequency[C-1];
+  board.tone_frequency[C-1] = 0.0;
+  modulator_a[C-1].mode = ModStuck;
+  wait (irq);
+  modulator_a[C-1].mode = ModNormal;
+  host.write(RegIrqStatus, '1);
+
+  // the stuck words reach the records through the final filter before the flag does
+  run_records(40);
+  check_pair_readouts("a flagged");
+  if (last_status[C-1][5:4] != 2'd1) fail($sformatf("channel %0d is not on b alone", C - 1));
+  board.tone_frequency[C-1] = tone_hz;
+  start_step_watch();
+  run_records(40);
+  end_step_watch("b alone after a was lost", 2.0);
+  if (last_status[C-1][5:4] != 2'd1 || last_status[C-1][6])
+    fail($sformatf("channel %0d status %02h, expected b alone without settling", C - 1,
+                   last_status[C-1]));
+  run_records(plusarg_int("blanking", 2000) / 16 - 40);
+  check_pair_readouts("a returned");
+  if (last_status[C-1][5:4] != 2'd0 || !last_status[C-1][6])
+    fail($sformatf("channel %0d status %02h after a returned, expected a alone and settling",
+                   C - 1, last_status[C-1]));
+  board.tone_run[C-1] = 0;
+  start_step_watch();
+  run_records(16);
+  end_step_watch("after a returned", 1.0);
+  check_pair_readouts("end");
+endtask
+
+// converged and averaging, then b's gain drops to half: the smoothed difference passes the limit,
+// the combiner falls back to a (equal health), raises PAIR_FALLBACK, and holds there
+task automatic test_pair_disagree();
+  bit [31:0] value;
+  set_pair_signal(300.0, 1.005, 0, -12.0);
+  start_pair(0, quick_pair_setting());
+  host.write(RegIrqEnable, 32'h1 << IrqPairFallback);
+  wait_pair_converged(plusarg_int("converge_checks", 100));
+  run_records(plusarg_int("crossfade_records", 40));
+  if (last_status[0][5:4] != 2'd2) fail("channel 0 not averaging before the disagreement");
+  read_register(RegIrqStatus, value);
+  if (value[IrqPairFallback]) fail("PAIR_FALLBACK raised before the disagreement");
+  modulator_b[0].gain = 0.5;
+  board.tone_frequency[0] = 0.0;
+  wait (irq);
+  read_register(RegIrqStatus, value);
+  if (!value[IrqPairFallback]) fail("the interrupt is not PAIR_FALLBACK");
+  host.write(RegIrqStatus, '1);
+  run_records(24);
+  check_pair_readouts("after the fallback");
+  for (int c = 0; c < C; c++)
+    if (model.pair[c].fallbacks != (c == 0))
+      fail($sformatf("channel %0d: %0d fallbacks in the model", c, model.pair[c].fallbacks));
+  if (last_status[0][5:4] != 2'd0) fail("channel 0 did not fall back to a alone");
+  run_records(32);
+  if (last_status[0][5:4] != 2'd0) fail("channel 0 left a alone while b still disagrees");
+endtask
+
+task automatic run_pair_test(input string name);
+  case (name)
+    "pair_short": test_pair_short();
+    "pair_target": test_pair_target();
+    "pair_low_energy": test_pair_low_energy();
+    "pair_crossfade": test_pair_crossfade();
+    "pair_unstable": test_pair_unstable();
+    "pair_disagree": test_pair_disagree();
+    default: $fatal(1, "unknown test %s", name);
+  endcase
+  $display("pair: %0d readout checks", readout_checks);
+endtask
