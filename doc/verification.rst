@@ -99,8 +99,12 @@ Transaction-level model
   -986,005,709 and -1,115,503,170, as the document states), flags from the nonzero taps only, windows of
   H1 to H(r + 1) cleared at a generation toggle with the old generation's late jobs dropped, and H6
   windows cleared when an input's generation differs from the stored one;
-* combiner (``pair.rst``) with the pair loop absent: A alone with the pair-settling bit, B alone while A
-  is unstable, restart to A when a stored unstable flag clears, and the A-only pass-through when M = 1;
+* pair unit (``pair.rst``, and the pair trim of ``grid.rst``): the estimator of each channel with every
+  rounding, saturation and limit, the gain on B, the combiner's restart, hold, disagreement, crossfade
+  and fallback rules, the trim published per block of 16 pair ticks and read by the resampler's tick
+  count of the run, and the A-only pass-through when M = 1. The model takes every health figure as
+  zero, so its disagreement fallback keeps A. It also runs A alone through a second final filter,
+  which gives the residual of the averaged records;
 * final filter (``final_fir.rst``): exact 56-bit accumulation, linear phase from the loaded half, rounding
   with ties upward, saturation, flags over the window, and the bank of the input's generation;
 * grid time (``grid.rst``): the servo per pulse event with the programmed gains, the interval

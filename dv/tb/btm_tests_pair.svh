@@ -329,8 +329,10 @@ task automatic test_pair_short();
   read_pair(0, PairSelectTrim, trim);
   read_pair(0, PairSelectGain, gain);
   last_delay = trim_ns(signed'(trim)) - pair_skew_s * 1e9;
-  if (magnitude(last_delay) > 0.5 * magnitude(first_delay))
-    fail($sformatf("trim residual went from %.1f ns to %.1f ns only", first_delay, last_delay));
+  $display("pair short: trim residual %.1f ns at the first check, %.1f ns at the last", first_delay,
+           last_delay);
+  if (magnitude(last_delay) > 0.1 * magnitude(pair_skew_s * 1e9))
+    fail($sformatf("trim residual still %.1f ns at the end", last_delay));
   if (magnitude(real'(signed'(gain)) / GainOneReadout * pair_gain_b - 1.0) > 1e-3)
     fail("gain residual still above 0.1 %");
 endtask
