@@ -46,27 +46,34 @@ module tb_btm_pair;
 
   btm_pair #(
       .NumChannels  (NumChannels),
-      .NumModulators(NumModulators)
+      .NumModulators(NumModulators),
+      .Estimator    (1'b0)
   ) dut (
-      .clk            (clk),
-      .rst_ni         (rst_n),
-      .cfg_i          (cfg),
-      .cfg_gen_i      (cfg_gen),
-      .pair_cfg_i     (pair_cfg),
-      .converged_i    (converged),
-      .in_valid_i     (in_valid),
-      .in_i           (in_data),
-      .in_ready_o     (in_ready),
-      .health_stream_o(health_stream),
-      .health_i       (health),
-      .out_valid_o    (out_valid),
-      .out_o          (out_data),
-      .out_ready_i    (out_ready),
-      .fallback_o     (fallback),
-      .trim_rd_en_i   (1'b0),
-      .trim_rd_channel_i('0),
-      .trim_o         (),
-      .overrun_o      (overrun)
+      .clk                 (clk),
+      .rst_ni              (rst_n),
+      .cfg_i               (cfg),
+      .cfg_gen_i           (cfg_gen),
+      .pair_cfg_i          (pair_cfg),
+      .lms_cfg_i           (btm_pair_pkg::DefaultLmsCfg),
+      .converged_i         (converged),
+      .in_valid_i          (in_valid),
+      .in_i                (in_data),
+      .in_ready_o          (in_ready),
+      .health_stream_o     (health_stream),
+      .health_i            (health),
+      .out_valid_o         (out_valid),
+      .out_o               (out_data),
+      .out_ready_i         (out_ready),
+      .fallback_o          (fallback),
+      .trim_rd_en_i        (1'b0),
+      .trim_rd_channel_i   ('0),
+      .trim_rd_tick_i      ('0),
+      .trim_o              (),
+      .readout_rd_en_i     (1'b0),
+      .readout_rd_channel_i('0),
+      .readout_rd_select_i ('0),
+      .readout_o           (),
+      .overrun_o           (overrun)
   );
 
   // modulator health read port, one cycle of latency
