@@ -416,6 +416,51 @@ running.
      - 48 M
      - 478 s, not run
      - long
+   * - top_pair_short
+     - C1 M2
+     - pair loop on band-limited noise at -20 dBFS, B 300 ns late with a gain of 1.005, quick
+       settings, 104 records; readouts against the model every 32 pair ticks, final trim within
+       10 % of the skew and gain within 0.1 %
+     - 20 M
+     - WALL_SHORT
+     - fast
+   * - top_pair_low_energy
+     - C1 M2
+     - the same at -80 dBFS for 32 records: trim 0, gain one and energy_ok clear in the readouts and
+       the model, then -20 dBFS and the trim moves
+     - 14 M
+     - WALL_LOW
+     - fast
+   * - top_pair_target_r0, top_pair_target_r1
+     - C1 M2
+     - pair target: quick settings, then the defaults by register writes (r = 1 with metric_shift 5
+       and converge_count 512), convergence, then 32 (24) readout checks 16 pair ticks apart and the
+       residual fitted on the averaged records
+     - 180 M, 200 M
+     - WALL_TARGET
+     - long
+   * - top_pair_crossfade
+     - C2 M2
+     - tone at -12 dBFS, 300 ns and 1.005, quick settings: convergence and the crossfade into the
+       average, the output never departs from A alone by more than 1 ns of the tone
+     - 60 M
+     - WALL_CROSSFADE
+     - long
+   * - top_pair_unstable
+     - C2 M2
+     - as crossfade: B of channel 0 oscillates halfway through convergence (reset pulse, trim
+       frozen, restart); then A of channel 1 is stuck once averaged, with a blanking of 2,000 words,
+       so B alone is measured for 40 records; then A returns
+     - 110 M
+     - WALL_UNSTABLE
+     - long
+   * - top_pair_disagree
+     - C2 M2
+     - as crossfade: once averaged, B of channel 0 drops to half its gain, the combiner falls back to
+       A with PAIR_FALLBACK and stays there
+     - 70 M
+     - WALL_DISAGREE
+     - long
 
 Timing target
 -------------
@@ -482,6 +527,47 @@ records per interval held across both epochs, and the tone recurrence held on th
 agreed with the model, and 7 blocks of 8 records at 125 Hz measured 16.1 ns mean, 16.6 ns rms and
 23.0 ns peak, so it misses the +/-20 ns target. The other runs at r = 2 and ``top_timing_m50_r0_l256``
 were not run in the time available.
+
+Pair loop
+---------
+
+The pair tests drive both modulators of a channel with the same signal, B delayed by a skew and scaled
+by its own gain (``delay_s`` and ``gain`` of the modulator model). Band-limited noise is 48 tones of
+equal amplitude and random phase spread from 0.01 to 0.4 fs, scaled to the rms level in dBFS. A
+positive trim evaluates B later, so the trim converges to the skew (300 ns is 0.3072 periods, 5,153,960
+in ``trim_o`` units) and G to the inverse of B's gain.
+
+The estimator's settings are written through PAIR_LMS_STEP to PAIR_LMS_COUNT and the combiner's through
+PAIR_CROSSFADE to PAIR_DISAGREE_TIME. They take effect from the next pair, so the testbench writes them,
+and reads PAIR_READ_DATA, half a pair tick after the model has finished a tick, when the design has
+finished the same tick and not begun the next. Every readout (trim, gain and status of each channel)
+must equal the model's value after that tick.
+
+==========  =======  ========  ============  ============  ==============  =============
+Settings    mu_gain  mu_delay  metric_shift  update_limit  converge_count  disagree_time
+==========  =======  ========  ============  ============  ==============  =============
+default     6        8         6             8,192         1,024           256
+quick       4        7         4             16,384        128             64
+==========  =======  ========  ============  ============  ==============  =============
+
+The target tests start with the quick settings, but with metric_shift 6 and converge_count 1,024 (5
+and 512 at r = 1), and after 80 records (40 at r = 1) they write mu_gain 6, mu_delay 8 and update_limit
+8,192, the gear shift a user would make once the trim is near its value. The energy and slope
+thresholds, energy_shift, residual_limit and the crossfade length keep their reset values.
+
+The residual is measured twice. From the readouts, the delay residual is the trim in seconds minus the
+skew and the gain residual is G times B's gain minus one, both taken at every check. From the records,
+while a channel averages, y - a = (g - 1) a / 2 - d a' / 2 for a residual gain g and delay d of B, where
+y is the record and a the model's output of A alone through the same final filter. A least-squares fit
+over the runs of averaged records, with a' from a 41-tap Blackman-windowed differentiator normalized to a
+ramp, gives g and d.
+
+A step of gain or time in the tone tests shows as a departure of the record from A alone. It is
+expressed as the time step of the channel's tone that would cause it, |y - a| / (2 pi f x amplitude),
+and must stay below 1 ns through the crossfade and while A alone is the source, and below 2 ns on B
+alone after A is lost.
+
+PAIR_RESULTS
 
 Simulation speed
 ----------------
