@@ -1,12 +1,3 @@
-localparam bit [11:0] PairLmsStepAddr = 12'h0bc;
-localparam bit [11:0] PairLmsEnergyAddr = 12'h0c0;
-localparam bit [11:0] PairLmsSlopeAddr = 12'h0c4;
-localparam bit [11:0] PairLmsUpdateLimitAddr = 12'h0c8;
-localparam bit [11:0] PairLmsResidualLimitAddr = 12'h0cc;
-localparam bit [11:0] PairLmsCountAddr = 12'h0d0;
-localparam bit [11:0] PairReadAddr = 12'h0d4;
-localparam bit [11:0] PairReadDataAddr = 12'h0d8;
-
 localparam int unsigned PairSelectTrim = 0;
 localparam int unsigned PairSelectGain = 1;
 localparam int unsigned PairSelectStatus = 2;
@@ -35,18 +26,18 @@ endtask
 task automatic write_pair_settings(input pair_setting_t setting);
   longint tick;
   pair_sync(tick);
-  host.write(PairLmsStepAddr, {
+  host.write(RegPairLmsStep, {
              16'h0,
              4'(setting.metric_shift),
              4'(setting.energy_shift),
              4'(setting.mu_delay),
              4'(setting.mu_gain)
              });
-  host.write(PairLmsEnergyAddr, 32'(setting.energy_threshold));
-  host.write(PairLmsSlopeAddr, 32'(setting.slope_threshold));
-  host.write(PairLmsUpdateLimitAddr, 32'(setting.update_limit));
-  host.write(PairLmsResidualLimitAddr, 32'(setting.residual_limit));
-  host.write(PairLmsCountAddr, 32'(setting.converge_count));
+  host.write(RegPairLmsEnergy, 32'(setting.energy_threshold));
+  host.write(RegPairLmsSlope, 32'(setting.slope_threshold));
+  host.write(RegPairLmsUpdateLimit, 32'(setting.update_limit));
+  host.write(RegPairLmsResidualLimit, 32'(setting.residual_limit));
+  host.write(RegPairLmsCount, 32'(setting.converge_count));
   host.write(RegPairCrossfade, 32'(setting.crossfade_length));
   host.write(RegPairDisagreeLimit, 32'(setting.disagree_limit));
   host.write(RegPairDisagreeTime, 32'(setting.disagree_time));
@@ -55,9 +46,22 @@ task automatic write_pair_settings(input pair_setting_t setting);
   pair_setting = setting;
 endtask
 
+// the first read of PAIR_READ_DATA after the write must hold the value, and a second read, later,
+// gives it anyway so that the loop can still be judged when the first is late
+int unsigned late_readouts = 0;
+
 task automatic read_pair(input int unsigned c, input int unsigned select, output bit [31:0] value);
-  host.write(PairReadAddr, {22'h0, 2'(select), 1'b0, 7'(c)});
-  read_register(PairReadDataAddr, value);
+  bit [31:0] first;
+  host.write(RegPairRead, {22'h0, 2'(select), 1'b0, 7'(c)});
+  read_register(RegPairReadData, first);
+  repeat (4) @(posedge clk);
+  read_register(RegPairReadData, value);
+  if (first != value) begin
+    if (late_readouts < 3)
+      fail($sformatf("PAIR_READ_DATA %08h in the access after PAIR_READ, %08h later", first, value));
+    else errors++;
+    late_readouts++;
+  end
 endtask
 
 function automatic real magnitude(input real value);
@@ -134,18 +138,18 @@ endtask
 task automatic start_pair(input int unsigned rate, input pair_setting_t setting);
   bring_up(default_period_ms(rate) * 1e-3);
   prepare_bank(0, 64, 0);
-  host.write(PairLmsStepAddr, {
+  host.write(RegPairLmsStep, {
              16'h0,
              4'(setting.metric_shift),
              4'(setting.energy_shift),
              4'(setting.mu_delay),
              4'(setting.mu_gain)
              });
-  host.write(PairLmsEnergyAddr, 32'(setting.energy_threshold));
-  host.write(PairLmsSlopeAddr, 32'(setting.slope_threshold));
-  host.write(PairLmsUpdateLimitAddr, 32'(setting.update_limit));
-  host.write(PairLmsResidualLimitAddr, 32'(setting.residual_limit));
-  host.write(PairLmsCountAddr, 32'(setting.converge_count));
+  host.write(RegPairLmsEnergy, 32'(setting.energy_threshold));
+  host.write(RegPairLmsSlope, 32'(setting.slope_threshold));
+  host.write(RegPairLmsUpdateLimit, 32'(setting.update_limit));
+  host.write(RegPairLmsResidualLimit, 32'(setting.residual_limit));
+  host.write(RegPairLmsCount, 32'(setting.converge_count));
   host.write(RegPairCrossfade, 32'(setting.crossfade_length));
   host.write(RegPairDisagreeLimit, 32'(setting.disagree_limit));
   host.write(RegPairDisagreeTime, 32'(setting.disagree_time));
@@ -532,5 +536,5 @@ task automatic run_pair_test(input string name);
     "pair_disagree": test_pair_disagree();
     default: $fatal(1, "unknown test %s", name);
   endcase
-  $display("pair: %0d readout checks", readout_checks);
+  $display("pair: %0d readout checks, %0d readouts late", readout_checks, late_readouts);
 endtask

@@ -136,7 +136,7 @@ TOP_TB += dv/tb/btm_tests_pair.svh
 
 $(eval $(call top_test,top_pair_short,top_c1_m2,$(C1M2),+test=pair_short +seed=60,20000000))
 $(eval $(call top_test,top_pair_low_energy,top_c1_m2,$(C1M2),+test=pair_low_energy +seed=61,14000000))
-$(eval $(call top_test,top_pair_target_r0,top_c1_m2,$(C1M2),+test=pair_target +rate=0 +seed=62,180000000))
+$(eval $(call top_test,top_pair_target_r0,top_c1_m2,$(C1M2),+test=pair_target +rate=0 +metric_shift=5 +converge_count=512 +seed=62,120000000))
 $(eval $(call top_test,top_pair_target_r1,top_c1_m2,$(C1M2),+test=pair_target +rate=1 +metric_shift=5 +converge_count=512 +checks=24 +seed=63,200000000))
 $(eval $(call top_test,top_pair_crossfade,top_c2_m2,$(C2M2),+test=pair_crossfade +seed=64,60000000))
 $(eval $(call top_test,top_pair_unstable,top_c2_m2,$(C2M2),+test=pair_unstable +seed=65,110000000))
