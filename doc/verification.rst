@@ -627,8 +627,9 @@ again on the integrated design, so their wall times in the table are those of th
 servo and resampler. ``top_power5`` passed every check of the testbench and the scoreboard from
 power-up seed 5 (the model's SETTLING rule aside).
 
-The pair loop is not built, so the pair-loop target and the corner case of a modulator going unstable
-while its pair trim converges have no top-level test. The test unit is built, but no top-level test
+The pair tests run at r = 0 and 1 with one or two channels, and only the target test at r = 1 runs
+past r = 0. The model takes the modulators' health figures as zero, so no test makes a disagreement
+fallback to B, and the pair settings are written only between two pair ticks. The test unit is built, but no top-level test
 injects a test signal, loops the test DAC into a modulator or reads its counters. The timing target is
 measured at C = 1 only and with 1 kHz pulses, at r = 0 and r = 2, and the slower rates r = 3 and 4
 keep only their bit-exact checks. A late holdover return (the confirming edge less than half a period

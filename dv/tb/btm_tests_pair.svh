@@ -435,6 +435,7 @@ endtask
 // time without a reset pulse, so b alone lasts long enough to be measured past the stuck words
 task automatic test_pair_unstable();
   bit [31:0] frozen;
+  bit [31:0] status;
   bit [31:0] value;
   real tone_hz;
   set_pair_signal(300.0, 1.005, 0, -12.0);
@@ -446,8 +447,7 @@ task automatic test_pair_unstable();
   check_pair_readouts("halfway");
   start_step_watch();
 
-  // b of channel 0 oscillates until the detector pulses its reset
-  read_pair(0, PairSelectTrim, frozen);
+  // b of channel 0 oscillates until the detector pulses its reset, and the trim holds while flagged
   modulator_b[0].mode = ModOscillate;
   wait (irq);
   read_register(RegInstabilityLast, value);
@@ -455,6 +455,11 @@ task automatic test_pair_unstable();
   modulator_b[0].mode = ModNormal;
   host.write(RegIrqStatus, '1);
   check_pair_readouts("b flagged");
+  read_pair(0, PairSelectTrim, frozen);
+  read_pair(0, PairSelectStatus, status);
+  check_pair_readouts("b still flagged");
+  read_pair(0, PairSelectStatus, value);
+  if (!status[3] || !value[3]) fail("channel 0 not flagged for two pair ticks after b was lost");
   read_pair(0, PairSelectTrim, value);
   if (value != frozen) fail("the trim moved while b was flagged");
   run_records(24);
