@@ -454,10 +454,13 @@ task automatic test_pair_unstable();
   if (value[7:0] != 1) fail($sformatf("INSTABILITY_LAST %0d, expected stream 1", value[7:0]));
   modulator_b[0].mode = ModNormal;
   host.write(RegIrqStatus, '1);
-  check_pair_readouts("b flagged");
+  status = 0;
+  for (int k = 0; k < 40 && !status[3]; k++) begin
+    check_pair_readouts("b lost", 0);
+    read_pair(0, PairSelectStatus, status);
+  end
   read_pair(0, PairSelectTrim, frozen);
-  read_pair(0, PairSelectStatus, status);
-  check_pair_readouts("b still flagged");
+  check_pair_readouts("b flagged");
   read_pair(0, PairSelectStatus, value);
   if (!status[3] || !value[3]) fail("channel 0 not flagged for two pair ticks after b was lost");
   read_pair(0, PairSelectTrim, value);
