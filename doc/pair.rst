@@ -18,7 +18,8 @@ convergence of each channel comes from ``converged_i``. The combiner's own testb
 
 The combiner keeps its per-channel state in a single-port RAM of C words of 51 bits. The estimator keeps
 a history RAM of C words of 147 bits and a loop RAM of C words of 206 bits, both single-port, plus
-read-only copies of the gain, the trim and the readouts in four small two-port arrays. All are behind
+read-only copies of the gain and the readouts and the two slots of published trims in five small
+two-port arrays. All are behind
 ``btm_ram_sp`` and ``btm_ram_1r1w``. The unit takes one stream sample per cycle.
 
 Ports and parameters
@@ -236,13 +237,21 @@ resampler 17 to 32 ticks after n. H6 adds about 7.5 ticks to the centre of its w
 estimator takes every quantity two ticks back, so the total loop delay L lies between about 27 and 42
 ticks. With a closing fraction G per tick, the loop is stable while G x L < 1.5, and it settles without
 overshoot while G x L < 0.37. The default mu_delay = 8 (G up to 0.012) gives G x L below 0.5 at the
-longest delay, so the loop is stable with a margin of three and barely overshoots. mu_delay = 7 would
-still be stable but rings. The testbench models H6 by a delay of 8 ticks, and of 16 in
-pair_lms_latency.
+longest delay, so the loop is stable with a margin of three and barely overshoots. The testbench
+models H6 by a delay of 8 ticks, and of 16 in pair_lms_latency. The binary of
+``make test-pair_lms_converge``, run by hand with +mu_delay=6 +update_limit=131072, still converges
+but leaves 1.6 ns of worst delay residual, against 0.5 ns with +mu_delay=7 +update_limit=32768 and
+0.4 ns at the defaults.
+
+P and Pd start from zero after a start or a flagged pair and need about 2^energy_shift ticks to reach
+the signal's energy. Until then the updates are normalized by too small an energy and can be many times
+too large, and the publication delay lets them accumulate before the loop sees them. The trim can
+therefore overshoot at the start of a run before it settles, the more so with a large gain step.
+The combiner keeps A alone meanwhile, so no record is affected.
 
 The trim noise from the modulators' own noise, in periods, grows with the length of a sample, so at
 slow rates the step must be smaller. Every halving of mu gives about 1.4 times less noise. The
-values tested are mu_delay = 6 at r = 0 and mu_delay = 12 at r = 4, where the loop then needs about
+values tested are mu_delay = 8 at r = 0 and mu_delay = 12 at r = 4, where the loop then needs about
 12,000 ticks (24 s) to converge from 300 ns.
 
 Convergence
@@ -251,7 +260,7 @@ Convergence
 V is the running mean of the signed trim steps. While the loop still moves the trim, V is about G x
 (remaining error), while its noise averages out, so update_limit sets the remaining error at which
 counting starts: update_limit = G x E with E the acceptable remaining error in 2^-28 periods. The
-default 32,768 corresponds to about 6 ns at mu_delay = 6. With a smaller mu the limit must shrink by
+default 8,192 corresponds to about 6 ns at mu_delay = 8. With a smaller mu the limit must shrink by
 the same factor. R is the error power relative to the signal power, in units of about 2^-40. It rejects
 a gain mismatch and a gross delay error, and it keeps a channel whose gain is held at a limit from ever
 converging. The count then has to outlast the loop's settling, so converge_count should be several
@@ -296,7 +305,7 @@ The readout port returns, two cycles after the read, for the channel and selecti
 ======  ============================================================================================
 Select  Value
 ======  ============================================================================================
-0       trim_o, sign-extended to 32 bits (2^-24 periods)
+0       live trim floor(trim / 2^4), sign-extended to 32 bits (2^-24 periods)
 1       G, sign-extended to 32 bits (Q2.22, one is 0x0040_0000)
 2       status, bit 0 converged, 1 energy_ok, 2 slope_ok, 3 flagged (of the last pair), 31:4 zero
 3       zero
@@ -325,7 +334,7 @@ e11    trim
 e12    V input
 e13    V
 e14    count, converged and the new loop state
-e15    loop state written back, with the gain, trim and readout copies and the converged flag
+e15    loop state written back, with the gain and readout copies, the converged flag and, at a block end, the published trim
 =====  =============================================================================================
 
 Each multiply is 24 x 24 in three stages (two partial products, then the upper sum in two halves with
@@ -342,27 +351,9 @@ at C = 128, against the 51,200 cycles of a tick at r = 0.
 Registers
 ^^^^^^^^^
 
-The estimator's settings and readouts need these registers, proposed here for the register unit
-(addresses are a proposal in the free range after PAIR_DISAGREE_TIME). The settings are static and
-drive ``lms_cfg_i`` directly.
-
-========  =======================  ======  ============  ==================================================
-Offset    Name                     Access  Reset         Fields
-========  =======================  ======  ============  ==================================================
-0x0BC     PAIR_LMS_STEP            RW      0x0000_6686   3:0 mu_gain, 7:4 mu_delay, 11:8 energy_shift,
-                                                         15:12 metric_shift
-0x0C0     PAIR_LMS_ENERGY          RW      2048          30:0 energy_threshold
-0x0C4     PAIR_LMS_SLOPE           RW      256           30:0 slope_threshold
-0x0C8     PAIR_LMS_UPDATE_LIMIT    RW      8192          30:0 update_limit, 2^-28 periods per tick
-0x0CC     PAIR_LMS_RESIDUAL_LIMIT  RW      16384         30:0 residual_limit
-0x0D0     PAIR_LMS_COUNT           RW      1024          15:0 converge_count, ticks
-0x0D4     PAIR_READ                RW      0             6:0 channel, 9:8 select, a write starts a read
-0x0D8     PAIR_READ_DATA           RO      0             the value of the last read (Readouts)
-========  =======================  ======  ============  ==================================================
-
-A write to PAIR_READ drives ``readout_rd_en_i`` for one cycle with the channel and select, and
-PAIR_READ_DATA takes ``readout_o`` two cycles later. A read of PAIR_READ_DATA in the next APB access
-therefore returns it.
+The settings are the host registers PAIR_LMS_STEP to PAIR_LMS_COUNT (0x0BC to 0x0D0), which drive
+``lms_cfg_i`` directly, and the readouts go through PAIR_READ and PAIR_READ_DATA (0x0D4 and 0x0D8).
+The interface document gives their layout.
 
 Combiner state
 --------------
@@ -537,19 +528,25 @@ queue bound.
 The estimator's testbench ``dv/unit/pair/tb_btm_pair_lms.sv`` builds the whole unit. Each channel's A is
 band-limited noise (48 tones of random phase from 0.005 to 0.225 of the 2 fs rate, -20 dBFS rms),
 evaluated analytically in double precision. B is the same signal times B's gain, evaluated at
-t + (trim - skew) / (128 x 2^r) samples with the trim read from ``trim_o`` a given number of ticks
-earlier (the loop latency, 12 by default), plus independent Gaussian noise of 8 LSB rms, and both are
-rounded to 24 bits. So the bench stands in for the resampler and H6. A model of this document
-(``btm_pair_lms_model_pkg``) computes gB, the estimator state and, through the combiner model, every
-output. Every output, the trim port and all three readouts of every channel are compared bit-exactly
-after every tick (every 7 to 50 ticks in the back-to-back tests). The testbench counts the deferred
-write-backs: pair_lms_c8 defers 35,000 history and 10,000 loop state write-backs, and the smaller builds
-defer only history write-backs. The residuals are measured against
-the true skew and gain: the delay residual is the model's trim minus the skew, the gain residual
-is G x (B's gain) - 1. The checker ``btm_pair_lms_chk`` asserts that no pair of a channel enters before
-its previous write-back, that pairs are spaced, that the deferred writes never meet a read, that g and
-the trim do not move for a flagged pair, below the energy threshold or (the trim) below the slope
-threshold, that a flagged pair clears convergence, and that g stays within its limits.
+t + (trim - skew) / (128 x 2^r) samples, plus independent Gaussian noise of 8 LSB rms, and both are
+rounded to 24 bits. The bench stands in for the resampler and H6. Its resampler reads the trim port
+ahead of the estimator, each pair tick once with the index of one of its two resampler ticks, at a
+lead drawn from 0 to 15 ticks before every tick (always 15 in pair_lms_lead). It compares every read
+with the value published at the end of block b - 2, which it keeps from the model's trim at every block
+end, and the B samples of pair tick n use the value read for tick n - 8 (n - 16 in pair_lms_latency),
+which stands for H6. A model of this document (``btm_pair_lms_model_pkg``) computes gB, the estimator
+state and, through the combiner model, every output. Every output, every trim read and all three
+readouts of every channel are compared bit-exactly after every tick (every 7 to 50 ticks in the
+back-to-back tests, where the reads in between take the expected value). The testbench counts the
+deferred write-backs: pair_lms_c8 defers history and loop state write-backs, and the smaller builds
+defer only history write-backs. The residuals are measured against the true skew and gain: the delay
+residual is the model's trim minus the skew, the gain residual is G x (B's gain) - 1. The checker
+``btm_pair_lms_chk`` asserts that no pair of a channel enters before its previous write-back, that
+pairs are spaced, that the deferred writes never meet a read, that g and the trim do not move for a
+flagged pair, below the energy threshold or (the trim) below the slope threshold, that a flagged pair
+clears convergence, that g stays within its limits, and for every trim read while running that the
+lead is below K and that the block read is neither published yet nor more than one block ahead of the
+last publication.
 
 The cycle budgets in ``dv/unit/pair/unit.mk`` are about three times the counts below. Every test is run
 by ``make test-NAME``.
@@ -562,7 +559,7 @@ pair_c5                     C = 5, M = 2  combiner, random input gaps and backpr
 pair_c5_stream              C = 5, M = 2  combiner, back-to-back input, sink always ready, 3,365 outputs   pass
 pair_m1_c5                  C = 5, M = 1  pass-through, 448 outputs                                        pass
 pair_lms_converge           C = 2         skews +300 and -300 ns, gains +0.5 and -0.5 %, 5,000 ticks       pass
-pair_lms_latency            C = 2         as converge with a loop latency of 24 ticks                      pass
+pair_lms_latency            C = 2         as converge with H6 stood in by 16 ticks                         pass
 pair_lms_rate4              C = 2         as converge at r = 4, mu_delay 12, 42,000 ticks                  pass
 pair_lms_low_energy         C = 2         600 ticks at -75 dBFS (no update), then -20 dBFS                 pass
 pair_lms_unstable           C = 2         B of channel 0 and A of channel 1 unstable while converging,     pass
@@ -574,39 +571,51 @@ pair_lms_back_to_back       C = 3         ticks back to back, each one held by t
 pair_lms_backpressure       C = 3         20 % input gaps, sink ready 60 % of the cycles                   pass
 pair_lms_c1                 C = 1         ticks back to back at one channel                                pass
 pair_lms_c8                 C = 8         ticks back to back, loop write-backs wait for reads              pass
+pair_lms_lead               C = 3         every trim read at a lead of 15 ticks, 15,045 reads              pass
+pair_lms_generation         C = 2         generation and rate changes (r = 0, 1, 0) at ticks 1,203 and     pass
+                                          2,703, off the block boundaries
 ==========================  ============  ===============================================================  ========
 
-Measured residuals, worst over the measuring window (2,000 ticks after 3,000 ticks of settling, 40,000
-at r = 4, and 1,000 to 1,500 ticks in the later tests), with the delay residual at the tick where the
-channel first reported convergence:
+Measured residuals, worst over the measuring window (2,000 ticks after 3,000 ticks of settling, 2,000
+after 40,000 at r = 4, and 1,000 to 1,500 ticks in the later tests), with the delay residual at the tick
+where the channel first reported convergence:
 
 =====================  =======  ============  ==============  ===============  ============  ==========
 Test                   Channel  Converged at  Residual then   Worst delay      Mean delay    Worst gain
 =====================  =======  ============  ==============  ===============  ============  ==========
-pair_lms_converge      0        tick 1,009    -0.17 ns        0.79 ns          -0.017 ns     0.0003 %
-pair_lms_converge      1        tick 1,011    -0.18 ns        0.74 ns          -0.021 ns     0.0003 %
-pair_lms_latency       0        tick 1,012    0.19 ns         0.91 ns          -0.016 ns     0.0004 %
-pair_lms_latency       1        tick 1,013    0.12 ns         1.44 ns          -0.012 ns     0.0003 %
-pair_lms_rate4         0        tick 10,803   -1.51 ns        0.34 ns          -0.010 ns     0.0003 %
-pair_lms_rate4         1        tick 12,494   0.29 ns         0.63 ns          -0.263 ns     0.0003 %
-pair_lms_back_to_back  0 to 2   tick 1,009    -0.11 to 0.13   0.63 to 1.21 ns  below 0.06    0.0003 %
-pair_lms_backpressure  0 to 2   tick 1,009    -0.31 to 0.03   0.57 to 0.95 ns  below 0.02    0.0004 %
-pair_lms_c1            0        tick 1,009    -0.07 ns        0.67 ns          0.040 ns      0.0003 %
-pair_lms_c8            0 to 7                                 0.74 to 1.09 ns                0.0004 %
-pair_lms_unstable      0 and 1  1,007 later                   0.63, 0.82 ns    0.04, 0.02    0.0004 %
-pair_lms_restart       0 to 2   yes                           0.55 to 1.20 ns  below 0.04    0.0003 %
+pair_lms_converge      0        tick 1,009    -0.17 ns        0.33 ns          -0.012 ns     0.0003 %
+pair_lms_converge      1        tick 1,011    0.02 ns         0.40 ns          -0.054 ns     0.0004 %
+pair_lms_latency       0        tick 1,010    0.09 ns         0.33 ns          0.046 ns      0.0003 %
+pair_lms_latency       1        tick 1,010    0.12 ns         0.32 ns          -0.003 ns     0.0003 %
+pair_lms_rate4         0        tick 11,168   -1.37 ns        0.55 ns          -0.215 ns     0.0003 %
+pair_lms_rate4         1        tick 14,197   0.16 ns         0.85 ns          -0.454 ns     0.0003 %
+pair_lms_back_to_back  0 to 2   tick 1,009    -0.13 to 0.04   0.31 to 0.41 ns  below 0.09    0.0004 %
+pair_lms_backpressure  0 to 2   tick 1,009    -0.12 to 0.17   0.29 to 0.37 ns  below 0.07    0.0004 %
+pair_lms_c1            0        tick 1,010    0.18 ns         0.31 ns          0.014 ns      0.0003 %
+pair_lms_c8            0 to 7   tick 1,009    -0.08 to 0.27   0.25 to 0.38 ns  below 0.11    0.0005 %
+pair_lms_unstable      0 and 1  1,007 later                   0.27, 0.25 ns    0.04, 0.01    0.0004 %
+pair_lms_restart       0 to 2   yes                           0.20 to 0.32 ns  below 0.02    0.0004 %
+pair_lms_lead          0 to 2   tick 1,011    0.01 to 0.09    0.24 to 0.32 ns  below 0.02    0.0003 %
+pair_lms_generation    0 and 1  yes                           0.24, 0.36 ns    0.00, 0.09    0.0004 %
 =====================  =======  ============  ==============  ===============  ============  ==========
 
 The pair target (under 2 ns and 0.01 %) is met in every test. In pair_lms_unstable, leaving the average
-for A alone when B is lost after convergence changes the output by -118 dB of the signal, so the
+for A alone when B is lost after convergence changes the output by -123 dB of the signal, so the
 fallback makes no step. In pair_lms_limits the channel with B's gain at 0.7 holds g at its limit and
 never converges, and the channel with a skew of -2.5 periods converges to it. In pair_lms_low_energy
-no update is made below the threshold, and the energy bit of the status stays clear.
+no update is made below the threshold, and the energy bit of the status stays clear. Every test reads
+the trim port at leads up to 15 ticks, and every read returns the value published at the end of block
+b - 2.
 
-Lint (Verilator -Wall and slang) and the Yosys elaboration checks were run on ``btm_pair`` alone at
-C = 1, 4 and 128, with one and two modulators. At C = 4 Yosys maps the unit to about 41,800 generic
-cells with 10,600 flops, RAMs included. Most flops belong to the estimator's pipeline and do not grow
-with C.
+``make lint`` and ``make elab`` pass on the whole block with the estimator connected. Before the
+publication slots replaced the trim copy (one more array of C x 28 bits), Yosys mapped the unit at
+C = 4 to about 41,800 generic cells with 10,600 flops, RAMs included. Most flops belong to the
+estimator's pipeline and do not grow with C.
 
-Not run: the estimator inside the whole block (the integrator connects it), rates 1 to 3, the stability
-bound above by a test that makes the loop ring, synthesis and timing in the ASAP7 flow.
+At the top level, ``top_smoke``, ``top_c5``, ``top_m1_c3`` and ``top_backpressure`` pass with the
+estimator running. They are too short for a channel to converge (converge_count is 1,024 ticks).
+``top_unstable`` differs from the top-level model, which has no estimator yet, by 1 to 2 LSB in the
+records where the combiner uses B alone, because B then carries the estimator's gain.
+
+Not run: the pair-loop target at the top level, rates 1 to 3 (rate 1 only inside pair_lms_generation),
+the stability bound above by a test that makes the loop ring, synthesis and timing in the ASAP7 flow.
