@@ -456,7 +456,7 @@ running.
      - long
    * - top_pair_disagree
      - C2 M2
-     - as crossfade: once averaged, B of channel 0 drops to half its gain, the combiner falls back to
+     - as crossfade: once averaged, B of channel 0 drops to a fifth of its gain, the combiner falls back to
        A with PAIR_FALLBACK and stays there
      - 70 M
      - WALL_DISAGREE

@@ -506,8 +506,9 @@ task automatic test_pair_unstable();
   check_pair_readouts("end");
 endtask
 
-// converged and averaging, then b's gain drops to half: the smoothed difference passes the limit,
-// the combiner falls back to a (equal health), raises PAIR_FALLBACK, and holds there
+// converged and averaging, then b's gain drops to a fifth, more than the gain limit can make up. the
+// smoothed difference passes the limit, and the combiner falls back to a (equal health), raises
+// PAIR_FALLBACK and holds there
 task automatic test_pair_disagree();
   bit [31:0] value;
   set_pair_signal(300.0, 1.005, 0, -12.0);
@@ -518,7 +519,7 @@ task automatic test_pair_disagree();
   if (last_status[0][5:4] != 2'd2) fail("channel 0 not averaging before the disagreement");
   read_register(RegIrqStatus, value);
   if (value[IrqPairFallback]) fail("PAIR_FALLBACK raised before the disagreement");
-  modulator_b[0].gain = 0.5;
+  modulator_b[0].gain = 0.2;
   board.tone_frequency[0] = 0.0;
   wait (irq);
   read_register(RegIrqStatus, value);
