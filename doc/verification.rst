@@ -433,10 +433,10 @@ running.
      - fast
    * - top_pair_target_r0, top_pair_target_r1
      - C1 M2
-     - pair target: quick settings, then the defaults by register writes (r = 1 with metric_shift 5
-       and converge_count 512), convergence, then 32 (24) readout checks 16 pair ticks apart and the
-       residual fitted on the averaged records
-     - 180 M, 200 M
+     - pair target: quick settings, then the default steps by register writes, with metric_shift 5
+       and converge_count 512, convergence, then 32 (24 at r = 1) readout checks 16 pair ticks apart
+       and the residual fitted on the averaged records
+     - 120 M, 200 M
      - WALL_TARGET
      - long
    * - top_pair_crossfade
@@ -456,8 +456,8 @@ running.
      - long
    * - top_pair_disagree
      - C2 M2
-     - as crossfade: once averaged, B of channel 0 drops to a fifth of its gain, the combiner falls back to
-       A with PAIR_FALLBACK and stays there
+     - as crossfade: once averaged, B of channel 0 drops to a fifth of its gain, and the combiner
+       falls back to A with PAIR_FALLBACK and stays there
      - 70 M
      - WALL_DISAGREE
      - long
@@ -550,9 +550,9 @@ default     6        8         6             8,192         1,024           256
 quick       4        7         4             16,384        128             64
 ==========  =======  ========  ============  ============  ==============  =============
 
-The target tests start with the quick settings, but with metric_shift 6 and converge_count 1,024 (5
-and 512 at r = 1), and after 80 records (40 at r = 1) they write mu_gain 6, mu_delay 8 and update_limit
-8,192, the gear shift a user would make once the trim is near its value. The energy and slope
+The target tests start with the quick settings, but with metric_shift 5 and converge_count 512, and
+after 80 records (40 at r = 1) they write mu_gain 6, mu_delay 8 and update_limit 8,192, the gear shift a
+user would make once the trim is near its value. The energy and slope
 thresholds, energy_shift, residual_limit and the crossfade length keep their reset values.
 
 The residual is measured twice. From the readouts, the delay residual is the trim in seconds minus the

@@ -488,6 +488,7 @@ task automatic test_pair_unstable();
   check_pair_readouts("a flagged");
   if (last_status[C-1][5:4] != 2'd1) fail($sformatf("channel %0d is not on b alone", C - 1));
   board.tone_frequency[C-1] = tone_hz;
+  board.tone_run[C-1] = 0;
   start_step_watch();
   run_records(40);
   end_step_watch("b alone after a was lost", 2.0);
