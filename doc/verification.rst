@@ -105,8 +105,12 @@ Transaction-level model
   -986,005,709 and -1,115,503,170, as the document states), flags from the nonzero taps only, windows of
   H1 to H(r + 1) cleared at a generation toggle with the old generation's late jobs dropped, and H6
   windows cleared when an input's generation differs from the stored one;
-* combiner (``pair.rst``) with the pair loop absent: A alone with the pair-settling bit, B alone while A
-  is unstable, restart to A when a stored unstable flag clears, and the A-only pass-through when M = 1;
+* pair unit (``pair.rst``, and the pair trim of ``grid.rst``): the estimator of each channel with every
+  rounding, saturation and limit, the gain on B, the combiner's restart, hold, disagreement, crossfade
+  and fallback rules, the trim published per block of 16 pair ticks and read by the resampler's tick
+  count of the run, and the A-only pass-through when M = 1. The model takes every health figure as
+  zero, so its disagreement fallback keeps A. It also runs A alone through a second final filter,
+  which gives the residual of the averaged records;
 * final filter (``final_fir.rst``): exact 56-bit accumulation, linear phase from the loaded half, rounding
   with ties upward, saturation, flags over the window, and the bank of the input's generation;
 * grid time (``grid.rst``): the servo per pulse event with the programmed gains, the interval
@@ -471,6 +475,51 @@ running.
      - 48 M
      - 478 s, not run
      - long
+   * - top_pair_short
+     - C1 M2
+     - pair loop on band-limited noise at -20 dBFS, B 300 ns late with a gain of 1.005, quick
+       settings, 104 records; readouts against the model every 32 pair ticks, final trim within
+       10 % of the skew and gain within 0.1 %
+     - 20 M
+     - 129 s
+     - fast
+   * - top_pair_low_energy
+     - C1 M2
+     - the same at -80 dBFS for 32 records: trim 0, gain one and energy_ok clear in the readouts and
+       the model, then -20 dBFS and the trim moves
+     - 14 M
+     - 84 s
+     - fast
+   * - top_pair_target_r0, top_pair_target_r1
+     - C1 M2
+     - pair target: quick settings, then the default steps by register writes, with metric_shift 5
+       and converge_count 512, convergence, then 32 (24 at r = 1) readout checks 16 pair ticks apart
+       and the residual fitted on the averaged records
+     - 120 M, 200 M
+     - 1,331 s, not run
+     - long
+   * - top_pair_crossfade
+     - C2 M2
+     - tone at -12 dBFS, 300 ns and 1.005, quick settings: convergence and the crossfade into the
+       average, the output never departs from A alone by more than 1 ns of the tone
+     - 60 M
+     - WALL_CROSSFADE
+     - long
+   * - top_pair_unstable
+     - C2 M2
+     - as crossfade: B of channel 0 oscillates halfway through convergence (reset pulse, trim
+       frozen, restart); then A of channel 1 is stuck once averaged, with a blanking of 2,000 words,
+       so B alone is measured for 40 records; then A returns
+     - 110 M
+     - WALL_UNSTABLE
+     - long
+   * - top_pair_disagree
+     - C2 M2
+     - as crossfade: once averaged, B of channel 0 drops to a fifth of its gain, and the combiner
+       falls back to A with PAIR_FALLBACK and stays there
+     - 70 M
+     - 709 s
+     - long
 
 Timing target
 -------------
@@ -629,6 +678,77 @@ applied to the neighbouring word moves the fits by 15.6 us and the step edge by 
        stream 3, zero elsewhere and after each clear
      - pass
 
+Pair loop
+---------
+
+The pair tests drive both modulators of a channel with the same signal, B delayed by a skew and scaled
+by its own gain (``delay_s`` and ``gain`` of the modulator model). Band-limited noise is 48 tones of
+equal amplitude and random phase spread from 0.01 to 0.4 fs, scaled to the rms level in dBFS. A
+positive trim evaluates B later, so the trim converges to the skew (300 ns is 0.3072 periods, 5,153,960
+in ``trim_o`` units) and G to the inverse of B's gain.
+
+The estimator's settings are written through PAIR_LMS_STEP to PAIR_LMS_COUNT and the combiner's through
+PAIR_CROSSFADE to PAIR_DISAGREE_TIME. They take effect from the next pair, so the testbench writes them,
+and reads PAIR_READ_DATA, half a pair tick after the model has finished a tick, when the design has
+finished the same tick and not begun the next. Every readout (trim, gain and status of each channel)
+must equal the model's value after that tick.
+
+==========  =======  ========  ============  ============  ==============  =============
+Settings    mu_gain  mu_delay  metric_shift  update_limit  converge_count  disagree_time
+==========  =======  ========  ============  ============  ==============  =============
+default     6        8         6             8,192         1,024           256
+quick       4        7         4             16,384        128             64
+==========  =======  ========  ============  ============  ==============  =============
+
+The target tests start with the quick settings, but with metric_shift 5 and converge_count 512, and
+after 80 records (40 at r = 1) they write mu_gain 6, mu_delay 8 and update_limit 8,192, the gear shift a
+user would make once the trim is near its value. The energy and slope
+thresholds, energy_shift, residual_limit and the crossfade length keep their reset values.
+
+The residual is measured twice. From the readouts, the delay residual is the trim in seconds minus the
+skew and the gain residual is G times B's gain minus one, both taken at every check. From the records,
+while a channel averages, y - a = (g - 1) a / 2 - d a' / 2 for a residual gain g and delay d of B, where
+y is the record and a the model's output of A alone through the same final filter. A least-squares fit
+over the runs of averaged records, with a' from a 41-tap Blackman-windowed differentiator normalized to a
+ramp, gives g and d.
+
+A step of gain or time in the tone tests shows as a departure of the record from A alone. It is
+expressed as the time step of the channel's tone that would cause it, |y - a| / (2 pi f x amplitude),
+and must stay below 1 ns through the crossfade and while A alone is the source, and below 2 ns on B
+alone after A is lost.
+
+The results below come from the design with the estimator connected at the top level. Every record of
+every pair test matched the model bit for bit, with the trim and the gain moving, through the
+crossfade, the fallbacks and the restarts.
+
+======================  =======  =========  ==================  ===============  ===============
+Test                    Channel  Converged  Readout residual    Record fit       Departure
+                                 at tick    (worst of checks)                    from A alone
+======================  =======  =========  ==================  ===============  ===============
+top_pair_target_r0      0        1,026      0.046 ns, 0.00004%  -0.001 ns, 0.0%  not measured
+top_pair_crossfade      0 and 1  496        0.022, 0.052 ns     not measured     0.151, 0.137 ns
+top_pair_unstable       0 and 1  597        UNSTABLE_RES        not measured     UNSTABLE_DEP
+top_pair_disagree       0 and 1  496        not measured        not measured     not measured
+======================  =======  =========  ==================  ===============  ===============
+
+The pair target (2 ns and 0.01 %) is met at r = 0 with a wide margin, both in the readouts
+(``make long-top_pair_target_r0``, mean delay residual -0.032 ns over 32 checks) and in the records.
+The departure from A alone through the crossfade is one LSB of the -12 dBFS tone (0.15 ns at 500
+Hz), which is the rounding of the average and of the final filter, so the crossfade makes no step. In
+``top_pair_disagree`` the fallback came with PAIR_FALLBACK, channel 0 stayed on A alone with its gain
+held away from convergence (G 1.11 against the gain limit of 1.25), and channel 1 stayed averaged.
+``top_pair_target_r1`` was not run in the time available.
+
+In ``top_pair_short`` (``make test-top_pair_short``) the trim passes the skew early and reaches 734 ns at
+pair tick 49, because P and Pd start from zero and the first updates are normalized by a power that is
+still far too small, and the two-block publication lets them accumulate before their effect is seen. It
+then settles toward the skew (274 ns at tick 209, a residual of -26.5 ns) with the gain within 0.0005 %.
+The records are not affected, since the channel stays on A alone until it has converged. In
+``top_pair_low_energy`` (``make test-top_pair_low_energy``) the readouts held trim 0, gain one and
+status 0 for 65 pair ticks at -80 dBFS, and 32 ticks after the rise to -20 dBFS the trim stood at 113
+ns.
+
+
 Simulation speed
 ----------------
 
@@ -687,14 +807,16 @@ again on the integrated design, so their wall times in the table are those of th
 servo and resampler. ``top_power5`` passed every check of the testbench and the scoreboard from
 power-up seed 5 (the model's SETTLING rule aside).
 
-The pair loop's target is met in the unit bench (``pair_lms_*``, see the pair unit's document). The
-top-level tests of the test unit use one build (C = 2) at r = 0 and fit tones at 250 Hz only. They do
-not reach the saturation of the counts or COUNT_STATUS.LOST, and no test stalls the sinc long enough to
-move an injected value. The timing target is measured at C = 1 only and with 1 kHz pulses, at r = 0 and
-r = 2, and the slower rates r = 3 and 4 keep only their bit-exact checks. A late holdover return is made
-only by ``top_holdover_late``, behind a narrow window and with a slewed error, so a late return that
-steps has no top-level test. MISS_LIMIT, WINDOW (apart from that test) and GROUP_DELAY keep their reset
-values in every test, and the step threshold and slew rate are set to 250 ns (500 ns in
+The pair tests run at r = 0 and 1 with one or two channels, and only the target test at r = 1 runs
+past r = 0. The model takes the modulators' health figures as zero, so no test makes a disagreement
+fallback to B, and the pair settings are written only between two pair ticks. The top-level tests of
+the test unit use one build (C = 2) at r = 0 and fit tones at 250 Hz only. They do not reach the
+saturation of the counts or COUNT_STATUS.LOST, and no test stalls the sinc long enough to move an
+injected value. The timing target is measured at C = 1 only and with 1 kHz pulses, at r = 0 and r = 2,
+and the slower rates r = 3 and 4 keep only their bit-exact checks. A late holdover return is made only
+by ``top_holdover_late``, behind a narrow window and with a slewed error, so a late return that steps
+has no top-level test. MISS_LIMIT, WINDOW (apart from that test) and GROUP_DELAY keep their reset values
+in every test, and the step threshold and slew rate are set to 250 ns (500 ns in
 ``top_holdover_late``) and 2^31 in the holdover tests, so that a slew finishes in 8 ms of simulated time,
 and are not exercised at their reset values at the top level. LOCK_COUNT is 16 in every test at 1 ms
 pulses.

@@ -410,50 +410,6 @@ package btm_model_pkg;
     endfunction
   endclass
 
-  // combiner of one channel with the pair loop absent (converged never set), so it only restarts and
-  // falls back on instability
-  class btm_pair_channel;
-    bit [1:0] source;
-    bit settling;
-    bit a_bad;
-    bit b_bad;
-
-    function new();
-      clear();
-    endfunction
-
-    function void clear();
-      source = 2'd0;
-      settling = 1;
-      a_bad = 0;
-      b_bad = 0;
-    endfunction
-
-    function model_sample_t combine(input model_sample_t a, input model_sample_t b,
-                                    output bit [1:0] out_source, output bit out_settling);
-      bit new_a_bad, new_b_bad;
-      model_sample_t out;
-      new_a_bad = a.flags[FlagUnstableBit];
-      new_b_bad = b.flags[FlagUnstableBit];
-      if ((a_bad && !new_a_bad) || (b_bad && !new_b_bad)) begin
-        source   = 2'd0;
-        settling = 1;
-      end
-      if (new_a_bad && new_b_bad) source = (source == 2'd1) ? 2'd1 : 2'd0;
-      else if (new_a_bad) source = 2'd1;
-      else if (new_b_bad) source = 2'd0;
-      a_bad = new_a_bad;
-      b_bad = new_b_bad;
-      out = (source == 2'd1) ? b : a;
-      out.generation = a.generation;
-      out.serial = a.serial;
-      out.tag = a.tag;
-      out_source = source;
-      out_settling = settling;
-      return out;
-    endfunction
-  endclass
-
   class btm_final_bank;
     int coefficient[];
     bit minimum_phase;
@@ -499,6 +455,7 @@ package btm_model_pkg;
 
   `include "btm_grid_model.svh"
   `include "btm_test_model.svh"
+  `include "btm_pair_model.svh"
 
   // inputs of the resampler of one generation, counted from its local start
   class btm_local_generation;
@@ -533,6 +490,7 @@ package btm_model_pkg;
     tick_tag_t tag;
     model_sample_t sample[];
     bit filled[];
+    longint alone[];
   endclass
 
   // transaction-level model of the chain on the grid: local stages on the local configuration, servo,
@@ -581,6 +539,12 @@ package btm_model_pkg;
     btm_final_channel final_channel[];
     model_sample_t grid[][$];
     btm_pair_channel pair[];
+    btm_final_channel final_alone[];
+    longint alone_last[];
+    pair_setting_t pair_cfg;
+    int unsigned pair_health[];
+    longint pair_ticks;
+    int unsigned resampled_ticks;
     int unsigned h6_serial[];
     btm_expected_tick expected[$];
     int unsigned record_serial;
@@ -651,6 +615,7 @@ package btm_model_pkg;
       final_channel = new[channels];
       group_delay_shadow = new[channels];
       last_output = new[streams];
+      pair_health = new[streams];
       foreach (sinc[s]) begin
         sinc[s] = new();
         droop[s] = new();
@@ -658,8 +623,11 @@ package btm_model_pkg;
         for (int k = 0; k < 6; k++) halfband[s][k] = new(k == 5);
       end
       pair = new[channels];
+      final_alone = new[channels];
+      alone_last = new[channels];
       foreach (final_channel[c]) begin
         final_channel[c] = new();
+        final_alone[c] = new();
         pair[c] = new();
       end
       capture[0] = 0;
@@ -786,6 +754,10 @@ package btm_model_pkg;
       local_gens.delete();
       grid_serial = 0;
       if (test_unit != null) test_unit.reset();
+      resampled_ticks = 0;
+      pair_cfg = default_pair_setting();
+      foreach (pair_health[s]) pair_health[s] = 0;
+      pair_ticks = 0;
       clear_local();
       clear_grid();
     endfunction
@@ -806,8 +778,10 @@ package btm_model_pkg;
       end
       foreach (final_channel[c]) begin
         final_channel[c].clear();
+        final_alone[c].clear();
         pair[c].clear();
       end
+      resampled_ticks = 0;
     endfunction
 
     // period 0 starts in the cycle after the edge that releases the reset synchronizer
@@ -882,6 +856,10 @@ package btm_model_pkg;
             set_group_delay((addr - RegGroupDelayBase) / 4, data[23:0]);
         end
       endcase
+    endfunction
+
+    function void set_pair(input pair_setting_t cfg);
+      pair_cfg = cfg;
     endfunction
 
     function void set_paced(input bit on);
@@ -1341,6 +1319,14 @@ package btm_model_pkg;
       end
     endfunction
 
+    // b's trim for a token, from the trims published by the estimator. the first token of a run
+    // reads the slots that its start clears
+    function longint b_trim(input int unsigned c, input btm_model_token made_token);
+      if (made_token.setting.serial != grid_serial && !config_before(made_token.setting).run)
+        return 0;
+      return pair[c].trim_for_tick(resampled_ticks);
+    endfunction
+
     // tokens whose inputs are complete, through the resampler and the grid stages
     function void advance_grid();
       btm_model_token made_token;
@@ -1377,7 +1363,7 @@ package btm_model_pkg;
             made_token.token.position,
             made_token.token.tick_length,
             source.setting.group_delay[c],
-            0,
+            is_b ? b_trim(c, made_token) : 0,
             source.setting.phase,
             is_b,
             source.start_period,
@@ -1401,6 +1387,7 @@ package btm_model_pkg;
         if (!prior.run) clear_grid();
         grid_serial = made_token.setting.serial;
       end
+      resampled_ticks++;
       foreach (position[s]) begin
         n = position[s].n;
         out.flags = '0;
@@ -1487,7 +1474,8 @@ package btm_model_pkg;
 
     // combiner, then the final filter with the bank of the sample's generation
     function void combine(input int unsigned c);
-      model_sample_t in, out, a, b;
+      model_sample_t in, out, a, b, alone;
+      bit have_alone;
       bit [1:0] source;
       bit settling;
       btm_model_config setting;
@@ -1496,13 +1484,28 @@ package btm_model_pkg;
       a = grid[c*modulators].pop_front();
       if (modulators == 2) begin
         b = grid[c*modulators+1].pop_front();
-        in = pair[c].combine(a, b, source, settling);
+        in = pair[c].combine(
+            a,
+            b,
+            pair_health[c*modulators],
+            pair_health[c*modulators+1],
+            config_of(a.serial).rate,
+            pair_cfg,
+            1,
+            source,
+            settling
+        );
+        if (c == channels - 1) pair_ticks++;
         in.pair = {settling, source};
       end else begin
         in = a;
         in.pair = '0;
       end
       setting = config_of(in.serial);
+
+      // a alone through its own final filter, for the residual measured on the records
+      have_alone = final_alone[c].push(
+          a, setting.bank.coefficient, setting.bank.minimum_phase, setting.bank.length, max_taps, alone);
       if (!final_channel[c].push(
               in,
               setting.bank.coefficient,
@@ -1515,6 +1518,7 @@ package btm_model_pkg;
       tick = find_tick(out, c);
       tick.sample[c] = out;
       tick.filled[c] = 1;
+      tick.alone[c] = have_alone ? alone.value : 0;
       if (verbose)
         $display(
             "model: configuration %0d record %0d/%0d channel %0d = %0d flags %0h pair %0h%s",
@@ -1546,6 +1550,7 @@ package btm_model_pkg;
       tick.ordinal = ordinal_next++;
       tick.sample  = new[channels];
       tick.filled  = new[channels];
+      tick.alone   = new[channels];
       expected.push_back(tick);
       return tick;
     endfunction
@@ -1676,6 +1681,7 @@ package btm_model_pkg;
       repeat (found) void'(expected.pop_front());
       want = expected.pop_front();
       checked++;
+      foreach (alone_last[c]) alone_last[c] = want.alone[c];
 
       // tag flags of the last tick
       if (record.flags[FlagLocked] != want.tag.locked || record.flags[FlagHoldover] != want.tag.holdover ||

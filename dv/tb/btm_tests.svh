@@ -375,7 +375,7 @@ task automatic run_test(input string name);
     "stop_protect": test_stop_protect();
     "rate_epoch": test_rate_epoch();
     "test_pulse", "test_step", "test_sine", "test_dac", "test_counters": test_unit_test(name);
-    default: $fatal(1, "unknown test %s", name);
+    default: run_pair_test(name);
   endcase
 endtask
 
@@ -626,3 +626,4 @@ task automatic test_rate_epoch();
 endtask
 
 `include "btm_tests_test.svh"
+`include "btm_tests_pair.svh"
