@@ -29,6 +29,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACEMENT_TCL = $(BTM_ROOT)/syn/macro_place.tcl
 export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
 export PRE_FLOORPLAN_TCL = $(BTM_ROOT)/syn/floorplan_pre.tcl
