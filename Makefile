@@ -126,6 +126,8 @@ mutants:
 
 # asap7 flow, outside CI: synth at full size, pnr at the reduced size below
 PNR_PARAMS ?= NumChannels 2 NumModulators 2 MaxTaps 64
+# flow stages run at full size after synthesis, for example SYNTH_STAGES="floorplan place cts grt"
+SYNTH_STAGES ?= floorplan
 FLOW_RUN = @test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }; \
 	mkdir -p $(BUILD)/flow/$(1) && cd $(BUILD)/flow/$(1) && TMPDIR=/tmp \
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk BTM_ROOT=$(CURDIR) \
@@ -133,7 +135,7 @@ FLOW_RUN = @test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }; 
 
 synth:
 	$(call FLOW_RUN,full,synth)
-	$(call FLOW_RUN,full,floorplan)
+	$(call FLOW_RUN,full,$(SYNTH_STAGES))
 
 pnr:
 	$(call FLOW_RUN,reduced,VERILOG_TOP_PARAMS="$(PNR_PARAMS)" finish)
