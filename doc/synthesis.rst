@@ -12,8 +12,10 @@ early, one unit at a time, and do not replace the flow.
 Flow settings
 -------------
 
-``make synth`` runs the flow's ``synth`` and ``floorplan`` targets in ``build/flow/full`` with
-``BTM_ROOT`` set to the repository and ``FLOW_HOME`` taken from the environment. ``make pnr`` runs the
+``make synth`` runs the flow's ``synth`` target and then the targets named by ``SYNTH_STAGES``
+(``floorplan`` by default) in ``build/flow/full``, with ``BTM_ROOT`` set to the repository and
+``FLOW_HOME`` taken from the environment. The flow's own dependencies decide what is rerun, so
+``SYNTH_STAGES="place cts"`` continues from an existing floorplan. ``make pnr`` runs the
 whole flow at the reduced size of ``PNR_PARAMS`` in ``build/flow/reduced``. ``DESIGN_NAME`` (a unit's
 module name) and ``VERILOG_TOP_PARAMS`` can be set on the command line of the flow's Makefile to take one
 unit through the flow with the same configuration and constraints.
@@ -31,6 +33,9 @@ Setting                         Value                                Reason
 ``CORE_UTILIZATION``            40
 ``PLACE_DENSITY``               0.55
 ``MACRO_PLACE_HALO``            2 2
+``MACRO_PLACEMENT_TCL``         ``syn/macro_place.tcl``              macro columns, see Floorplan
+``POST_PDN_TCL``                ``syn/pdn_post.tcl``                 pins placed in the floorplan, see Floorplan
+``PLACE_PINS_ARGS``             no pins on the left and right edges  the same rule when placement moves the pins
 ``GDS_ALLOW_EMPTY``             ``fake.*``                           the fake macros have no layout
 ``ADDER_MAP_FILE``              empty                                adders are left to ABC
 ``PRE_FLOORPLAN_TCL``           ``syn/floorplan_pre.tcl``            see below
@@ -44,6 +49,37 @@ Before placement the reset net is one unbuffered tree from the reset synchronize
 placement buffers it. ``syn/floorplan_pre.tcl`` turns recovery and removal checks off for the floorplan
 stage only, so that the floorplan's timing repair and its report deal with data pins. The later stages of
 the flow time the reset net in full.
+
+Floorplan
+---------
+
+The core is square and sized by ``CORE_UTILIZATION``. At full size this gives a die of 718 um by
+718 um. The macros are placed by ``syn/macro_place.tcl`` rather than by the flow's macro placer, which
+then finds every macro placed and skips its own run (MPL-0017). The script sorts the macros by height
+and then by instance name, so that the tiles of one RAM stay together, and stacks them from the bottom
+of the core in columns. Each column goes to the left or the right core edge, whichever is less full.
+The ``fakeram7`` pins are on the left edge of the cell, so the left columns are mirrored (``MY``) and
+every column has its pins towards the centre of the core. Macros in one column are one row apart and
+their halos overlap, so no rows are left between them. Neighbouring columns are 10.8 um apart.
+
+The column spacing follows from the platform's power grid (``grid_strategy-M1-M2-M5-M6.tcl``). It has
+followpin rails on M1 and M2, a VDD and VSS pair of M5 straps every 5.4 um and of M6 straps every
+5.4 um, and it connects the M4 rails of each macro to the M5 straps. The rows are cut 2 um around each
+macro (``MACRO_ROWS_HALO_X`` and ``_Y``), so a row segment between two macros reaches the grid only
+through an M5 strap above it. If the segment is narrower than the strap pitch it may have none, and
+pdngen then tries to fit an extra strap into the channel. PDN-0179 means that this repair failed. A
+10.8 um channel (two pitches) leaves 6.8 um of rows, so every channel carries at least one strap pair
+and no repair is needed.
+
+The power grid step warns 868 times (PDN-0110 and PDN-0195) that a via between a macro's M4 rail and an
+M5 strap is left out. These are straps that cross the end of a macro's rails by less than a via width.
+Every macro is wider than a strap pitch, so its rails are still connected by the straps over its
+middle.
+
+The 682 pins are placed by ``syn/pdn_post.tcl`` at the end of the floorplan, on the top and bottom edges,
+because the macro columns take up the left and right edges. With every pin placed the flow skips its
+first global placement (``3_1``), which exists only to place the pins. ``PLACE_PINS_ARGS`` keeps the
+same edges when the flow places the pins again (``3_2``).
 
 Constraints
 -----------
@@ -70,7 +106,7 @@ RAM macros
 ``btm_ram_core`` maps every array over 4,096 bits to tiles of one of five ``fakeram7`` macros, chosen by
 depth (64, 128 or 256 rows, otherwise 2,048) and by width at 256 rows (at least 128 bits take the 256-bit
 macro). Smaller arrays stay flops. Read data of a tile row is selected by the row of the last read. At full
-size the design contains 44 macros:
+size the design contains 62 macros:
 
 ==================  =====================================================  ==========================  ======
 Unit                RAM                                                    Macro                       Tiles
@@ -81,11 +117,21 @@ Unit                RAM                                                    Macro
 ``btm_halfband``    ``u_datapath.g_hb_ram[0..4]`` (H1 to H5 windows)       ``fakeram7_256x256``        2 each
 ``btm_halfband``    ``u_datapath.u_h6_ram``                                ``fakeram7_256x256``        3
 ``btm_pair``        ``g_pair.u_combiner.u_state_ram``                      ``fakeram7_128x64``         1
+``btm_token_gen``   ``u_fifo.u_ram`` (context FIFO)                        ``fakeram7_128x64``         5
+``btm_resampler``   ``u_history.g_bank[0..3]``                             ``fakeram7_2048x39``        1 each
+``btm_resampler``   ``u_mac.u_even``, ``u_mac.u_odd``                      ``fakeram7_2048x39``        2 each
+``btm_resampler``   ``g_setup[0..1].u_setup``                              ``fakeram7_256x34``         2 each
 ``btm_final_fir``   ``g_hist[0..1].u_hist`` (history, two banks)           ``fakeram7_2048x39``        8 each
 ``btm_final_fir``   ``g_coef[0..1].u_coef`` (coefficients)                 ``fakeram7_256x34``         1 each
 ``btm_final_fir``   ``u_buffer.g_bank[0..1].u_ram`` (input buffer)         ``fakeram7_64x256``         1 each
 ``btm_framer``      ``u_fifo.g_bank[0..1].u_bank`` (record FIFO)           ``fakeram7_2048x39``        2 each
+``btm_test``        ``u_count.u_ram``                                      ``fakeram7_256x34``         1
 ==================  =====================================================  ==========================  ======
+
+By macro this is 28 ``fakeram7_2048x39``, 17 ``fakeram7_256x256``, 9 ``fakeram7_256x34``, 6
+``fakeram7_128x64`` and 2 ``fakeram7_64x256``. The test unit's sine table (512 x 61 bits) is read by
+Yosys as a ROM, so ``SYNTH_MEMORY_MAX_BITS`` is raised to 32,768 in ``syn/config.mk``. Every RAM above
+4,096 bits is a macro through the RAM wrapper, so only constant tables pass the raised limit.
 
 Commands
 --------
@@ -163,42 +209,28 @@ Whole design
 ~~~~~~~~~~~~
 
 ``make synth`` at full size (NumChannels 128, NumModulators 2, MaxTaps 256) with the servo, the token
-generator, the resampler, the local switch and the test unit. The run was made on the integrated design
-before the last changes to the servo (late return) and the resampler (restart of the input counts), which
-add a few hundred flops and do not touch the paths below.
+generator, the resampler, the local switch and the test unit. The pair estimator is not yet part of the
+design that was run.
 
 ===============================  ============================
 Quantity                         Value
 ===============================  ============================
-Standard cells                   385,770
-Flops                            61,791
+Standard cells                   389,987
+Flops                            62,302
 Macros                           62
-Standard cell area               53,600 um2
+Standard cell area               54,100 um2
 Macro area (Liberty)             149,100 um2
-Synthesis run time               16 min, 1.6 GB peak memory
+Synthesis run time               17 min, 1.6 GB peak memory
 ===============================  ============================
 
-The 62 macros are the 44 of the earlier units plus the resampler's history (eight ``fakeram7_2048x39``)
-and prototype (eight ``fakeram7_2048x39`` in two banks by index parity), its per-stream setup records and
-input counts, the context FIFO (five ``fakeram7_128x64``) and the test unit's counters. The test unit's
-sine table (512 x 61 bits) is read by Yosys as a ROM, so ``SYNTH_MEMORY_MAX_BITS`` is raised to 32,768 in
-``syn/config.mk``. Every RAM above 4,096 bits is a macro through the RAM wrapper, so only constant tables
-pass the raised limit.
+The worst setup path at the first floorplan step starts at the APB address and ends in the group delay
+read of the registers. The hold failures are the output ports, which ask for 122 ps of hold at the
+receiver while the clock is still ideal.
 
-Timing after the first floorplan step (``2_1_floorplan``), the clock still ideal and no wires:
+Layout at full size
+~~~~~~~~~~~~~~~~~~~
 
-=======================================  ==================  ================
-Check                                    Worst slack (ps)    Failing endpoints
-=======================================  ==================  ================
-Setup, SS, all paths                     469                 0
-Hold, FF, to output ports                -84                 as before
-=======================================  ==================  ================
-
-The worst setup path still starts at the APB address and ends in the group delay read of the
-registers. At the default ``CORE_UTILIZATION`` of 40 % the floorplan's power grid step (``2_4``) stops
-with PDN-0179 (it cannot repair every channel between the 62 macros), so the floorplan does not complete.
-A rerun of the floorplan with ``CORE_UTILIZATION=30`` on the command line stopped at the same step. The
-macro placement or the power grid settings have to change before the layout can go on.
+LAYOUT_TABLE
 
 The resampler was also synthesized on its own at full size (resampler.rst): 76,741 cells, 12,100 flops and
 871 ps of setup slack at SS, the worst path being the tick length into the group delay partial product.

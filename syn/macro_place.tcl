@@ -1,6 +1,5 @@
-# The RAM macros are stacked in columns along the left and right core edges with their pins towards
-# the centre. Columns are 10.8 um apart (two M5 strap pitches), so every channel keeps at least one
-# vertical strap above its rows and the power grid needs no channel repair.
+# Columns are two M5 strap pitches apart, so the rows of every channel keep a strap pair above them
+# and the power grid needs no channel repair.
 set strap_pitch 5.4
 set channel [expr {2 * $strap_pitch}]
 set site_width 0.054
