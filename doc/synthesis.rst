@@ -62,14 +62,25 @@ The ``fakeram7`` pins are on the left edge of the cell, so the left columns are 
 every column has its pins towards the centre of the core. Macros in one column are one row apart and
 their halos overlap, so no rows are left between them. Neighbouring columns are 10.8 um apart.
 
-The column spacing follows from the platform's power grid (``grid_strategy-M1-M2-M5-M6.tcl``). It has
-followpin rails on M1 and M2, a VDD and VSS pair of M5 straps every 5.4 um and of M6 straps every
-5.4 um, and it connects the M4 rails of each macro to the M5 straps. The rows are cut 2 um around each
-macro (``MACRO_ROWS_HALO_X`` and ``_Y``), so a row segment between two macros reaches the grid only
-through an M5 strap above it. If the segment is narrower than the strap pitch it may have none, and
-pdngen then tries to fit an extra strap into the channel. PDN-0179 means that this repair failed. A
-10.8 um channel (two pitches) leaves 6.8 um of rows, so every channel carries at least one strap pair
-and no repair is needed.
+The platform's power grid (``grid_strategy-M1-M2-M5-M6.tcl``) has followpin rails on M1 and M2, a VDD
+and VSS pair of M5 straps every 5.4 um and of M6 straps every 5.4 um. It connects the M4 rails of each
+macro to the M5 straps, and the core straps stop at the edge of a 2 um halo around each macro. The rows
+are cut 2 um around each macro as well (``MACRO_ROWS_HALO_X`` and ``_Y``). A followpin rail reaches the
+grid only through a via to an M5 strap, or along the rail to a place where it has one.
+
+The earlier runs used the flow's macro placer (``rtl_macro_placer``, about 20 minutes at full size) with
+a 2 um halo. In the 30 % run it put a row of ``fakeram7_256x256`` along the bottom edge with its top at
+87.096 um, off the 0.27 um row grid. The first rail above that row, at 89.1 um, then overlapped the start
+of the M5 straps at 89.096 um by a few nanometres, too little for a via, and other macro halos closed the
+rail at both ends (147 um and 597 um). pdngen reported the rail as a remaining channel on M2 for VSS
+(PDN-0178) and could not fit a repair strap into the halo (PDN-0179).
+
+The column floorplan avoids such rails by construction. Within a column the halos overlap, so no rows
+are left between macros, and every row segment next to a column runs on into a channel. A 10.8 um channel
+(two strap pitches) keeps 6.8 um of rows, wider than one pitch and a strap pair, so every channel has at
+least one whole VDD and VSS pair above its rows. In a trial of the same floorplan with narrower
+channels, 4 um (no rows left) and 7 um (3 um of rows), pdngen also completed, so the margin of the
+chosen spacing is not needed by the present macro set.
 
 The power grid step warns 868 times (PDN-0110 and PDN-0195) that a via between a macro's M4 rail and an
 M5 strap is left out. These are straps that cross the end of a macro's rails by less than a via width.
