@@ -238,13 +238,37 @@ The worst setup path at the first floorplan step starts at the APB address and e
 read of the registers. The hold failures are the output ports, which ask for 122 ps of hold at the
 receiver while the clock is still ideal.
 
+The resampler was also synthesized on its own at full size (resampler.rst): 76,741 cells, 12,100 flops and
+871 ps of setup slack at SS, the worst path being the tick length into the group delay partial product.
+
 Layout at full size
 ~~~~~~~~~~~~~~~~~~~
 
-LAYOUT_TABLE
+The floorplan was run with ``make synth JOBS=3``, and the placement by the flow's ``place`` target in the
+same folder, which is what ``make synth SYNTH_STAGES=place`` runs. The machine was shared with other
+jobs, so the run times are long by an unknown factor. Slack is
+the flow's own report at the end of each step, setup at SS and hold at FF, with an ideal clock. Cells
+are all instances, including macros, tie cells, tap cells and end caps. Utilization is instance area
+over core area, macros included.
 
-The resampler was also synthesized on its own at full size (resampler.rst): 76,741 cells, 12,100 flops and
-871 ps of setup slack at SS, the worst path being the tick length into the group delay partial product.
+=============================  ==========  =========  =======  ===========  ========  ======
+Step                           Setup (ps)  Hold (ps)  Cells    Utilization  Run time  Memory
+=============================  ==========  =========  =======  ===========  ========  ======
+Floorplan, ``2_1`` to ``2_4``  427         -84        473,200  41 %         7 min     2.3 GB
+Global placement, ``3_3``      -295        -59        464,814  41 %         86 min    7.0 GB
+=============================  ==========  =========  =======  ===========  ========  ======
+
+Most of the global placement time went into routability: the placer inflated cells in 23 rounds until its
+weighted congestion estimate fell from 1.39 to 1.008. The reset tree is buffered during placement, and
+its recovery check then passes with 941 ps.
+
+The worst setup path after global placement runs from ``paddr[2]`` into the group delay read of the
+registers (-295 ps, -16.8 ns in total). The pins were placed at the end of the floorplan, before any cell
+had a position, so the APB pins are not near the register block and the path crosses about 340 ps of
+repeaters before the address decode. The path had 427 ps of slack without wires. Placing the APB pins next
+to the registers, or placing the pins again after a first global placement, should recover it. The
+worst hold slack (-59 ps) is still the output ports against their -122 ps minimum output delay with an
+ideal clock, which is left to the hold repair after clock tree synthesis.
 
 Reduced size
 ~~~~~~~~~~~~
@@ -260,8 +284,10 @@ cells, so layout has to be done unit by unit.
 Not run
 -------
 
-``make pnr`` has not been run, so there is no placement, clock tree, routing, parasitic extraction or
-post-layout timing, and the reset net's recovery and removal checks have not been met in any run. The
-gate-level simulation of the synthesized netlist from X in Icarus has not been run. All slacks above are
-before placement, without wires, and with an ideal clock, so they are optimistic and must not be read as
-sign-off figures.
+``make pnr`` has not been run. At full size the layout reached global placement (``3_3``). Resizing and
+detailed placement (``3_4``, ``3_5``) were started but did not finish in the time available, and clock
+tree synthesis, routing, parasitic extraction and post-layout timing have not been run. The hold repair
+of the output ports, the removal checks of the reset net and the routability of the floorplan are
+therefore unknown. The gate-level simulation of the synthesized netlist from X in Icarus has not been
+run. All slacks above use an ideal clock and either no wires or wires estimated from placement, so they
+must not be read as sign-off figures.
