@@ -424,7 +424,7 @@ running.
        jitter; the station's phase is set before the first pulse so that the first ticks of the new
        rate cross an input boundary between ticks 0 and 1, and the model checks every record
      - 48 M
-     - 478 s, not run
+     - 478 s, 406 s
      - long
 
 Timing target
@@ -509,7 +509,8 @@ restart.
 240.000025, so tick 1 consumes two inputs (by the true instants, the servo's error of a few
 nanoseconds aside). Apart from the model's SETTLING rule, all 208 records agreed with the model, N
 records per interval held across both epochs, and the tone recurrence held on the settled records.
-``top_rate_epoch_none`` was not run.
+``top_rate_epoch_none`` placed the first two ticks of r = 2 at 238.000025 and 238.999975, so tick 1
+consumes no input, and all 208 records agreed with the model across both epochs.
 
 ``top_holdover_under`` raised no STEP interrupt and flagged 31 records SLEWING and none STEP, and
 ``top_holdover_over`` raised STEP and flagged 44 records STEP and none SLEWING. The model agreed on
