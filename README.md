@@ -89,11 +89,12 @@ Each figure names the make target that measured it.
 |---|---|---|---|
 | Passband flatness of the fixed stages, 0 to 0.45 fs, every rate | +/-0.01 dB | -0.000003 to +0.000004 dB | `make coef-check` |
 | Alias rejection of the fixed stages, every rate | 130 dB | 140.9 dB (r = 1 to 4), 142.5 dB (r = 0) | `make coef-check` |
-| Time error of the records after lock, tone-phase fit, 1 kHz pulses, r = 0, +50 ppm, 0.01 ppm/s, 15 ns rms jitter, 64-tap bank | +/-20 ns | 5.1 ns mean, 9.6 ns peak | `make test-top_timing_p50_r0_l64` |
-| The same at -50 ppm, 64-tap bank | +/-20 ns | -16.8 ns mean, 18.9 ns peak | `make long-top_timing_m50_r0_l64` |
-| The same at +50 ppm, 256-tap bank | +/-20 ns | 8.8 ns mean, 16.2 ns peak | `make long-top_timing_p50_r0_l256` |
-| The same at r = 2 (1 ms records), +50 ppm, 64-tap bank | +/-20 ns | 16.1 ns mean, 23.0 ns peak (missed) | `make long-top_timing_p50_r2_l64` |
-| The other r = 2 runs, and -50 ppm with the 256-tap bank | +/-20 ns | not run | `make test-long` |
+| Time error of the records after lock, tone-phase fit, 1 kHz pulses, r = 0, +50 ppm, 0.01 ppm/s, 15 ns rms jitter, 64-tap bank | +/-20 ns | 2.1 ns mean, 4.7 ns peak | `make test-top_timing_p50_r0_l64` |
+| The same at -50 ppm, 64-tap bank | +/-20 ns | -0.9 ns mean, 2.6 ns peak | `make long-top_timing_m50_r0_l64` |
+| The same with the 256-tap bank, +50 and -50 ppm | +/-20 ns | 2.4 ns mean, 5.9 ns peak; 5.3 ns mean, 6.1 ns peak | `make long-top_timing_p50_r0_l256`, `make long-top_timing_m50_r0_l256` |
+| The same at r = 2 (1 ms records), 64-tap bank, +50 and -50 ppm | +/-20 ns | -3.7 ns mean, 10.6 ns peak; -4.6 ns mean, 6.3 ns peak | `make long-top_timing_p50_r2_l64`, `make long-top_timing_m50_r2_l64` |
+| The same after a late holdover return, +20 ppm | +/-20 ns | 1.9 ns mean, 4.8 ns peak | `make long-top_holdover_late` |
+| The r = 2 runs with the 256-tap bank | +/-20 ns | not run | `make test-long` |
 | Servo loop noise at 1 s pulses, +/-50 ppm, 0.01 ppm/s, 15 ns rms jitter, all runs together | 4.4 ns rms | 4.03 ns rms | `make test-servo_noise` |
 | Servo share of the time error at 1 s pulses (20 ns less the resampler's 0.5 ns and the pair's 1 ns) | 18.5 ns peak | 18.01 ns from lock | `make test-servo_noise` |
 | The same with dropouts and 30 s holdovers | 4.4 ns rms, 18.5 ns peak | 4.04 ns rms, 16.98 ns peak | `make test-servo_dropouts` |
@@ -123,18 +124,9 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   tracking against the servo's 18.5 ns share. The onset leaves about 1.3 ns of tracking error on top of
   the curvature within an interval and 4 ns of loop noise. A doubled drift gain (20.78 ns) and narrower
   tracking (18.37 ns, but 25 bias trips) were tried and were not kept.
-- The time error at r = 2 misses the target: `top_timing_p50_r2_l64` (+50 ppm, 0.01 ppm/s, 15 ns rms
-  jitter, 64-tap bank) measures 16.1 ns mean and 23.0 ns peak against +/-20 ns, while its records match
-  the model bit for bit. The mean error grows with the rate and changes sign with the offset (5.1 ns at
-  r = 0 and +50 ppm, -16.8 ns at r = 0 and -50 ppm), which points at the servo's early first lock (below)
-  or an uncompensated delay; the cause is not found.
-- At 1 kHz pulses with the test gains (60 ns settle limit) the servo declares its first lock while its
-  frequency estimate is still several ppm off, and the bias filter drops it about 32 pulses later. Records
-  of that first lock can be 40 to 48 ns off. `top_timing_m50_r0_l64` stays within 20 ns by 1.1 ns, and
-  `top_holdover_over` and `top_holdover_under` (long tier) miss +/-20 ns in some runs because of it.
-- The timing runs at r = 2, `top_timing_m50_r0_l256`, `top_rate_epoch_none`, and the long tier as a whole
-  were not run with the final design. The long tier's settled runs at r = 3 and r = 4 now also wait for
-  the lead of 37.5 and 75 ms before their first record.
+- The timing runs at r = 2 with the 256-tap bank and the long tier as a whole were not run with the
+  final design. The r = 0 timing runs with the -50 ppm 64-tap bank and both r = 2 64-tap runs were made
+  before stand-ins followed the servo's period estimate (those runs miss no pulse).
 - A bank written right after a stop can still be read by the final filter for the stopped generation's
   last samples. The interface document asks software to wait for the interval's last record (RECORD_COUNT)
   before reloading it; there is no hardware interlock.
