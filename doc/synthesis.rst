@@ -147,9 +147,14 @@ Yosys as a ROM, so ``SYNTH_MEMORY_MAX_BITS`` is raised to 32,768 in ``syn/config
 Commands
 --------
 
-The full-size run, with two threads for the flow::
+The full-size run, with three threads for the flow, and its continuation through placement and clock
+tree synthesis::
 
-   make synth JOBS=2
+   make synth JOBS=3
+   make synth JOBS=3 SYNTH_STAGES="place cts"
+
+Note that ``syn/macro_place.tcl`` is a dependency of the flow's macro placement step, so an edit to it
+reruns the layout from the floorplan on.
 
 A trial run of one unit, with its parameters and a folder name (results in ``build/syn/<name>/<unit>``)::
 
@@ -256,11 +261,13 @@ Step                           Setup (ps)  Hold (ps)  Cells    Utilization  Run 
 =============================  ==========  =========  =======  ===========  ========  ======
 Floorplan, ``2_1`` to ``2_4``  427         -84        473,200  41 %         7 min     2.3 GB
 Global placement, ``3_3``      -295        -59        464,814  41 %         86 min    7.0 GB
+Resizing, ``3_4``              -295        -59        464,948  41 %         9 min     3.3 GB
 =============================  ==========  =========  =======  ===========  ========  ======
 
 Most of the global placement time went into routability: the placer inflated cells in 23 rounds until its
 weighted congestion estimate fell from 1.39 to 1.008. The reset tree is buffered during placement, and
-its recovery check then passes with 941 ps.
+its recovery check then passes with 941 ps. Resizing repairs slew and capacitance only (134 buffers on 77
+nets) and leaves the slack as it was, because the flow repairs setup and hold at clock tree synthesis.
 
 The worst setup path after global placement runs from ``paddr[2]`` into the group delay read of the
 registers (-295 ps, -16.8 ns in total). The pins were placed at the end of the floorplan, before any cell
@@ -284,9 +291,8 @@ cells, so layout has to be done unit by unit.
 Not run
 -------
 
-``make pnr`` has not been run. At full size the layout reached global placement (``3_3``). Resizing and
-detailed placement (``3_4``, ``3_5``) were started but did not finish in the time available, and clock
-tree synthesis, routing, parasitic extraction and post-layout timing have not been run. The hold repair
+``make pnr`` has not been run. At full size the layout reached resizing (``3_4``). Detailed placement
+(``3_5``) was started but did not finish in the time available, and clock tree synthesis, routing, parasitic extraction and post-layout timing have not been run. The hold repair
 of the output ports, the removal checks of the reset net and the routability of the floorplan are
 therefore unknown. The gate-level simulation of the synthesized netlist from X in Icarus has not been
 run. All slacks above use an ideal clock and either no wires or wires estimated from placement, so they
