@@ -5,7 +5,8 @@ The design is synthesized for the ASAP7 PDK with the OpenROAD flow scripts (ORFS
 one clock ``clk`` of 2441 ps (409.6 MHz). Setup is timed at the slow corner (SS, 0.63 V, 100 C) and hold at
 the fast corner (FF, 0.77 V, 25 C). The flow is configured by ``syn/config.mk`` and constrained by
 ``syn/constraint.sdc``. Two kinds of run are described here: ``make synth``, which takes the whole design
-at full size through Yosys synthesis and the flow's floorplan stage, and a trial run per unit, which
+at full size through Yosys synthesis, the flow's floorplan stage and, on request, later stages, and a trial
+run per unit, which
 synthesizes one unit with the same cells and times it with OpenSTA. The trial runs exist to find long paths
 early, one unit at a time, and do not replace the flow.
 
@@ -68,8 +69,8 @@ macro to the M5 straps, and the core straps stop at the edge of a 2 um halo arou
 are cut 2 um around each macro as well (``MACRO_ROWS_HALO_X`` and ``_Y``). A followpin rail reaches the
 grid only through a via to an M5 strap, or along the rail to a place where it has one.
 
-The earlier runs used the flow's macro placer (``rtl_macro_placer``, about 20 minutes at full size) with
-a 2 um halo. In the 30 % run it put a row of ``fakeram7_256x256`` along the bottom edge with its top at
+With the flow's macro placer (``rtl_macro_placer``, about 20 minutes at full size) and a 2 um halo, the
+power grid step stopped at 40 % and at 30 % utilization. In the 30 % run the placer put a row of ``fakeram7_256x256`` along the bottom edge with its top at
 87.096 um, off the 0.27 um row grid. The first rail above that row, at 89.1 um, then overlapped the start
 of the M5 straps at 89.096 um by a few nanometres, too little for a via, and other macro halos closed the
 rail at both ends (147 um and 597 um). pdngen reported the rail as a remaining channel on M2 for VSS
@@ -251,10 +252,9 @@ Layout at full size
 
 The floorplan was run with ``make synth JOBS=3``, and the placement by the flow's ``place`` target in the
 same folder, which is what ``make synth SYNTH_STAGES=place`` runs. The machine was shared with other
-jobs, so the run times are long by an unknown factor. Slack is
-the flow's own report at the end of each step, setup at SS and hold at FF, with an ideal clock. Cells
-are all instances, including macros, tie cells, tap cells and end caps. Utilization is instance area
-over core area, macros included.
+jobs, so the run times are long by an unknown factor. Slack is the flow's own report at the end of each
+step, setup at SS and hold at FF, with an ideal clock. Cells are all instances, including macros, tie
+cells, tap cells and end caps. Utilization is instance area over core area, macros included.
 
 =============================  ==========  =========  =======  ===========  ========  ======
 Step                           Setup (ps)  Hold (ps)  Cells    Utilization  Run time  Memory
@@ -262,20 +262,22 @@ Step                           Setup (ps)  Hold (ps)  Cells    Utilization  Run 
 Floorplan, ``2_1`` to ``2_4``  427         -84        473,200  41 %         7 min     2.3 GB
 Global placement, ``3_3``      -295        -59        464,814  41 %         86 min    7.0 GB
 Resizing, ``3_4``              -295        -59        464,948  41 %         9 min     3.3 GB
+Detailed placement, ``3_5``    -267        -59        464,948  41 %         13 min    4.8 GB
 =============================  ==========  =========  =======  ===========  ========  ======
 
 Most of the global placement time went into routability: the placer inflated cells in 23 rounds until its
 weighted congestion estimate fell from 1.39 to 1.008. The reset tree is buffered during placement, and
-its recovery check then passes with 941 ps. Resizing repairs slew and capacitance only (134 buffers on 77
-nets) and leaves the slack as it was, because the flow repairs setup and hold at clock tree synthesis.
+its recovery check then passes with more than 900 ps. Resizing repairs slew and capacitance only (134
+buffers on 77 nets) and leaves the slack as it was, because the flow repairs setup and hold at clock tree
+synthesis.
 
-The worst setup path after global placement runs from ``paddr[2]`` into the group delay read of the
-registers (-295 ps, -16.8 ns in total). The pins were placed at the end of the floorplan, before any cell
-had a position, so the APB pins are not near the register block and the path crosses about 340 ps of
-repeaters before the address decode. The path had 427 ps of slack without wires. Placing the APB pins next
-to the registers, or placing the pins again after a first global placement, should recover it. The
-worst hold slack (-59 ps) is still the output ports against their -122 ps minimum output delay with an
-ideal clock, which is left to the hold repair after clock tree synthesis.
+The worst setup path after placement runs from ``paddr[2]`` into the group delay read of the registers
+(-267 ps after detailed placement, -14.4 ns in total). The pins were placed at the end of the floorplan,
+before any cell had a position, so the APB pins are not near the register block and the path crosses
+about 340 ps of repeaters before the address decode. The path had 427 ps of slack without wires. Placing
+the APB pins next to the registers, or placing the pins again after a first global placement, should
+recover it. The worst hold slack (-59 ps) is still the output ports against their -122 ps minimum output
+delay with an ideal clock, which is left to the hold repair after clock tree synthesis.
 
 Reduced size
 ~~~~~~~~~~~~
@@ -291,8 +293,8 @@ cells, so layout has to be done unit by unit.
 Not run
 -------
 
-``make pnr`` has not been run. At full size the layout reached resizing (``3_4``). Detailed placement
-(``3_5``) was started but did not finish in the time available, and clock tree synthesis, routing, parasitic extraction and post-layout timing have not been run. The hold repair
+``make pnr`` has not been run. At full size the layout went through detailed placement (``3_5``). Clock
+tree synthesis, routing, parasitic extraction and post-layout timing have not been run. The hold repair
 of the output ports, the removal checks of the reset net and the routability of the floorplan are
 therefore unknown. The gate-level simulation of the synthesized netlist from X in Icarus has not been
 run. All slacks above use an ideal clock and either no wires or wires estimated from placement, so they
