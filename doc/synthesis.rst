@@ -60,8 +60,8 @@ then finds every macro placed and skips its own run (MPL-0017). The script sorts
 and then by instance name, so that the tiles of one RAM stay together, and stacks them from the bottom
 of the core in columns. Each column goes to the left or the right core edge, whichever is less full.
 The ``fakeram7`` pins are on the left edge of the cell, so the left columns are mirrored (``MY``) and
-every column has its pins towards the centre of the core. Macros in one column are one row apart and
-their halos overlap, so no rows are left between them. Neighbouring columns are 10.8 um apart.
+every column has its pins towards the centre of the core. Macros in one column are less than a row
+apart and their halos overlap, so no rows are left between them. Neighbouring columns are 10.8 um apart.
 
 The platform's power grid (``grid_strategy-M1-M2-M5-M6.tcl``) has followpin rails on M1 and M2, a VDD
 and VSS pair of M5 straps every 5.4 um and of M6 straps every 5.4 um. It connects the M4 rails of each
