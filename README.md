@@ -100,8 +100,9 @@ Each figure names the make target that measured it.
 | The same with dropouts and 30 s holdovers | 4.4 ns rms, 18.5 ns peak | 4.04 ns rms, 16.98 ns peak | `make test-servo_dropouts` |
 | The same through a 24 h drift onset up to 0.01 ppm/s | 18.5 ns peak | 18.98 ns (missed) | `make test-servo_onset` |
 | Servo at 1 kHz pulses, the same stimulus | 4.4 ns rms, 18.5 ns peak | 3.85 ns rms, 15.91 ns peak (lock count 32) | `make test-servo_khz` |
-| Worst setup slack, whole design at full size, first floorplan step, SS, ideal clock | 0 ps or more at 2,441 ps | 469 ps | `make synth` |
-| Standard cells and macros at full size | | 385,770 cells, 62 macros | `make synth` |
+| Worst setup slack, whole design at full size, first floorplan step, SS, ideal clock | 0 ps or more at 2,441 ps | 427 ps | `make synth` |
+| Standard cells, flops and macros at full size | | 389,987 cells, 62,302 flops, 62 macros | `make synth` |
+| Worst slack at full size after detailed placement, ideal clock | 0 ps or more | -267 ps setup (SS), -59 ps hold (FF) (missed) | `make synth SYNTH_STAGES=place` |
 | Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | 41 of 42 killed, 1 waived as equivalent | `make mutants` |
 | Test sine injected after the sinc, 250 Hz, 0.6 of full scale | A times the chain's gain, at the instant of its words | 1.0000079 of it, -0.11 ns | `make test-top_test_sine` |
 | Test DAC looped into a modulator input, 250 Hz, 0.5 of full scale | A times the final bank's gain | 1.0000095 of it, -0.01 ns, every bit as the model's | `make test-top_test_dac` |
@@ -133,11 +134,12 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
 - The resampler recognizes a new start of a generation by a change of its start period. A start exactly a
   multiple of 2^32 modulator periods (about 70 minutes) after the previous start of the same generation
   would not be seen, and its tokens would wait for ever.
-- `make synth` stops at the floorplan's power grid step (PDN-0179) with 62 macros, at 40 % and at 30 % utilization. The
-  timing above is from the first floorplan step. `make pnr`, clock tree synthesis (which should repair the
-  hold of the output ports, -84 ps before it) and the gate-level run from X in Icarus have not been run.
-- `make formal` (register apply, halfband arbiter, holding buffer, framer FIFO, each at a small size, see
-  `doc/formal.rst`) is not part of CI, and `make coverage` has not been run.
+- The synthesis and placement figures are of the design before the pair estimator and the servo's lock
+  count were added. `make synth` completes the floorplan at full size with the macros in columns along
+  the core edges. After detailed placement the APB input path from `paddr` into the group delay read
+  fails setup by 267 ps, because the pins are placed before the cells, and the output ports fail hold by
+  59 ps with an ideal clock (to be repaired at clock tree synthesis). Clock tree synthesis, routing,
+  `make pnr` and the gate-level run from X in Icarus have not been run.
 - Glitch rejection holds only for acceptance windows below a third of the pulse period, and larger WINDOW
   values are not refused. TIMESTAMP_LO and TIMESTAMP_HI are not latched together.
 - A top-level test with a tone in each alias band (review finding 11) is not written. The generator's
