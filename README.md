@@ -74,12 +74,16 @@ make ci
 ```
 
 It runs `lint` (Verilator -Wall and slang on three builds, Verible format check), `coef-check` (the
-committed coefficient package against its generator), `elab` (Yosys reads the whole design and finds no
-latch, loop, undriven or multiply driven net), `test` (unit and top-level tests, fixed seeds, assertions
-on, random RAM and flop contents at time zero), `mutants` and `known-issues` (the listed failing tests,
-which do not fail the run). Single tests run as `make test-NAME`, and `make test-long` runs the long tier.
-Tools: Verilator 5.052, slang, Yosys with read_slang, Verible, Python 3 with NumPy and SciPy. The
-OpenROAD flow targets `synth` and `pnr` need `FLOW_HOME` and run outside CI.
+committed coefficient package, sine table and resampler prototype against their generators), `elab`
+(Yosys reads the whole design and finds no latch, loop, undriven or multiply driven net), `formal`
+(SymbiYosys proofs at small sizes, see `doc/formal.rst`), `coverage` (the unit and fast top-level tests,
+fixed seeds, assertions on, random RAM and flop contents at time zero, built with line, branch and
+cover-point coverage, then 90 % of the RTL's lines and branches and every cover point), `mutants` and
+`known-issues` (the listed failing tests, which do not fail the run). `make test` runs the same tests
+without coverage, single tests run as `make test-NAME`, and `make test-long` runs the long tier.
+Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Yices, Verible, lcov, ccache
+(optional) and Python 3 with NumPy and SciPy. The OpenROAD flow targets `synth` and `pnr` need
+`FLOW_HOME` and run outside CI.
 
 ## Measured results
 
