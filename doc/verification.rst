@@ -437,14 +437,14 @@ running.
        and converge_count 512, convergence, then 32 (24 at r = 1) readout checks 16 pair ticks apart
        and the residual fitted on the averaged records
      - 120 M, 200 M
-     - 1,331 s, not run
+     - 1,331 s, 1,650 s
      - long
    * - top_pair_crossfade
      - C2 M2
      - tone at -12 dBFS, 300 ns and 1.005, quick settings: convergence and the crossfade into the
        average, the output never departs from A alone by more than 1 ns of the tone
      - 60 M
-     - WALL_CROSSFADE
+     - 322 s
      - long
    * - top_pair_unstable
      - C2 M2
@@ -452,7 +452,7 @@ running.
        frozen, restart); then A of channel 1 is stuck once averaged, with a blanking of 2,000 words,
        so B alone is measured for 40 records; then A returns
      - 110 M
-     - WALL_UNSTABLE
+     - 610 s
      - long
    * - top_pair_disagree
      - C2 M2
@@ -552,8 +552,8 @@ quick       4        7         4             16,384        128             64
 
 The target tests start with the quick settings, but with metric_shift 5 and converge_count 512, and
 after 80 records (40 at r = 1) they write mu_gain 6, mu_delay 8 and update_limit 8,192, the gear shift a
-user would make once the trim is near its value. The energy and slope
-thresholds, energy_shift, residual_limit and the crossfade length keep their reset values.
+user would make once the trim is near its value. The energy and slope thresholds, energy_shift,
+residual_limit and the crossfade length keep their reset values.
 
 The residual is measured twice. From the readouts, the delay residual is the trim in seconds minus the
 skew and the gain residual is G times B's gain minus one, both taken at every check. From the records,
@@ -571,23 +571,33 @@ The results below come from the design with the estimator connected at the top l
 every pair test matched the model bit for bit, with the trim and the gain moving, through the
 crossfade, the fallbacks and the restarts.
 
-======================  =======  =========  ==================  ===============  ===============
-Test                    Channel  Converged  Readout residual    Record fit       Departure
-                                 at tick    (worst of checks)                    from A alone
-======================  =======  =========  ==================  ===============  ===============
-top_pair_target_r0      0        1,026      0.046 ns, 0.00004%  -0.001 ns, 0.0%  not measured
-top_pair_crossfade      0 and 1  496        0.022, 0.052 ns     not measured     0.151, 0.137 ns
-top_pair_unstable       0 and 1  597        UNSTABLE_RES        not measured     UNSTABLE_DEP
-top_pair_disagree       0 and 1  496        not measured        not measured     not measured
-======================  =======  =========  ==================  ===============  ===============
+The readout residual is the worst over the checks after convergence (a single check in the tone
+tests), the record fit is taken over every averaged record after convergence, and the departure is the
+largest over the records watched.
 
-The pair target (2 ns and 0.01 %) is met at r = 0 with a wide margin, both in the readouts
-(``make long-top_pair_target_r0``, mean delay residual -0.032 ns over 32 checks) and in the records.
+=====================  =======  =========  =====================  =====================  ===============
+Test                   Channel  Converged  Readout residual       Record fit             Departure
+=====================  =======  =========  =====================  =====================  ===============
+top_pair_target_r0     0        tick 1026  0.046 ns, 0.00004 %    -0.001 ns, 0.00000 %
+top_pair_target_r1     0        tick 1010  0.039 ns, 0.00002 %    -0.004 ns, 0.00001 %
+top_pair_crossfade     0, 1     tick 496   0.022, 0.052 ns                               0.151, 0.137 ns
+top_pair_unstable      0, 1     tick 597   0.003, 0.033 ns                               0.151, 0.137 ns
+=====================  =======  =========  =====================  =====================  ===============
+
+The pair target (2 ns and 0.01 %) is met at r = 0 and r = 1 with a wide margin, both in the readouts
+(``make long-top_pair_target_r0`` and ``make long-top_pair_target_r1``, mean delay residuals of -0.032
+and -0.001 ns) and in the records.
 The departure from A alone through the crossfade is one LSB of the -12 dBFS tone (0.15 ns at 500
 Hz), which is the rounding of the average and of the final filter, so the crossfade makes no step. In
 ``top_pair_disagree`` the fallback came with PAIR_FALLBACK, channel 0 stayed on A alone with its gain
 held away from convergence (G 1.11 against the gain limit of 1.25), and channel 1 stayed averaged.
-``top_pair_target_r1`` was not run in the time available.
+
+In ``top_pair_unstable`` the trim of channel 0 held at 532.8 ns while B's pairs were flagged, and the
+channel restarted on A alone and converged again with the other channel at tick 597. Once A of channel 1
+was lost after convergence, B alone carried the channel for 40 watched records with the same departure
+as the average (0.137 ns), and when A returned the channel went back to A alone with the settling bit.
+Every departure is the one-LSB floor, so neither fallback makes a step. The tone recurrence held on
+every record outside the stuck words (worst residual 1.2e-6 of the amplitude).
 
 In ``top_pair_short`` (``make test-top_pair_short``) the trim passes the skew early and reaches 734 ns at
 pair tick 49, because P and Pd start from zero and the first updates are normalized by a power that is
