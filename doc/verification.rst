@@ -567,7 +567,9 @@ expressed as the time step of the channel's tone that would cause it, |y - a| / 
 and must stay below 1 ns through the crossfade and while A alone is the source, and below 2 ns on B
 alone after A is lost.
 
-The results below come from the design with the estimator connected at the top level. Every record of
+The results below come from the design with the estimator connected at the top level and
+PAIR_READ_DATA answering in the next access. After the last design change (a trim read while stopped
+returns 0), ``top_pair_short``, ``top_pair_low_energy`` and ``top_smoke`` were run again and pass. Every record of
 every pair test matched the model bit for bit, with the trim and the gain moving, through the
 crossfade, the fallbacks and the restarts.
 
