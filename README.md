@@ -49,9 +49,14 @@ RTL is SystemVerilog for one 409.6 MHz clock on ASAP7.
   trim) in local periods, forward and backward steps, catch-up ticks paced by the record FIFO's room.
 - Local configuration switch: modulator interface, sinc, droop and H1 to H5 take a new configuration only
   after the resampler has finished the old configuration's last tick.
-- Combiner: A alone with the pair-settling flag, fallback to B on instability, crossfade into the
-  average and disagreement fallback by modulator health. The pair delay and gain estimator is not built
-  (see Known issues), so the average is not entered on its own.
+- Pair estimator: per-channel normalized LMS loop for B's residual delay and gain against A, with a
+  five-tap derivative of B, updates only above programmable energy thresholds and while both streams are
+  healthy, and convergence from programmable limits. The gain is applied to B in the combiner. The trim is
+  published once per 16 pair ticks and used by the resampler two blocks later, so records do not depend
+  on backpressure. Settings PAIR_LMS_* and per-channel readouts of trim, gain and state.
+- Combiner: A alone with the pair-settling flag until the channel converges, then the average
+  (A + gB) / 2 through a crossfade, fallback to the healthy stream on instability or disagreement by
+  modulator health, and a restart with A alone after a modulator reset.
 - Final filter: two 24-bit coefficient banks, linear phase (pre-added pairs kept at 25 bits) or minimum
   phase, 64 to 256 taps, one carry-save multiply-accumulate lane for all channels.
 - Framer: one record per output instant with the time tag of the grid (pulse label and index), status
@@ -110,7 +115,10 @@ Each figure names the make target that measured it.
 | Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | 41 of 42 killed, 1 waived as equivalent | `make mutants` |
 | Test sine injected after the sinc, 250 Hz, 0.6 of full scale | A times the chain's gain, at the instant of its words | 1.0000079 of it, -0.11 ns | `make test-top_test_sine` |
 | Test DAC looped into a modulator input, 250 Hz, 0.5 of full scale | A times the final bank's gain | 1.0000095 of it, -0.01 ns, every bit as the model's | `make test-top_test_dac` |
-| Pair residual | 2 ns, 0.01 % | not measured, pair estimator not built | |
+| Pair residual, B 300 ns late with 0.5 % gain mismatch, band-limited noise at -20 dBFS, r = 0 | 2 ns, 0.01 % | 0.046 ns and 0.00004 % worst over 32 readouts after convergence, -0.001 ns and 0.00000 % fitted on the records | `make long-top_pair_target_r0` |
+| The same at r = 1 | 2 ns, 0.01 % | 0.039 ns and 0.00002 %, -0.004 ns and 0.00001 % on the records | `make long-top_pair_target_r1` |
+| The same in the estimator's own bench at r = 0 and r = 4 | 2 ns, 0.01 % | 0.40 ns and 0.0004 %, 0.85 ns and 0.0003 % | `make test-pair_lms_converge`, `make test-pair_lms_rate4` |
+| Step of the output through the crossfade and the fallbacks (time of a -12 dBFS 500 Hz tone) | none | 0.15 ns, one LSB of rounding | `make long-top_pair_crossfade`, `make long-top_pair_unstable` |
 | Chain against double precision | -135 dBFS rms | -149.9 dBFS before the resampler was added, not measured since | `make test-long` |
 
 Simulation speed and the wall time of each test are in `doc/verification.rst`.
@@ -119,8 +127,10 @@ Simulation speed and the wall time of each test are in `doc/verification.rst`.
 
 Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason.
 
-- Not built: the LMS pair estimator. The delay trim that the resampler reads is zero, the combiner never
-  enters the average on its own, and the pair target (2 ns, 0.01 %) is not measured.
+- The pair trim overshoots at the start of a run (734 ns for a 300 ns skew with the quick steps of
+  `top_pair_short`), because the energies that normalize the updates start at zero. Records are not
+  affected, since the channel stays on A alone until it has converged. The pair tests run at r = 0 and
+  r = 1 with one or two channels, and no test makes a disagreement fallback to B.
 - Under sinc backpressure longer than 4,540 cycles in one word period (the modulator interface allows
   4,588 at full size), an injected test value can be applied to the neighbouring word. No top-level test
   stalls the sinc that long. The saturation of the clip and instability counts and COUNT_STATUS.LOST are
