@@ -82,8 +82,11 @@ would hang, and Medium where a target or a budget would be missed.
      - High
      - Channels start with A alone and the pair-settling bit, and enter the average through a crossfade
        once converged.
-     - ``pair_c1`` and ``pair_c5`` (start on A, fallback to B, crossfade arithmetic, disagreement)
-       and ``top_unstable``. The LMS estimator and the tone-phase checks are not built yet.
+     - ``pair_c1`` and ``pair_c5`` (start on A, fallback to B, crossfade arithmetic, disagreement),
+       ``pair_lms_unstable``, ``top_unstable``, and in the long tier ``top_pair_unstable`` (B flagged
+       while the trim converges, trim frozen, restart, A lost, no step in tone phase or gain),
+       ``top_pair_crossfade`` (at most 0.15 ns, one LSB, from A alone) and ``top_pair_low_energy``
+       (signal below the energy threshold at start-up, no update).
    * - 9
      - A holdover return just under the step threshold is slewed for seconds with no flag.
      - Medium
