@@ -856,3 +856,8 @@ pass and run in the fast tier.
 ``top_holdover_over`` and ``top_holdover_under`` missed the +/-20 ns target in some runs with the
 halved servo gains described under `Timing target`_. With the documented gains and the lock count both
 pass, with 140 records after the return so that four blocks are measured once lock returns.
+
+``servo_onset`` is the one listed failure (``make known-issues``). Through a 24 h drift onset up to
+0.01 ppm/s the servo's error peaks at 18.98 ns in steady tracking, against its 18.5 ns share of the
+timing target. A doubled drift gain (20.78 ns) and narrower tracking (18.37 ns, but 25 trips of the bias
+limit) were tried and not kept.
