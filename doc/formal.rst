@@ -21,11 +21,13 @@ Running
 
 .. code-block:: text
 
-   PASS regs (49s, epoch:PASS hold:PASS coef:PASS delay_engine:PASS delay_host:PASS reach:PASS)
-   PASS halfband (75s, jobs_s1:PASS jobs_s2:PASS jobs_free_s2:PASS stream_s1:PASS reach_s1:PASS)
-   PASS modif (32s, timed:PASS)
-   PASS framer (5s, record:PASS flow:PASS reach:PASS)
+   PASS regs (77s, epoch:PASS hold:PASS coef:PASS delay_engine:PASS delay_host:PASS reach:PASS)
+   PASS halfband (60s, jobs_s1:PASS jobs_s2:PASS jobs_free_s2:PASS stream_s1:PASS reach_s1:PASS)
+   PASS modif (49s, timed:PASS)
+   PASS framer (13s, record:PASS flow:PASS reach:PASS)
    4 passed, 0 failed
+
+These times are from one run of ``make ci`` on an 8-core host, with the four proofs in parallel.
 
 A proof passes when every task passes. A task that fails or cannot be built makes the proof FAIL, and a
 task that runs out of time or ends without a result makes it UNDECIDED. Both count as failed, and the
@@ -84,7 +86,7 @@ Property                              Statement
 
 Tasks ``epoch``, ``hold``, ``coef``, ``delay_engine`` and ``delay_host`` use ``abc pdr`` and are
 unbounded. All pass. Task ``reach`` reaches an epoch with a new phase offset, a late apply, a coefficient
-write and a nonzero group delay on the engine port within 8 cycles. The proof takes 49 s of wall time.
+write and a nonzero group delay on the engine port within 8 cycles. The proof takes 77 s of wall time.
 
 Halfband engine
 ---------------
@@ -121,7 +123,7 @@ per destination, the reserved room of every queue and the turn flags. They are u
 ``stream_*`` properties are proved only bounded: task ``stream_s1`` runs ``abc bmc3`` to depth 24 from
 reset at NumStreams = 1. That depth covers the first local and H6 outputs at rate 0 only. Task
 ``reach_s1`` reaches a recirculated start, a local output, a second H6 output and a droop start after an
-H6 turn within 21 cycles. The proof takes 75 s of wall time.
+H6 turn within 21 cycles. The proof takes 60 s of wall time.
 
 Modulator interface
 -------------------
@@ -148,7 +150,7 @@ Property                              Statement
 Task ``timed`` proves all four by k-induction of depth 8 with ``smtbmc yices``. The lemmas tie the time
 since each group's last copy to the slot count and phase, bound the time since the round start by the
 stall count plus two cycles per word moved, and follow every word's stream through the detector stages
-and the output queue. The proof is unbounded and passes in 32 s. With the stall limit raised to 6,300
+and the output queue. The proof is unbounded and passes in 49 s. With the stall limit raised to 6,300
 cycles the induction fails, so the stated bound is what the proof relies on.
 
 Framer
