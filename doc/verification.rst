@@ -811,6 +811,30 @@ records behind their tags         17,183 us (modulo the 27 ms tone period)
 The records lag their tags by the whole delay of the chain, because nothing compensates it until the
 resampler and the grid delays exist.
 
+Coverage
+--------
+
+``make coverage`` builds every test of ``make test`` with Verilator's line and branch coverage and the
+checkers' cover properties, runs them in ``build/coverage``, merges the data with
+``verilator_coverage`` and summarizes the files of ``rtl/`` with ``lcov``. The target fails below 90 %
+of lines or of branches, when a cover property is never hit, or when a figure cannot be read. The
+generated sine table (``rtl/btm_test_sine_table.sv``) is left out, because each of its 1,034 entries
+counts as a line and ``make coef-check`` compares the whole table with its generator.
+
+=====================  ==========================  =============
+Figure                 Result                      Limit
+=====================  ==========================  =============
+lines                  96.8 % (4,421 of 4,566)     90 %
+branches               92.8 % (32,280 of 34,802)   90 %
+cover properties       24 of 24 hit                every one
+=====================  ==========================  =============
+
+These figures are from the ``make ci`` run on the integrated design. Four files stay well below the
+limit: ``btm_fir_csa_tree.sv`` (5.9 % of 17 lines), ``btm_droop_csa.sv`` (14.3 % of 7),
+``btm_regs_crc.sv`` (16.7 % of 12) and ``btm_regs.sv`` (75.6 % of 340). Their uncovered lines were
+not examined, so it is not known whether they are code that no test reaches or lines of functions that
+Verilator evaluates at elaboration.
+
 Not covered
 -----------
 
