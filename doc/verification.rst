@@ -831,9 +831,12 @@ cover properties       24 of 24 hit                every one
 
 These figures are from the ``make ci`` run on the integrated design. Four files stay well below the
 limit: ``btm_fir_csa_tree.sv`` (5.9 % of 17 lines), ``btm_droop_csa.sv`` (14.3 % of 7),
-``btm_regs_crc.sv`` (16.7 % of 12) and ``btm_regs.sv`` (75.6 % of 340). Their uncovered lines were
-not examined, so it is not known whether they are code that no test reaches or lines of functions that
-Verilator evaluates at elaboration.
+``btm_regs_crc.sv`` (16.7 % of 12) and ``btm_regs.sv`` (75.6 % of 340). In the first three the
+uncovered lines are the bodies of constant functions (compressor levels, the CRC matrix) that are
+evaluated at elaboration and never run in simulation. In ``btm_regs.sv`` they are the case items of the
+address decode and the read-only list, which every register access passes through
+(``regs_reset_values`` reads each register). The likely cause is that Verilator turns these case
+statements into tables, but this was not confirmed, and no exclusion is made for them.
 
 Not covered
 -----------

@@ -157,9 +157,10 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   `make pnr` and the gate-level run from X in Icarus have not been run.
 - Glitch rejection holds only for acceptance windows below a third of the pulse period, and larger WINDOW
   values are not refused. TIMESTAMP_LO and TIMESTAMP_HI are not latched together.
-- Coverage meets its limits in total, but four files stay far below them (`btm_fir_csa_tree.sv`,
-  `btm_droop_csa.sv`, `btm_regs_crc.sv`, `btm_regs.sv`), and their uncovered lines were not examined
-  (`doc/verification.rst`, Coverage).
+- Coverage meets its limits in total, but four files stay far below them: three hold constant functions
+  run only at elaboration, and in `btm_regs.sv` the case items of the address decode count as unreached
+  although every register is read by the tests. That cause is not confirmed (`doc/verification.rst`,
+  Coverage).
 - A top-level test with a tone in each alias band (review finding 11) is not written. The generator's
   response check covers the coefficients.
 - `make ci` takes far longer than the ten-minute aim, because the first record of every test now waits for
