@@ -787,8 +787,14 @@ needs about 20 to 60 pulses to lock, so a timing run at r = 0 with 64 taps takes
 at r = 2 with 256 taps about 100 M cycles. The record watchdog allows 4 M cycles plus 300 ticks. The fast tier therefore
 checks r = 1 to 4 bit-exactly on records that are still settling, keeps C = 128 and the runs past
 settling at slow rates in the long tier, and checks the settling count at r = 0 (``top_c4``,
-``top_c16``) and r = 3. The fast tier ran in 6 min 16 s on 8 cores, its four builds included, and 26
-minutes of CPU. The long tier's longest test took 35 minutes at a load of about 25.
+``top_c16``) and r = 3. The long tier's longest test took 35 minutes at a load of about 25.
+
+One run of ``.ci/run`` on the integrated design took 45 min 26 s on the 8-core host with nothing else
+running: lint, coefficient checks and elaboration 2 min, the four proofs 5 min, the suite with coverage
+(186 tests and their 60 builds) 25 min, the 52 mutant rows 13 min and the known failure 1 min. That is
+over the half-hour aim. The instrumented builds and the top-level tests of the pair loop and the test
+unit account for most of the growth, and the next step is to move the longest fast-tier runs
+(``top_reconfigure``, ``top_timing_p50_r0_l64``, ``top_rate3``) to the long tier.
 
 Double-precision reference
 --------------------------

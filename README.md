@@ -113,7 +113,7 @@ Each figure names the make target that measured it.
 | Standard cells, flops and macros at full size | | 389,987 cells, 62,302 flops, 62 macros | `make synth` |
 | Worst slack at full size after detailed placement, ideal clock | 0 ps or more | -267 ps setup (SS), -59 ps hold (FF) (missed) | `make synth SYNTH_STAGES=place` |
 | Coverage of the RTL by `make test`, lines and branches (generated sine table left out), and the checkers' cover properties | 90 %, 90 %, every one | 96.8 %, 92.8 %, 24 of 24 | `make coverage` |
-| Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | 41 of 42 killed, 1 waived as equivalent | `make mutants` |
+| Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | 51 of 52 killed, 1 waived as equivalent | `make mutants` |
 | Test sine injected after the sinc, 250 Hz, 0.6 of full scale | A times the chain's gain, at the instant of its words | 1.0000079 of it, -0.11 ns | `make test-top_test_sine` |
 | Test DAC looped into a modulator input, 250 Hz, 0.5 of full scale | A times the final bank's gain | 1.0000095 of it, -0.01 ns, every bit as the model's | `make test-top_test_dac` |
 | Pair residual, B 300 ns late with 0.5 % gain mismatch, band-limited noise at -20 dBFS, r = 0 | 2 ns, 0.01 % | 0.046 ns and 0.00004 % worst over 32 readouts after convergence, -0.001 ns and 0.00000 % fitted on the records | `make long-top_pair_target_r0` |
@@ -163,8 +163,10 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   Coverage).
 - A top-level test with a tone in each alias band (review finding 11) is not written. The generator's
   response check covers the coefficients.
-- `make ci` takes far longer than the ten-minute aim, because the first record of every test now waits for
-  the lead of the grid delays.
+- `make ci` took 45 min 26 s on an 8-core host against the half-hour aim (`doc/verification.rst`,
+  Simulation speed). Formal runs its proofs in parallel, mutants stop at their first killing test and
+  simulation builds share a compiler cache, but the suite with coverage alone takes 25 minutes. The
+  longest fast-tier runs are not yet moved to the long tier.
 
 ## Documents
 
