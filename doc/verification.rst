@@ -791,7 +791,7 @@ settling at slow rates in the long tier, and checks the settling count at r = 0 
 
 One run of ``.ci/run`` on the integrated design took 45 min 26 s on the 8-core host with nothing else
 running: lint, coefficient checks and elaboration 2 min, the four proofs 5 min, the suite with coverage
-(186 tests and their 60 builds) 25 min, the 52 mutant rows 13 min and the known failure 1 min. That is
+(186 tests and their 54 builds) 25 min, the 52 mutant rows 13 min and the known failure 1 min. That is
 over the half-hour aim. The instrumented builds and the top-level tests of the pair loop and the test
 unit account for most of the growth, and the next step is to move the longest fast-tier runs
 (``top_reconfigure``, ``top_timing_p50_r0_l64``, ``top_rate3``) to the long tier.
