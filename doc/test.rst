@@ -184,7 +184,8 @@ is +2^23 in the chain). In reset and while the DAC is not running ``test_dac_o``
 
 Every write to DAC_CTRL restarts the DAC at the next word boundary. In the first cycle after the write
 with ``mod_period_i`` = 16j - 1 and ``mod_phase_i`` = 0, where the bit of period p0 = 16j is computed,
-the DAC takes ENABLE, and a running DAC starts with its phase accumulator and both integrators at zero. While it runs, with A and F read in each sample cycle:
+the DAC takes ENABLE, and a running DAC starts with its phase accumulator and both integrators at
+zero. While it runs, with A and F read in each sample cycle:
 
    acc(p0) = 0, acc(p + 1) = (acc(p) + F) modulo 2^36
 
