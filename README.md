@@ -109,9 +109,9 @@ Each figure names the make target that measured it.
 | The same with dropouts and 30 s holdovers | 4.4 ns rms, 18.5 ns peak | 4.04 ns rms, 16.98 ns peak | `make test-servo_dropouts` |
 | The same through a 24 h drift onset up to 0.01 ppm/s | 18.5 ns peak | 18.98 ns (missed) | `make test-servo_onset` |
 | Servo at 1 kHz pulses, the same stimulus | 4.4 ns rms, 18.5 ns peak | 3.85 ns rms, 15.91 ns peak (lock count 32) | `make test-servo_khz` |
-| Worst setup slack, whole design at full size, first floorplan step, SS, ideal clock | 0 ps or more at 2,441 ps | 427 ps | `make synth` |
-| Standard cells, flops and macros at full size | | 389,987 cells, 62,302 flops, 62 macros | `make synth` |
-| Worst slack at full size after detailed placement, ideal clock | 0 ps or more | -267 ps setup (SS), -59 ps hold (FF) (missed) | `make synth SYNTH_STAGES=place` |
+| Worst setup slack, whole design at full size before the pair estimator, first floorplan step, SS, ideal clock | 0 ps or more at 2,441 ps | 427 ps | `make synth` |
+| Standard cells, flops and macros at full size before the pair estimator | | 389,987 cells, 62,302 flops, 62 macros | `make synth` |
+| Worst slack at full size before the pair estimator, after detailed placement, ideal clock | 0 ps or more | -267 ps setup (SS), -59 ps hold (FF) (missed) | `make synth SYNTH_STAGES=place` |
 | Coverage of the RTL by `make test`, lines and branches (generated sine table left out), and the checkers' cover properties | 90 %, 90 %, every one | 96.8 %, 92.8 %, 24 of 24 | `make coverage` |
 | Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | 51 of 52 killed, 1 waived as equivalent | `make mutants` |
 | Test sine injected after the sinc, 250 Hz, 0.6 of full scale | A times the chain's gain, at the instant of its words | 1.0000079 of it, -0.11 ns | `make test-top_test_sine` |
