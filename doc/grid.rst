@@ -235,7 +235,11 @@ droop pairs words (2i, 2i + 1) and H1 to H(r + 1) pair their inputs from the sta
 When RUN rises, the modulator interface first clears its state and then starts packing at the next word
 whose index is a multiple of 64, one block of 1,024 periods after the switch. It reports the start period
 P0_g = 16 x W0 of each generation g on ``gen_start_period_o[g]``, and the registers show it in
-LOCAL_START.
+LOCAL_START. A switch that takes a configuration with RUN set starts that configuration's generation,
+and the local configuration strobes ``gen_start_o[g]`` for one cycle with it, in the first cycle in
+which ``cfg_local`` holds the new configuration. The strobe, not the start period, marks a new start,
+because P0_g is kept modulo 2^32 and a start a whole multiple of 2^32 periods (about 70 minutes) after
+the previous start of the same generation reports the same value.
 
 Input instants
 ^^^^^^^^^^^^^^
@@ -284,15 +288,16 @@ token's generation and tag.
 The resampler starts a token when every stream has received input n + 8 of the token's generation. An
 input i is held for the token when c - 31 <= i <= c - 1, where c is the stream's input count read by the
 check that starts the token. A tap whose input is not held, or whose index is below 0, contributes neither
-value nor flags. After the token with ``last`` set of generation g has started, a token of generation g
-waits until ``gen_start_period_i[g]`` changes, and after reset both generations wait for their first start
-period, so a token is never evaluated against the start of an earlier use of its generation bit. A
-token whose window is incomplete for any stream (an index below 17) is started only while the framer
-reports at least 4 free record slots, which paces the catch-up ticks after an epoch. Each stream's
-history holds its last 32 inputs. Its input count restarts at its first input of a new generation start:
-an input whose generation differs from the stream's last input, or the first input of generation g after
-``gen_start_period_i[g]`` has changed, which happens when a stop and a start bring the same generation
-bit back.
+value nor flags. After the token with ``last`` set of generation g has started, and from each strobe of
+``gen_start_i[g]``, a token of generation g waits until the first input of generation g after the strobe
+has arrived. After reset both generations wait for a strobe and then for such an input, so a token is
+never evaluated against the start of an earlier use of its generation bit, nor against the start period of
+that earlier start. A token whose window is incomplete for any stream (an index below 17) is started only
+while the framer reports at least 4 free record slots, which paces the catch-up ticks after an epoch. Each
+stream's history holds its last 32 inputs. Its input count restarts at its first input of a new generation
+start: an input whose generation differs from the stream's last input, or the first input of generation g
+after a strobe of ``gen_start_i[g]``, which matters when a stop and a start bring the same generation bit
+back.
 
 Pair trim
 ^^^^^^^^^

@@ -38,7 +38,8 @@ in_ready_o             out   logic                high except in reset and the c
 token_valid_i          in    logic                grid token offered
 token_i                in    ``grid_token_t``     position, tick length, generation, last and tag
 token_ready_o          out   logic                token taken when valid and ready
-gen_start_period_i[2]  in    32 bits              P0 of each generation, a change marks a new start
+gen_start_period_i[2]  in    32 bits              P0 of each generation
+gen_start_i[2]         in    logic                strobe, a new start of the generation
 gd_rd_en_o             out   logic                group delay read request
 gd_rd_channel_o        out   7 bits               channel of the request
 gd_rd_generation_o     out   logic                generation of the token being checked
@@ -80,28 +81,39 @@ implemented as stated and are also the rules of the testbench model.
   read of the window. A tap whose input is not held, or whose index is below 0, contributes neither value
   nor flags, so the value, clip flag and other flags of such an output come from its held taps only. An
   output with an unheld tap always has INVALID set, because its oldest input n - 7 is then unheld.
+* A new start of generation g is marked by ``gen_start_i[g]`` alone. The strobe comes from the local
+  switch that takes a configuration with RUN set (see "Grid time", section Configuration in local
+  time), before the start period of the new start is reported and long before its first input. The
+  start period is not compared, because two starts of a generation can report the same value.
 * A stream's count restarts at 0 at its first input of a new generation start. That is an input whose
   generation differs from the stream's previous input, or the stream's first input of generation g after
-  ``gen_start_period_i[g]`` has changed. The check pass reads a count of 0 for a stream whose last input
+  the last ``gen_start_i[g]``. The check pass reads a count of 0 for a stream whose last input
   belongs to another generation than the token or that has had no input of the current start of the
   token's generation.
-* After the token with ``last`` set of generation g has started, the next token of generation g belongs
-  to a later start of g, whose start period and inputs the unit cannot tell apart from the old ones until
-  ``gen_start_period_i[g]`` changes. Every check pass of such a token therefore finds its window missing,
-  and the token waits for that change. After reset both generations wait for their first start period.
+* Generation g is closed after reset, after its token with ``last`` set has started and at
+  ``gen_start_i[g]``. It opens with its first input after the strobe. Every check pass of a token of a
+  closed generation finds its window missing, so the token waits. A token of generation g that follows
+  the token with ``last`` set belongs to a later start of g, and it waits until an input of that start
+  has arrived.
 * P0 is read from ``gen_start_period_i`` at every check pass, so a pass repeated after the start period
   changes uses the new value.
 
-The wait on a new start period is needed in two cases. After a stop and a start that bring the same
-generation bit back, the old start period and counts would place the first tokens of the new start on
-inputs of the old start. A start period more than 2^31 periods (about 35 minutes) older than the
-token turns u_s negative, so with a count of 0 the window of a token of the other generation would
-appear complete, and the token would start with INVALID zeros instead of waiting for its inputs. The
-rule relies on every start of a generation reporting a start period that differs from the previous
-start of that generation. The start period is a multiple of 1,024 periods modulo 2^32, so this fails
-only for a start that lands a whole multiple of 2^32 periods (about 70 minutes) after the previous start
-of its generation. Such a start would leave its tokens waiting, as it would leave the input counts
-running on under "Grid time".
+The wait for the first input of a new start is needed in three cases. After a stop and a start that
+bring the same generation bit back, the old counts would place the first tokens of the new start on
+inputs of the old start. Between the strobe and the report of the new start period,
+``gen_start_period_i[g]`` still holds the period of the previous start. A token checked against it
+with a count of 0 could appear complete, because a start period more than 2^31 periods (about 35
+minutes) older than the token turns u_s negative, and the token would start with INVALID zeros
+instead of waiting for its inputs. The start period is reported about 16 periods before the first word
+of the start reaches the sinc, so it is current once the first input arrives. Finally, a start that
+lands a whole multiple of 2^32 periods (about 70 minutes) after the previous start of its generation
+reports the same start period. The strobe still restarts the counts and the first input still opens
+the generation, so its tokens are evaluated on its own inputs.
+
+A start strobe must not come within two cycles after an input of its own generation. At the top level
+the strobe comes at least one switch point (1,024 periods) after the last input of the previous start
+of the same generation, and the first input of the new start follows the strobe by more than 1,000
+periods.
 
 Check pass
 ----------
@@ -199,13 +211,13 @@ from both banks, and entry 8,192 reads as zero. A coefficient write takes the po
 registers refuse prototype writes while RUN is active, and the checker fails if a write meets a read.
 
 The input counts keep for each stream the generation of its last input, a flag for a count of 64 or
-more, and the count modulo 2^26. For each generation the unit keeps the last value of
-``gen_start_period_i`` that it saw and one flop per stream. A change of the start period clears the
-flops of its generation, and an input of that generation sets the flop of its stream. An input whose
-flop is clear restarts its count, so neither reset nor a new start needs a sweep of the count RAM. An
-input reads its count when it arrives and writes it two cycles later, and the two most recent writes are
-forwarded to an input of the same stream. A start period must not change within two cycles after an
-input of its own generation, because the clear of the flops would then meet that input's set.
+more, and the count modulo 2^26. For each generation the unit keeps one flop per stream. A start
+strobe clears the flops of its generation, and an input of that generation sets the flop of its
+stream. An input whose flop is clear restarts its count, so neither reset nor a new start needs a
+sweep of the count RAM. An input reads its count when it arrives and writes it two cycles later, and
+the two most recent writes are forwarded to an input of the same stream. A start strobe must not come
+within two cycles after an input of its own generation, because the clear of the flops would then meet
+that input's set.
 
 Bounds
 ------
@@ -215,7 +227,7 @@ Signal              Longest low time
 ==================  ==============================================================================
 in_ready_o          never low outside reset and the first cycle after it
 token_ready_o       from a token's handshake to its start: the wait for input n + 8 of every stream
-                    and, for the first token of a generation start, for its start period, the
+                    and, for the first token of a generation start, for the start's first input, the
                     previous token's 16 S cycles and one pass (4 + 2 S + 13 cycles at most)
 ==================  ==============================================================================
 
@@ -263,18 +275,20 @@ precision model uses the same rounded coefficients, so it counts as a response e
 Verification
 ------------
 
-The testbench ``dv/unit/resampler/tb_btm_resampler.sv`` loads the prototype file through the
-coefficient port, feeds inputs in bursts of one input per stream at most one every two cycles, and
-generates tokens from a ratio, a start position and optional steps. It models the group delay and trim
-registers with their two-cycle latency and drives random output stalls and a random
-``framer_free_records_i``. Every output is compared bit for bit with a model of "Grid time" written in
-the testbench, using the readings above. The model keeps each token's start period and counts a
-stream's inputs only when they belong to that start, that is, when the stream's last input has the
-token's generation and arrived while ``gen_start_period_i`` of that generation held the token's start
-period. Because the count seen by the check pass lies between the counts at the token's handshake and
-at its first output, the model accepts an output that matches any count in that range. The model also
-checks stream order, the tag and generation of every output, that input n + 8 of every stream had
-arrived before the token's first output, and ``gen_done_o``.
+The testbench ``dv/unit/resampler/tb_btm_resampler.sv`` loads the prototype file through the coefficient
+port, feeds inputs in bursts of one input per stream at most one every two cycles, and generates tokens
+from a ratio, a start position and optional steps. It models the group delay and trim registers with
+their two-cycle latency and drives random output stalls and a random ``framer_free_records_i``. Every
+output is compared bit for bit with a model of "Grid time" written in the testbench, using the readings
+above. The model numbers the starts of each generation by the strobes it drives on ``gen_start_i``,
+keeps the number of each token's start and counts a stream's inputs only when they belong to that start,
+that is, when the stream's last input has the token's generation and arrived after the strobe of that
+start and before the next one. The bench drives ``gen_start_period_i`` after the strobe, up to 60 x
+(20 S + 80) cycles later, as the local switch does. Because the count seen by the check pass lies
+between the counts at the token's handshake and at its first output, the model accepts an output that
+matches any count in that range. The model also checks stream order, the tag and generation of every
+output, that input n + 8 of every stream had arrived before the token's first output, and
+``gen_done_o``.
 
 The bound checker ``btm_resampler_chk`` asserts the handshake rules, ``in_ready_o`` high outside
 reset, inputs at most one in two cycles, no overrun, outputs in stream order, ``gen_done_o`` exactly
@@ -282,11 +296,12 @@ after the last output of a token with ``last``, that a token starts only after a
 (the wait rule) and, when incomplete, only with at least 4 free records, the output queue reservation,
 a bank write wait of at most 2 cycles, no prototype write during a read, and for every tap read that
 the history slot still holds the input the check pass counted (no overrun of a window still needed).
-For the generation starts it keeps its own record of each stream's last input (generation, start period
-and index) and asserts that every input is written with index 0 at a new start and the previous index
-plus 1 otherwise, that the check pass reads the count of the stream's current start or 0, that no token
-of a generation starts between its ``last`` token and the next change of its start period, and that a
-start period never changes within two cycles after an input of its own generation.
+For the generation starts it counts the strobes of each generation, keeps its own record of each
+stream's last input (generation, start number and index) and asserts that every input is written with
+index 0 at a new start and the previous index plus 1 otherwise, that the check pass reads the count of
+the stream's current start or 0, that no token of a generation starts between its ``last`` token or
+its strobe and the first input after the strobe, and that a strobe never comes within two cycles after
+an input of its own generation.
 
 The tests are the make targets ``test-resampler_<name>``, for example
 ``make BUILD=build-resampler2 test-resampler_restart``. Every test was run with the make target and
@@ -314,8 +329,11 @@ resampler_restart       2, 2   a start of generation 0 at P0 = 0x90000000, then 
                                and a new start on the same bit with a new P0, whose
                                first tokens (from n = -60) are offered while the old
                                start's inputs still arrive, then generation 1, whose
-                               start period is more than 2^31 periods old until its
-                               tokens have waited
+                               start period stays more than 2^31 periods old for
+                               60 x (20 S + 80) cycles after its strobe
+resampler_wrap          2, 2   as the first part of restart, with the new start         880      pass
+                               reporting the same P0 = 0x40000000, as a start 2^32
+                               periods later does
 resampler_backpressure  2, 2   as ratio with tones, out_ready_i high 30 %, pacing        2,400    pass
 resampler_reset         2, 2   reset in mid-traffic, then a fresh start                  668      pass
 resampler_c3m1          3, 1   as generation with one modulator per channel              1,110    pass
@@ -327,14 +345,16 @@ inputs instead of 31 makes resampler_held fail, because no window then leaves ou
 (the value of such an INVALID output hardly changes, since the outermost taps are small). Dropping the
 carry of the 14 dropped columns in the coefficient interpolation, or using one tap fewer than the last
 held tap, makes resampler_ratio fail. The first was missed while the test tokens had only 10 fraction
-bits of position, which is why the tokens now carry full resolution. Three faults make
-resampler_restart fail: keeping the per-stream start flops when the start period changes (the checker
-finds the old count), dropping the wait on a new start period (the checker, and with it disabled for
-generation 1 the model, which finds a token started before its input 28), and reading the old count
-for a stream that has no input of the new start yet (the checker, and with it disabled the model,
-which finds a token started before input 0).
-An earlier version of the unit without the restart logic failed resampler_restart with an output
-computed from the old start's inputs. The tests run at C = 2 and 3 only, and the full size was
+bits of position, which is why the tokens now carry full resolution. Three faults made
+resampler_restart fail when the unit still marked a start by a change of the start period: keeping the
+per-stream start flops when the start period changes (the checker finds the old count), dropping the
+wait on a new start period (the checker, and with it disabled for generation 1 the model, which finds
+a token started before its input 28), and reading the old count for a stream that has no input of the
+new start yet (the checker, and with it disabled the model, which finds a token started before input
+0). An earlier version of the unit without the restart logic failed resampler_restart with an output
+computed from the old start's inputs. The version that compared start periods fails resampler_wrap:
+the tokens of the second start wait for ever, and the bench stops with 118 tokens queued and one
+pending. The tests run at C = 2 and 3 only, and the full size was
 synthesized but not simulated.
 
 Trial synthesis

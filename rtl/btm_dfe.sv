@@ -77,6 +77,7 @@ module btm_dfe
   cfg_t local_cfg;
   logic local_regs_run;
   logic [31:0] modif_resampler_gen_start[2];
+  logic [1:0] local_resampler_gen_start;
 
   // registers
   logic [31:0] regs_timebase_window;
@@ -218,7 +219,8 @@ module btm_dfe
       .mod_phase_i (timebase_modif_phase),
       .gen_done_i  (resampler_local_gen_done),
       .cfg_local_o (local_cfg),
-      .local_run_o (local_regs_run)
+      .local_run_o (local_regs_run),
+      .gen_start_o (local_resampler_gen_start)
   );
 
   btm_regs #(
@@ -389,6 +391,7 @@ module btm_dfe
       .token_i              (token_resampler_token),
       .token_ready_o        (resampler_token_ready),
       .gen_start_period_i   (modif_resampler_gen_start),
+      .gen_start_i          (local_resampler_gen_start),
       .gd_rd_en_o           (resampler_regs_gd_rd_en),
       .gd_rd_channel_o      (resampler_regs_gd_rd_channel),
       .gd_rd_generation_o   (resampler_regs_gd_rd_generation),

@@ -8,7 +8,8 @@ module btm_local_cfg
     input  logic [PhaseW-1:0] mod_phase_i,
     input  logic              gen_done_i,
     output cfg_t              cfg_local_o,
-    output logic              local_run_o
+    output logic              local_run_o,
+    output logic [       1:0] gen_start_o
 );
 
   // switch points are one in every 1,024 periods, so every generation starts its words at a
@@ -27,6 +28,7 @@ module btm_local_cfg
   };
 
   cfg_t cfg_local_q;
+  logic start_q;
   logic done_q;
   logic boundary;
   logic done_seen;
@@ -49,6 +51,16 @@ module btm_local_cfg
     end
   end
 
+  // A switch that takes a configuration with run set starts its generation. The strobe is the
+  // only mark of a new start, because the start period can repeat modulo 2^32.
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_q <= 1'b0;
+    end else begin
+      start_q <= switch_now && cfg_i.run;
+    end
+  end
+
   // the resampler's end of the local generation, held until the switch
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -62,5 +74,6 @@ module btm_local_cfg
 
   assign cfg_local_o = cfg_local_q;
   assign local_run_o = cfg_local_q.run;
+  assign gen_start_o = {start_q && cfg_local_q.generation, start_q && !cfg_local_q.generation};
 
 endmodule

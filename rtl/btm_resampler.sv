@@ -15,6 +15,7 @@ module btm_resampler
     input  grid_token_t                      token_i,
     output logic                             token_ready_o,
     input  logic           [           31:0] gen_start_period_i   [2],
+    input  logic           [            1:0] gen_start_i,
     output logic                             gd_rd_en_o,
     output logic           [   ChannelW-1:0] gd_rd_channel_o,
     output logic                             gd_rd_generation_o,
@@ -108,8 +109,8 @@ module btm_resampler
   count_t                           count_data;
 
   // generation starts
-  logic          [             1:0] start_change;
   logic          [             1:0] closed_q;
+  logic          [             1:0] armed_q;
 
   // issue
   logic                             issue_active_q;
@@ -281,16 +282,21 @@ module btm_resampler
     end
   end
 
-  // After the token with last of a generation has started, a later token of that generation
-  // belongs to its next start, whose start period and inputs are not known until
-  // gen_start_period_i changes. Such a token waits, because the old start period and counts
-  // could place it on inputs of the old start.
+  // A generation is closed after reset, after its token with last has started and at its start
+  // strobe. The strobe arms it, and it opens with its first input after the strobe. The start
+  // period of the new start is reported before that input arrives, whereas it may still hold the
+  // previous value at the strobe, so opening at the strobe could place tokens on a stale period.
   for (genvar g = 0; g < 2; g++) begin : g_closed
     always_ff @(posedge clk or negedge rst_ni) begin
       if (!rst_ni) begin
         closed_q[g] <= 1'b1;
-      end else if (start_change[g]) begin
+        armed_q[g]  <= 1'b0;
+      end else if (gen_start_i[g]) begin
+        closed_q[g] <= 1'b1;
+        armed_q[g]  <= 1'b1;
+      end else if (armed_q[g] && in_valid_i && in_ready_o && in_i.generation == 1'(g)) begin
         closed_q[g] <= 1'b0;
+        armed_q[g]  <= 1'b0;
       end else if (start && token_q.last && token_q.generation == 1'(g)) begin
         closed_q[g] <= 1'b1;
       end
@@ -323,8 +329,7 @@ module btm_resampler
       .rst_ni        (rst_ni),
       .in_valid_i    (in_valid_i && in_ready_o),
       .in_i          (in_i),
-      .start_period_i(gen_start_period_i),
-      .start_change_o(start_change),
+      .start_i       (gen_start_i),
       .count_req_i   (pass_count_req),
       .count_stream_i(pass_stream_q),
       .count_grant_o (pass_grant),

@@ -15,8 +15,7 @@ module btm_resampler_history
     input  logic                             rst_ni,
     input  logic                             in_valid_i,
     input  stream_sample_t                   in_i,
-    input  logic           [           31:0] start_period_i[2],
-    output logic           [            1:0] start_change_o,
+    input  logic           [            1:0] start_i,
     input  logic                             count_req_i,
     input  logic           [StreamAddrW-1:0] count_stream_i,
     output logic                             count_grant_o,
@@ -53,9 +52,7 @@ module btm_resampler_history
   logic        [          StreamAddrW-1:0] recent_stream_q    [           2];
   count_t                                  recent_count_q     [           2];
 
-  // start period last seen per generation, and the streams counting from that start
-  logic        [                     31:0] start_period_q     [           2];
-  logic        [                      1:0] start_change;
+  // streams counting from the current start of each generation
   logic        [           NumStreams-1:0] started_q          [           2];
   logic        [CountParts*CountPartW-1:0] count_wide;
   logic        [CountParts*CountPartW-1:0] count_rd_wide;
@@ -151,19 +148,16 @@ module btm_resampler_history
     end
   end
 
-  // A new start period of a generation is a new start even when the generation bit is the same
-  // as before a stop, so every stream of that generation restarts its count at its next input.
-  // The clear wins over a set in the same cycle, and the checker asserts that the two never meet.
+  // A start strobe of a generation is a new start even when the generation bit and the start
+  // period are the same as before a stop, so every stream of that generation restarts its count
+  // at its next input. The clear wins over a set in the same cycle, and the checker asserts that
+  // the two never meet.
   for (genvar g = 0; g < 2; g++) begin : g_start
-    assign start_change[g] = start_period_i[g] != start_period_q[g];
-
     always_ff @(posedge clk or negedge rst_ni) begin
       if (!rst_ni) begin
-        start_period_q[g] <= '0;
-        started_q[g]      <= '0;
-      end else if (start_change[g]) begin
-        start_period_q[g] <= start_period_i[g];
-        started_q[g]      <= '0;
+        started_q[g] <= '0;
+      end else if (start_i[g]) begin
+        started_q[g] <= '0;
       end else if (in_valid_s2_q && in_s2_q.generation == 1'(g)) begin
         started_q[g][in_s2_q.stream] <= 1'b1;
       end
@@ -231,7 +225,6 @@ module btm_resampler_history
     read_bank_s2_q <= read_bank_s1_q;
   end
 
-  assign start_change_o = start_change;
   assign read_data_o = bank_rdata[read_bank_s2_q];
   assign overrun_o = |fifo_overrun;
 

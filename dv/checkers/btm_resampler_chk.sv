@@ -44,7 +44,7 @@ module btm_resampler_chk
     input logic                              coef_read_i,
     input logic           [     FlightW-1:0] out_count_i,
     input logic           [     FlightW-1:0] in_flight_i,
-    input logic           [            31:0] gen_start_period_i   [2],
+    input logic           [             1:0] gen_start_i,
     input logic                              token_last_i,
     input logic                              token_generation_i,
     input logic                              in_valid_s1_i,
@@ -62,9 +62,9 @@ module btm_resampler_chk
   logic done_due_q;
 
   // generation starts as "Grid time" defines them, kept apart from the design's own flags
-  logic [31:0] period_q[2];
-  logic [1:0] period_change;
+  logic [31:0] start_count_q[2];
   logic [1:0] closed_q;
+  logic [1:0] armed_q;
   logic seen_q[NumStreams];
   logic generation_q[NumStreams];
   logic [31:0] start_q[NumStreams];
@@ -171,37 +171,41 @@ module btm_resampler_chk
   assert property (@(posedge clk) disable iff (!rst_ni) !(coef_write_i && coef_read_i))
   else $error("prototype written while the datapath reads it");
 
-  // input counts restart at every generation start
+  // input counts restart at every start strobe, and a generation opens with its first input after it
   for (genvar g = 0; g < 2; g++) begin : g_period
-    assign period_change[g] = gen_start_period_i[g] != period_q[g];
-
     always_ff @(posedge clk or negedge rst_ni) begin
       if (!rst_ni) begin
-        period_q[g] <= '0;
+        start_count_q[g] <= '0;
         closed_q[g] <= 1'b1;
-      end else begin
-        period_q[g] <= gen_start_period_i[g];
-        if (period_change[g]) closed_q[g] <= 1'b0;
-        else if (start_i && token_last_i && token_generation_i == 1'(g)) closed_q[g] <= 1'b1;
+        armed_q[g] <= 1'b0;
+      end else if (gen_start_i[g]) begin
+        start_count_q[g] <= start_count_q[g] + 1'b1;
+        closed_q[g] <= 1'b1;
+        armed_q[g] <= 1'b1;
+      end else if (armed_q[g] && in_valid_i && in_ready_o && in_i.generation == 1'(g)) begin
+        closed_q[g] <= 1'b0;
+        armed_q[g]  <= 1'b0;
+      end else if (start_i && token_last_i && token_generation_i == 1'(g)) begin
+        closed_q[g] <= 1'b1;
       end
     end
 
-    start_period_apart :
+    start_apart :
     assert property (@(posedge clk) disable iff (!rst_ni)
-      period_change[g] |-> !(in_valid_s1_i && in_generation_s1_i == 1'(g)) &&
+      gen_start_i[g] |-> !(in_valid_s1_i && in_generation_s1_i == 1'(g)) &&
           !(count_write_i && in_generation_s2_i == 1'(g)))
-    else $error("start period of generation %0d changed within two cycles after its input", g);
+    else $error("start of generation %0d signalled within two cycles after its input", g);
 
-    start_after_new_period :
+    start_after_new_start :
     assert property (@(posedge clk) disable iff (!rst_ni)
       start_i && token_generation_i == 1'(g) |-> !closed_q[g])
-    else $error("token of generation %0d started before the start period of its new start", g);
+    else $error("token of generation %0d started before the first input of its new start", g);
   end
 
   always_comb begin
     new_start = !seen_q[count_write_stream_i] ||
         generation_q[count_write_stream_i] != in_generation_s2_i ||
-        start_q[count_write_stream_i] != gen_start_period_i[in_generation_s2_i];
+        start_q[count_write_stream_i] != start_count_q[in_generation_s2_i];
     index_due = new_start ? '0 : index_q[count_write_stream_i] + 1'b1;
   end
 
@@ -211,7 +215,7 @@ module btm_resampler_chk
     end else if (count_write_i) begin
       seen_q[count_write_stream_i]       <= 1'b1;
       generation_q[count_write_stream_i] <= in_generation_s2_i;
-      start_q[count_write_stream_i]      <= gen_start_period_i[in_generation_s2_i];
+      start_q[count_write_stream_i]      <= start_count_q[in_generation_s2_i];
       index_q[count_write_stream_i]      <= count_write_index_i;
     end
   end
@@ -242,7 +246,7 @@ module btm_resampler_chk
       grant_count_q[0] <= '0;
       grant_generation_q[0] <= generation_q[count_grant_stream_i];
       if (seen_q[count_grant_stream_i] && start_q[count_grant_stream_i] ==
-          gen_start_period_i[generation_q[count_grant_stream_i]]) begin
+          start_count_q[generation_q[count_grant_stream_i]]) begin
         grant_count_q[0] <= index_q[count_grant_stream_i] + 1'b1;
       end
     end
@@ -331,7 +335,7 @@ bind btm_resampler btm_resampler_chk #(
     .coef_read_i          (coef_read),
     .out_count_i          (out_count),
     .in_flight_i          (in_flight_q),
-    .gen_start_period_i   (gen_start_period_i),
+    .gen_start_i          (gen_start_i),
     .token_last_i         (token_q.last),
     .token_generation_i   (token_q.generation),
     .in_valid_s1_i        (u_history.in_valid_s1_q),

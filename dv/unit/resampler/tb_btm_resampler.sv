@@ -11,6 +11,7 @@ module tb_btm_resampler;
   typedef struct {
     grid_token_t     token;
     logic [31:0]     start_period;
+    int unsigned     start_number;
     longint          accept_count[NumStreams];
     longint          first_count[NumStreams];
     bit              started;
@@ -19,6 +20,7 @@ module tb_btm_resampler;
 
   typedef struct {
     logic [31:0] start_period;
+    int unsigned start_number;
     logic [RateW-1:0] rate;
     logic [PhaseW-1:0] phase_offset;
   } gen_setup_t;
@@ -36,6 +38,7 @@ module tb_btm_resampler;
   grid_token_t token;
   logic token_ready;
   logic [31:0] gen_start_period[2];
+  logic [1:0] gen_start;
   logic gd_rd_en;
   logic [ChannelW-1:0] gd_rd_channel;
   logic gd_rd_generation;
@@ -60,12 +63,15 @@ module tb_btm_resampler;
   sample_t history[NumStreams][$];
   sample_flags_t history_flags[NumStreams][$];
   logic stream_generation[NumStreams];
-  logic [31:0] stream_start[NumStreams];
+  int unsigned stream_start_number[NumStreams];
+  int unsigned signalled[2];
   bit stream_known[NumStreams];
   token_rec_t pending[$];
   grid_token_t token_q[$];
   logic [31:0] token_start_q[$];
+  int unsigned token_start_number_q[$];
   logic [31:0] token_start;
+  int unsigned token_start_number;
   int unsigned out_stream = 0;
   bit expect_done = 1'b0;
   int unsigned dones_expected = 0;
@@ -102,6 +108,7 @@ module tb_btm_resampler;
       .token_i              (token),
       .token_ready_o        (token_ready),
       .gen_start_period_i   (gen_start_period),
+      .gen_start_i          (gen_start),
       .gd_rd_en_o           (gd_rd_en),
       .gd_rd_channel_o      (gd_rd_channel),
       .gd_rd_generation_o   (gd_rd_generation),
@@ -173,31 +180,36 @@ module tb_btm_resampler;
         token_valid <= 1'b1;
         token       <= token_q.pop_front();
         token_start <= token_start_q.pop_front();
+        token_start_number <= token_start_number_q.pop_front();
       end else begin
         token_valid <= 1'b0;
       end
     end
   end
 
-  // inputs of the generation start that began at start_period
-  function automatic longint effective_count(int s, logic generation, logic [31:0] start_period);
+  // inputs of the generation start numbered start_number, starts are counted at the strobes
+  function automatic longint effective_count(int s, logic generation, int unsigned start_number);
     if (!stream_known[s] || stream_generation[s] != generation) return 0;
-    if (stream_start[s] != start_period) return 0;
+    if (stream_start_number[s] != start_number) return 0;
     return history[s].size();
   endfunction
 
   always @(posedge clk) begin
+    if (rst_ni) begin
+      if (gen_start[0]) signalled[0]++;
+      if (gen_start[1]) signalled[1]++;
+    end
     if (rst_ni && in_valid && in_ready) begin
       int s;
       s = int'(in_data.stream);
       if (!stream_known[s] || stream_generation[s] != in_data.generation ||
-          stream_start[s] != gen_start_period[in_data.generation]) begin
+          stream_start_number[s] != signalled[in_data.generation]) begin
         history[s].delete();
         history_flags[s].delete();
       end
       stream_known[s] = 1'b1;
       stream_generation[s] = in_data.generation;
-      stream_start[s] = gen_start_period[in_data.generation];
+      stream_start_number[s] = signalled[in_data.generation];
       history[s].push_back(in_data.sample);
       history_flags[s].push_back(in_data.flags);
     end
@@ -208,10 +220,11 @@ module tb_btm_resampler;
       token_rec_t rec;
       rec.token = token;
       rec.start_period = token_start;
+      rec.start_number = token_start_number;
       rec.started = 1'b0;
       rec.accept_cycle = cycle;
       for (int s = 0; s < NumStreams; s++)
-      rec.accept_count[s] = effective_count(s, token.generation, token_start);
+      rec.accept_count[s] = effective_count(s, token.generation, token_start_number);
       pending.push_back(rec);
     end
   end
@@ -301,7 +314,7 @@ module tb_btm_resampler;
           pending[0].started = 1'b1;
           for (int k = 0; k < NumStreams; k++) begin
             pending[0].first_count[k] =
-                effective_count(k, pending[0].token.generation, pending[0].start_period);
+                effective_count(k, pending[0].token.generation, pending[0].start_number);
           end
         end
         if (int'(out_data.stream) != s) begin
@@ -434,6 +447,7 @@ module tb_btm_resampler;
       };
       token_q.push_back(tk);
       token_start_q.push_back(gen_setup[generation].start_period);
+      token_start_number_q.push_back(gen_setup[generation].start_number);
       n += ratio;
     end
   endtask
@@ -455,10 +469,32 @@ module tb_btm_resampler;
     errors++;
   endtask
 
+  // the next start of generation g, whose tokens can be made before it is signalled
+  task automatic declare_start(logic g, logic [31:0] start_period);
+    gen_setup[g].start_period = start_period;
+    gen_setup[g].start_number = signalled[g] + 1;
+  endtask
+
+  // The start strobe comes first and the start period follows, as at the local switch, so the
+  // period can be stale for a while after the strobe.
+  task automatic signal_start(logic g, int period_delay);
+    if (gen_setup[g].start_number != signalled[g] + 1) begin
+      $error("start of generation %0d signalled twice", g);
+      errors++;
+    end
+    gen_start[g] <= 1'b1;
+    @(posedge clk);
+    gen_start[g] <= 1'b0;
+    repeat (period_delay) @(posedge clk);
+    gen_start_period[g] <= gen_setup[g].start_period;
+    @(posedge clk);
+  endtask
+
   task automatic set_generation(logic g, logic [31:0] start_period, int rate, int phase_offset,
                                 int gd_max);
     gen_setup[g] = '{
         start_period: start_period,
+        start_number: gen_setup[g].start_number,
         rate: RateW'(rate),
         phase_offset: PhaseW'(phase_offset)
     };
@@ -477,6 +513,7 @@ module tb_btm_resampler;
     pending.delete();
     token_q.delete();
     token_start_q.delete();
+    token_start_number_q.delete();
     out_stream = 0;
     for (int s = 0; s < NumStreams; s++) begin
       stream_known[s] = 1'b0;
@@ -510,8 +547,11 @@ module tb_btm_resampler;
     consumed = '{0, 0, 0};
     reset_model();
     in_valid = 1'b0;
+    gen_start = '0;
     coef_write_valid = 1'b0;
     framer_free_records = 6'd32;
+    gen_setup[0].start_number = 0;
+    gen_setup[1].start_number = 0;
     set_generation(0, 32'd5000, 0, 200, 0);
     set_generation(1, 32'd0, 0, 0, 0);
     gen_start_period[0] = gen_setup[0].start_period;
@@ -519,6 +559,8 @@ module tb_btm_resampler;
     repeat (5) @(posedge clk);
     rst_ni = 1'b1;
     repeat (2) @(posedge clk);
+    declare_start(0, gen_setup[0].start_period);
+    signal_start(0, 0);
     load_prototype();
 
     case (test)
@@ -528,7 +570,8 @@ module tb_btm_resampler;
         run_inputs(0, 0, 340, gap);
         wait_drain(20000);
         set_generation(1, 32'd30000, 0, 200, 0);
-        gen_start_period[1] = gen_setup[1].start_period;
+        declare_start(1, gen_setup[1].start_period);
+        signal_start(1, 20);
         make_tokens(1, 300, 0.99995, 40.0045, 1'b0, steps, step_by);
         run_inputs(1, 0, 360, gap);
         wait_drain(20000);
@@ -578,7 +621,8 @@ module tb_btm_resampler;
         disable fork;
         in_valid <= 1'b0;
         set_generation(1, 32'd5000 + 32'd64 * 200, 2, 333, 24'h05_0000);
-        gen_start_period[1] = gen_setup[1].start_period;
+        declare_start(1, gen_setup[1].start_period);
+        signal_start(1, 30);
         make_tokens(1, 150, 0.99996, -12.3, 1'b1, steps, step_by);
         fork
           run_inputs(1, 0, 400, gap);
@@ -587,7 +631,8 @@ module tb_btm_resampler;
         disable fork;
         in_valid <= 1'b0;
         set_generation(0, 32'd5000 + 32'd64 * 200 + 32'd256 * 200, 1, 7, 24'h07_ffff);
-        gen_start_period[0] = gen_setup[0].start_period;
+        declare_start(0, gen_setup[0].start_period);
+        signal_start(0, 30);
         make_tokens(0, 100, 1.0, -20.0, 1'b0, steps, step_by);
         run_inputs(0, 0, 140, gap);
         wait_drain(20000);
@@ -600,11 +645,12 @@ module tb_btm_resampler;
       "restart": begin
         // generation 1 keeps start period 0, more than 2^31 periods before these starts
         set_generation(0, 32'h9000_0000, 0, 150, 24'h01_0000);
-        gen_start_period[0] = gen_setup[0].start_period;
+        declare_start(0, gen_setup[0].start_period);
+        signal_start(0, 0);
         make_tokens(0, 100, 1.00002, 30.6, 1'b1, steps, step_by);
         // The new start's first tokens are offered while the old start's inputs still arrive,
         // and with the old start period they would lie within those inputs.
-        gen_setup[0].start_period = 32'h9000_0000 + 32'd64 * 210;
+        declare_start(0, 32'h9000_0000 + 32'd64 * 210);
         make_tokens(0, 120, 0.99998, -60.3, 1'b1, steps, step_by);
         run_inputs(0, 0, 200, gap);
         if (dones_seen != 1) begin
@@ -612,17 +658,43 @@ module tb_btm_resampler;
           errors++;
         end
         repeat (gap) @(posedge clk);
-        gen_start_period[0] = gen_setup[0].start_period;
-        repeat (80 * gap) @(posedge clk);
+        signal_start(0, 40 * gap);
+        repeat (40 * gap) @(posedge clk);
         run_inputs(0, 0, 160, gap);
         wait_drain(20000);
-        // generation 1 follows, its tokens offered before its start period changes
+        // Generation 1 follows, its tokens offered before its strobe and its start period held
+        // at 0 for a while after the strobe.
         set_generation(1, gen_setup[0].start_period + 32'd64 * 200, 0, 60, 24'h03_0000);
+        declare_start(1, gen_setup[1].start_period);
         make_tokens(1, 100, 1.00001, 20.2, 1'b0, steps, step_by);
-        repeat (80 * gap) @(posedge clk);
-        gen_start_period[1] = gen_setup[1].start_period;
+        repeat (20 * gap) @(posedge clk);
+        signal_start(1, 60 * gap);
         run_inputs(1, 0, 140, gap);
         wait_drain(20000);
+      end
+      // a stop and a new start of generation 0 whose start period equals the previous one
+      // modulo 2^32, as for a start a whole multiple of 2^32 periods later
+      "wrap": begin
+        set_generation(0, 32'h4000_0000, 0, 150, 24'h01_0000);
+        declare_start(0, gen_setup[0].start_period);
+        signal_start(0, 0);
+        make_tokens(0, 100, 1.00002, 30.6, 1'b1, steps, step_by);
+        declare_start(0, 32'h4000_0000);
+        make_tokens(0, 120, 0.99998, -60.3, 1'b1, steps, step_by);
+        run_inputs(0, 0, 200, gap);
+        if (dones_seen != 1) begin
+          $error("gen_done of the first start not seen");
+          errors++;
+        end
+        repeat (gap) @(posedge clk);
+        signal_start(0, 0);
+        repeat (20 * gap) @(posedge clk);
+        run_inputs(0, 0, 160, gap);
+        wait_drain(20000);
+        if (dones_seen != 2) begin
+          $error("gen_done of the second start not seen");
+          errors++;
+        end
       end
       // reset in mid-traffic, then a fresh start on the same generation
       "reset": begin
@@ -638,6 +710,8 @@ module tb_btm_resampler;
         reset_model();
         rst_ni = 1'b1;
         @(posedge clk);
+        declare_start(0, gen_setup[0].start_period);
+        signal_start(0, 0);
         make_tokens(0, 150, 0.99999, 2.5, 1'b0, steps, step_by);
         run_inputs(0, 0, 180, gap);
         wait_drain(20000);

@@ -89,3 +89,12 @@ resampler_restart_c3m1_BUILD := resampler_c3m1
 resampler_restart_c3m1_CYCLES := 300000
 resampler_restart_c3m1_ARGS := +test=restart +seed=9 +pace_pct=30 +ready_pct=80 \
 	+cycle_limit=$(resampler_restart_c3m1_CYCLES)
+
+# a stop and a new start whose start period equals the previous one modulo 2^32
+TESTS += resampler_wrap
+resampler_wrap_TOP := tb_btm_resampler
+resampler_wrap_SRC := $(RESAMPLER_SRC)
+resampler_wrap_BUILD := resampler_c2m2
+resampler_wrap_CYCLES := 300000
+resampler_wrap_ARGS := +test=wrap +seed=11 +pace_pct=30 +ready_pct=90 +trim_max=1000000 \
+	+cycle_limit=$(resampler_wrap_CYCLES)
