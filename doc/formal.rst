@@ -234,3 +234,109 @@ the configuration of that cycle, as the interface document states, so a write to
 prototype can reach ``coef_write_valid_o`` in the first cycle with RUN set. ``coef_write_unprotected``
 judges protection when the write completes and so accepts it. An engine that asserts that no prototype
 write arrives while RUN is set would see it.
+
+Resampler and grid token generator
+----------------------------------
+
+Two further proofs cover the resampler's handling of windows and generation starts and the grid token
+generator's walk over the context FIFO. Both units carry wide arithmetic that has no part in these
+properties, so each harness makes it a cut point, a free value in every cycle. Both proofs are
+bounded, because an induction would need lemmas over the position pipeline and the setup buffers, and
+the depth of each task is stated below.
+
+Resampler
+^^^^^^^^^
+
+``btm_resampler`` at NumChannels = 1 with NumModulators = 1 (task suffix ``s1``) or 2 (``s2``), and
+both generations at rate 0. The sum u_s of the position pipeline (stage 10) and the sample and flags of
+the datapath are cut points. The check pass therefore works with a free n, p and lambda for every
+stream and pass, limited to -64 <= n <= 63, while its counts, window tests, setup records, issue order
+and history addressing are those of the design. The harness follows the unit's interface: inputs at
+most one in two cycles, a stream moves to the other generation only after that generation's strobe
+is the later one, a start strobe of a generation comes only when the last token of each generation
+has been output and never within two cycles after an input of its own generation, tokens are held
+while stalled, and ``out_ready_i`` and ``framer_free_records_i`` are free. No coefficient is written.
+The harness keeps, for every history slot, the index, generation and start number of the input whose
+write reached the bank, and for every setup buffer the n and count of each stream.
+
+====================================  ======================================================================
+Property                              Statement
+====================================  ======================================================================
+``issue_once``                        tap 0 of a stream issues only for a started token, in stream order,
+                                      once per stream
+``issue_complete``                    a token starts only after every stream of the previous one issued
+``output_from_issue``                 every datapath result follows an issue, in stream order
+``output_order``                      outputs are offered in stream order
+``history_write_wait``                a history write waits at most 2 cycles for its bank
+``history_write_kept``                no history write queue overflows
+``window_arrived``                    every tap read belongs to a window whose input n + 8 had arrived
+                                      at the check (d >= 0)
+``window_slot``                       tap t reads the slot of input n + 8 - t
+``window_taps``                       tap t is used exactly when input n + 8 - t is held (age d + t at
+                                      most 30 and below the count)
+``window_input``                      a used tap finds input n + 8 - t of the token's generation and of
+                                      its current start, when the stream has had at most one input
+                                      since its check
+====================================  ======================================================================
+
+Task ``order_s2`` proves the ``issue_*``, ``output_*`` and ``history_*`` properties with ``abc bmc3``
+to depth 64 from reset, and task ``window_s1`` the ``window_*`` properties to depth 30. A token starts
+at step 22 at the earliest, so ``order_s2`` covers the issue of both streams of the first token and its
+first outputs, and ``window_s1`` the first taps of the first token only. Task ``reach_s1`` reaches a
+used tap other than tap 0 at step 27. A separate cover run at NumModulators = 1 reached the last output
+of the first token at step 53 in about 4 minutes, too long for the target, so it is not part of it. The condition of ``window_input`` is the pacing rule under
+Bounds in the resampler document, which the proof does not assume. Indices are compared modulo 2^8,
+which cannot alias within the depth. Both tasks pass. The wall times of one run each, on an 8-core host shared with other builds, were 57 s
+for ``order_s2``, 115 s for ``window_s1`` and 39 s for ``reach_s1``. A copy of the unit that advanced
+the issue by two streams instead of one failed ``issue_once`` at step 41, and one that read tap t from
+slot n + 8 + t failed ``window_slot``.
+
+Grid token generator
+^^^^^^^^^^^^^^^^^^^^
+
+``btm_token_gen`` with ``btm_ctx_fifo`` at the shipped depth of 128 contexts. The context RAM is a
+cut point: its read data carry the interval length, RUN and rate that were pushed into the slot read,
+and any value in every other field, with a bank delay below 3 ticks. The position and slewing
+arithmetic of the datapath are cut points too. Pushed contexts have at most 64 base ticks, a running
+context holds whole records (a multiple of 4 x 2^r base ticks), the rate is at most 4 and stays the
+same within a generation until a context with RUN clear, and ``token_ready_i`` is free.
+
+====================================  ======================================================================
+Property                              Statement
+====================================  ======================================================================
+``tick_capture_run``                  the tick side runs a context exactly when it was pushed with RUN set
+                                      and has ticks at its rate
+``tick_running``                      a tick is issued only for such a context, so a stopped generation
+                                      gives no token
+``tick_within``                       no tick beyond the interval's 4N
+``tick_all``                          the interval closes exactly at its 4N-th tick
+``tick_index``                        tick m of an interval carries index m / 4, so indices are contiguous
+``pop_after_last``                    the head is popped only at its last tick or as a context without
+                                      ticks
+``pop_not_projected``                 the head is never popped while the projected side holds it
+``projected_held``                    the projected context is always held
+``last_next_held``                    the next context is held when a last tick is issued
+``token_from_tick``                   every token offered comes from an issued tick
+``token_in_order``                    tokens leave in issue order with the issue's index, generation and
+                                      last flag, one per tick
+``token_no_overrun``                  ``overrun_o`` is never raised
+====================================  ======================================================================
+
+Task ``ticks`` proves all of them with ``abc bmc3`` to depth 20 from reset. The first interval can end
+at step 15, so the depth covers the ticks and pop of a first interval, the walk of the projected side
+and the first tokens at the port. Task ``reach`` drops a context without ticks at step 5, ends an
+interval at step 15 and offers a token with index 1 at step 20. Both pass, in 142 s and 101 s of wall
+time on the same shared host. A copy of the generator that closed each interval one tick early failed
+``tick_all`` at step 14.
+
+The properties run as concurrent SVA in Verilator in ``btm_resampler_chk`` and ``btm_token_gen_chk``,
+which are bound in every test of the two units. Properties that those checkers already asserted stand
+as they were (``out_order``, ``bank_wait_bound``, ``no_overrun``, ``start_all_checked``,
+``ticks_per_interval``, ``no_tick_beyond_interval``, ``last_sees_next``, ``projected_present``), and the
+others were added. In simulation ``window_input`` is asserted without its condition, and the history
+record is kept at the count write. The tests listed in ``dv/formal/formal.mk`` for ``make formal-sim``
+are resampler_ratio, resampler_generation, resampler_restart, resampler_wrap, token_rate0,
+token_epochs, token_reset and token_field, and every test of both units passes with the added
+assertions. Not proved for these units: any behaviour beyond the stated depths, rates other than 0 in
+the resampler, the arithmetic of positions, coefficients and slews, the pacing rule, and bank delays of
+3 ticks or more.

@@ -301,7 +301,10 @@ stream's last input (generation, start number and index) and asserts that every 
 index 0 at a new start and the previous index plus 1 otherwise, that the check pass reads the count of
 the stream's current start or 0, that no token of a generation starts between its ``last`` token or
 its strobe and the first input after the strobe, and that a strobe never comes within two cycles after
-an input of its own generation.
+an input of its own generation. It also asserts the properties of the resampler proof in "Formal proofs": every stream of a started
+token issued once and in order with one output each, and for every tap read the window's newest input
+arrived at the check, the slot of input n + 8 - t, the tap used exactly when that input is held, and
+the slot holding that input of the token's generation and current start.
 
 The tests are the make targets ``test-resampler_<name>``, for example
 ``make BUILD=build-resampler2 test-resampler_restart``. Every test was run with the make target and

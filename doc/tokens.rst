@@ -151,8 +151,12 @@ context and returns two cycles later, and that ``overrun_o`` follows only a push
 ``btm_token_gen_chk`` asserts that the token is stable while stalled, that ``overrun_o`` never rises,
 that exactly 4N ticks are issued for every interval (none beyond it, and the interval closes at 4N),
 that the output indices come in groups of four and restart at zero only after a full group, that the
-next context is held when a last tick is issued, and that the projected context is always held. Both
-are bound in every test.
+next context is held when a last tick is issued, and that the projected context is always held. It
+also asserts the properties of the token generator proof in "Formal proofs": a context runs exactly
+when it was pushed with RUN set and has ticks, no tick is issued for a context without RUN, tick m
+carries index m / 4, the head is popped only at its last tick or as a context without ticks and never
+while the projected side holds it, and every token at the port comes from one issued tick, in order,
+with that tick's index, generation and last flag. Both checkers are bound in every test.
 
 Tests
 -----

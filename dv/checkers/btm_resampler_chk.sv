@@ -52,13 +52,28 @@ module btm_resampler_chk
     input logic                              in_generation_s2_i,
     input logic                              count_grant_i,
     input logic           [ StreamAddrW-1:0] count_grant_stream_i,
-    input count_t                            count_i
+    input count_t                            count_i,
+    input logic                              issue_i,
+    input logic           [        TapW-1:0] issue_tap_i,
+    input logic           [ StreamAddrW-1:0] issue_stream_i,
+    input logic                              mac_valid_i,
+    input logic           [ StreamAddrW-1:0] mac_stream_i,
+    input logic                              position_valid_i,
+    input logic           [ StreamAddrW-1:0] position_stream_i,
+    input logic           [      CountW-1:0] position_n_i,
+    input logic           [      CountW-1:0] position_count_i,
+    input logic                              position_mature_i,
+    input logic           [       RateW-1:0] pass_rate_i,
+    input logic           [       SlotW-1:0] tap_slot_i,
+    input logic                              tap_generation_i
 );
 
   int unsigned expected_stream_q;
   int unsigned bank_wait_q[HistoryBanks];
   logic [CountW-1:0] newest[2][NumStreams];
   logic [CountW-1:0] written[NumStreams][HistoryDepth];
+  logic written_generation[NumStreams][HistoryDepth];
+  logic [31:0] written_start[NumStreams][HistoryDepth];
   logic done_due_q;
 
   // generation starts as "Grid time" defines them, kept apart from the design's own flags
@@ -267,6 +282,10 @@ module btm_resampler_chk
     end
     if (rst_ni && count_write_i) begin
       written[count_write_stream_i][count_write_index_i[SlotW-1:0]] <= count_write_index_i;
+      written_generation[count_write_stream_i][count_write_index_i[SlotW-1:0]] <=
+          in_generation_s2_i;
+      written_start[count_write_stream_i][count_write_index_i[SlotW-1:0]] <=
+          start_count_q[in_generation_s2_i];
     end
   end
 
@@ -289,6 +308,123 @@ module btm_resampler_chk
         );
     end
   end
+
+  // every stream of a started token is issued once, in order, and gives one output
+  logic                          issue_first;
+  logic                          issue_open_q;
+  logic        [StreamAddrW-1:0] issue_next_q;
+  int unsigned                   results_owed_q;
+  int unsigned                   result_next_q;
+
+  assign issue_first = issue_i && issue_tap_i == '0;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_open_q   <= 1'b0;
+      issue_next_q   <= '0;
+      results_owed_q <= 0;
+      result_next_q  <= 0;
+    end else begin
+      if (start_i) begin
+        issue_open_q <= 1'b1;
+        issue_next_q <= '0;
+      end else if (issue_first) begin
+        issue_next_q <= issue_next_q + 1'b1;
+        if (32'(issue_stream_i) == NumStreams - 1) issue_open_q <= 1'b0;
+      end
+      results_owed_q <= results_owed_q + 32'(issue_first) - 32'(mac_valid_i);
+      if (mac_valid_i) result_next_q <= (result_next_q == NumStreams - 1) ? 0 : result_next_q + 1;
+    end
+  end
+
+  issue_once :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    issue_first |-> issue_open_q && issue_stream_i == issue_next_q)
+  else $error("stream %0d issued out of turn", issue_stream_i);
+
+  issue_complete :
+  assert property (@(posedge clk) disable iff (!rst_ni) start_i |-> !issue_open_q)
+  else $error("token started before every stream of the previous one was issued");
+
+  output_from_issue :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    mac_valid_i |-> results_owed_q != 0 && 32'(mac_stream_i) == result_next_q)
+  else $error("output of stream %0d without its issue", mac_stream_i);
+
+  // the window of each stream as its check pass computed it
+  logic [CountW-1:0] window_n_q[2][NumStreams];
+  logic [CountW-1:0] window_count_q[2][NumStreams];
+  logic window_mature_q[2][NumStreams];
+  logic [RateW-1:0] window_rate_q[2];
+
+  always_ff @(posedge clk) begin
+    if (rst_ni && position_valid_i) begin
+      window_n_q[pass_buffer_i][position_stream_i] <= position_n_i;
+      window_count_q[pass_buffer_i][position_stream_i] <= position_count_i;
+      window_mature_q[pass_buffer_i][position_stream_i] <= position_mature_i;
+      window_rate_q[pass_buffer_i] <= pass_rate_i;
+    end
+  end
+
+  logic                     tap_used;
+  logic signed [  CountW:0] window_distance;
+  logic signed [  CountW:0] window_limit;
+  logic                     window_used_due;
+  logic        [CountW-1:0] window_index_due;
+
+  // tap t reads input n + 8 - t, held when its age d + t is at most 30 and below the count
+  always_comb begin
+    logic [CountW-1:0] raw;
+    logic [CountW-1:0] count;
+    logic [ RateW-1:0] rate;
+    count = window_count_q[tap_buffer_i][tap_stream_i];
+    rate = window_rate_q[tap_buffer_i];
+    raw = count - window_n_q[tap_buffer_i][tap_stream_i] - CountW'(9);
+    window_distance = (CountW + 1)'(signed'(raw << rate) >>> rate);
+    window_limit = (window_mature_q[tap_buffer_i][tap_stream_i] || count > CountW'(HeldAge)) ?
+        (CountW + 1)'(HeldAge) : (CountW + 1)'(count) - 1'b1;
+    window_used_due = window_distance >= 0 &&
+        window_distance + $signed((CountW + 1)'(tap_i)) <= window_limit;
+    window_index_due = window_n_q[tap_buffer_i][tap_stream_i] + CountW'(8) - CountW'(tap_i);
+    tap_used = $signed({1'b0, tap_i}) <= $signed(tap_setup_i.last_tap);
+  end
+
+  window_arrived :
+  assert property (@(posedge clk) disable iff (!rst_ni) tap_read_i |-> window_distance >= 0)
+  else $error("stream %0d read before input n + 8 arrived", tap_stream_i);
+
+  window_slot :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    tap_read_i |-> tap_slot_i == SlotW'(window_index_due))
+  else $error("stream %0d tap %0d reads slot %0d", tap_stream_i, tap_i, tap_slot_i);
+
+  window_taps :
+  assert property (@(posedge clk) disable iff (!rst_ni) tap_read_i |-> tap_used == window_used_due)
+  else
+    $error(
+        "stream %0d tap %0d used %0d, due %0d (d %0d, limit %0d, last tap %0d)",
+        tap_stream_i,
+        tap_i,
+        tap_used,
+        window_used_due,
+        window_distance,
+        window_limit,
+        $signed(
+            tap_setup_i.last_tap
+        )
+    );
+
+  // A used tap finds its own input, of the token's generation and current start. The proof
+  // states this for a stream with at most one input since its check, which the input pacing of
+  // the benches always gives, so it is asserted here without that condition.
+  window_input :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    tap_read_i && tap_used |->
+        written[tap_stream_i][tap_slot_i][CountW-MaxRate-1:0] ==
+            window_index_due[CountW-MaxRate-1:0] &&
+        written_generation[tap_stream_i][tap_slot_i] == tap_generation_i &&
+        written_start[tap_stream_i][tap_slot_i] == start_count_q[tap_generation_i])
+  else $error("stream %0d tap %0d: slot %0d holds another input", tap_stream_i, tap_i, tap_slot_i);
 
 endmodule
 
@@ -343,5 +479,18 @@ bind btm_resampler btm_resampler_chk #(
     .in_generation_s2_i   (u_history.in_s2_q.generation),
     .count_grant_i        (u_history.count_grant_o),
     .count_grant_stream_i (pass_stream_q),
-    .count_i              (u_history.count_o)
+    .count_i              (u_history.count_o),
+    .issue_i              (issue),
+    .issue_tap_i          (issue_tap_q),
+    .issue_stream_i       (issue_stream_q),
+    .mac_valid_i          (mac_valid),
+    .mac_stream_i         (mac_stream),
+    .position_valid_i     (u_position.valid_q[9]),
+    .position_stream_i    (u_position.ctrl_q[9].stream),
+    .position_n_i         (u_position.n_index),
+    .position_count_i     (u_position.count_q[9]),
+    .position_mature_i    (u_position.mature_q[9]),
+    .pass_rate_i          (pass_rate_q),
+    .tap_slot_i           (u_mac.slot),
+    .tap_generation_i     (token_info_q[u_mac.ctrl_q[1].token].generation)
 );

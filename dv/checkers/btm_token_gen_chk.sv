@@ -19,7 +19,13 @@ module btm_token_gen_chk
     input logic                         proj_valid_i,
     input logic        [      PtrW-1:0] proj_ptr_i,
     input logic        [      PtrW-1:0] head_i,
-    input logic        [      PtrW-1:0] count_i
+    input logic        [      PtrW-1:0] count_i,
+    input logic                         push_write_i,
+    input logic        [     SlotW-1:0] push_slot_i,
+    input logic                         push_run_i,
+    input logic        [BaseTicksW-1:0] push_ticks_i,
+    input logic                         pop_i,
+    input grid_token_t                  job_token_i
 );
 
   logic                  accept;
@@ -114,6 +120,86 @@ module btm_token_gen_chk
   cover_stall :
   cover property (@(posedge clk) disable iff (!rst_ni) token_valid_o && !token_ready_i);
 
+  // what each FIFO slot was pushed with
+  logic [BaseTicksW-1:0] pushed_ticks[2**SlotW];
+  logic pushed_run[2**SlotW];
+  logic [SlotW-1:0] head_slot;
+  logic running_q;
+
+  assign head_slot = head_i[SlotW-1:0];
+
+  always_ff @(posedge clk) begin
+    if (rst_ni && push_write_i) begin
+      pushed_ticks[push_slot_i] <= push_ticks_i;
+      pushed_run[push_slot_i]   <= push_run_i;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) running_q <= 1'b0;
+    else if (tick_capture_i && tick_has_ticks_i) running_q <= 1'b1;
+    else if (issue_i && tick_last_i) running_q <= 1'b0;
+  end
+
+  tick_capture_run :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    tick_capture_i |-> tick_has_ticks_i == (pushed_run[head_slot] && pushed_ticks[head_slot] != '0))
+  else $error("context %0d taken with the wrong run or tick count", head_slot);
+
+  tick_running :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    issue_i |-> running_q && pushed_run[head_slot])
+  else $error("tick issued for a context pushed without run");
+
+  tick_index :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    issue_i |-> job_token_i.tag.index == IndexW'(issued_q >> 2))
+  else $error("tick %0d issued with index %0d", issued_q, job_token_i.tag.index);
+
+  pop_after_last :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    pop_i |-> (issue_i && tick_last_i) || (tick_capture_i && !tick_has_ticks_i))
+  else $error("context popped before its last tick");
+
+  pop_not_projected :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    pop_i && tick_valid_i && proj_valid_i |-> proj_ptr_i != head_i)
+  else $error("context popped while the projected side holds it");
+
+  // one token per issued tick, in issue order
+  typedef struct packed {
+    logic [IndexW-1:0] index;
+    logic              generation;
+    logic              last;
+  } flight_t;
+
+  flight_t flight_q[$];
+  flight_t flight_head;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_q.delete();
+    end else begin
+      if (accept && flight_q.size() != 0) void'(flight_q.pop_front());
+      if (issue_i) begin
+        flight_q.push_back('{index: job_token_i.tag.index, generation: job_token_i.generation,
+                           last: job_token_i.last});
+      end
+    end
+  end
+
+  assign flight_head = (flight_q.size() != 0) ? flight_q[0] : '0;
+
+  token_from_tick :
+  assert property (@(posedge clk) disable iff (!rst_ni) token_valid_o |-> flight_q.size() != 0)
+  else $error("token without an issued tick");
+
+  token_in_order :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    token_valid_o |-> token_o.tag.index == flight_head.index &&
+        token_o.generation == flight_head.generation && token_o.last == flight_head.last)
+  else $error("token index %0d, issued %0d", token_o.tag.index, flight_head.index);
+
   // the walks hold no context in reset
   assert property (@(posedge clk) !rst_ni |-> !tick_valid_i && !proj_valid_i);
 
@@ -137,5 +223,11 @@ bind btm_token_gen btm_token_gen_chk #(
     .proj_valid_i    (proj_valid_q),
     .proj_ptr_i      (proj_ptr_q),
     .head_i          (head),
-    .count_i         (count)
+    .count_i         (count),
+    .push_write_i    (u_fifo.write),
+    .push_slot_i     (u_fifo.tail_q[SlotW-1:0]),
+    .push_run_i      (ctx_i.run),
+    .push_ticks_i    (ctx_i.base_ticks >> cfg_gen_i[ctx_i.generation].rate),
+    .pop_i           (fifo_pop),
+    .job_token_i     (job_token)
 );

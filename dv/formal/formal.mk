@@ -123,3 +123,8 @@ framer_fv_c7_CYCLES := 40000
 
 formal-sim:
 	@$(MAKE) --no-print-directory -k $(addprefix test-,$(FORMAL_SIM_TESTS))
+
+# resampler and grid token generator, bounded proofs; their properties run in the units' own checkers
+FORMAL_PROOFS += resampler token
+FORMAL_SIM_TESTS += resampler_ratio resampler_generation resampler_restart resampler_wrap \
+	token_rate0 token_epochs token_reset token_field
