@@ -279,17 +279,18 @@ Property                              Statement
                                       since its check
 ====================================  ======================================================================
 
-Task ``order_s2`` proves the ``issue_*``, ``output_*`` and ``history_*`` properties with ``abc bmc3``
-to depth 64 from reset, and task ``window_s1`` the ``window_*`` properties to depth 30. A token starts
-at step 22 at the earliest, so ``order_s2`` covers the issue of both streams of the first token and its
+Task ``order_s2`` proves the ``issue_*``, ``output_*`` and ``history_*`` properties with ``abc bmc3`` to
+depth 64 from reset, and task ``window_s1`` the ``window_*`` properties to depth 30. A token starts at
+step 22 at the earliest, so ``order_s2`` covers the issue of both streams of the first token and its
 first outputs, and ``window_s1`` the first taps of the first token only. Task ``reach_s1`` reaches a
 used tap other than tap 0 at step 27. A separate cover run at NumModulators = 1 reached the last output
-of the first token at step 53 in about 4 minutes, too long for the target, so it is not part of it. The condition of ``window_input`` is the pacing rule under
-Bounds in the resampler document, which the proof does not assume. Indices are compared modulo 2^8,
-which cannot alias within the depth. Both tasks pass. The wall times of one run each, on an 8-core host shared with other builds, were 57 s
-for ``order_s2``, 115 s for ``window_s1`` and 39 s for ``reach_s1``. A copy of the unit that advanced
-the issue by two streams instead of one failed ``issue_once`` at step 41, and one that read tap t from
-slot n + 8 + t failed ``window_slot``.
+of the first token at step 53 in about 4 minutes, too long for the target, so it is not part of it. The
+condition of ``window_input`` is the pacing rule under Bounds in the resampler document, which the proof
+does not assume. Indices are compared modulo 2^8, which cannot alias within the depth. Both tasks pass.
+The wall times of one run each, on an 8-core host shared with other builds, were 57 s for ``order_s2``,
+115 s for ``window_s1`` and 39 s for ``reach_s1``. A copy of the unit that advanced the issue by two
+streams instead of one failed ``issue_once`` at step 41, and one that read tap t from slot n + 8 + t
+failed ``window_slot``.
 
 Grid token generator
 ^^^^^^^^^^^^^^^^^^^^

@@ -290,21 +290,23 @@ matches any count in that range. The model also checks stream order, the tag and
 output, that input n + 8 of every stream had arrived before the token's first output, and
 ``gen_done_o``.
 
-The bound checker ``btm_resampler_chk`` asserts the handshake rules, ``in_ready_o`` high outside
-reset, inputs at most one in two cycles, no overrun, outputs in stream order, ``gen_done_o`` exactly
-after the last output of a token with ``last``, that a token starts only after all S records arrived
-(the wait rule) and, when incomplete, only with at least 4 free records, the output queue reservation,
-a bank write wait of at most 2 cycles, no prototype write during a read, and for every tap read that
-the history slot still holds the input the check pass counted (no overrun of a window still needed).
-For the generation starts it counts the strobes of each generation, keeps its own record of each
-stream's last input (generation, start number and index) and asserts that every input is written with
-index 0 at a new start and the previous index plus 1 otherwise, that the check pass reads the count of
-the stream's current start or 0, that no token of a generation starts between its ``last`` token or
-its strobe and the first input after the strobe, and that a strobe never comes within two cycles after
-an input of its own generation. It also asserts the properties of the resampler proof in "Formal proofs": every stream of a started
-token issued once and in order with one output each, and for every tap read the window's newest input
-arrived at the check, the slot of input n + 8 - t, the tap used exactly when that input is held, and
-the slot holding that input of the token's generation and current start.
+The bound checker ``btm_resampler_chk`` asserts the handshake rules, ``in_ready_o`` high outside reset,
+inputs at most one in two cycles, no overrun, outputs in stream order, ``gen_done_o`` exactly after the
+last output of a token with ``last``, that a token starts only after all S records arrived (the wait
+rule) and, when incomplete, only with at least 4 free records, the output queue reservation, a bank
+write wait of at most 2 cycles, no prototype write during a read, and for every tap read that the
+history slot still holds the input the check pass counted (no overrun of a window still needed). For the
+generation starts it counts the strobes of each generation, keeps its own record of each stream's last
+input (generation, start number and index) and asserts that every input is written with index 0 at a new
+start and the previous index plus 1 otherwise, that the check pass reads the count of the stream's
+current start or 0, that no token of a generation starts between its ``last`` token or its strobe and
+the first input after the strobe, and that a strobe never comes within two cycles after an input of its
+own generation. It also asserts the properties of the resampler proof in "Formal proofs": every stream
+of a started token issued once and in order with one output each, and for every tap read the window's
+newest input arrived at the check, the slot of input n + 8 - t, the tap used exactly when that input is
+held, and the slot holding that input of the token's generation and current start. Two cover points
+count a tick after which a stream's window advances by two inputs and one after which it stays, within
+one generation. In a coverage build (``make COVERAGE=1``) resampler_ratio hits them 4 and 2 times.
 
 The tests are the make targets ``test-resampler_<name>``, for example
 ``make BUILD=build-resampler2 test-resampler_restart``. Every test was run with the make target and
@@ -334,7 +336,7 @@ resampler_restart       2, 2   a start of generation 0 at P0 = 0x90000000, then 
                                start's inputs still arrive, then generation 1, whose
                                start period stays more than 2^31 periods old for
                                60 x (20 S + 80) cycles after its strobe
-resampler_wrap          2, 2   as the first part of restart, with the new start         880      pass
+resampler_wrap          2, 2   as the first part of restart, with the new start          880      pass
                                reporting the same P0 = 0x40000000, as a start 2^32
                                periods later does
 resampler_backpressure  2, 2   as ratio with tones, out_ready_i high 30 %, pacing        2,400    pass
@@ -357,8 +359,10 @@ new start yet (the checker, and with it disabled the model, which finds a token 
 0). An earlier version of the unit without the restart logic failed resampler_restart with an output
 computed from the old start's inputs. The version that compared start periods fails resampler_wrap:
 the tokens of the second start wait for ever, and the bench stops with 118 tokens queued and one
-pending. The tests run at C = 2 and 3 only, and the full size was
-synthesized but not simulated.
+pending. The make targets run at C = 2 and 3 only. The ratio test was also run once at the full size
+(C = 128, M = 2, with ``+cycle_limit=12000000``) from a build of its own. It passed with 153,600
+outputs, of which 116 followed a tick that consumed no input and 237 one that consumed two, in 216 s of
+wall time and 53 s of processor time on a shared host, so it is not a make target.
 
 Trial synthesis
 ---------------

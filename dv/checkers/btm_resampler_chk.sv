@@ -426,6 +426,33 @@ module btm_resampler_chk
         written_start[tap_stream_i][tap_slot_i] == start_count_q[tap_generation_i])
   else $error("stream %0d tap %0d: slot %0d holds another input", tap_stream_i, tap_i, tap_slot_i);
 
+  // a tick that consumes two inputs and one that consumes none, as at a rate change
+  logic [CountW-1:0] consumed_n_q[NumStreams];
+  logic consumed_seen_q[NumStreams];
+  logic consumed_generation_q[NumStreams];
+  logic [CountW-1:0] consumed;
+  logic consumed_known;
+
+  assign consumed = window_n_q[tap_buffer_i][tap_stream_i] - consumed_n_q[tap_stream_i];
+  assign consumed_known = tap_read_i && tap_i == '0 && consumed_seen_q[tap_stream_i] &&
+      consumed_generation_q[tap_stream_i] == tap_generation_i;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      consumed_seen_q <= '{default: 1'b0};
+    end else if (tap_read_i && tap_i == '0) begin
+      consumed_n_q[tap_stream_i] <= window_n_q[tap_buffer_i][tap_stream_i];
+      consumed_seen_q[tap_stream_i] <= 1'b1;
+      consumed_generation_q[tap_stream_i] <= tap_generation_i;
+    end
+  end
+
+  cover_consume_two :
+  cover property (@(posedge clk) disable iff (!rst_ni) consumed_known && consumed == CountW'(2));
+
+  cover_consume_none :
+  cover property (@(posedge clk) disable iff (!rst_ni) consumed_known && consumed == '0);
+
 endmodule
 
 bind btm_resampler btm_resampler_chk #(
