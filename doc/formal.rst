@@ -330,6 +330,9 @@ interval at step 15 and offers a token with index 1 at step 20. Both pass, in 14
 time on the same shared host. A copy of the generator that closed each interval one tick early failed
 ``tick_all`` at step 14.
 
+``make formal FORMAL_PROOFS="resampler token"`` ran both proofs in parallel on that host and passed
+them in 167 s each.
+
 The properties run as concurrent SVA in Verilator in ``btm_resampler_chk`` and ``btm_token_gen_chk``,
 which are bound in every test of the two units. Properties that those checkers already asserted stand
 as they were (``out_order``, ``bank_wait_bound``, ``no_overrun``, ``start_all_checked``,
