@@ -353,6 +353,8 @@ gen_done_i        in   1        strobe, the resampler has finished the token wit
                                 generation ``cfg_local_o.generation``
 cfg_local_o       out  cfg_t    local configuration, registered
 local_run_o       out  1        ``cfg_local_o.run``
+gen_start_o       out  2        strobe per generation, in the first cycle in which ``cfg_local_o``
+                                holds a configuration of that generation with RUN set
 ================  ===  =======  ==================================================================
 
 A switch point is a cycle in which ``mod_period_i`` is a multiple of 1,024 and ``mod_phase_i`` is 0.
