@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had only the requireme
 finding below is a failing case they could show, the fix now in the design, and the test or run that
 covers it. A second review of the plan added the cases R1 to R5, the cases R6 to R12 were found while
 the servo, the token generator and the resampler were designed, and R13 to R15 while the pair estimator
-and the test unit were integrated and the servo was tuned. Where the covering test does not exist
+and the test unit were integrated and the servo was tuned, and R16 onwards while the first release was closed. Where the covering test does not exist
 yet, the row says so.
 
 Severity is High where records would carry wrong data or wrong time without a flag, or the data path
@@ -244,3 +244,14 @@ would hang, and Medium where a target or a budget would be missed.
      - Lock is held back for LOCK_COUNT accepted pulses after every entry into tracking (256 at 1 s
        pulses), and a return never locks at its own context.
      - ``servo_noise``, ``servo_dropouts``, ``servo_return`` (assertion on the return), ``servo_khz``.
+   * - R16
+     - The resampler recognized a new start of a generation by a change of its start period. A start a
+       whole multiple of 2^32 modulator periods (about 70 minutes) after the previous start of the same
+       generation reports the same period, so the generation stayed closed and its tokens waited for
+       ever.
+     - High
+     - The local switch strobes ``gen_start_o`` for the generation it starts. The resampler restarts
+       that generation's counts on the strobe and opens it with the first input after it (resampler.rst,
+       grid.rst). Start periods are no longer compared.
+     - ``resampler_wrap`` (restart with the same start period, hangs on the old design),
+       ``resampler_restart``, ``resampler_restart_c3m1``, ``top_stop_protect``.
