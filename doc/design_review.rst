@@ -5,8 +5,8 @@ The plan was reviewed before design work by reviewers who had only the requireme
 finding below is a failing case they could show, the fix now in the design, and the test or run that
 covers it. A second review of the plan added the cases R1 to R5, the cases R6 to R12 were found while
 the servo, the token generator and the resampler were designed, and R13 to R15 while the pair estimator
-and the test unit were integrated and the servo was tuned, and R16 onwards while the first release was closed. Where the covering test does not exist
-yet, the row says so.
+and the test unit were integrated and the servo was tuned. R16 and the rows after it were found while
+the first release was closed. Where the covering test does not exist yet, the row says so.
 
 Severity is High where records would carry wrong data or wrong time without a flag, or the data path
 would hang, and Medium where a target or a budget would be missed.
