@@ -2,6 +2,8 @@
 """Resampler prototype: 16 taps x 512 phases, 24-bit coefficients with 22 fraction bits."""
 
 import argparse
+import math
+import sys
 import zlib
 
 import numpy as np
@@ -13,43 +15,80 @@ SIZE = TAPS * PHASES
 FRAC_BITS = 22
 COEF_W = 24
 PASS_EDGE = 0.1125
-STOP_EDGE = 0.61
-STOP_WEIGHT = 1e5
+IMAGE_EDGE = 1 - PASS_EDGE
+CUTOFF = 0.46
+BETA = 17.0
 LAMBDA_BITS = 18
+MARGIN = 1e-6
+
+
+def bessel_i0(x):
+    term = total = 1.0
+    k = 1
+    while term > 1e-18 * total:
+        term *= (x / (2 * k)) ** 2
+        total += term
+        k += 1
+    return total
 
 
 def design():
-    # least squares over the 512x grid, symmetric about offset 0, so entry 0 and entry 8192 are zero
-    fs = PHASES
-    h = signal.firls(SIZE - 1, [0, PASS_EDGE, STOP_EDGE, fs / 2], [1, 1, 0, 0],
-                     weight=[1, STOP_WEIGHT], fs=fs)
-    h = np.concatenate(([0.0], h))
+    # kaiser-windowed sinc on the 512x grid, built from scalar libm calls only so that no
+    # vector kernel or linear solve of the host library can move a coefficient
+    half = SIZE // 2
+    side = []
+    for n in range(1, half):
+        x = n / PHASES
+        window = (bessel_i0(BETA * math.sqrt(1 - (n / half) ** 2)) - 1) / (bessel_i0(BETA) - 1)
+        side.append(math.sin(2 * math.pi * CUTOFF * x) / (math.pi * x) * window)
+    h = np.array([0.0] + side[::-1] + [2 * CUTOFF] + side)
+
     # unit gain at DC for every phase before rounding
-    sums = np.append(h, 0.0)[PHASES * np.arange(TAPS)[:, None] + np.arange(PHASES)].sum(axis=0)
+    sums = np.array([math.fsum(h[p::PHASES]) for p in range(PHASES)])
     return h / sums[np.arange(SIZE) % PHASES]
+
+
+def fail(message):
+    sys.exit(f"error: {message}")
 
 
 def quantize(h):
     one = 1 << FRAC_BITS
     scaled = h * one
+
+    # refuse values that another host's last-bit difference could round the other way
+    distance = np.abs(scaled - np.floor(scaled) - 0.5)
+    if distance.min() < MARGIN:
+        fail(f"entry {distance.argmin()} lies {distance.min():.1e} LSB from a rounding boundary")
     q = np.round(scaled).astype(np.int64)
     residual = scaled - q
+
     # every phase sums to exactly one; corrections go to the taps rounded furthest, mirrored
     for p in range(PHASES // 2 + 1):
         index = PHASES * np.arange(TAPS) + p
-        mirror = SIZE - index
         short = one - q[index].sum()
         if short == 0:
             continue
         if p == 0:
             q[PHASES * (TAPS // 2)] += short
             continue
+
+        # the middle phase is its own mirror, so only its first half is chosen from
+        if p == PHASES // 2:
+            index = index[: TAPS // 2]
+            short //= 2
         step = int(np.sign(short))
-        count = abs(short) if p != PHASES // 2 else abs(short) // 2
-        order = np.argsort(-step * residual[index])
+        count = abs(short)
+        key = step * residual[index]
+        order = np.argsort(-key, kind="stable")
+        if count > len(index):
+            fail(f"phase {p} is {short} LSB short")
+        if count < len(index) and key[order[count - 1]] - key[order[count]] < MARGIN:
+            fail(f"phase {p} has a near tie in its correction order")
         for t in order[:count]:
             q[index[t]] += step
-            q[mirror[t]] += step
+            q[SIZE - index[t]] += step
+
     for p in range(PHASES):
         assert q[PHASES * np.arange(TAPS) + p].sum() == one, p
     assert np.all(q[1:] == q[1:][::-1]) and q[0] == 0
@@ -76,7 +115,7 @@ def figures(h, q):
         images |= np.abs(f - k) <= PASS_EDGE
     db = lambda x: 20 * np.log10(x)
     print(f"passband ripple (prototype)    {db(passband.min()):+.6f} to {db(passband.max()):+.6f} dB")
-    print(f"stopband from {STOP_EDGE}            {db(mag[f >= STOP_EDGE].max()):.1f} dB")
+    print(f"stopband from {IMAGE_EDGE}          {db(mag[f >= IMAGE_EDGE].max()):.1f} dB")
     print(f"images of the signal band      {db(mag[images].max()):.1f} dB")
 
     # every phase against an ideal delay
@@ -84,14 +123,17 @@ def figures(h, q):
     padded = np.append(hq, 0.0)
     worst_gain = 0.0
     worst_phase = 0.0
+    worst_time = 0.0
     for p in range(PHASES):
         c = padded[PHASES * np.arange(TAPS) + p]
         offset = np.arange(TAPS) - 8 + p / PHASES
         response = np.exp(-2j * np.pi * np.outer(tones, offset)) @ c
         worst_gain = max(worst_gain, np.abs(db(np.abs(response))).max())
         worst_phase = max(worst_phase, np.abs(np.angle(response)).max())
+        worst_time = max(worst_time, (np.abs(np.angle(response[1:])) / (2 * np.pi * tones[1:])).max())
     print(f"phase gain error in band       {worst_gain * 1e3:.4f} mdB")
     print(f"phase error in band            {worst_phase:.2e} rad")
+    print(f"time error in band             {worst_time:.2e} of an input period")
 
     # interpolation at mid phase against the band-limited design, before and after rounding
     fine = signal.resample(np.concatenate((h, np.zeros(SIZE))), 2 * SIZE * 8)[: SIZE * 8 + 1]
