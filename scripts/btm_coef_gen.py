@@ -19,6 +19,8 @@ PASS_EDGE = 0.45
 RIPPLE_DB = 0.01
 REJECT_DB = 130.0
 RATES = range(5)
+ROUND_MARGIN = 1e-3
+METRIC_MARGIN = 1e-9
 
 
 def sinc5(f):
@@ -64,8 +66,15 @@ def design_droop(taps, pass_hz, stop_hz):
 
 
 def quantize(h, frac, metric):
+    # the droop solve moves coefficients by about 1e-5 LSB between hosts, so a value nearer a
+    # rounding boundary than ROUND_MARGIN, or a search step that nearly ties, stops the run
+    scaled = h * 2**frac
+    distance = np.abs(scaled - np.floor(scaled) - 0.5)
+    if distance.min() < ROUND_MARGIN:
+        sys.exit(f"error: tap {distance.argmin()} lies {distance.min():.1e} LSB from a rounding boundary")
+
     # round, then nudge single taps by one LSB while the metric improves
-    q = np.round(h * 2**frac).astype(np.int64)
+    q = np.round(scaled).astype(np.int64)
     n = len(q)
     best = metric(q)
     for _ in range(4):
@@ -79,6 +88,8 @@ def quantize(h, frac, metric):
                 trial[i] += step
                 trial[j] = trial[i]
                 value = metric(trial)
+                if abs(value - best) < METRIC_MARGIN * best:
+                    sys.exit(f"error: tap {i} step {step:+d} nearly ties the search metric")
                 if value < best:
                     best, q, improved = value, trial, True
         if not improved:

@@ -12,12 +12,20 @@ ENTRIES = (1 << INDEX_BITS) + 1
 TABLE_BITS = 26
 CORR_BITS = 30
 STEP = math.pi / (2 << INDEX_BITS)
+MARGIN = 1e-6
+
+
+def rounded(x):
+    # a value this near a rounding boundary could round the other way with another libm
+    if abs(x - math.floor(x) - 0.5) < MARGIN:
+        sys.exit(f"error: {x!r} lies within {MARGIN} LSB of a rounding boundary")
+    return round(x)
 
 
 def make_table():
-    value = [round(math.sin(STEP * i) * (1 << TABLE_BITS)) for i in range(ENTRIES)]
+    value = [rounded(math.sin(STEP * i) * (1 << TABLE_BITS)) for i in range(ENTRIES)]
     slope = [value[i + 1] - value[i] for i in range(ENTRIES - 1)] + [0]
-    curve = [round(STEP * STEP / 2 * math.sin(STEP * (i + 0.5)) * (1 << CORR_BITS))
+    curve = [rounded(STEP * STEP / 2 * math.sin(STEP * (i + 0.5)) * (1 << CORR_BITS))
              for i in range(ENTRIES - 1)] + [0]
     return value, slope, curve
 
