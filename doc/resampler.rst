@@ -233,24 +233,37 @@ Prototype
 
 ``scripts/btm_proto_gen.py`` designs the prototype and writes ``dv/tests/cases/btm_prototype.hex``,
 which starts with one comment line (``$readmemh`` skips it) followed by 8,192 lines of six hex digits,
-entry k on line k + 2. The design is a least-squares lowpass of 8,191 taps on the 512-times grid,
-symmetric about offset 0 (so entries 0 and 8,192 are zero), with the pass band 0 to 0.1125 of the input
-rate and the stop band from 0.61, the image of 0.39, where H6 starts to attenuate. Each phase is
-normalized before rounding, and the rounding of each phase is corrected on its largest residuals so
-that the 16 coefficients of every phase sum to exactly 2^22, while the symmetry is kept.
+entry k on line k + 2. The design is a windowed sinc on the 512-times grid with its cutoff at 0.46 of the
+input rate and a Kaiser window (beta 17) less its edge value, so entries 0 and 8,192 are zero and the
+kernel is symmetric about offset 0. Each phase is divided by its own sum before rounding, and the
+rounding of each phase is corrected on its largest residuals so that the 16 coefficients of every phase
+sum to exactly 2^22, while the symmetry is kept.
+
+The kernel is computed from scalar library functions in closed form, with no linear solve, because a
+least-squares design of 8,191 taps is ill-conditioned and its rounded coefficients changed with the
+numerical library and with the processor. The generator stops with an error when a scaled coefficient
+lies within 10^-6 LSB of a rounding boundary, or when the residuals that decide a phase correction lie
+within 10^-6 LSB of each other. The closest cases are 4.8 x 10^-5 LSB and 2.3 x 10^-3 LSB, and a
+vectorized evaluation of the same kernel differs by at most 3 x 10^-9 LSB.
+
+The pass band is 0 to 0.1125 of the input rate, and only the images of it (k +/- 0.1125) need
+attenuation. Input content elsewhere aliases to within a few parts per million of its own frequency,
+where H6 and the final filter reject it together with that content. The transition therefore runs from
+0.1125 to 0.8875, and the gain at 0.61 is only -30 dB.
 
 =============================================  ==================================
 Figure                                         Value
 =============================================  ==================================
-pass band ripple of the prototype              -0.26 to +0.25 mdB
-stop band from 0.61                            -144.8 dB
-images of the signal band (k +/- 0.1125)       -147.1 dB
-gain of every phase, 0 to 0.1125               within 0.28 mdB
-phase of every phase, 0 to 0.1125              within 6.1e-7 rad
-linear interpolation, mid phase, peak          -132.4 dBFS at 0.1125, -146.4 dBFS up to 0.05
-rounded coefficients and the 2^-26 floor       peak -124.1 dBFS, rms -133.9 dBFS
-peak coefficient                               2,625,302 (0.6259) at offset 0
-CRC-32 of the load                             0xBB66134F
+pass band ripple of the prototype              -0.0004 to +0.0003 mdB
+stop band from 0.8875                          -144.8 dB
+images of the signal band (k +/- 0.1125)       -146.7 dB
+gain of every phase, 0 to 0.1125               within 0.0057 mdB
+phase of every phase, 0 to 0.1125              within 6.5e-7 rad
+time error of every phase, 0 to 0.1125         3.6e-6 input periods (0.22 ns at r = 0)
+linear interpolation, mid phase, peak          -132.5 dBFS at 0.1125, -146.5 dBFS up to 0.05
+rounded coefficients and the 2^-26 floor       peak -124.8 dBFS, rms -133.5 dBFS
+peak coefficient                               3,858,760 (0.9200) at offset 0
+CRC-32 of the load                             0x36836BF1
 =============================================  ==================================
 
 The load is 8,192 COEF_DATA writes in index order with the coefficient in bits 23:0 and bits 31:24
@@ -259,6 +272,8 @@ zero. The CRC covers the words as written, so a host that sign-extends the coeff
 linear interpolation between 512 phases, so it stays below -135 dBFS only up to about 0.08 of the
 input rate. The last row compares the fixed-point coefficients with the unrounded design; the
 precision model uses the same rounded coefficients, so it counts as a response error, not as noise.
+The time error of the unrounded kernel is 7.6e-8 input periods, so the row above is set by the
+rounding to 22 fraction bits. It scales with the input period and reaches 3.6 ns at r = 4.
 
 Verification
 ------------

@@ -35,6 +35,11 @@ short search then moves single taps by one LSB while the stopband of the filter 
 coefficient is stored with its CSD digits (``CsdPos`` minus ``CsdNeg``, no two adjacent digits nonzero).
 The halfband DC gains are exactly 1. The droop DC gain is 1 + 2.4e-7.
 
+The droop solve is a least-squares problem of 16 unknowns (condition number about 10^5), and its
+result moves by about 10^-5 LSB from one numerical library to another. The generator therefore stops
+with an error when a scaled coefficient lies within 10^-3 LSB of a rounding boundary, or when a step of
+the search changes its measure by less than 10^-9 of it. The closest cases are 0.010 LSB and 2 x 10^-3.
+
 The budgeted lengths meet the targets, so they are kept. Shorter halfbands leave too little margin for
 quantization: 15 and 27 taps reach only about 131 and 135 dB before rounding.
 
