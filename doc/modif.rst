@@ -40,7 +40,7 @@ mod_rst_o                 out  S      modulator resets, active high, registered,
 mod_data_a_i              in   C      bitstreams of group A, asynchronous
 mod_data_b_i              in   C      bitstreams of group B, asynchronous, ignored when M = 1
 word_valid_o              out  1      word stream to the sinc
-word_o                    out  26     ``mod_word_t``
+word_o                    out  27     ``mod_word_t``
 word_ready_i              in   1      sinc takes the word
 instability_o             out  1      strobe, one per detection
 instability_stream_o      out  8      stream of the detection
@@ -122,14 +122,15 @@ Word k of a stream holds the bits of edges 16k to 16k + 15, bit j from edge 16k 
 earliest. Each group completes its word in the slot of its own edge 16k + 15, or in the slot that
 repeats it.
 
-==========  ======  ==================================================================
-Field       Bits    Meaning
-==========  ======  ==================================================================
-stream      25:18   stream number s
-bits        17:2    the 16 bits, bit 0 from the earliest period
-unstable    1       the stream is flagged for this word (see `Instability detection`_)
-generation  0       ``cfg_i.generation`` in the slot that wrote bit 0 of the word
-==========  ======  ==================================================================
+============  ======  ==================================================================
+Field         Bits    Meaning
+============  ======  ==================================================================
+stream        26:19   stream number s
+bits          18:3    the 16 bits, bit 0 from the earliest period
+unstable      2       the stream is flagged for this word (see `Instability detection`_)
+generation    1       ``cfg_i.generation`` in the slot that wrote bit 0 of the word
+word_parity   0       bit 0 of the word number k, which selects the test unit's injection slot
+============  ======  ==================================================================
 
 The generation of a word is taken in the slot that provides its bit 0, so a new generation begins
 with the first word whose bit 0 slot comes after the switch.

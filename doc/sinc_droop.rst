@@ -27,14 +27,15 @@ configuration switch), and only its ``run`` bit is used.
    ====================  ===  ==================  ====================================================
    cfg_i                 in   cfg_t               local configuration, ``run`` only
    word_valid_i          in   1                   word offered
-   word_i                in   mod_word_t          stream, 16 bits (bit 0 earliest), unstable, generation
+   word_i                in   mod_word_t          stream, 16 bits (bit 0 earliest), unstable, generation,
+                                                  word parity
    word_ready_o          out  1                   word accepted when valid and ready
    sample_valid_o        out  1                   sample offered
    sample_o              out  stream_sample_t     stream, sample, flags, generation
    sample_ready_i        in   1                   sample taken when valid and ready
-   inject_enable_i       in   1                   test injection on
-   inject_mask_i         in   256                 streams whose samples are replaced
-   inject_sample_i       in   sample_t            replacement sample
+   inject_enable_i       in   2                   test injection on, per slot
+   inject_mask_i         in   2 x 256             streams whose samples are replaced, per slot
+   inject_sample_i       in   2 x sample_t        replacement sample, per slot
    overrun_o             out  1                   output queue overrun strobe (design error)
    ====================  ===  ==================  ====================================================
 
@@ -101,10 +102,11 @@ test       the sample was injected
 invalid    never
 =========  ===================================================================================
 
-The generation is copied from word n. When ``inject_enable_i`` and ``inject_mask_i[stream]`` are both set
-in the cycle that a sample enters the output queue, its value is replaced by ``inject_sample_i``, the test
-flag is set, clip is cleared and the unstable flag is kept. The state of the stream is updated as usual.
-The injection inputs should change only while no word of an affected stream is in flight.
+The generation is copied from word n. The injection slot p is the word parity of word n. When
+``inject_enable_i[p]`` and ``inject_mask_i[p][stream]`` are both set in the cycle that a sample enters the
+output queue, its value is replaced by ``inject_sample_i[p]``, the test flag is set, clip is cleared and the
+unstable flag is kept. The state of the stream is updated as usual. Slot p of the injection inputs should
+change only while no word of parity p of an affected stream is in flight.
 
 Droop FIR arithmetic
 --------------------

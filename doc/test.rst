@@ -38,9 +38,9 @@ Port                       Dir  Width     Description
 ``strb_i``                 in   4         byte strobes of a write
 ``rdata_o``                out  32        read data, valid in the cycle after ``req_i``, zero otherwise
 ``error_o``                out  1         error response, in the cycle after ``req_i``
-``inject_enable_o``        out  1         to ``btm_sinc`` ``inject_enable_i``, registered
-``inject_mask_o``          out  256       to ``btm_sinc`` ``inject_mask_i``, registered
-``inject_sample_o``        out  24        to ``btm_sinc`` ``inject_sample_i``, registered
+``inject_enable_o``        out  2         to ``btm_sinc`` ``inject_enable_i``, one per slot, registered
+``inject_mask_o``          out  2 x 256   to ``btm_sinc`` ``inject_mask_i``, one per slot, registered
+``inject_sample_o``        out  2 x 24    to ``btm_sinc`` ``inject_sample_i``, one per slot, registered
 ``test_dac_o``             out  1         test DAC bitstream, registered
 ``clip_valid_i``           in   1         strobe, one per H6 output sample with the clip flag set
 ``clip_stream_i``          in   8         stream of that sample
@@ -92,8 +92,8 @@ COUNT_SELECT     the stream is S or above
 ===============  =================================================
 
 RESTART_PENDING is set while a TEST_CTRL write waits for its sample cycle, and DAC_RESTART_PENDING
-while a DAC_CTRL write waits for its word boundary. INJECTING shows ``inject_enable_o``, and
-DAC_RUNNING is set while the DAC produces a bitstream.
+while a DAC_CTRL write waits for its word boundary. INJECTING shows the enable of the word loaded last,
+and DAC_RUNNING is set while the DAC produces a bitstream.
 
 Injected test signals
 ---------------------
@@ -101,12 +101,13 @@ Injected test signals
 The injected value changes once per word, at a fixed point of the modulator period counter, so the
 sequence is a function of the word index k (``mod_period_i`` / 16). Word k is prepared in its sample
 cycle, the cycle with ``mod_period_i`` = 16k + 14 and ``mod_phase_i`` = 200, from the register values
-held in that cycle. ``inject_enable_o``, ``inject_mask_o`` and ``inject_sample_o`` take the values of
-word k at the edge that ends the cycle with ``mod_period_i`` = 16k + 14 and ``mod_phase_i`` = 399, and
-hold them through period 16k + 30. The modulator interface completes word k (edges 16k to 16k + 15) in
-the slot of edge 16k + 15, so with small capture cycles the sinc takes the first samples of word k during
-period 16k + 15, right after the load. When ENABLE was clear in the sample cycle the three
-outputs are zero.
+held in that cycle. The outputs have two slots, and slot p = k mod 2 of ``inject_enable_o``,
+``inject_mask_o`` and ``inject_sample_o`` takes the values of word k at the edge that ends the cycle with
+``mod_period_i`` = 16k + 14 and ``mod_phase_i`` = 399, and holds them through period 16k + 46. The
+modulator interface completes word k (edges 16k to 16k + 15) in the slot of edge 16k + 15, so with small
+capture cycles the sinc takes the first samples of word k during period 16k + 15, right after the load.
+Every word carries bit 0 of its word number from the modulator interface, and the sinc reads the slot
+that this bit selects. When ENABLE was clear in the sample cycle the three outputs of the slot are zero.
 
 Every accepted write to TEST_CTRL restarts the sequence at the next sample cycle. That word becomes the origin
 k0, shown in TEST_START, and the sequence state is
@@ -134,10 +135,12 @@ sine      sine(phase(k), A)
 with A = TEST_AMPLITUDE of the sample cycle. The sinc replaces the sample of every stream s with
 ``inject_mask_o[s]`` set, sets its test flag, clears its clip flag and keeps its unstable flag.
 
-The sinc takes the samples of word k while the value of word k is on the outputs whenever the word
-stream into the sinc is stalled for fewer than 5,180 - C - 2S cycles in the round of word k (4,540
-cycles at C = 128, M = 2). That bound is the room from the latest round start (phase offset 399, capture
-cycle 399 for B and a skipped edge) to the next load.
+The round of word k starts at most 1,220 cycles after the load of word k (phase offset 399, capture
+cycle 399 for B and a skipped edge) and takes C + 2S cycles without stalls. The sinc therefore takes
+every sample of word k while slot k mod 2 holds it whenever the word stream into the sinc is stalled for
+fewer than 11,580 - C - 2S cycles in that round (10,940 cycles at C = 128, M = 2), well above the 4,588
+cycles that the modulator interface allows. With one slot, the next load came 6,400 cycles after the
+load of word k, which left room for a stall of only 5,180 - C - 2S cycles (4,540 at full size).
 
 Sine
 ^^^^
@@ -158,8 +161,10 @@ with D[256] = E[256] = 0. Then, with all shifts on non-negative integers:
 #. The result is -m when q >= 2, else m.
 
 K corrects the chord of the linear interpolation by the second derivative at the middle of the step.
-M never exceeds 2^26, so m never exceeds A and the result needs no saturation. The generator checks both
-bounds and the purity of the evaluation at A = 2^23 - 1:
+M never exceeds 2^26, so m never exceeds A and the result needs no saturation. The generator stops with
+an error when a scaled T or E lies within 10^-6 LSB of a rounding boundary, so another math library
+cannot round it the other way (the closest is 2 x 10^-4 LSB). It checks both bounds and the purity of the
+evaluation at A = 2^23 - 1:
 
 ============================================  ==================================================
 Figure                                        Value
@@ -285,7 +290,7 @@ Store                      Size at S = 256                               Impleme
 =========================  ============================================  =====================
 counts                     256 x 32 bits                                 ``btm_ram_sp``
 pending counts             256 x 2 x 3 bits                              flops
-mask                       3 x 256 bits (register, word copy, output)    flops
+mask                       4 x 256 bits (register, word copy, 2 slots)   flops
 sine table                 257 x 61 bits                                 constant logic
 =========================  ============================================  =====================
 
@@ -308,8 +313,11 @@ formula above, the word sequence, the DAC loop and every count, and the bench co
 ``inject_enable_o``, ``inject_mask_o``, ``inject_sample_o`` and ``test_dac_o`` in every cycle and every
 register response. The DAC test also compares the tone in the bitstream with the tone of the model's
 sine (a single-bin DFT over 2,048 or 4,096 periods, the bit of period p against x(p - 1)) and the ones
-density with the mean of the sine. The bound checker ``btm_test_chk`` asserts that the injection outputs
-change only at the word load edge and are zero while disabled, that the mask stays within S, that
+density with the mean of the sine. In the stall tests the bench also stands in for the sinc. For every
+word k it reads slot k mod 2 for a random stream in the cycle after the load, for a random stream at a
+random cycle of the round, and for stream S - 1 at the latest cycle of the round (1,220 + C + 2S cycles
+plus the stall after the load), and compares the injection found there with the model's word k. The bound checker ``btm_test_chk`` asserts that each injection slot
+changes only at the load edge of its own words and is zero while disabled, that the mask stays within S, that
 ``test_dac_o`` changes only at phase 0, that outputs are low in reset, that a response comes only in the
 cycle after a request, that the counter RAM sees at most one access per cycle and a waiting visit keeps its
 write, that the clear sweep lasts S cycles, that no event is lost, that the injection and DAC sine
@@ -318,26 +326,29 @@ and RAM contents.
 
 All tests pass with Verilator 5.052 and assertions on (``make test-test_NAME``).
 
-===============  ======  ==============================================================================  =======
-Test             S       Stimulus                                                                        Cycles
-===============  ======  ==============================================================================  =======
-test_pulse       6       pulse with P of 1 to 5, random masks, P and A changed without a restart         0.38 M
-test_step        6       step with P of 3, 1 and 4, full-scale A, restart, mode change, disable          0.22 M
-test_sine        6       four restarts at random F and A (one full scale), F changed in mid-sequence     0.31 M
-test_sine_s256   256     as test_sine with all 256 mask bits                                             0.31 M
-test_dac         6       tones at 1 kHz (A 0.5), 4 kHz (A 0.9) and 284 Hz off the DFT bins (A 0.75)      4.5 M
-                         with the density check, a full-scale sine held at its peak until v2 is
-                         limited, restarts, disable
-test_count       6       random events on all and on two streams, selects, clears of one and of all      0.30 M
-                         streams, aimed at the stream in flight, saturation of both counts of one
-                         stream
-test_count_s1    1       as test_count                                                                   0.30 M
-test_count_s256  256     200 rounds of test_count without the saturation                                 0.08 M
-test_regs        6       every address read, random writes with random strobes, refusals, strobe 0       0.001 M
-test_reset       6       four resets in mid-traffic with injection, DAC and events running, an           0.04 M
-                         access in the first cycle after each, counts read after every sweep
-test_reset_s1    1       as test_reset                                                                   0.03 M
-===============  ======  ==============================================================================  =======
+====================  ======  ==============================================================================  =======
+Test                  S       Stimulus                                                                        Cycles
+====================  ======  ==============================================================================  =======
+test_pulse            6       pulse with P of 1 to 5, random masks, P and A changed without a restart         0.38 M
+test_step             6       step with P of 3, 1 and 4, full-scale A, restart, mode change, disable          0.22 M
+test_sine             6       four restarts at random F and A (one full scale), F changed in mid-sequence     0.31 M
+test_sine_s256        256     as test_sine with all 256 mask bits                                             0.31 M
+test_dac              6       tones at 1 kHz (A 0.5), 4 kHz (A 0.9) and 284 Hz off the DFT bins (A 0.75)      4.5 M
+                              with the density check, a full-scale sine held at its peak until v2 is
+                              limited, restarts, disable
+test_count            6       random events on all and on two streams, selects, clears of one and of all      0.30 M
+                              streams, aimed at the stream in flight, saturation of both counts of one
+                              stream
+test_count_s1         1       as test_count                                                                   0.30 M
+test_count_s256       256     200 rounds of test_count without the saturation                                 0.08 M
+test_regs             6       every address read, random writes with random strobes, refusals, strobe 0       0.001 M
+test_reset            6       four resets in mid-traffic with injection, DAC and events running, an           0.04 M
+                              access in the first cycle after each, counts read after every sweep
+test_reset_s1         1       as test_reset                                                                   0.03 M
+test_stall_s256       256     sine words, then pulses on alternate words with a new random mask for every     0.12 M
+                              word, each word taken by the sinc up to a stall of 4,588 cycles
+test_stall_4541_s256  256     as test_stall_s256 with a stall of 4,541 cycles, just past the one-slot limit   0.12 M
+====================  ======  ==============================================================================  =======
 
 The DAC tones matched the model's sine to within 2 x 10^-5, 1.1 x 10^-3 and 2.8 x 10^-4 of full scale in
 the DFT bin, and the ones density to within 1.2 x 10^-4. In test_count, 37 snapshots and 3 clears met a

@@ -115,9 +115,9 @@ module btm_dfe
   logic regs_test_req;
   logic [31:0] test_regs_rdata;
   logic test_regs_error;
-  logic test_sinc_inject_enable;
-  logic [255:0] test_sinc_inject_mask;
-  sample_t test_sinc_inject_sample;
+  logic [1:0] test_sinc_inject_enable;
+  logic [1:0][255:0] test_sinc_inject_mask;
+  sample_t [1:0] test_sinc_inject_sample;
   logic hb_test_clip_valid;
 
   // data path

@@ -68,6 +68,7 @@ module btm_modif_detect
     logic               group;
     logic               generation;
     logic               decay;
+    logic               parity;
   } info_t;
 
   // word features
@@ -167,6 +168,7 @@ module btm_modif_detect
         p1_info_q.group      <= issue_group_i;
         p1_info_q.generation <= issue_generation_i;
         p1_info_q.decay      <= issue_decay_i;
+        p1_info_q.parity     <= issue_parity_i;
         p1_parity_q          <= issue_parity_i;
       end
     end
@@ -399,15 +401,16 @@ module btm_modif_detect
     end else begin
       p5_valid_q <= p4_valid_q;
       if (p4_valid_q) begin
-        p5_stream_q           <= p4_info_q.stream;
-        p5_state_q            <= state_d;
-        p5_detect_q           <= detect;
-        p5_request_q          <= request;
-        p5_health_q           <= health_d;
-        out_word_o.stream     <= p4_info_q.stream;
-        out_word_o.bits       <= p4_bits_q;
-        out_word_o.unstable   <= flag;
-        out_word_o.generation <= p4_info_q.generation;
+        p5_stream_q            <= p4_info_q.stream;
+        p5_state_q             <= state_d;
+        p5_detect_q            <= detect;
+        p5_request_q           <= request;
+        p5_health_q            <= health_d;
+        out_word_o.stream      <= p4_info_q.stream;
+        out_word_o.bits        <= p4_bits_q;
+        out_word_o.unstable    <= flag;
+        out_word_o.generation  <= p4_info_q.generation;
+        out_word_o.word_parity <= p4_info_q.parity;
       end
     end
   end

@@ -63,6 +63,7 @@ package btm_pkg;
     logic [WordW-1:0]   bits;
     logic               unstable;
     logic               generation;
+    logic               word_parity;
   } mod_word_t;
 
   // time tag carried in-band after the resampler

@@ -3,19 +3,19 @@ module btm_sinc
 #(
     parameter int unsigned NumStreams = 256
 ) (
-    input  logic                   clk,
-    input  logic                   rst_ni,
-    input  cfg_t                   cfg_i,
-    input  logic                   word_valid_i,
-    input  mod_word_t              word_i,
-    output logic                   word_ready_o,
-    output logic                   sample_valid_o,
-    output stream_sample_t         sample_o,
-    input  logic                   sample_ready_i,
-    input  logic                   inject_enable_i,
-    input  logic           [255:0] inject_mask_i,
-    input  sample_t                inject_sample_i,
-    output logic                   overrun_o
+    input  logic                        clk,
+    input  logic                        rst_ni,
+    input  cfg_t                        cfg_i,
+    input  logic                        word_valid_i,
+    input  mod_word_t                   word_i,
+    output logic                        word_ready_o,
+    output logic                        sample_valid_o,
+    output stream_sample_t              sample_o,
+    input  logic                        sample_ready_i,
+    input  logic           [1:0]        inject_enable_i,
+    input  logic           [1:0][255:0] inject_mask_i,
+    input  sample_t        [1:0]        inject_sample_i,
+    output logic                        overrun_o
 );
 
   localparam int unsigned StreamAddrW = (NumStreams > 1) ? $clog2(NumStreams) : 1;
@@ -53,6 +53,7 @@ module btm_sinc
     logic [StreamW-1:0] stream;
     logic               unstable;
     logic               generation;
+    logic               word_parity;
   } meta_t;
 
   // control
@@ -273,6 +274,7 @@ module btm_sinc
     if (valid_s2_q) begin
       meta_s3_q.stream <= word_s2_q.stream;
       meta_s3_q.generation <= word_s2_q.generation;
+      meta_s3_q.word_parity <= word_s2_q.word_parity;
       meta_s3_q.unstable <= word_s2_q.unstable | (|old_s2.flags);
       old_stage2_s3_q <= old_s2.stage2;
       old_stage3_s3_q <= old_s2.stage3;
@@ -370,8 +372,10 @@ module btm_sinc
     end else begin
       queue_in.sample = {~sum_s7_q[SumW-2], sum_s7_q[SumW-3:0], 4'b0000};
     end
-    if (inject_enable_i && inject_mask_i[meta_s7_q.stream]) begin
-      queue_in.sample = inject_sample_i;
+    // the test unit holds two words, so a word taken late still finds its own value
+    if (inject_enable_i[meta_s7_q.word_parity] &&
+        inject_mask_i[meta_s7_q.word_parity][meta_s7_q.stream]) begin
+      queue_in.sample = inject_sample_i[meta_s7_q.word_parity];
       queue_in.flags.clip = 1'b0;
       queue_in.flags.test = 1'b1;
     end

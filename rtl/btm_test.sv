@@ -5,25 +5,25 @@ module btm_test
     parameter  int unsigned NumModulators = 2,
     localparam int unsigned NumStreams    = NumChannels * NumModulators
 ) (
-    input  logic                     clk,
-    input  logic                     rst_ni,
-    input  logic    [          31:0] mod_period_i,
-    input  logic    [    PhaseW-1:0] mod_phase_i,
-    input  logic                     req_i,
-    input  logic                     write_i,
-    input  logic    [           5:0] addr_i,
-    input  logic    [          31:0] wdata_i,
-    input  logic    [           3:0] strb_i,
-    output logic    [          31:0] rdata_o,
-    output logic                     error_o,
-    output logic                     inject_enable_o,
-    output logic    [MaxStreams-1:0] inject_mask_o,
-    output sample_t                  inject_sample_o,
-    output logic                     test_dac_o,
-    input  logic                     clip_valid_i,
-    input  logic    [   StreamW-1:0] clip_stream_i,
-    input  logic                     instability_i,
-    input  logic    [   StreamW-1:0] instability_stream_i
+    input  logic                                  clk,
+    input  logic                                  rst_ni,
+    input  logic    [       31:0]                 mod_period_i,
+    input  logic    [ PhaseW-1:0]                 mod_phase_i,
+    input  logic                                  req_i,
+    input  logic                                  write_i,
+    input  logic    [        5:0]                 addr_i,
+    input  logic    [       31:0]                 wdata_i,
+    input  logic    [        3:0]                 strb_i,
+    output logic    [       31:0]                 rdata_o,
+    output logic                                  error_o,
+    output logic    [        1:0]                 inject_enable_o,
+    output logic    [        1:0][MaxStreams-1:0] inject_mask_o,
+    output sample_t [        1:0]                 inject_sample_o,
+    output logic                                  test_dac_o,
+    input  logic                                  clip_valid_i,
+    input  logic    [StreamW-1:0]                 clip_stream_i,
+    input  logic                                  instability_i,
+    input  logic    [StreamW-1:0]                 instability_stream_i
 );
 
   typedef enum logic [5:0] {
@@ -69,6 +69,7 @@ module btm_test
   logic                        restart_pending;
   logic                        dac_restart_pending;
   logic                        dac_running;
+  logic                        injecting;
   logic                        snapshot_load;
   logic       [          15:0] snapshot_clip_next;
   logic       [          15:0] snapshot_instability_next;
@@ -99,7 +100,7 @@ module btm_test
         reg_writable = 1'b0;
       end
       TestRegStatus: begin
-        reg_value = {28'd0, dac_running, inject_enable_o, dac_restart_pending, restart_pending};
+        reg_value = {28'd0, dac_running, injecting, dac_restart_pending, restart_pending};
         reg_writable = 1'b0;
       end
       [TestRegMask0 : TestRegMask7]: reg_value = mask_q[32*mask_word+:32];
@@ -232,6 +233,7 @@ module btm_test
       .inject_enable_o      (inject_enable_o),
       .inject_mask_o        (inject_mask_o),
       .inject_sample_o      (inject_sample_o),
+      .injecting_o          (injecting),
       .test_dac_o           (test_dac_o),
       .start_word_o         (start_word),
       .restart_pending_o    (restart_pending),

@@ -1,27 +1,28 @@
 module btm_test_signal
   import btm_pkg::*;
 (
-    input  logic                     clk,
-    input  logic                     rst_ni,
-    input  logic    [          31:0] mod_period_i,
-    input  logic    [    PhaseW-1:0] mod_phase_i,
-    input  logic    [           1:0] mode_i,
-    input  logic                     enable_i,
-    input  logic    [          22:0] amplitude_i,
-    input  logic    [          23:0] period_words_i,
-    input  logic    [          31:0] freq_i,
-    input  logic    [MaxStreams-1:0] mask_i,
-    input  logic                     dac_enable_i,
-    input  logic                     restart_i,
-    input  logic                     dac_restart_i,
-    output logic                     inject_enable_o,
-    output logic    [MaxStreams-1:0] inject_mask_o,
-    output sample_t                  inject_sample_o,
-    output logic                     test_dac_o,
-    output logic    [          27:0] start_word_o,
-    output logic                     restart_pending_o,
-    output logic                     dac_restart_pending_o,
-    output logic                     dac_running_o
+    input  logic                                     clk,
+    input  logic                                     rst_ni,
+    input  logic    [          31:0]                 mod_period_i,
+    input  logic    [    PhaseW-1:0]                 mod_phase_i,
+    input  logic    [           1:0]                 mode_i,
+    input  logic                                     enable_i,
+    input  logic    [          22:0]                 amplitude_i,
+    input  logic    [          23:0]                 period_words_i,
+    input  logic    [          31:0]                 freq_i,
+    input  logic    [MaxStreams-1:0]                 mask_i,
+    input  logic                                     dac_enable_i,
+    input  logic                                     restart_i,
+    input  logic                                     dac_restart_i,
+    output logic    [           1:0]                 inject_enable_o,
+    output logic    [           1:0][MaxStreams-1:0] inject_mask_o,
+    output sample_t [           1:0]                 inject_sample_o,
+    output logic                                     injecting_o,
+    output logic                                     test_dac_o,
+    output logic    [          27:0]                 start_word_o,
+    output logic                                     restart_pending_o,
+    output logic                                     dac_restart_pending_o,
+    output logic                                     dac_running_o
 );
 
   localparam logic [PhaseW-1:0] InjectSamplePhase = 9'd200;
@@ -49,7 +50,8 @@ module btm_test_signal
   logic dac_load_cycle;
 
   // The modulator interface completes word k in the slot of edge 16k + 15, so the value of word k is
-  // loaded at the start of period 16k + 15 and held until the sinc has taken that word.
+  // loaded at the start of period 16k + 15. It is held in output slot k mod 2 for two words, because
+  // a stalled sinc can still take word k after word k + 1 has been loaded.
   assign inject_sample_cycle = (mod_period_i[3:0] == InjectSamplePeriod) &&
                                (mod_phase_i == InjectSamplePhase);
   assign inject_load_cycle = (mod_period_i[3:0] == InjectSamplePeriod) && (mod_phase_i == LastPhase);
@@ -118,6 +120,7 @@ module btm_test_signal
   logic [          22:0] word_amplitude_q;
   logic [MaxStreams-1:0] word_mask_q;
   logic                  word_compute_q;
+  logic                  word_slot_q;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -126,9 +129,11 @@ module btm_test_signal
       word_amplitude_q <= '0;
       word_mask_q <= '0;
       word_compute_q <= 1'b0;
+      word_slot_q <= 1'b0;
     end else begin
       word_compute_q <= inject_sample_cycle;
       if (inject_sample_cycle) begin
+        word_slot_q <= sample_word[0];
         word_enable_q <= enable_i;
         word_mode_q <= mode_i;
         word_amplitude_q <= amplitude_i;
@@ -306,15 +311,17 @@ module btm_test_signal
   // registered outputs, changed at fixed phases of the period counter
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      inject_enable_o <= 1'b0;
+      inject_enable_o <= '0;
       inject_mask_o <= '0;
       inject_sample_o <= '0;
+      injecting_o <= 1'b0;
       test_dac_o <= 1'b0;
     end else begin
       if (inject_load_cycle) begin
-        inject_enable_o <= word_enable_q;
-        inject_mask_o   <= word_enable_q ? word_mask_q : '0;
-        inject_sample_o <= word_enable_q ? word_value_q : '0;
+        inject_enable_o[word_slot_q] <= word_enable_q;
+        inject_mask_o[word_slot_q]   <= word_enable_q ? word_mask_q : '0;
+        inject_sample_o[word_slot_q] <= word_enable_q ? word_value_q : '0;
+        injecting_o                  <= word_enable_q;
       end
       if (dac_load_cycle) test_dac_o <= dac_bit_q;
     end

@@ -4,35 +4,35 @@ module btm_test_chk
     parameter int unsigned NumChannels   = 128,
     parameter int unsigned NumModulators = 2
 ) (
-    input logic                     clk,
-    input logic                     rst_ni,
-    input logic    [          31:0] mod_period_i,
-    input logic    [    PhaseW-1:0] mod_phase_i,
-    input logic                     req_i,
-    input logic                     write_i,
-    input logic    [          31:0] rdata_o,
-    input logic                     error_o,
-    input logic                     inject_enable_o,
-    input logic    [MaxStreams-1:0] inject_mask_o,
-    input sample_t                  inject_sample_o,
-    input logic                     test_dac_o,
-    input logic                     clip_valid_i,
-    input logic    [   StreamW-1:0] clip_stream_i,
-    input logic                     instability_i,
-    input logic    [   StreamW-1:0] instability_stream_i,
-    input logic                     lost,
-    input logic                     clearing,
-    input logic                     count_clear_all,
-    input logic                     count_host_port,
-    input logic                     count_visit_read,
-    input logic                     count_visit_write,
-    input logic                     count_visit_waits,
-    input logic                     count_select,
-    input logic    [   StreamW-1:0] count_select_stream,
-    input logic                     sine_inject_request,
-    input logic                     sine_dac_request,
-    input logic                     dac_sample_cycle,
-    input logic                     dac_loop_idle
+    input logic                                  clk,
+    input logic                                  rst_ni,
+    input logic    [       31:0]                 mod_period_i,
+    input logic    [ PhaseW-1:0]                 mod_phase_i,
+    input logic                                  req_i,
+    input logic                                  write_i,
+    input logic    [       31:0]                 rdata_o,
+    input logic                                  error_o,
+    input logic    [        1:0]                 inject_enable_o,
+    input logic    [        1:0][MaxStreams-1:0] inject_mask_o,
+    input sample_t [        1:0]                 inject_sample_o,
+    input logic                                  test_dac_o,
+    input logic                                  clip_valid_i,
+    input logic    [StreamW-1:0]                 clip_stream_i,
+    input logic                                  instability_i,
+    input logic    [StreamW-1:0]                 instability_stream_i,
+    input logic                                  lost,
+    input logic                                  clearing,
+    input logic                                  count_clear_all,
+    input logic                                  count_host_port,
+    input logic                                  count_visit_read,
+    input logic                                  count_visit_write,
+    input logic                                  count_visit_waits,
+    input logic                                  count_select,
+    input logic    [StreamW-1:0]                 count_select_stream,
+    input logic                                  sine_inject_request,
+    input logic                                  sine_dac_request,
+    input logic                                  dac_sample_cycle,
+    input logic                                  dac_loop_idle
 );
 
   localparam int unsigned NumStreams = NumChannels * NumModulators;
@@ -66,27 +66,29 @@ module btm_test_chk
   assert property (@(posedge clk) disable iff (!rst_ni) $past(req_i && write_i) |-> rdata_o == '0)
   else $error("read data returned for a write");
 
-  // injection outputs
-  inject_changes_at_word_edge :
-  assert property (@(posedge clk) disable iff (!rst_ni) !$past(
-      inject_edge
-  ) |-> $stable(
-      inject_enable_o
-  ) && $stable(
-      inject_mask_o
-  ) && $stable(
-      inject_sample_o
-  ))
-  else $error("injection outputs changed away from the word edge");
+  // injection outputs, slot p changes only at the load edge of a word k with k mod 2 = p
+  for (genvar p = 0; p < 2; p++) begin : gen_slot
+    inject_changes_at_word_edge :
+    assert property (@(posedge clk) disable iff (!rst_ni) !$past(
+        inject_edge && (mod_period_i[4] == 1'(p))
+    ) |-> $stable(
+        inject_enable_o[p]
+    ) && $stable(
+        inject_mask_o[p]
+    ) && $stable(
+        inject_sample_o[p]
+    ))
+    else $error("injection slot %0d changed away from its word edge", p);
 
-  inject_mask_in_range :
-  assert property (@(posedge clk) disable iff (!rst_ni) (inject_mask_o & ~StreamMask) == '0)
-  else $error("injection mask selects a stream beyond NumStreams");
+    inject_mask_in_range :
+    assert property (@(posedge clk) disable iff (!rst_ni) (inject_mask_o[p] & ~StreamMask) == '0)
+    else $error("injection mask of slot %0d selects a stream beyond NumStreams", p);
 
-  inject_off_is_quiet :
-  assert property (@(posedge clk) disable iff (!rst_ni)
-    !inject_enable_o |-> (inject_mask_o == '0) && (inject_sample_o == '0))
-  else $error("mask or sample driven while injection is off");
+    inject_off_is_quiet :
+    assert property (@(posedge clk) disable iff (!rst_ni)
+      !inject_enable_o[p] |-> (inject_mask_o[p] == '0) && (inject_sample_o[p] == '0))
+    else $error("mask or sample of slot %0d driven while injection is off", p);
+  end
 
   // test dac
   dac_changes_at_period_edge :
@@ -94,7 +96,7 @@ module btm_test_chk
   else $error("test_dac_o changed away from phase 0");
 
   outputs_low_in_reset :
-  assert property (@(posedge clk) !rst_ni |-> !test_dac_o && !inject_enable_o && (rdata_o == '0) && !error_o)
+  assert property (@(posedge clk) !rst_ni |-> !test_dac_o && (inject_enable_o == '0) && (rdata_o == '0) && !error_o)
   else $error("output active in reset");
 
   // counters

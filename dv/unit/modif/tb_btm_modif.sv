@@ -639,6 +639,10 @@ module tb_btm_modif;
                  generation
                  ));
           end
+          if (word.word_parity != exp_word[0]) begin
+            fail($sformatf("stream %0d word %0d parity %0d", exp_stream, exp_word, word.word_parity
+                 ));
+          end
           cover_generation_words[word.generation]++;
           if ((exp_stream == 0) && (!round_generation_seen || (generation != round_generation))) begin
             if (gen_start_period[generation] != 32'(16 * exp_word)) begin

@@ -15,9 +15,9 @@ module tb_btm_sinc;
   logic sample_valid;
   stream_sample_t sample;
   logic sample_ready = 1'b0;
-  logic inject_enable = 1'b0;
-  logic [255:0] inject_mask = '0;
-  sample_t inject_sample = '0;
+  logic [1:0] inject_enable = '0;
+  logic [1:0][255:0] inject_mask = '0;
+  sample_t [1:0] inject_sample = '0;
   logic overrun;
 
   // reference model state
@@ -112,8 +112,9 @@ module tb_btm_sinc;
     end else begin
       out.sample = sample_t'(sum);
     end
-    if (inject_enable && inject_mask[w.stream]) begin
-      out.sample = inject_sample;
+    // the injection slot is chosen by the parity of the word
+    if (inject_enable[w.word_parity] && inject_mask[w.word_parity][w.stream]) begin
+      out.sample = inject_sample[w.word_parity];
       out.flags.clip = 1'b0;
       out.flags.test = 1'b1;
     end
@@ -255,13 +256,20 @@ module tb_btm_sinc;
     run_words(words_per_phase);
     drain();
 
-    // injection on some streams
-    inject_mask = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
-    inject_sample = sample_t'($urandom);
-    inject_enable = 1'b1;
+    // injection on some streams, with other masks and values for odd words
+    for (int p = 0; p < 2; p++) begin
+      inject_mask[p] = {
+        $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+      };
+      inject_sample[p] = sample_t'($urandom);
+    end
+    inject_enable = 2'b11;
     run_words(words_per_phase / 4);
     drain();
-    inject_enable = 1'b0;
+    inject_enable = 2'b01;
+    run_words(words_per_phase / 8);
+    drain();
+    inject_enable = '0;
 
     // stop and restart in mid traffic
     fork

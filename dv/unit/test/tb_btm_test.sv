@@ -33,9 +33,9 @@ module tb_btm_test;
   logic [3:0] strb = '0;
   logic [31:0] rdata;
   logic error;
-  logic inject_enable;
-  logic [MaxStreams-1:0] inject_mask;
-  sample_t inject_sample;
+  logic [1:0] inject_enable;
+  logic [1:0][MaxStreams-1:0] inject_mask;
+  sample_t [1:0] inject_sample;
   logic test_dac;
   logic clip_valid = 1'b0;
   logic [StreamW-1:0] clip_stream = '0;
@@ -144,9 +144,10 @@ module tb_btm_test;
   bit m_word_enable;
   bit [255:0] m_word_mask;
   longint m_word_value;
-  bit exp_inject_enable;
-  bit [255:0] exp_inject_mask;
-  longint exp_inject_sample;
+  bit exp_inject_enable[2];
+  bit [255:0] exp_inject_mask[2];
+  longint exp_inject_sample[2];
+  bit m_injecting;
 
   // dac
   bit m_dac_restart_pending;
@@ -209,6 +210,67 @@ module tb_btm_test;
     if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, what);
   endtask
 
+  // sinc takes: with a stall of up to `stall` cycles in its round, the sinc takes word k of stream s
+  // between the word's load edge and 1,220 + C + 2S + stall cycles after it (latest round start at
+  // phase offset 399, capture cycle 399 for B and a skipped edge)
+  localparam int unsigned RoundStartLatest = 1220;
+
+  typedef struct {
+    longint due;
+    longint word;
+    longint delay;
+    int unsigned stream;
+    bit injected;
+    longint value;
+  } take_t;
+
+  take_t takes[$];
+  int stall = -1;
+  int unsigned checked_takes = 0;
+
+  function automatic void add_take(longint word, int unsigned stream, longint delay);
+    take_t take;
+    take.due = cycle + delay;
+    take.word = word;
+    take.delay = delay;
+    take.stream = stream;
+    take.injected = m_word_enable && m_word_mask[stream];
+    take.value = m_word_value;
+    takes.push_back(take);
+  endfunction
+
+  function automatic void schedule_takes(longint word);
+    longint latest = RoundStartLatest + NumChannels + 2 * NumStreams + stall;
+    add_take(word, $urandom % NumStreams, 1);
+    add_take(word, $urandom % NumStreams, 1 + $urandom % latest);
+    add_take(word, NumStreams - 1, latest);
+  endfunction
+
+  // the sinc selects the slot by the parity of the word it takes
+  task automatic check_takes();
+    for (int i = takes.size() - 1; i >= 0; i--) begin
+      if (takes[i].due == cycle) begin
+        int unsigned slot = takes[i].word[0];
+        bit injected = inject_enable[slot] && inject_mask[slot][takes[i].stream];
+        if (injected != takes[i].injected ||
+            (injected && longint'(inject_sample[slot]) != takes[i].value)) begin
+          fail($sformatf(
+               "word %0d stream %0d taken %0d cycles after its load: injected %0d value %0d, expected %0d %0d",
+               takes[i].word,
+               takes[i].stream,
+               takes[i].delay,
+               injected,
+               longint'(inject_sample[slot]),
+               takes[i].injected,
+               takes[i].value
+               ));
+        end
+        checked_takes++;
+        takes.delete(i);
+      end
+    end
+  endtask
+
   function automatic longint sat_add16(longint a, longint b);
     return (a + b > 65535) ? 65535 : a + b;
   endfunction
@@ -236,9 +298,11 @@ module tb_btm_test;
     m_word_enable = 0;
     m_word_mask = '0;
     m_word_value = 0;
-    exp_inject_enable = 0;
-    exp_inject_mask = '0;
-    exp_inject_sample = 0;
+    exp_inject_enable = '{0, 0};
+    exp_inject_mask = '{'0, '0};
+    exp_inject_sample = '{0, 0};
+    m_injecting = 0;
+    takes.delete();
     m_dac_restart_pending = 0;
     m_dac_on = 0;
     m_dac_acc = 0;
@@ -265,8 +329,7 @@ module tb_btm_test;
       TestPeriod: return 32'(m_period_words);
       TestFreq: return m_freq;
       TestStart: return 32'(m_start);
-      TestStatus:
-      return {28'd0, m_dac_on, exp_inject_enable, m_dac_restart_pending, m_restart_pending};
+      TestStatus: return {28'd0, m_dac_on, m_injecting, m_dac_restart_pending, m_restart_pending};
       DacCtrl: return 32'(m_dac_enable);
       CountSelect: return 32'(m_select);
       ClipCount: return m_snap_clip;
@@ -318,10 +381,14 @@ module tb_btm_test;
         default: m_word_value = model_sine(m_phase, m_amplitude);
       endcase
     end
+    // word k goes to slot k mod 2 and stays there for two words
     if (low == 4'd14 && mod_phase == 9'(Period - 1)) begin
-      exp_inject_enable = m_word_enable;
-      exp_inject_mask   = m_word_enable ? m_word_mask : '0;
-      exp_inject_sample = m_word_enable ? m_word_value : 0;
+      int unsigned slot = mod_period[4];
+      exp_inject_enable[slot] = m_word_enable;
+      exp_inject_mask[slot] = m_word_enable ? m_word_mask : '0;
+      exp_inject_sample[slot] = m_word_enable ? m_word_value : 0;
+      m_injecting = m_word_enable;
+      if (stall >= 0) schedule_takes(mod_period[31:4]);
       checked_words++;
       if (m_word_enable && m_mode == 0 && m_word_value != 0) checked_pulses++;
     end
@@ -455,24 +522,30 @@ module tb_btm_test;
       model_reset();
       apply_armed = 0;
       resp_check  = 0;
-      if (inject_enable || inject_mask != '0 || inject_sample != '0 || test_dac || rdata != '0 || error) begin
+      if (inject_enable != '0 || inject_mask != '0 || inject_sample != '0 || test_dac || rdata != '0 ||
+          error) begin
         fail("outputs active in reset");
       end
     end else begin
-      if (inject_enable !== exp_inject_enable || inject_mask !== exp_inject_mask ||
-          longint'(inject_sample) != exp_inject_sample) begin
-        fail($sformatf(
-             "injection (phase %h amplitude %h): enable %0d mask %h sample %0d, expected %0d %h %0d",
-             m_phase,
-             m_amplitude,
-             inject_enable,
-             inject_mask[31:0],
-             inject_sample,
-             exp_inject_enable,
-             exp_inject_mask[31:0],
-             exp_inject_sample
-             ));
+      for (int slot = 0; slot < 2; slot++) begin
+        if (inject_enable[slot] !== exp_inject_enable[slot] ||
+            inject_mask[slot] !== MaxStreams'(exp_inject_mask[slot]) ||
+            longint'(inject_sample[slot]) != exp_inject_sample[slot]) begin
+          fail($sformatf(
+               "injection slot %0d (phase %h amplitude %h): enable %0d mask %h sample %0d, expected %0d %h %0d",
+               slot,
+               m_phase,
+               m_amplitude,
+               inject_enable[slot],
+               inject_mask[slot][31:0],
+               inject_sample[slot],
+               exp_inject_enable[slot],
+               exp_inject_mask[slot][31:0],
+               exp_inject_sample[slot]
+               ));
+        end
       end
+      check_takes();
       if (test_dac !== exp_dac) fail($sformatf("test_dac_o %0d, expected %0d", test_dac, exp_dac));
       else if (mod_phase == 0 && m_dac_on) checked_dac_bits++;
       if (resp_check) begin
@@ -769,6 +842,24 @@ module tb_btm_test;
     for (int index = 0; index < 32; index++) reg_read(index);
   endtask
 
+  // sine words, then pulses on alternate words with a new mask for every word
+  task automatic run_stall();
+    reg_write(TestAmplitude, 23'h7F_FFFF);
+    for (int m = 0; m < 8; m++) reg_write(TestMask0 + m, 32'hFFFF_FFFF);
+    reg_write(TestFreq, $urandom);
+    reg_write(TestCtrl, 32'h12);
+    wait_words(8);
+    reg_write(TestPeriod, 2);
+    reg_write(TestCtrl, 32'h10);
+    for (int i = 0; i < 8; i++) begin
+      random_mask();
+      wait_words(1);
+    end
+    reg_write(TestCtrl, 32'h00);
+    wait_words(3);
+    if (checked_takes == 0) fail("no sinc take checked");
+  endtask
+
   task automatic run_reset();
     events_on = 1;
     clip_pct = 20;
@@ -797,6 +888,7 @@ module tb_btm_test;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", cycle_limit)) cycle_limit = 10_000_000;
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 6;
+    if (!$value$plusargs("stall=%d", stall)) stall = -1;
     void'($urandom(seed));
     make_table();
     model_reset();
@@ -815,6 +907,7 @@ module tb_btm_test;
       "count": run_count();
       "regs":  run_regs();
       "reset": run_reset();
+      "stall": run_stall();
       default: $fatal(1, "unknown test %s", test);
     endcase
     events_on = 0;
@@ -824,6 +917,8 @@ module tb_btm_test;
         test, checked_words, checked_pulses, checked_dac_bits, checked_reads, checked_counts,
         events, resets, cycle);
     $display("dac: second integrator limited in %0d periods", dac_limits);
+    if (stall >= 0)
+      $display("sinc takes: %0d checked with a stall of %0d cycles", checked_takes, stall);
     $display("collisions: %0d selects and %0d clears of a stream in flight, %0d visit writes held",
              select_in_flight, clear_in_flight, write_held);
     if (errors == 0) $display("TEST PASSED");

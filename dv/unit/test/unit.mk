@@ -26,6 +26,11 @@ $(eval $(call test_unit_case,reset_s1,s1,-GNumChannels=1 -GNumModulators=1,reset
 $(eval $(call test_unit_case,count_s256,s256,-GNumChannels=128 -GNumModulators=2,count,10,2500000,+rounds=200))
 $(eval $(call test_unit_case,sine_s256,s256,-GNumChannels=128 -GNumModulators=2,sine,11,1000000))
 
+# the sinc takes each word as late as the modulator interface allows (4,588 cycles of stall at full
+# size), and just past the 4,540 cycles that a single held word covered
+$(eval $(call test_unit_case,stall_s256,s256,-GNumChannels=128 -GNumModulators=2,stall,12,250000,+stall=4588))
+$(eval $(call test_unit_case,stall_4541_s256,s256,-GNumChannels=128 -GNumModulators=2,stall,13,250000,+stall=4541))
+
 # the committed sine table must be what its generator writes
 .PHONY: test-sine-table
 test-sine-table: | $(BUILD)
