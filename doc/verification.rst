@@ -643,7 +643,7 @@ top_test_counters      After each burst has left every window (16 records), the 
 An injected sequence does not pass the sinc, so the chain's gain for it is the gain of the final bank
 divided by the sinc5 /16 response, and for the looped DAC it is the gain of the final bank alone. The
 amplitude tolerance is 1.2e-3 of the expected amplitude (the +/-0.01 dB passband target of the fixed
-stages, which also covers the resampler's 0.28 mdB) plus 4 LSB of rounding. The DAC adds 64 LSB for
+stages, which also covers the resampler's 0.006 mdB) plus 4 LSB of rounding. The DAC adds 64 LSB for
 the in-band noise of its second-order loop, about 20 LSB rms at an oversampling ratio of 256, seen
 through a fit over 32 records. The time limit is the 20 ns timing target. The mean of the pulse train
 and the step plateaus allow 5e-5 of the expected level (the resampler's phase gains) plus 4 and 16 LSB.
@@ -659,7 +659,7 @@ applied to the neighbouring word moves the fits by 15.6 us and the step edge by 
      - Measured
      - Result
    * - top_test_pulse
-     - fundamental 1.0000036 of the expected 23,437.72 LSB, time error 1.87 ns, mean 11,718.750 LSB
+     - fundamental 1.0000045 of the expected 23,437.72 LSB, time error 5.91 ns, mean 11,718.781 LSB
        against 11,718.753, TEST on every record of channel 0 and on none of channel 1, then on
        every record of channel 1 after the mask moved
      - pass
@@ -668,7 +668,7 @@ applied to the neighbouring word moves the fits by 15.6 us and the step edge by 
        centroid 0.000 periods from where the words change
      - pass
    * - top_test_sine
-     - amplitude 1.0000079 of the expected 5,000,629.65 LSB, time error -0.11 ns
+     - amplitude 1.0000001 of the expected 5,000,629.65 LSB, time error -0.29 ns
      - pass
    * - top_test_dac
      - amplitude 1.0000095 of the expected 4,194,307.83 LSB, time error -0.01 ns, all 32,148

@@ -114,7 +114,7 @@ Each figure names the make target that measured it.
 | Worst slack at full size before the pair estimator, after detailed placement, ideal clock | 0 ps or more | -267 ps setup (SS), -59 ps hold (FF) (missed) | `make synth SYNTH_STAGES=place` |
 | Coverage of the RTL by `make test`, lines and branches (generated sine table left out), and the checkers' cover properties | 90 %, 90 %, every one | 96.8 %, 92.8 %, 24 of 24 | `make coverage` |
 | Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | 51 of 52 killed, 1 waived as equivalent | `make mutants` |
-| Test sine injected after the sinc, 250 Hz, 0.6 of full scale | A times the chain's gain, at the instant of its words | 1.0000079 of it, -0.11 ns | `make test-top_test_sine` |
+| Test sine injected after the sinc, 250 Hz, 0.6 of full scale | A times the chain's gain, at the instant of its words | 1.0000001 of it, -0.29 ns | `make test-top_test_sine` |
 | Test DAC looped into a modulator input, 250 Hz, 0.5 of full scale | A times the final bank's gain | 1.0000095 of it, -0.01 ns, every bit as the model's | `make test-top_test_dac` |
 | Pair residual, B 300 ns late with 0.5 % gain mismatch, band-limited noise at -20 dBFS, r = 0 | 2 ns, 0.01 % | 0.046 ns and 0.00004 % worst over 32 readouts after convergence, -0.001 ns and 0.00000 % fitted on the records | `make long-top_pair_target_r0` |
 | The same at r = 1 | 2 ns, 0.01 % | 0.039 ns and 0.00002 %, -0.004 ns and 0.00001 % on the records | `make long-top_pair_target_r1` |
@@ -132,10 +132,12 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   `top_pair_short`), because the energies that normalize the updates start at zero. Records are not
   affected, since the channel stays on A alone until it has converged. The pair tests run at r = 0 and
   r = 1 with one or two channels, and no test makes a disagreement fallback to B.
-- Under sinc backpressure longer than 4,540 cycles in one word period (the modulator interface allows
-  4,588 at full size), an injected test value can be applied to the neighbouring word. No top-level test
-  stalls the sinc that long. The saturation of the clip and instability counts and COUNT_STATUS.LOST are
-  checked only by the test unit's own bench.
+- The rounded resampler prototype gives its phases a time error of up to 3.57e-6 input periods in the
+  passband (printed by `scripts/btm_proto_gen.py`), which is 0.22 ns at r = 0 but 0.89 ns at r = 2 and
+  3.6 ns at r = 4, above the resampler's 0.5 ns share of the timing budget from r = 2 on. The earlier
+  least-squares prototype had the same figure. No timing run at r = 3 or r = 4 has been made.
+- The saturation of the clip and instability counts and COUNT_STATUS.LOST are checked only by the test
+  unit's own bench.
 - `servo_onset` fails (run by `make known-issues`): the 24 h drift onset peaks at 18.98 ns in steady
   tracking against the servo's 18.5 ns share. The onset leaves about 1.3 ns of tracking error on top of
   the curvature within an interval and 4 ns of loop noise. A doubled drift gain (20.78 ns) and narrower
