@@ -255,3 +255,14 @@ would hang, and Medium where a target or a budget would be missed.
        grid.rst). Start periods are no longer compared.
      - ``resampler_wrap`` (restart with the same start period, hangs on the old design),
        ``resampler_restart``, ``resampler_restart_c3m1``, ``top_stop_protect``.
+   * - R17
+     - Under sinc backpressure of more than 5,180 - C - 2S cycles in the round of word k (4,540 at
+       C = 128, M = 2, while the modulator interface allows 4,588), the sinc took the late streams of
+       word k after the test unit had loaded word k + 1, so the neighbouring word's injected value and
+       mask were applied with no flag.
+     - Medium
+     - Every modulator word carries bit 0 of its word number. The test unit holds word k in slot
+       k mod 2 from the end of period 16k + 14 through period 16k + 46, and the sinc reads the slot of
+       the word it takes, which allows a stall of 11,580 - C - 2S cycles (test.rst).
+     - ``test_stall_s256`` (stall of 4,588 cycles) and ``test_stall_4541_s256`` (both fail on the old
+       design), the ``modif_*`` parity check, ``top_test_pulse``, ``top_test_sine``.
