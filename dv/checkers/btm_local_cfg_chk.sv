@@ -61,6 +61,25 @@ module btm_local_cfg_chk
   ))
   else $error("cfg_local changed away from a switch point");
 
+  // the old generation runs until its last tick is done, and a change brings a new generation
+  local_after_done :
+  assert property (@(posedge clk) disable iff (!rst_ni) $changed(
+      cfg_local_o
+  ) && $past(
+      cfg_local_o.run
+  ) |-> $past(
+      done_seen_q || gen_done_i
+  ))
+  else $error("local stages left a running generation before its last tick was done");
+
+  local_new_generation :
+  assert property (@(posedge clk) disable iff (!rst_ni) $changed(
+      cfg_local_o
+  ) |-> cfg_local_o.generation != $past(
+      cfg_local_o.generation
+  ))
+  else $error("cfg_local changed without a new generation");
+
   cover_switch_running :
   cover property (@(posedge clk) disable iff (!rst_ni) boundary && allowed && cfg_local_o.run);
 
@@ -72,6 +91,17 @@ module btm_local_cfg_chk
   cover property (@(posedge clk) disable iff (!rst_ni)
     boundary && (cfg_i.generation != cfg_local_o.generation) && !allowed);
 
+  cover_start :
+  cover property (@(posedge clk) disable iff (!rst_ni) boundary && allowed && !cfg_local_o.run &&
+    cfg_i.run);
+
+  cover_stop :
+  cover property (@(posedge clk) disable iff (!rst_ni) boundary && allowed && cfg_local_o.run &&
+    !cfg_i.run);
+
+  cover_done_at_switch_point :
+  cover property (@(posedge clk) disable iff (!rst_ni)
+    boundary && allowed && cfg_local_o.run && gen_done_i && !done_seen_q);
 
 endmodule
 
