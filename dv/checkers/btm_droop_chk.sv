@@ -5,6 +5,7 @@ module btm_droop_chk
 ) (
     input logic                 clk,
     input logic                 rst_ni,
+    input cfg_t                 cfg_i,
     input logic                 in_valid_i,
     input stream_sample_t       in_i,
     input logic                 in_ready_o,
@@ -107,6 +108,117 @@ module btm_droop_chk
   assert property (@(posedge clk) disable iff (!rst_ni)
     queue_count_q <= credit_used_q && credit_used_q <= 4'd8)
   else $error("queue occupancy %0d beyond credit %0d", queue_count_q, credit_used_q);
+
+  // scheduling per stream: every output is owed, in order, with its input's generation, and none is
+  // lost or late
+  localparam int unsigned TagDepth = 16;
+  localparam int unsigned Latency = 8;
+  localparam int unsigned WaitBound = 3;
+  localparam int unsigned StartBound = NumStreams + 3;
+
+  logic            sched_take;
+  logic            sched_give;
+  logic            sched_run_q;
+  int unsigned     sched_in_q       [NumStreams];
+  int unsigned     sched_out_q      [NumStreams];
+  logic            sched_tag_q      [NumStreams] [TagDepth];
+  longint unsigned sched_time_q     [NumStreams] [TagDepth];
+  longint unsigned sched_now_q;
+  longint unsigned sched_hold_q;
+  int unsigned     sched_owed_total;
+  int unsigned     sched_quiet_q;
+  int unsigned     sched_running_q;
+  int unsigned     sched_wait_q;
+  logic            sched_out_owed;
+  logic            sched_out_tag;
+  longint unsigned sched_out_time;
+  logic            sched_phase_q    [NumStreams];
+  logic            sched_input_take;
+
+  always_comb begin
+    sched_owed_total = 0;
+    for (int s = 0; s < NumStreams; s++) sched_owed_total += sched_in_q[s] - sched_out_q[s];
+  end
+
+  assign sched_give = out_valid_o && out_ready_i;
+  assign sched_input_take = in_valid_i && in_ready_o && cfg_i.run;
+  assign sched_take = sched_input_take && sched_phase_q[in_i.stream];
+  assign sched_out_owed = sched_in_q[out_o.stream] != sched_out_q[out_o.stream];
+  assign sched_out_tag = sched_tag_q[out_o.stream][sched_out_q[out_o.stream]%TagDepth];
+  assign sched_out_time = sched_time_q[out_o.stream][sched_out_q[out_o.stream]%TagDepth];
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < NumStreams; s++) begin
+        sched_in_q[s] <= 0;
+        sched_out_q[s] <= 0;
+        sched_phase_q[s] <= 1'b0;
+      end
+      sched_run_q     <= 1'b0;
+      sched_now_q     <= 0;
+      sched_hold_q    <= 0;
+      sched_quiet_q   <= 0;
+      sched_running_q <= 0;
+      sched_wait_q    <= 0;
+    end else begin
+      sched_run_q <= cfg_i.run;
+      sched_now_q <= sched_now_q + 1;
+      if (out_valid_o && !out_ready_i) sched_hold_q <= sched_now_q;
+      if (cfg_i.run && !sched_run_q) begin
+        for (int s = 0; s < NumStreams; s++) sched_phase_q[s] <= 1'b0;
+      end else if (sched_input_take) begin
+        sched_phase_q[in_i.stream] <= !sched_phase_q[in_i.stream];
+      end
+      if (sched_take) begin
+        sched_in_q[in_i.stream] <= sched_in_q[in_i.stream] + 1;
+        sched_tag_q[in_i.stream][sched_in_q[in_i.stream]%TagDepth] <= in_i.generation;
+        sched_time_q[in_i.stream][sched_in_q[in_i.stream]%TagDepth] <= sched_now_q;
+      end
+      if (sched_give) sched_out_q[out_o.stream] <= sched_out_q[out_o.stream] + 1;
+      if (sched_input_take || sched_give) sched_quiet_q <= 0;
+      else sched_quiet_q <= sched_quiet_q + 1;
+      if (cfg_i.run && !sched_run_q) sched_running_q <= 0;
+      else sched_running_q <= sched_running_q + 1;
+      if (in_valid_i && !in_ready_o && cfg_i.run && sched_run_q && sched_running_q > StartBound &&
+          sched_owed_total < 7)
+        sched_wait_q <= sched_wait_q + 1;
+      else sched_wait_q <= 0;
+    end
+  end
+
+  sched_owed :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    sched_give |-> sched_out_owed && out_o.generation == sched_out_tag)
+  else $error("output of stream %0d not owed or out of order", out_o.stream);
+
+  sched_credit :
+  assert property (@(posedge clk) disable iff (!rst_ni) sched_owed_total <= 8)
+  else $error("%0d outputs owed", sched_owed_total);
+
+  sched_none_lost :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    sched_owed_total != 0 && sched_quiet_q > Latency |-> out_valid_o)
+  else $error("output owed but not offered");
+
+  sched_latency :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    sched_give && sched_hold_q + 2 * Latency < sched_out_time |->
+      sched_now_q - sched_out_time <= Latency)
+  else
+    $error("output %0d cycles after its input with the output free", sched_now_q - sched_out_time);
+
+  sched_wait :
+  assert property (@(posedge clk) disable iff (!rst_ni) sched_wait_q <= WaitBound)
+  else $error("input waited %0d cycles while running", sched_wait_q);
+
+  cover_sched_full :
+  cover property (@(posedge clk) disable iff (!rst_ni) sched_owed_total == 8 && in_valid_i && !in_ready_o);
+
+  cover_sched_wait :
+  cover property (@(posedge clk) disable iff (!rst_ni) sched_wait_q == WaitBound);
+
+  cover_sched_stall :
+  cover property (@(posedge clk) disable iff (!rst_ni) out_valid_o && !out_ready_i && sched_owed_total > 1);
 
 endmodule
 
