@@ -1,7 +1,7 @@
 # formal proofs, one SymbiYosys file per unit; the proofs and the tasks of each run in parallel
 SBY ?= sby
 FORMAL_PROOFS := regs halfband modif framer
-FORMAL_PROOFS += local_cfg sinc
+FORMAL_PROOFS += local_cfg sinc droop final_fir
 FORMAL_TIMEOUT ?= 600
 FORMAL_DIR = $(BUILD)/formal/proof
 
@@ -123,7 +123,9 @@ framer_fv_c7_ARGS := +seed=3 +ready_pct=60 +gap_pct=30 +max_cycles=40000
 framer_fv_c7_CYCLES := 40000
 
 # unit tests that run the checkers of the scheduler, local switch and pair trim proofs
-FORMAL_SIM_TESTS += local_cfg_switch local_cfg_random sinc_s1 sinc_s5 sinc_s256
+FORMAL_SIM_TESTS += local_cfg_switch local_cfg_random sinc_s1 sinc_s5 sinc_s256 droop_s1 droop_s5 droop_s256
+FORMAL_SIM_TESTS += final_fir_lin64_c3 final_fir_stall_c3 final_fir_t64_c1
+FORMAL_SIM_TESTS += pair_lms_restart pair_lms_c1 pair_lms_lead pair_lms_converge
 
 formal-sim:
 	@$(MAKE) --no-print-directory -k $(addprefix test-,$(FORMAL_SIM_TESTS))
