@@ -226,6 +226,89 @@ module btm_pair_lms_chk
   cover_converged :
   cover property (@(posedge clk) disable iff (!rst_ni) converged_o != '0);
 
+  // publication by the count of write-backs, and the value a read returns two cycles later
+  logic signed [    TrimW-1:0] pub_value_q    [NumChannels] [2];
+  logic        [   BlockW-1:0] pub_block_q    [NumChannels] [2];
+  logic                        pub_valid_q    [NumChannels] [2];
+  logic                        block_end;
+  logic                        slot_written;
+  logic        [TrimTickW-1:0] final_done;
+  logic signed [    TrimW-1:0] read_expected;
+  logic                        read_held;
+  logic signed [    TrimW-1:0] read_expected_q[          2];
+  logic                        read_pending_q [          2];
+
+  assign final_done = done_q[final_channel];
+  assign block_end = final_write && (final_done[PairBlockLog-1:0] == '1);
+  assign slot_written = !sweep_o && (btm_pair_lms.slot_write != 2'b00);
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < NumChannels; c++) begin
+        pub_valid_q[c][0] <= 1'b0;
+        pub_valid_q[c][1] <= 1'b0;
+      end
+    end else if (start_i || sweep_o) begin
+      for (int c = 0; c < NumChannels; c++) begin
+        pub_valid_q[c][0] <= 1'b0;
+        pub_valid_q[c][1] <= 1'b0;
+      end
+    end else if (block_end) begin
+      pub_value_q[final_channel][final_done[PairBlockLog]] <= btm_pair_lms.out_trim;
+      pub_block_q[final_channel][final_done[PairBlockLog]] <= BlockW'(final_done >> PairBlockLog);
+      pub_valid_q[final_channel][final_done[PairBlockLog]] <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    read_expected = '0;
+    read_held = 1'b1;
+    if (read_checked && read_block >= BlockW'(2)) begin
+      read_expected = pub_value_q[read_channel][read_block[0]];
+      read_held = pub_valid_q[read_channel][read_block[0]] &&
+          pub_block_q[read_channel][read_block[0]] == read_block - BlockW'(2);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_pending_q[0] <= 1'b0;
+      read_pending_q[1] <= 1'b0;
+    end else begin
+      read_pending_q[0] <= trim_rd_en_i && (read_checked || !run_i || sweep_o || start_i);
+      read_pending_q[1] <= read_pending_q[0];
+    end
+    read_expected_q[0] <= read_expected;
+    read_expected_q[1] <= read_expected_q[0];
+  end
+
+  trim_publish_block :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    slot_written == block_end && (!slot_written || (btm_pair_lms.slot_write[1] ==
+      final_done[PairBlockLog] && btm_pair_lms.slot_write != 2'b11)))
+  else $error("trim slot written away from the end of a block");
+
+  trim_read_published :
+  assert property (@(posedge clk) disable iff (!rst_ni) read_checked && read_lead <= TickW'(PairBlock)
+    |-> read_held)
+  else
+    $error(
+        "trim read of channel %0d in block %0d finds no value of block b - 2",
+        read_channel,
+        read_block
+    );
+
+  trim_read_value :
+  assert property (@(posedge clk) disable iff (!rst_ni) read_pending_q[1] |-> trim_o == read_expected_q[1])
+  else $error("trim read returned %0d, expected %0d", trim_o, read_expected_q[1]);
+
+  cover_read_at_publish :
+  cover property (@(posedge clk) disable iff (!rst_ni) read_checked && block_end &&
+    read_channel == final_channel);
+
+  cover_read_block2 :
+  cover property (@(posedge clk) disable iff (!rst_ni) read_checked && read_block == BlockW'(2));
+
 endmodule
 
 bind btm_pair_lms btm_pair_lms_chk #(
