@@ -185,6 +185,179 @@ Task ``record`` proves the ``record_*`` properties by k-induction of depth 16 an
 within 12 cycles and abandons one by a stop within 4. A drop needs 31 records in the FIFO, beyond the
 reach of a cover trace, so drops are reached in simulation only. The proof takes 5 s.
 
+Schedulers, local switch and pair trim
+--------------------------------------
+
+Four further proofs, and a fifth that is not yet closed, cover the engines that serve many streams from
+one schedule and the two hand-overs between local and grid time. They follow the harness pattern above.
+Where no induction closed, the proof is a bounded check from reset and states its depth. The proofs run
+as ``make formal`` with the others. The wall times below are from one run of ``make formal`` with these
+four proofs in parallel, on a machine shared with simulations and a layout run (load average about 30
+on 8 cores), so the CPU time of all tasks of a proof, from separate runs, is given as well.
+
+=============  ============================================  ======================  ===========  ========
+Proof          Tasks (engine)                                Result                  Wall time    CPU time
+=============  ============================================  ======================  ===========  ========
+``local_cfg``  ``switch`` (abc pdr), ``reach``               unbounded, pass         88 s         7 s
+``sinc``       ``sched`` (abc bmc3, depth 28), ``bound``     ``bound`` unbounded,    188 s        39 s
+               (k-induction, depth 12), ``reach``            ``sched`` bounded,
+                                                             pass
+``droop``      ``sched``, ``bound`` (abc bmc3, depth 28),    bounded, pass           356 s        137 s
+               ``reach``
+``final_fir``  ``sched``, ``bound`` (abc bmc3, depth 90)     bounded, pass           413 s        111 s
+=============  ============================================  ======================  ===========  ========
+
+Sinc and droop schedulers
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``btm_sinc`` and ``btm_droop`` at NumStreams = 2. Words and samples follow the valid/ready rules and name
+existing streams, RUN is free in every cycle, and the output sees free backpressure (``sched``) or is
+always ready (``bound``). The harness numbers the inputs processed (taken while RUN is set) and keeps
+the stream and the generation bit of each, which it lets the solver choose, so a lost, repeated or
+reordered output shows up as a wrong tag. For the droop an output is owed for every second input of a
+stream since its clear (reset or RUN rising), and the generation changes only on the first input of a
+pair, which is the rule the local switch guarantees.
+
+====================================  ======================================================================
+Property                              Statement
+====================================  ======================================================================
+``sched_owed``                        every output is owed to its stream and carries the stream and tag of
+                                      the oldest input owed (sinc: the oldest input of all, which keeps
+                                      every stream in order)
+``sched_credit``                      at most 8 outputs are owed, and ``overrun_o`` stays low
+``sched_none_lost``                   an output owed is offered once 9 cycles have passed without a
+                                      transfer on either side
+``sched_latency``                     with the output always ready, an output is given at most 8 cycles
+                                      after its input (for the droop, the second input of its pair)
+``sched_wait``                        with the output always ready and RUN set for more than S + 5 (sinc)
+                                      or S + 3 (droop) cycles, an offered input waits at most 5 (sinc) or 3
+                                      (droop) cycles
+====================================  ======================================================================
+
+The sinc ``bound`` task proves all five with the output ready by k-induction of depth 12. Its lemmas tie
+the harness count to the credit counter, the queue count and the pipeline valid bits, and the queue
+entries, in order, to the harness's oldest owed inputs. With free backpressure the same induction does
+not finish within 10 minutes and PDR does not converge within 400 s, so ``sched`` is bounded to 28 cycles
+from reset. That depth covers both clears, a run restart, same-stream hazards and outputs of both
+streams, but not a full output queue, which needs about 30 cycles. The droop tasks are bounded to 28
+cycles, which covers the first outputs of both streams. Task ``reach`` shows an output held with an input
+waiting, a same-stream wait of the full bound, an output of stream 1 and an output after a restart.
+
+Final filter scheduler
+^^^^^^^^^^^^^^^^^^^^^^
+
+``btm_final_fir`` at NumChannels = 1, MaxTaps = 64 (the shortest legal size, so every bank has L = 64 and
+K = 32 in linear and 64 in minimum phase). RUN is set from reset, generation g always uses bank g, and
+the mode of each bank is fixed but free. The generation of each tick is free, so both banks and both
+modes appear. Inputs arrive one per channel per tick in channel order. The harness follows the tick
+parity and keeps the time tag's ``step`` bit of every odd input as its tag. The clearing sweep takes 32
+cycles, which is why the depth is 90.
+
+====================================  ======================================================================
+Property                              Statement
+====================================  ======================================================================
+``sched_owed``                        every output is owed, comes in channel order and carries the tag of
+                                      its odd input
+``sched_no_overrun``                  ``overrun_o`` stays low
+``sched_none_lost``                   an output owed is offered within 2C + L + 12 cycles without a
+                                      transfer
+``sched_first_bound``                 with the output always ready, an odd tick whose first sample meets an
+                                      idle lane gives its first output at most K + 12 cycles after it
+``sched_tick_bound``                  under the same condition, with the tick offered back to back, its
+                                      last output comes at most C x K + 12 cycles after its first sample
+====================================  ======================================================================
+
+Both tasks pass to depth 90. That reaches the first outputs of a linear-phase tick after the sweep,
+so ``sched_first_bound`` and ``sched_tick_bound`` are exercised there only for linear phase. Minimum
+phase, several channels, both banks in one run and a stalled output are reached in simulation only,
+where ``btm_final_fir_chk`` asserts the same properties and covers them.
+
+Local configuration switch
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``btm_local_cfg`` with every input free: the active configuration, the modulator period and phase, and
+``gen_done_i``. The harness keeps its own record of a done strobe since the last switch, in the form the
+modulator interface document gives it.
+
+====================================  ======================================================================
+Property                              Statement
+====================================  ======================================================================
+``local_reset_value``                 in reset ``cfg_local_o`` is the reset configuration
+``local_run_follows``                 ``local_run_o`` equals ``cfg_local_o.run``
+``local_after_done``                  a running configuration is left only after a ``gen_done_i`` strobe
+                                      since the last switch (the switch cycle included)
+``local_at_switch_point``             ``cfg_local_o`` changes only in the cycle after a switch point
+``local_whole``                       a change brings a new generation and the whole active configuration
+                                      of the switch cycle
+``local_word_block``                  the switch cycle lies in a period that is a multiple of 1,024, so
+                                      every local stage starts the new generation on the same word, a
+                                      multiple of 64
+``local_switch_taken``                a switch that the rule allows is never missed
+====================================  ======================================================================
+
+Task ``switch`` proves them with ``abc pdr``. Since every local stage reads the one registered
+``cfg_local_o``, a single change at one switch point is what makes them all switch on the same sample.
+Task ``reach`` covers a start, a stop, a switch while running and a switch point that waits for the
+strobe.
+
+Pair trim publication
+^^^^^^^^^^^^^^^^^^^^^
+
+``btm_pair_lms`` at NumChannels = 1, driven as the pair unit drives it (RUN sampled one cycle
+earlier, its rising edge as the start). Pairs come only while running and outside the sweep, in
+channel order, never in consecutive cycles and never before the previous pair of the channel was
+written back. The trim value written at a block end is cut to a free value (the multipliers and the
+reciprocal are black boxes), so the proof holds for any trim the loop computes. Trim reads are free
+within the lead 0 <= floor(m/2) - q <= K of the grid document.
+
+====================================  ======================================================================
+Property                              Statement
+====================================  ======================================================================
+``trim_publish_block``                a slot is written exactly at the write-back of a tick n with n mod 16
+                                      = 15, for that channel, into slot floor(n/16) mod 2 only
+``trim_read_published``               a read of block b >= 2 finds in slot b mod 2 the value of block b - 2
+``trim_read_value``                   ``trim_o``, two cycles after a read, equals the value published at the
+                                      end of block floor(m/32) - 2, or 0 for blocks 0 and 1, while stopped
+                                      or during the sweep
+====================================  ======================================================================
+
+The harness ``dv/formal/btm_pair_trim_fv.sv`` states these properties with RUN set from reset, and
+``dv/formal/btm_pair_trim.sby`` runs task ``trim`` by k-induction of depth 20 with lemmas on the tick
+in flight, the block count and the slot contents. The base case passes to depth 20, which reaches only
+the sweep and reads of blocks 0 and 1, because a block end needs 16 ticks of about 16 cycles each.
+The induction step fails on the harness's own lemma ``lemma_flight_one`` (one tick in flight at one
+channel), so the lemmas are incomplete and the proof is not part of ``make formal``. The three
+properties are checked in simulation only, by ``btm_pair_lms_chk``.
+
+Simulation of these properties
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The properties are also written as concurrent SVA in the units' own checkers and run by their unit
+tests: ``btm_sinc_chk`` and ``btm_droop_chk`` (``sched_*``, per stream), ``btm_final_fir_chk``
+(``sched_*``, armed from the end of a sweep that finds no result pending, and the bounds only on ticks
+whose output was never held), ``btm_local_cfg_chk`` (``local_after_done``,
+``local_new_generation``) and ``btm_pair_lms_chk`` (``trim_publish_block``, ``trim_read_published``,
+``trim_read_value``). The checkers also cover both banks in both modes, a stalled input and output, a
+read at a publication and a read of block 2. The tests are listed in ``FORMAL_SIM_TESTS`` of
+``dv/formal/formal.mk``. These passed with the new assertions: ``local_cfg_switch``,
+``local_cfg_random``, ``sinc_s1``, ``sinc_s5``, ``sinc_s256``, ``droop_s1``, ``droop_s5``,
+``droop_s256``, ``final_fir_lin64_c3``, ``final_fir_stall_c3``, ``final_fir_t64_c1``,
+``pair_lms_restart`` and ``top_smoke``. TESTS_TAIL
+
+Not proved
+^^^^^^^^^^
+
+* Sinc: the full output queue with free backpressure (bounded to 28 cycles), the sample values and
+  flags, injection.
+* Droop: everything beyond 28 cycles from reset, so neither a full queue nor a long run, and the
+  sample values.
+* Final filter: one channel, so the channel order is checked in simulation only; minimum phase and the
+  bounds of a whole tick beyond 90 cycles from reset; stops, coefficient writes and bank switches while
+  running; the arithmetic.
+* Local switch: the stages themselves. The proof shows one change of the one register they all read.
+* Pair trim: not proved (see above); in simulation the trim value is compared with the loop's own trim
+  at the write-back, not with a model.
+
 Simulation of the same properties
 ---------------------------------
 
