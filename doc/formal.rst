@@ -333,7 +333,9 @@ Simulation of these properties
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The properties are also written as concurrent SVA in the units' own checkers and run by their unit
-tests: ``btm_sinc_chk`` and ``btm_droop_chk`` (``sched_*``, per stream), ``btm_final_fir_chk``
+tests: ``btm_sinc_chk`` and ``btm_droop_chk`` (``sched_*`` per stream, with the wait bound only while
+fewer than 7 outputs are owed and the latency bound only for inputs taken more than 16 cycles after
+the output was last held), ``btm_final_fir_chk``
 (``sched_*``, armed from the end of a sweep that finds no result pending, and the bounds only on ticks
 whose output was never held), ``btm_local_cfg_chk`` (``local_after_done``,
 ``local_new_generation``) and ``btm_pair_lms_chk`` (``trim_publish_block``, ``trim_read_published``,
@@ -342,7 +344,10 @@ read at a publication and a read of block 2. The tests are listed in ``FORMAL_SI
 ``dv/formal/formal.mk``. These passed with the new assertions: ``local_cfg_switch``,
 ``local_cfg_random``, ``sinc_s1``, ``sinc_s5``, ``sinc_s256``, ``droop_s1``, ``droop_s5``,
 ``droop_s256``, ``final_fir_lin64_c3``, ``final_fir_stall_c3``, ``final_fir_t64_c1``,
-``pair_lms_restart`` and ``top_smoke``. TESTS_TAIL
+``pair_lms_restart``, ``pair_lms_c1``, ``pair_lms_lead`` and ``pair_lms_converge``. With its
+comparison inverted, ``sched_owed`` of the final filter failed in ``final_fir_stall_c3`` and
+``trim_read_value`` failed in ``pair_lms_c1``, so both are armed in those tests. The other new
+assertions were not checked this way.
 
 Not proved
 ^^^^^^^^^^
