@@ -344,7 +344,7 @@ read at a publication and a read of block 2. The tests are listed in ``FORMAL_SI
 ``dv/formal/formal.mk``. These passed with the new assertions: ``local_cfg_switch``,
 ``local_cfg_random``, ``sinc_s1``, ``sinc_s5``, ``sinc_s256``, ``droop_s1``, ``droop_s5``,
 ``droop_s256``, ``final_fir_lin64_c3``, ``final_fir_stall_c3``, ``final_fir_t64_c1``,
-``pair_lms_restart``, ``pair_lms_c1``, ``pair_lms_lead`` and ``pair_lms_converge``. With its
+``pair_lms_restart``, ``pair_lms_c1``, ``pair_lms_lead``, ``pair_lms_converge`` and ``top_smoke``. With its
 comparison inverted, ``sched_owed`` of the final filter failed in ``final_fir_stall_c3`` and
 ``trim_read_value`` failed in ``pair_lms_c1``, so both are armed in those tests. The other new
 assertions were not checked this way.
