@@ -17,7 +17,7 @@ leaves the estimator out of a two-modulator build: g is then one, the trim reads
 convergence of each channel comes from ``converged_i``. The combiner's own testbench uses it.
 
 The combiner keeps its per-channel state in a single-port RAM of C words of 51 bits. The estimator keeps
-a history RAM of C words of 147 bits and a loop RAM of C words of 206 bits, both single-port, plus
+a history RAM of C words of 147 bits and a loop RAM of C words of 222 bits, both single-port, plus
 read-only copies of the gain and the readouts and the two slots of published trims in five small
 two-port arrays. All are behind
 ``btm_ram_sp`` and ``btm_ram_1r1w``. The unit takes one stream sample per cycle.
@@ -106,6 +106,7 @@ h1 to h4       24 s each   0                 gB one to four ticks back
 fill           3 u         0                 samples in the history, 0 to 4
 P              31 u        0                 energy of gB
 Pd             31 u        0                 energy of the derivative
+age            16 u        0                 pairs with a full history since the channel started
 R              31 u        2^31 - 1          smoothed normalized error power
 V              32 s        0                 smoothed trim step
 count          16 u        0                 ticks with R and V within their limits
@@ -117,7 +118,7 @@ trim           32 s        0                 trim in 2^-28 periods
 For a pair of A, gB (24-bit), flags fa and fb (the unstable flags of the two samples) and the rate r of
 the pair's generation:
 
-1. If fa or fb is set, the history, P, Pd, R, V, count and converged take their start values, g and the
+1. If fa or fb is set, the history, P, Pd, age, R, V, count and converged take their start values, g and the
    trim keep theirs, and the pair ends here.
 2. With the stored history:
 
@@ -135,10 +136,12 @@ the pair's generation:
    ==============  ========================================================================
    Quantity        Definition
    ==============  ========================================================================
-   P               P + floor((min(floor(c^2 / 2^15), 2^31 - 1) - P) / 2^energy_shift)
-   Pd              Pd + floor((min(floor(s^2 / 2^15), 2^31 - 1) - Pd) / 2^energy_shift)
+   age             min(age + 1, 65535)
+   sh              min(energy_shift, log2f(age)), with the new age
+   P               P + floor((min(floor(c^2 / 2^15), 2^31 - 1) - P) / 2^sh)
+   Pd              Pd + floor((min(floor(s^2 / 2^15), 2^31 - 1) - Pd) / 2^sh)
    kp, kd          log2f(P), log2f(Pd), of the new values
-   energy_ok       P > energy_threshold
+   energy_ok       age >= 2^energy_shift and P > energy_threshold
    slope_ok        energy_ok and Pd > slope_threshold
    ==============  ========================================================================
 
@@ -160,7 +163,7 @@ the pair's generation:
    converged       count >= converge_count
    ==============  ========================================================================
 
-   Below the energy threshold only P and Pd are stored. g, the trim, R, V, count and converged keep
+   Without energy_ok only P, Pd and age are stored. g, the trim, R, V, count and converged keep
    their values, so a quiet channel stays converged.
 4. The history shifts: a2 = a1, a1 = A, h4 = h3, h3 = h2, h2 = h1, h1 = gB, and fill = min(fill + 1, 4).
 
@@ -243,14 +246,17 @@ models H6 by a delay of 8 ticks, and of 16 in pair_lms_latency. The binary of
 but leaves 1.6 ns of worst delay residual, against 0.5 ns with +mu_delay=7 +update_limit=32768 and
 0.4 ns at the defaults.
 
-P and Pd start from zero after a start or a flagged pair and need about 2^energy_shift ticks to reach
-the signal's energy. Until then the updates are normalized by too small an energy and can be many times
-too large, and the publication delay lets them accumulate before the loop sees them. The trim can
-therefore overshoot at the start of a run before it settles. For skews of +300 and -300 ns the trim
-peaks at 368 and -372 ns in ``make test-pair_lms_converge`` and at up to 580 ns in
-``make test-pair_lms_lead`` (other signals), and at 301 ns at r = 4 (``make test-pair_lms_rate4``).
-The combiner keeps A alone meanwhile, so no record is affected. Holding the updates until P and Pd
-have had 2^energy_shift ticks to settle would remove the overshoot, but is not built.
+A channel starts with P, Pd and age at zero after reset, at a rise of ``cfg_i.run`` and after a
+flagged pair. The first pair with a full history sets P and Pd to its own energies (sh = 0), and the
+shift then grows by one each time age reaches a power of two, so P and Pd follow the mean over the
+pairs seen so far until the shift reaches energy_shift. No update is made before age reaches
+2^energy_shift, because the first estimates rest on a few samples and an update normalized by too small
+an energy can be many times too large. Without this rule the updates of the first ticks were
+normalized by energies still rising from zero, and the publication delay let them accumulate before
+the loop saw them, so the trim overshot (368 ns for a skew of 300 ns in ``make test-pair_lms_converge``
+and 734 ns with the larger steps of ``top_pair_short``). A restart after a flagged pair keeps the trim
+and holds its updates in the same way. The hold delays convergence by 2^energy_shift ticks (64 at the
+defaults).
 
 The trim noise from the modulators' own noise, in periods, grows with the length of a sample, so at
 slow rates the step must be smaller. Every halving of mu gives about 1.4 times less noise. The
@@ -277,7 +283,7 @@ A pair with either unstable flag set makes no update and clears the channel's hi
 convergence, but keeps g and the trim, because a reset pulse does not change the modulators' relative
 delay or gain. The combiner meanwhile uses the healthy stream. When the flag clears, the combiner
 restarts the channel (A alone, settling set), and the estimator starts from an empty history with the
-kept g and trim. It reports convergence again after R has decayed and the count has run out, about
+kept g and trim, and holds its updates for 2^energy_shift pairs as at a start. It reports convergence again after R has decayed and the count has run out, about
 1,000 ticks at the defaults. A flag that appears while the trim is still converging freezes the trim
 where it is, so the restart resumes from there.
 
@@ -291,7 +297,7 @@ Field             Bits    Default   Meaning
 ================  ======  ========  =================================================================
 mu_gain           4       6         gain step 2^-mu_gain
 mu_delay          4       8         trim step 2^-mu_delay
-energy_shift      4       6         time constant of P and Pd, 2^energy_shift ticks
+energy_shift      4       6         time constant of P and Pd, start-up hold, 2^energy_shift ticks
 metric_shift      4       6         time constant of R and V, 2^metric_shift ticks
 energy_threshold  31      2,048     P above this enables updates (2,048 is about -60 dBFS of noise)
 slope_threshold   31      256       Pd above this enables trim updates
@@ -327,7 +333,7 @@ e1     pair registered
 e2     history arrives, new history written back, h1 - h3, gB - h4, a2 - h2, c x c starts
 e3     loop state read, d, s and e, the products s x s, e x c and e x e start
 e4     e x s starts
-e5     loop state arrives, energy of c
+e5     loop state arrives, energy of c, age and sh
 e6     P, e x c and e x e arrive, energy of s
 e7     kp and energy_ok, Pd, e x s arrives
 e8     gain step scaled, q, kd and slope_ok
