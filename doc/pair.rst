@@ -84,8 +84,8 @@ at the sample two ticks back (the centre of the derivative):
 
 Because the history holds gB rather than B, the derivative already carries the gain, so the trim update
 needs no division by g. P and Pd are normalized by their leading one (a shift), never divided. An
-update is made only when both streams are healthy, the history is full, and P lies above the energy
-threshold. The trim moves only when Pd also lies above the slope threshold, because a signal without
+update is made only when both streams are healthy, the history is full, P and Pd have settled after the
+channel's start (Scaling and stability), and P lies above the energy threshold. The trim moves only when Pd also lies above the slope threshold, because a signal without
 high-frequency content gives no delay information. A positive trim evaluates B later, so it compensates
 a B that lags A.
 
@@ -256,7 +256,13 @@ normalized by energies still rising from zero, and the publication delay let the
 the loop saw them, so the trim overshot (368 ns for a skew of 300 ns in ``make test-pair_lms_converge``
 and 734 ns with the larger steps of ``top_pair_short``). A restart after a flagged pair keeps the trim
 and holds its updates in the same way. The hold delays convergence by 2^energy_shift ticks (64 at the
-defaults).
+defaults). With the rule the trim peaks at 300.3 and -300.2 ns for skews of +300 and -300 ns in
+``make test-pair_lms_startup`` (-529 ns without it), and at 300.9 and -301.2 ns at r = 4 in
+``make test-pair_lms_startup_rate4``, where a restart moves it by at most 0.9 ns. Larger steps make the
+loop itself overshoot, because G x L then exceeds the bound above. The binary of
+``make test-pair_lms_startup``, run by hand with +mu_delay=7 +metric_shift=4 +update_limit=16384 (the
+steps of ``top_pair_short`` apart from mu_gain), peaks at 371 and -309 ns, against 556 and -889 ns
+without the rule.
 
 The trim noise from the modulators' own noise, in periods, grows with the length of a sample, so at
 slow rates the step must be smaller. Every halving of mu gives about 1.4 times less noise. The
@@ -585,30 +591,36 @@ pair_lms_c8                 C = 8         ticks back to back, loop write-backs w
 pair_lms_lead               C = 3         every trim read at a lead of 15 ticks, 15,045 reads              pass
 pair_lms_generation         C = 2         generation and rate changes (r = 0, 1, 0) at ticks 1,203 and     pass
                                           2,703, off the block boundaries
+pair_lms_startup            C = 2         skews +300 and -300 ns, peak trim read from the unit within      pass
+                                          1.1 times the skew, restart after 50 unstable ticks within
+                                          a tenth of the skew, 3,050 ticks and the target
+pair_lms_startup_rate4      C = 2         as startup at r = 4, mu_delay 12, 35,050 ticks                   pass
 ==========================  ============  ===============================================================  ========
 
 Measured residuals, worst over the measuring window (2,000 ticks after 3,000 ticks of settling, 2,000
 after 40,000 at r = 4, and 1,000 to 1,500 ticks in the later tests), with the delay residual at the tick
 where the channel first reported convergence:
 
-=====================  =======  ============  ==============  ===============  ============  ==========
-Test                   Channel  Converged at  Residual then   Worst delay      Mean delay    Worst gain
-=====================  =======  ============  ==============  ===============  ============  ==========
-pair_lms_converge      0        tick 1,009    -0.17 ns        0.33 ns          -0.012 ns     0.0003 %
-pair_lms_converge      1        tick 1,011    0.02 ns         0.40 ns          -0.054 ns     0.0004 %
-pair_lms_latency       0        tick 1,010    0.09 ns         0.33 ns          0.046 ns      0.0003 %
-pair_lms_latency       1        tick 1,010    0.12 ns         0.32 ns          -0.003 ns     0.0003 %
-pair_lms_rate4         0        tick 11,168   -1.37 ns        0.55 ns          -0.215 ns     0.0003 %
-pair_lms_rate4         1        tick 14,197   0.16 ns         0.85 ns          -0.454 ns     0.0003 %
-pair_lms_back_to_back  0 to 2   tick 1,009    -0.13 to 0.04   0.31 to 0.41 ns  below 0.09    0.0004 %
-pair_lms_backpressure  0 to 2   tick 1,009    -0.12 to 0.17   0.29 to 0.37 ns  below 0.07    0.0004 %
-pair_lms_c1            0        tick 1,010    0.18 ns         0.31 ns          0.014 ns      0.0003 %
-pair_lms_c8            0 to 7   tick 1,009    -0.08 to 0.27   0.25 to 0.38 ns  below 0.11    0.0005 %
-pair_lms_unstable      0 and 1  1,007 later                   0.27, 0.25 ns    0.04, 0.01    0.0004 %
-pair_lms_restart       0 to 2   yes                           0.20 to 0.32 ns  below 0.02    0.0004 %
-pair_lms_lead          0 to 2   tick 1,011    0.01 to 0.09    0.24 to 0.32 ns  below 0.02    0.0003 %
-pair_lms_generation    0 and 1  yes                           0.24, 0.36 ns    0.00, 0.09    0.0004 %
-=====================  =======  ============  ==============  ===============  ============  ==========
+======================  =======  ============  ==============  ===============  ============  ==========
+Test                    Channel  Converged at  Residual then   Worst delay      Mean delay    Worst gain
+======================  =======  ============  ==============  ===============  ============  ==========
+pair_lms_converge       0        tick 1,072    0.02 ns         0.33 ns          -0.011 ns     0.0003 %
+pair_lms_converge       1        tick 1,071    0.16 ns         0.40 ns          -0.054 ns     0.0004 %
+pair_lms_latency        0        tick 1,072    0.15 ns         0.33 ns          0.046 ns      0.0003 %
+pair_lms_latency        1        tick 1,071    -0.07 ns        0.32 ns          -0.003 ns     0.0003 %
+pair_lms_rate4          0        tick 11,208   -1.42 ns        0.54 ns          -0.212 ns     0.0003 %
+pair_lms_rate4          1        tick 14,200   0.16 ns         0.85 ns          -0.453 ns     0.0003 %
+pair_lms_back_to_back   0 to 2   tick 1,072    -0.08 to 0.04   0.30 to 0.41 ns  below 0.09    0.0004 %
+pair_lms_backpressure   0 to 2   tick 1,072    -0.22 to 0.04   0.29 to 0.37 ns  below 0.07    0.0004 %
+pair_lms_c1             0        tick 1,072    0.11 ns         0.31 ns          0.015 ns      0.0003 %
+pair_lms_c8             0 to 7   tick 1,072    -0.22 to 0.21   0.25 to 0.38 ns  below 0.11    0.0005 %
+pair_lms_unstable       0 and 1  1,070 later                   0.27, 0.25 ns    0.04, 0.01    0.0004 %
+pair_lms_restart        0 to 2   yes                           0.20 to 0.32 ns  below 0.02    0.0004 %
+pair_lms_lead           0 to 2   tick 1,072    -0.10 to 0.10   0.25 to 0.32 ns  below 0.02    0.0003 %
+pair_lms_generation     0 and 1  yes                           0.24, 0.36 ns    0.00, 0.09    0.0004 %
+pair_lms_startup        0 and 1  yes                           0.17, 0.20 ns    0.02, 0.02    0.0003 %
+pair_lms_startup_rate4  0 and 1  yes                           0.36, 0.43 ns    0.14, 0.06    0.0003 %
+======================  =======  ============  ==============  ===============  ============  ==========
 
 The pair target (under 2 ns and 0.01 %) is met in every test. In pair_lms_unstable, leaving the average
 for A alone when B is lost after convergence changes the output by -123 dB of the signal, so the

@@ -38,6 +38,7 @@ module btm_pair_lms
   localparam int unsigned SlopeW = SampleW + 5;
   localparam int unsigned ProductW = 2 * SampleW;
   localparam int unsigned LogW = 5;
+  localparam int unsigned AgeW = 16;
   localparam int unsigned TotalShiftW = 7;
   localparam int unsigned GainPreShift = 16;
   localparam int unsigned TrimPreShift = 24;
@@ -66,6 +67,7 @@ module btm_pair_lms
   typedef struct packed {
     logic [EnergyW-1:0] energy;
     logic [EnergyW-1:0] slope_energy;
+    logic [AgeW-1:0] age;
     logic signed [EnergyW:0] update;
     logic [EnergyW-1:0] residual;
     logic [ConvergeCountW-1:0] count;
@@ -80,6 +82,7 @@ module btm_pair_lms
   localparam loop_state_t StartLoop = '{
       energy: '0,
       slope_energy: '0,
+      age: '0,
       update: '0,
       residual: EnergyMax,
       count: '0,
@@ -111,6 +114,9 @@ module btm_pair_lms
     logic signed [EnergyW:0] diff_slope;
     logic [EnergyW-1:0] energy;
     logic [EnergyW-1:0] slope_energy;
+    logic [AgeW-1:0] age;
+    logic [ShiftW-1:0] energy_step;
+    logic settled;
     logic [LogW-1:0] energy_log;
     logic energy_ok;
     logic slope_ok;
@@ -530,6 +536,7 @@ module btm_pair_lms
     logic [EnergyW:0] update_bound;
     logic [EnergyW:0] residual_bound;
     logic [ConvergeCountW-1:0] count;
+    logic [LogW-1:0] age_log;
 
     for (int i = 2; i <= Stages; i++) next[i] = pipe_q[i-1];
 
@@ -560,12 +567,16 @@ module btm_pair_lms
     else if (pipe_q[3].err_raw < WideW'(SampleMin)) next[4].err = SampleMin;
     else next[4].err = pipe_q[3].err_raw[SampleW-1:0];
 
-    // e5: loop state arrives, energy of the centre sample
+    // e5: loop state arrives, energy of the centre sample, start-up age
     next[6].loop = loop_rd;
     next[6].diff_energy = $signed({1'b0, energy_of(square)}) - $signed({1'b0, loop_rd.energy});
+    next[6].age = (loop_rd.age == '1) ? loop_rd.age : loop_rd.age + 1'b1;
+    age_log = log2_floor(EnergyW'(next[6].age));
+    next[6].settled = (age_log >= LogW'(cfg_q.energy_shift));
+    next[6].energy_step = next[6].settled ? cfg_q.energy_shift : age_log[ShiftW-1:0];
 
     // e6: energy filter, products arrive
-    next[7].energy = smooth(pipe_q[6].loop.energy, pipe_q[6].diff_energy, cfg_q.energy_shift);
+    next[7].energy = smooth(pipe_q[6].loop.energy, pipe_q[6].diff_energy, pipe_q[6].energy_step);
     next[7].prod_gain = product;
     next[7].prod_err = square_err;
     next[7].diff_slope = $signed({1'b0, energy_of(square)}) -
@@ -574,10 +585,10 @@ module btm_pair_lms
     // e7: normalization of the energy, slope energy filter, trim product arrives
     next[8].prod_trim = product;
     next[8].energy_log = log2_floor(pipe_q[7].energy);
-    next[8].energy_ok = pipe_q[7].full & ~pipe_q[7].flagged &
+    next[8].energy_ok = pipe_q[7].full & ~pipe_q[7].flagged & pipe_q[7].settled &
         (pipe_q[7].energy > cfg_q.energy_threshold);
     next[8].slope_energy =
-        smooth(pipe_q[7].loop.slope_energy, pipe_q[7].diff_slope, cfg_q.energy_shift);
+        smooth(pipe_q[7].loop.slope_energy, pipe_q[7].diff_slope, pipe_q[7].energy_step);
 
     // e8: gain step, normalized residual, slope energy test
     gain_shift = TotalShiftW'(pipe_q[8].energy_log) + TotalShiftW'(cfg_q.mu_gain) + 1'b1;
@@ -654,6 +665,7 @@ module btm_pair_lms
     end else if (pipe_q[14].full) begin
       next[15].loop.energy = pipe_q[14].energy;
       next[15].loop.slope_energy = pipe_q[14].slope_energy;
+      next[15].loop.age = pipe_q[14].age;
       if (pipe_q[14].energy_ok) begin
         next[15].loop.gain = pipe_q[14].gain;
         next[15].loop.trim = pipe_q[14].trim;

@@ -49,6 +49,7 @@ module tb_btm_pair_lms;
   int                                   rate = 0;
   int                                   mu_delay = -1;
   int                                   settle_ticks = 3000;
+  int                                   restart_ticks = 3000;
   int                                   update_limit = -1;
   int                                   metric_shift = -1;
   int                                   converge_count = 256;
@@ -72,6 +73,7 @@ module tb_btm_pair_lms;
   longint                               used_trim               [NumChannels] [       $];
   longint                               published               [NumChannels] [       $];
   longint                               last_used               [NumChannels];
+  longint                               trim_readout            [NumChannels];
   longint                               run_ticks = 0;
   longint                               reader_tick = 0;
   int                                   lead_max = 0;
@@ -232,6 +234,7 @@ module tb_btm_pair_lms;
     longint value;
     for (int c = 0; c < NumChannels; c++) begin
       read_out(c, ReadTrim, value);
+      trim_readout[c] = value;
       if (value != model.applied_trim(c)) begin
         if (errors < 20)
           $display(
@@ -577,6 +580,70 @@ module tb_btm_pair_lms;
     check_target("converge", worst_delay, worst_gain);
   endtask
 
+  function automatic real readout_ns(input int c);
+    return real'(trim_readout[c]) / real'(1 << 24) * PeriodNs;
+  endfunction
+
+  // start-up: the trim read from the unit approaches each skew without passing it by more than
+  // a tenth, and a restart after an unstable flag leaves the converged trim within a tenth
+  task automatic test_startup();
+    real worst_delay[NumChannels], worst_gain[NumChannels];
+    real peak[NumChannels], side[NumChannels], skew_ns[NumChannels], restart_worst[NumChannels];
+    for (int c = 0; c < NumChannels; c++) begin
+      make_signal(c, -20.0);
+      skew[c] = ((c % 2) ? -300.0 : 300.0) / PeriodNs;
+      b_gain[c] = (c % 2) ? 0.995 : 1.005;
+      skew_ns[c] = skew[c] * PeriodNs;
+      side[c] = (c % 2) ? -1.0 : 1.0;
+      peak[c] = 0.0;
+      restart_worst[c] = 0.0;
+    end
+    for (int i = 0; i < settle_ticks; i++) begin
+      run_tick();
+      for (int c = 0; c < NumChannels; c++)
+      if (side[c] * readout_ns(c) > peak[c]) peak[c] = side[c] * readout_ns(c);
+    end
+    for (int c = 0; c < NumChannels; c++) begin
+      $display("startup channel %0d: peak trim %0.1f ns for a skew of %0.1f ns, converged %0d", c,
+               side[c] * peak[c], skew_ns[c], model.state[c].converged);
+      if (peak[c] > 1.1 * magnitude(skew_ns[c])) begin
+        $display("ERROR: startup channel %0d trim overshoots the skew by more than 10 %%", c);
+        errors++;
+      end
+      if (!model.state[c].converged) begin
+        $display("ERROR: startup channel %0d not converged after %0d ticks", c, settle_ticks);
+        errors++;
+      end
+    end
+
+    // restart after a modulator reset: B of even channels, A of odd channels
+    for (int c = 0; c < NumChannels; c++) begin
+      if (c % 2) a_bad[c] = 1'b1;
+      else b_bad[c] = 1'b1;
+    end
+    repeat (50) run_tick();
+    for (int c = 0; c < NumChannels; c++) begin
+      a_bad[c] = 1'b0;
+      b_bad[c] = 1'b0;
+    end
+    for (int i = 0; i < restart_ticks; i++) begin
+      run_tick();
+      for (int c = 0; c < NumChannels; c++)
+      if (magnitude(readout_ns(c) - skew_ns[c]) > restart_worst[c])
+        restart_worst[c] = magnitude(readout_ns(c) - skew_ns[c]);
+    end
+    for (int c = 0; c < NumChannels; c++) begin
+      $display("startup channel %0d: largest trim error %0.2f ns after the restart", c,
+               restart_worst[c]);
+      if (restart_worst[c] > 0.1 * magnitude(skew_ns[c])) begin
+        $display("ERROR: startup channel %0d trim left the skew by more than 10 %% on restart", c);
+        errors++;
+      end
+    end
+    run_measured(1000, 1000, worst_delay, worst_gain);
+    check_target("startup", worst_delay, worst_gain);
+  endtask
+
   // below the energy threshold nothing moves, then the level rises
   task automatic test_low_energy();
     real worst_delay[NumChannels], worst_gain[NumChannels];
@@ -751,6 +818,7 @@ module tb_btm_pair_lms;
     void'($value$plusargs("rate=%d", rate));
     void'($value$plusargs("mu_delay=%d", mu_delay));
     void'($value$plusargs("settle_ticks=%d", settle_ticks));
+    void'($value$plusargs("restart_ticks=%d", restart_ticks));
     void'($value$plusargs("update_limit=%d", update_limit));
     void'($value$plusargs("metric_shift=%d", metric_shift));
     void'($value$plusargs("converge_count=%d", converge_count));
@@ -780,12 +848,14 @@ module tb_btm_pair_lms;
     foreach (a_bad[c]) begin
       a_bad[c] = 1'b0;
       b_bad[c] = 1'b0;
+      trim_readout[c] = 0;
     end
     repeat (4) @(negedge clk);
     do_reset();
 
     case (test_name)
       "converge": test_converge();
+      "startup": test_startup();
       "low_energy": test_low_energy();
       "unstable": test_unstable();
       "limits": test_limits();

@@ -60,6 +60,23 @@ pair_lms_rate4_ARGS := +test=converge +seed=12 +rate=4 +mu_delay=12 +update_limi
 	+converge_count=2048 \
 	+settle_ticks=40000 +max_cycles=$(pair_lms_rate4_CYCLES)
 
+# start-up and restart: the trim must not pass the skew by more than a tenth
+TESTS += pair_lms_startup
+pair_lms_startup_CYCLES := 900000
+pair_lms_startup_TOP := tb_btm_pair_lms
+pair_lms_startup_SRC := $(PAIR_LMS_SRC)
+pair_lms_startup_BUILD := pair_lms
+pair_lms_startup_ARGS := +test=startup +seed=24 +settle_ticks=2000 +max_cycles=$(pair_lms_startup_CYCLES)
+
+TESTS += pair_lms_startup_rate4
+pair_lms_startup_rate4_CYCLES := 7500000
+pair_lms_startup_rate4_TOP := tb_btm_pair_lms
+pair_lms_startup_rate4_SRC := $(PAIR_LMS_SRC)
+pair_lms_startup_rate4_BUILD := pair_lms
+pair_lms_startup_rate4_ARGS := +test=startup +seed=25 +rate=4 +mu_delay=12 +update_limit=512 \
+	+metric_shift=8 +converge_count=2048 +settle_ticks=30000 +restart_ticks=5000 \
+	+max_cycles=$(pair_lms_startup_rate4_CYCLES)
+
 # twice the H6 delay between the resampler and the estimator
 TESTS += pair_lms_latency
 pair_lms_latency_CYCLES := 750000
