@@ -496,8 +496,10 @@ c5     low sixteen bits of the product with the rounding constant
 c6     x plus the rounded product, push into the output queue
 =====  =============================================================================================
 
-An output leaves the queue 12 cycles after its B sample was accepted, at the earliest. With one
-modulator the output is valid in the cycle after the input was accepted.
+The crossfade product and the output register (c4 to c6) are placed in ``btm_pair_combiner_mix``, and
+the state write-back of c4 stays in ``btm_pair_combiner``. An output leaves the queue 12 cycles after
+its B sample was accepted, at the earliest. With one modulator the output is valid in the cycle after
+the input was accepted.
 
 The state RAM has one port. Each channel's state is read in m1 of its B sample and written back in c4.
 A write-back that meets a read in the same cycle waits one cycle. Reads and write-backs each come at

@@ -3,6 +3,7 @@ rtl/btm_coef_pkg.sv
 rtl/btm_hb_pkg.sv
 rtl/btm_resampler_pkg.sv
 rtl/btm_pair_pkg.sv
+rtl/btm_servo_pkg.sv
 rtl/btm_cycle_counter.sv
 rtl/btm_dfe.sv
 rtl/btm_droop.sv
@@ -29,6 +30,7 @@ rtl/btm_modif_serial.sv
 rtl/btm_pair_lms_mult.sv
 rtl/btm_pair_lms.sv
 rtl/btm_pair.sv
+rtl/btm_pair_combiner_mix.sv
 rtl/btm_pair_combiner.sv
 rtl/btm_pair_fifo.sv
 rtl/btm_pair_recip.sv
@@ -49,6 +51,9 @@ rtl/btm_reset_sync.sv
 rtl/btm_sinc.sv
 rtl/btm_sync.sv
 rtl/btm_servo_alu.sv
+rtl/btm_servo_inbox.sv
+rtl/btm_servo_operands.sv
+rtl/btm_servo_sequencer.sv
 rtl/btm_servo.sv
 rtl/btm_timebase.sv
 rtl/btm_ctx_fifo.sv

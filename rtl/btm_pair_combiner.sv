@@ -43,12 +43,7 @@ module btm_pair_combiner
   localparam int unsigned LengthW = 16;
   localparam int unsigned CountW = 16;
   localparam int unsigned WideW = SampleW + 1;
-  localparam int unsigned PartW = WideW + 8;
-  localparam int unsigned LowW = 18;
-  localparam int unsigned PartLowW = PartW - 16;
-  localparam int unsigned PartHighW = PartW - 8;
   localparam int unsigned CreditW = OutCountW + 2;
-  localparam int unsigned MixW = SampleW + 2;
   localparam int unsigned InflightW = 4;
   localparam int unsigned TurnW = 3;
   localparam int unsigned ProductW = SampleW + GainW;
@@ -250,34 +245,8 @@ module btm_pair_combiner
   sample_t                          c4_origin_q;
   logic          [       WideW-1:0] c4_delta_q;
   logic          [            15:0] c4_weight_q;
-  logic signed   [       PartW-1:0] c4_delta_wide;
-  logic signed   [       PartW-1:0] c4_weight_low;
-  logic signed   [       PartW-1:0] c4_weight_high;
-  logic          [       PartW-1:0] c4_part_low;
-  logic          [       PartW-1:0] c4_part_high;
-
-  logic                             c5_valid_q;
-  pair_info_t                       c5_info_q;
-  pair_status_t                     c5_status_q;
-  sample_t                          c5_direct_q;
-  sample_flags_t                    c5_flags_q;
-  sample_t                          c5_origin_q;
-  logic          [       PartW-1:0] c5_part_low_q;
-  logic          [       PartW-1:0] c5_part_high_q;
-  logic          [        LowW-1:0] c5_low;
-  logic                             unused_low;
-
-  logic                             c6_valid_q;
-  pair_info_t                       c6_info_q;
-  pair_status_t                     c6_status_q;
-  sample_t                          c6_direct_q;
-  sample_flags_t                    c6_flags_q;
-  sample_t                          c6_origin_q;
-  logic          [    PartLowW-1:0] c6_part_low_q;
-  logic          [   PartHighW-1:0] c6_part_high_q;
-  logic          [             1:0] c6_carry_q;
-  logic          [        MixW-1:0] c6_mix;
-  logic                             unused_mix;
+  logic                             c5_valid;
+  logic                             c6_valid;
 
   // crossfade step from the programmed length
   btm_pair_recip #(
@@ -296,7 +265,7 @@ module btm_pair_combiner
       InflightW'(s2_valid_q & s2_sample_q.stream[0]) + InflightW'(m1_valid_q) +
       InflightW'(m2_valid_q) + InflightW'(m3_valid_q) + InflightW'(c1_valid_q) +
       InflightW'(c2_valid_q) + InflightW'(c3_valid_q) + InflightW'(c4_valid_q) +
-      InflightW'(c5_valid_q) + InflightW'(c6_valid_q);
+      InflightW'(c5_valid) + InflightW'(c6_valid);
   assign credit_ok = (CreditW'(out_count_i) + CreditW'(inflight)) < CreditW'(OutDepth);
   assign turn_busy = (turn_q != '0);
   assign in_ready_o = active_q & (~run_i | (~sweep_q & ~turn_busy & step_valid & credit_ok));
@@ -651,74 +620,26 @@ module btm_pair_combiner
 
   assign fallback_o = c4_fire_q;
 
-  // c4: crossfade product in two byte slices of the weight
-  assign c4_delta_wide = PartW'($signed(c4_delta_q));
-  assign c4_weight_low = PartW'(c4_weight_q[7:0]);
-  assign c4_weight_high = PartW'(c4_weight_q[15:8]);
-  assign c4_part_low = c4_delta_wide * c4_weight_low;
-  assign c4_part_high = c4_delta_wide * c4_weight_high;
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      c5_valid_q <= 1'b0;
-      c6_valid_q <= 1'b0;
-    end else begin
-      c5_valid_q <= c4_valid_q & run_i;
-      c6_valid_q <= c5_valid_q & run_i;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (c4_valid_q) begin
-      c5_info_q                 <= c4_info_q;
-      c5_status_q.pair_settling <= c4_state_q.settling;
-      c5_status_q.source        <= c4_state_q.source;
-      c5_direct_q               <= c4_direct_q;
-      c5_flags_q                <= c4_flags_q;
-      c5_origin_q               <= c4_origin_q;
-      c5_part_low_q             <= c4_part_low;
-      c5_part_high_q            <= c4_part_high;
-    end
-  end
-
-  // c5: low sixteen bits of the product with the rounding half
-  assign c5_low = LowW'(c5_part_low_q[15:0]) + LowW'({c5_part_high_q[7:0], 8'h00}) +
-      LowW'(17'h0_8000);
-  assign unused_low = ^c5_low[15:0];
-
-  always_ff @(posedge clk) begin
-    if (c5_valid_q) begin
-      c6_info_q      <= c5_info_q;
-      c6_status_q    <= c5_status_q;
-      c6_direct_q    <= c5_direct_q;
-      c6_flags_q     <= c5_flags_q;
-      c6_origin_q    <= c5_origin_q;
-      c6_part_low_q  <= c5_part_low_q[PartW-1:16];
-      c6_part_high_q <= c5_part_high_q[PartW-1:8];
-      c6_carry_q     <= c5_low[LowW-1:16];
-    end
-  end
-
-  // c6: origin plus the rounded product, always between the origin and the average
-  assign c6_mix = MixW'($signed(
-      c6_origin_q
-  )) + MixW'($signed(
-      c6_part_low_q
-  )) + MixW'($signed(
-      c6_part_high_q
-  )) + MixW'(c6_carry_q);
-
-  assign unused_mix = ^c6_mix[MixW-1:SampleW];
-  assign out_push_o = c6_valid_q & run_i;
-
-  always_comb begin
-    out_data_o = '0;
-    out_data_o.channel = c6_info_q.channel;
-    out_data_o.sample = (c6_status_q.source == SourceCrossfade) ? c6_mix[SampleW-1:0] : c6_direct_q;
-    out_data_o.flags = c6_flags_q;
-    out_data_o.pair = c6_status_q;
-    out_data_o.generation = c6_info_q.generation;
-    out_data_o.tag = c6_info_q.tag;
-  end
+  // c4 to c6: crossfade product and output
+  btm_pair_combiner_mix u_mix (
+      .clk            (clk),
+      .rst_ni         (rst_ni),
+      .run_i          (run_i),
+      .c4_valid_i     (c4_valid_q),
+      .c4_channel_i   (c4_info_q.channel),
+      .c4_generation_i(c4_info_q.generation),
+      .c4_tag_i       (c4_info_q.tag),
+      .c4_settling_i  (c4_state_q.settling),
+      .c4_source_i    (c4_state_q.source),
+      .c4_direct_i    (c4_direct_q),
+      .c4_flags_i     (c4_flags_q),
+      .c4_origin_i    (c4_origin_q),
+      .c4_delta_i     (c4_delta_q),
+      .c4_weight_i    (c4_weight_q),
+      .c5_valid_o     (c5_valid),
+      .c6_valid_o     (c6_valid),
+      .out_push_o     (out_push_o),
+      .out_data_o     (out_data_o)
+  );
 
 endmodule

@@ -1,5 +1,6 @@
 module btm_servo
   import btm_pkg::*;
+  import btm_servo_pkg::*;
 (
     input  logic                           clk,
     input  logic                           rst_ni,
@@ -23,111 +24,16 @@ module btm_servo
     output logic          [BaseTicksW-1:0] spacing_ticks_o
 );
 
-  localparam int unsigned OperandW = 96;
-  localparam int unsigned MultiplierW = 16;
-  localparam int unsigned CountW = 5;
-  localparam int unsigned ClampW = 44;
-  localparam int unsigned BiasShift = 10;
   localparam int unsigned GainPreShift = 16;
   localparam int unsigned ErrorReadShift = 8;
   localparam int unsigned FreqReadShift = 12;
   localparam int unsigned SlewReadShift = 16;
-  localparam int unsigned SlewScale = 8;
-  localparam int unsigned ThresholdScale = 16;
-  localparam int unsigned ReadW = 32;
   localparam int unsigned SettleW = 8;
   localparam int unsigned FracW = 32;
-  localparam logic [CountW-1:0] StampBits = CountW'(PhaseW);
-  localparam logic [CountW-1:0] GainBits = CountW'(MultiplierW);
-  localparam logic [CountW-1:0] TickBits = CountW'(BaseTicksW);
-  localparam logic [CountW-1:0] CycleBits = CountW'(PhaseW);
-  localparam logic [MultiplierW-1:0] CycleMultiplier = MultiplierW'(CyclesPerPeriod);
   localparam logic [SettleW-1:0] SettleOne = SettleW'(1);
 
-  typedef logic [OperandW-1:0] operand_t;
-
-  typedef enum logic [5:0] {
-    StepIdle,
-    StepStamp,
-    StepSlot,
-    StepInit,
-    StepStandIn,
-    StepError,
-    StepLateError,
-    StepMagnitude,
-    StepPhaseProduct,
-    StepPhase,
-    StepFreqProduct,
-    StepFreqBase,
-    StepFreq,
-    StepDriftProduct,
-    StepDrift,
-    StepSettle,
-    StepBiasDiff,
-    StepBias,
-    StepBiasMagnitude,
-    StepBiasCheck,
-    StepReturn,
-    StepThreshold,
-    StepSlewIn,
-    StepMean,
-    StepSlewMagnitude,
-    StepLock,
-    StepFreqError,
-    StepPredictProduct,
-    StepPredict,
-    StepSlewProduct,
-    StepSlewRemain,
-    StepSlewSign,
-    StepSpacingPhase,
-    StepSpacingCycles,
-    StepSpacingSum
-  } step_e;
-
-  // operand helpers
-  function automatic operand_t zext(input logic [OperandW-1:0] value);
-    return value;
-  endfunction
-
-  function automatic operand_t sext64(input logic [63:0] value);
-    return {{(OperandW - 64) {value[63]}}, value};
-  endfunction
-
-  function automatic operand_t sext48(input logic [47:0] value);
-    return {{(OperandW - 48) {value[47]}}, value};
-  endfunction
-
-  function automatic operand_t sext44(input logic [ClampW-1:0] value);
-    return {{(OperandW - ClampW) {value[ClampW-1]}}, value};
-  endfunction
-
-  function automatic operand_t shift_right(input operand_t value, input logic [5:0] amount);
-    return operand_t'($signed(value) >>> amount);
-  endfunction
-
-  function automatic logic [ReadW-1:0] saturate(input operand_t value);
-    logic fits;
-    fits = (&value[OperandW-1:ReadW-1]) || !(|value[OperandW-1:ReadW-1]);
-    if (fits) return value[ReadW-1:0];
-    return value[OperandW-1] ? {1'b1, {(ReadW - 1) {1'b0}}} : {1'b0, {(ReadW - 1) {1'b1}}};
-  endfunction
-
-  // event inbox
-  logic inbox_valid_q;
-  logic inbox_fresh_q;
-  logic [LabelW-1:0] inbox_label_q;
-  logic [31:0] inbox_period_q;
-  logic [PhaseW-1:0] inbox_phase_q;
-  logic inbox_predicted_q;
-  logic inbox_enter_q;
-  logic inbox_late_q;
-  logic inbox_run_q;
-  logic inbox_generation_q;
-  logic [PulsePeriodW-1:0] inbox_period_ms_q;
-  logic inbox_epoch_q;
+  // event
   logic event_take;
-
-  // working event
   logic [LabelW-1:0] event_label_q;
   logic [31:0] event_period_q;
   logic [PhaseW-1:0] event_phase_q;
@@ -168,8 +74,6 @@ module btm_servo
 
   // sequencing
   step_e step_state_q;
-  step_e step_next;
-  logic issued_q;
   logic alu_start;
   logic alu_multiply;
   operand_t alu_x;
@@ -182,23 +86,15 @@ module btm_servo
   logic step_done;
   logic result_negative;
 
-  servo_gain_t gain_phase;
-  servo_gain_t gain_freq;
-  servo_gain_t gain_drift;
   logic error_in_range;
   logic [ClampW-1:0] error_clamped;
   logic [SettleW-1:0] settle_target;
   logic [SettleW-1:0] settle_more;
   logic lock_ready;
   logic lock_now;
-  logic error_sign;
-  logic bias_sign;
-  logic slew_sign;
   logic slew_fits;
   logic [SlewW-1:0] slew_limited;
-  operand_t gain_product;
 
-  logic inputs_unused;
   logic ctx_valid_q;
   interval_ctx_t ctx_q;
   servo_status_t status_q;
@@ -214,115 +110,37 @@ module btm_servo
   logic [PhaseW-1:0] spacing_phase_q;
   logic [BaseTicksW-1:0] spacing_ticks_q;
   logic spacing_wanted;
-  step_e after_slew;
 
-  // only the slot, label and flag of the pulse and the run, generation and period of the
-  // configuration are used
-  assign inputs_unused = ^{
-      pulse_i.timestamp, late_i.timestamp, late_i.label, late_i.predicted, cfg_i
-  };
+  btm_servo_inbox u_inbox (
+      .clk               (clk),
+      .rst_ni            (rst_ni),
+      .pulse_valid_i     (pulse_valid_i),
+      .pulse_i           (pulse_i),
+      .holdover_enter_i  (holdover_enter_i),
+      .late_valid_i      (late_valid_i),
+      .late_i            (late_i),
+      .cfg_i             (cfg_i),
+      .epoch_i           (epoch_i),
+      .servo_cfg_i       (servo_cfg_i),
+      .idle_i            (step_state_q == StepIdle),
+      .take_o            (event_take),
+      .event_label_o     (event_label_q),
+      .event_period_o    (event_period_q),
+      .event_phase_o     (event_phase_q),
+      .event_predicted_o (event_predicted_q),
+      .event_enter_o     (event_enter_q),
+      .event_late_o      (event_late_q),
+      .event_run_o       (event_run_q),
+      .event_generation_o(event_generation_q),
+      .event_period_ms_o (event_period_ms_q),
+      .event_epoch_o     (event_epoch_q),
+      .event_servo_cfg_o (event_servo_cfg_q)
+  );
 
-  // inbox
-  // A stand-in and a confirming return (or a late return) can arrive a few cycles apart in holdover, so
-  // one event waits here while the previous one finishes. The configuration is taken one cycle after the
-  // pulse, when an apply at this pulse has taken effect.
-  assign event_take = inbox_valid_q && !inbox_fresh_q && (step_state_q == StepIdle);
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inbox_valid_q <= 1'b0;
-      inbox_fresh_q <= 1'b0;
-    end else begin
-      inbox_fresh_q <= pulse_valid_i || late_valid_i;
-      if (pulse_valid_i || late_valid_i) begin
-        inbox_valid_q <= 1'b1;
-      end else if (event_take) begin
-        inbox_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inbox_label_q <= '0;
-      inbox_period_q <= '0;
-      inbox_phase_q <= '0;
-      inbox_predicted_q <= 1'b0;
-      inbox_enter_q <= 1'b0;
-      inbox_late_q <= 1'b0;
-    end else if (late_valid_i) begin
-      inbox_period_q <= late_i.period;
-      inbox_phase_q <= late_i.phase;
-      inbox_predicted_q <= 1'b0;
-      inbox_enter_q <= 1'b0;
-      inbox_late_q <= 1'b1;
-    end else if (pulse_valid_i) begin
-      inbox_label_q <= pulse_i.label;
-      inbox_period_q <= pulse_i.period;
-      inbox_phase_q <= pulse_i.phase;
-      inbox_predicted_q <= pulse_i.predicted;
-      inbox_enter_q <= holdover_enter_i;
-      inbox_late_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inbox_run_q <= 1'b0;
-      inbox_generation_q <= 1'b0;
-      inbox_period_ms_q <= '0;
-      inbox_epoch_q <= 1'b0;
-    end else if (inbox_fresh_q) begin
-      inbox_run_q <= cfg_i.run;
-      inbox_generation_q <= cfg_i.generation;
-      inbox_period_ms_q <= cfg_i.pulse_period_ms;
-      inbox_epoch_q <= epoch_i;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      event_label_q <= '0;
-      event_period_q <= '0;
-      event_phase_q <= '0;
-      event_predicted_q <= 1'b0;
-      event_enter_q <= 1'b0;
-      event_late_q <= 1'b0;
-      event_run_q <= 1'b0;
-      event_generation_q <= 1'b0;
-      event_period_ms_q <= '0;
-      event_epoch_q <= 1'b0;
-      event_servo_cfg_q <= '0;
-    end else if (event_take) begin
-      event_label_q <= inbox_label_q;
-      event_period_q <= inbox_period_q;
-      event_phase_q <= inbox_phase_q;
-      event_predicted_q <= inbox_predicted_q;
-      event_enter_q <= inbox_enter_q;
-      event_late_q <= inbox_late_q;
-      event_run_q <= inbox_run_q;
-      event_generation_q <= inbox_generation_q;
-      event_period_ms_q <= inbox_period_ms_q;
-      event_epoch_q <= inbox_epoch_q;
-      event_servo_cfg_q <= servo_cfg_i;
-    end
-  end
-
-  // gains of the mode held before the pulse
-  assign gain_phase = (mode_q == ServoTrack) ? event_servo_cfg_q.track_phase :
-      event_servo_cfg_q.acq_phase;
-  assign gain_freq = (mode_q == ServoTrack) ? event_servo_cfg_q.track_freq :
-      event_servo_cfg_q.acq_freq;
-  assign gain_drift = (mode_q == ServoTrack) ? event_servo_cfg_q.track_drift :
-      event_servo_cfg_q.acq_drift;
-
-  // error limit and signs
+  // error limit
   assign error_in_range = (&error_q[GridPosW-1:ClampW-1]) || !(|error_q[GridPosW-1:ClampW-1]);
   assign error_clamped = error_in_range ? error_q[ClampW-1:0] :
       error_q[GridPosW-1] ? {1'b1, {(ClampW - 1) {1'b0}}} : {1'b0, {(ClampW - 1) {1'b1}}};
-  assign error_sign = error_q[GridPosW-1];
-  assign bias_sign = bias_q[DriftW-1];
-  assign slew_sign = slew_q[SlewW-1];
 
   assign result_negative = alu_result[OperandW-1];
   assign settle_target = (event_servo_cfg_q.settle_count == '0) ? SettleOne :
@@ -336,176 +154,52 @@ module btm_servo
       alu_result[OperandW-1] ? {1'b1, {(SlewW - 1) {1'b0}}} : {1'b0, {(SlewW - 1) {1'b1}}};
 
   assign spacing_wanted = (mode_q == ServoTrack) || (mode_q == ServoHoldover);
-  assign after_slew = spacing_wanted ? StepSpacingPhase : StepIdle;
 
-  // the frequency and drift gains carry 16 more fraction bits than the phase gain
-  assign gain_product = operand_t'(product_q << GainPreShift);
+  btm_servo_operands u_operands (
+      .step_i              (step_state_q),
+      .mode_i              (mode_q),
+      .servo_cfg_i         (event_servo_cfg_q),
+      .event_phase_i       (event_phase_q),
+      .stamp_i             (stamp_q),
+      .error_i             (error_q),
+      .clamped_i           (clamped_q),
+      .magnitude_i         (magnitude_q),
+      .product_i           (product_q),
+      .scratch_i           (scratch_q),
+      .mean_i              (mean_q),
+      .theta_i             (theta_q),
+      .theta_pred_i        (theta_pred_q),
+      .tick_i              (tick_q),
+      .drift_i             (drift_q),
+      .slew_i              (slew_q),
+      .bias_i              (bias_q),
+      .slew_next_i         (slew_next_q),
+      .ticks_i             (ticks_q),
+      .slew_rate_i         (slew_rate_q),
+      .spacing_estimate_i  (spacing_estimate_q),
+      .spacing_phase_next_i(spacing_phase_next_q),
+      .multiply_o          (alu_multiply),
+      .x_o                 (alu_x),
+      .y_o                 (alu_y),
+      .carry_o             (alu_carry),
+      .multiplier_o        (alu_multiplier),
+      .count_o             (alu_count)
+  );
 
-  // operands of each step
-  always_comb begin
-    alu_multiply = 1'b0;
-    alu_x = '0;
-    alu_y = '0;
-    alu_carry = 1'b0;
-    alu_multiplier = '0;
-    alu_count = GainBits;
-    unique case (step_state_q)
-      StepStamp: begin
-        alu_multiply = 1'b1;
-        alu_x = zext(OperandW'(PhaseToFrac));
-        alu_multiplier = MultiplierW'(event_phase_q);
-        alu_count = StampBits;
-      end
-      StepSlot: begin
-        alu_x = zext(OperandW'(stamp_q));
-        alu_y = ~zext(OperandW'(HalfCycleFrac));
-        alu_carry = 1'b1;
-      end
-      StepStandIn, StepReturn, StepFreqBase: begin
-        alu_x = zext(OperandW'(tick_q));
-        alu_y = sext48(drift_q);
-      end
-      StepError: begin
-        alu_x = zext(OperandW'(stamp_q));
-        alu_y = ~zext(OperandW'(theta_pred_q));
-        alu_carry = 1'b1;
-      end
-      StepLateError: begin
-        alu_x = zext(OperandW'(stamp_q));
-        alu_y = ~zext(OperandW'(theta_q));
-        alu_carry = 1'b1;
-      end
-      StepMagnitude: begin
-        alu_y = sext64(error_q) ^ {OperandW{error_sign}};
-        alu_carry = error_sign;
-      end
-      StepPhaseProduct: begin
-        alu_multiply = 1'b1;
-        alu_x = sext44(clamped_q);
-        alu_multiplier = gain_phase.mantissa;
-      end
-      StepPhase: begin
-        alu_x = zext(OperandW'(theta_pred_q));
-        alu_y = shift_right(product_q, gain_phase.shift);
-      end
-      StepFreqProduct: begin
-        alu_multiply = 1'b1;
-        alu_x = sext44(clamped_q);
-        alu_multiplier = gain_freq.mantissa;
-      end
-      StepFreq: begin
-        alu_x = scratch_q;
-        alu_y = shift_right(gain_product, gain_freq.shift);
-      end
-      StepDriftProduct: begin
-        alu_multiply = 1'b1;
-        alu_x = sext44(clamped_q);
-        alu_multiplier = gain_drift.mantissa;
-      end
-      StepDrift: begin
-        alu_x = sext48(drift_q);
-        alu_y = shift_right(gain_product, gain_drift.shift);
-      end
-      StepSettle: begin
-        alu_x = zext(OperandW'(event_servo_cfg_q.settle_limit));
-        alu_y = ~magnitude_q;
-        alu_carry = 1'b1;
-      end
-      StepBiasDiff: begin
-        alu_x = sext44(clamped_q);
-        alu_y = ~sext48(bias_q);
-        alu_carry = 1'b1;
-      end
-      StepBias: begin
-        alu_x = sext48(bias_q);
-        alu_y = shift_right(scratch_q, 6'(BiasShift));
-      end
-      StepBiasMagnitude: begin
-        alu_y = sext48(bias_q) ^ {OperandW{bias_sign}};
-        alu_carry = bias_sign;
-      end
-      StepBiasCheck: begin
-        alu_x = zext(OperandW'(event_servo_cfg_q.bias_limit));
-        alu_y = ~magnitude_q;
-        alu_carry = 1'b1;
-      end
-      StepThreshold: begin
-        alu_x = zext(OperandW'(event_servo_cfg_q.step_threshold)) << ThresholdScale;
-        alu_y = ~magnitude_q;
-        alu_carry = 1'b1;
-      end
-      StepSlewIn: begin
-        alu_x = sext48(slew_next_q);
-        alu_y = ~(sext64(error_q) << SlewScale);
-        alu_carry = 1'b1;
-      end
-      StepMean: begin
-        alu_x = zext(OperandW'(tick_q));
-        alu_y = shift_right(sext48(drift_q), 6'd1);
-      end
-      StepSlewMagnitude: begin
-        alu_y = sext48(slew_q) ^ {OperandW{slew_sign}};
-        alu_carry = slew_sign;
-      end
-      StepLock: begin
-        alu_x = zext(OperandW'(event_servo_cfg_q.slew_limit)) << SlewScale;
-        alu_y = ~magnitude_q;
-        alu_carry = 1'b1;
-      end
-      StepFreqError: begin
-        alu_x = zext(OperandW'(tick_q));
-        alu_y = ~zext(OperandW'(NominalTickLength));
-        alu_carry = 1'b1;
-      end
-      StepPredictProduct: begin
-        alu_multiply = 1'b1;
-        alu_x = zext(OperandW'(mean_q));
-        alu_multiplier = MultiplierW'(ticks_q);
-        alu_count = TickBits;
-      end
-      StepPredict: begin
-        alu_x = zext(OperandW'(theta_q));
-        alu_y = product_q >> GainPreShift;
-      end
-      StepSlewProduct: begin
-        alu_multiply = 1'b1;
-        alu_x = zext(OperandW'(slew_rate_q));
-        alu_multiplier = MultiplierW'(ticks_q);
-        alu_count = TickBits;
-      end
-      StepSlewRemain: begin
-        alu_x = magnitude_q;
-        alu_y = ~product_q;
-        alu_carry = 1'b1;
-      end
-      StepSlewSign: begin
-        alu_y = scratch_q ^ {OperandW{slew_sign}};
-        alu_carry = slew_sign;
-      end
-      StepSpacingPhase: begin
-        alu_multiply = 1'b1;
-        alu_x = zext(OperandW'(spacing_estimate_q[FracW-1:0]));
-        alu_multiplier = CycleMultiplier;
-        alu_count = CycleBits;
-      end
-      StepSpacingCycles: begin
-        alu_multiply = 1'b1;
-        alu_x = zext(OperandW'(spacing_estimate_q[GridPosW-1:FracW]));
-        alu_multiplier = CycleMultiplier;
-        alu_count = CycleBits;
-      end
-      StepSpacingSum: begin
-        alu_x = product_q;
-        alu_y = zext(OperandW'(spacing_phase_next_q));
-      end
-      default: begin
-        alu_multiply = 1'b0;
-      end
-    endcase
-  end
-
-  assign alu_start = !issued_q && (step_state_q != StepIdle) && (step_state_q != StepInit);
-  assign step_done = alu_done || (step_state_q == StepInit);
+  btm_servo_sequencer u_sequencer (
+      .clk              (clk),
+      .rst_ni           (rst_ni),
+      .take_i           (event_take),
+      .late_i           (event_late_q),
+      .predicted_i      (event_predicted_q),
+      .mode_i           (mode_q),
+      .spacing_wanted_i (spacing_wanted),
+      .result_negative_i(result_negative),
+      .alu_done_i       (alu_done),
+      .step_o           (step_state_q),
+      .alu_start_o      (alu_start),
+      .step_done_o      (step_done)
+  );
 
   btm_servo_alu #(
       .OperandW   (OperandW),
@@ -524,76 +218,6 @@ module btm_servo
       .done_o      (alu_done),
       .result_o    (alu_result)
   );
-
-  // step order
-  always_comb begin
-    step_next = step_state_q;
-    unique case (step_state_q)
-      StepIdle: step_next = event_take ? StepStamp : StepIdle;
-      StepStamp: step_next = StepSlot;
-      StepSlot: begin
-        if (event_late_q) step_next = (mode_q == ServoHoldover) ? StepLateError : StepIdle;
-        else if (mode_q == ServoIdle) step_next = StepInit;
-        else if (event_predicted_q) step_next = StepStandIn;
-        else step_next = StepError;
-      end
-      StepInit: step_next = StepMean;
-      StepStandIn: step_next = StepMean;
-      StepError, StepLateError: step_next = StepMagnitude;
-      StepMagnitude: begin
-        if (event_late_q) step_next = StepThreshold;
-        else if (mode_q == ServoHoldover) step_next = StepReturn;
-        else step_next = StepPhaseProduct;
-      end
-      StepPhaseProduct: step_next = StepPhase;
-      StepPhase: step_next = StepFreqProduct;
-      StepFreqProduct: step_next = StepFreqBase;
-      StepFreqBase: step_next = StepFreq;
-      StepFreq: step_next = StepDriftProduct;
-      StepDriftProduct: step_next = StepDrift;
-      StepDrift: step_next = (mode_q == ServoTrack) ? StepBiasDiff : StepSettle;
-      StepSettle: step_next = StepMean;
-      StepBiasDiff: step_next = StepBias;
-      StepBias: step_next = StepBiasMagnitude;
-      StepBiasMagnitude: step_next = StepBiasCheck;
-      StepBiasCheck: step_next = StepMean;
-      StepReturn: step_next = StepThreshold;
-      StepThreshold: begin
-        if (!result_negative) step_next = StepSlewIn;
-        else if (event_late_q) step_next = StepPredictProduct;
-        else step_next = StepMean;
-      end
-      StepSlewIn: step_next = event_late_q ? StepPredictProduct : StepMean;
-      StepMean: step_next = StepSlewMagnitude;
-      StepSlewMagnitude: step_next = StepLock;
-      StepLock: step_next = StepFreqError;
-      StepFreqError: step_next = StepPredictProduct;
-      StepPredictProduct: step_next = StepPredict;
-      StepPredict: step_next = event_late_q ? StepIdle : StepSlewProduct;
-      StepSlewProduct: step_next = StepSlewRemain;
-      StepSlewRemain: step_next = result_negative ? after_slew : StepSlewSign;
-      StepSlewSign: step_next = after_slew;
-      StepSpacingPhase: step_next = StepSpacingCycles;
-      StepSpacingCycles: step_next = StepSpacingSum;
-      StepSpacingSum: step_next = StepIdle;
-      default: step_next = StepIdle;
-    endcase
-  end
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      step_state_q <= StepIdle;
-      issued_q <= 1'b0;
-    end else if (step_state_q == StepIdle) begin
-      step_state_q <= step_next;
-      issued_q <= 1'b0;
-    end else if (step_done) begin
-      step_state_q <= step_next;
-      issued_q <= 1'b0;
-    end else if (alu_start) begin
-      issued_q <= 1'b1;
-    end
-  end
 
   // event temporaries
   always_ff @(posedge clk or negedge rst_ni) begin

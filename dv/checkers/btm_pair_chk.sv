@@ -152,8 +152,8 @@ module btm_pair_chk
 
     mix_in_range :
     assert property (@(posedge clk) disable iff (!rst_ni)
-      g_pair.u_combiner.c6_valid_q && g_pair.u_combiner.c6_status_q.source == SourceCrossfade |->
-      g_pair.u_combiner.c6_mix[SampleW+1:SampleW-1] inside {3'b000, 3'b111})
+      g_pair.u_combiner.u_mix.c6_valid_q && g_pair.u_combiner.u_mix.c6_status_q.source == SourceCrossfade |->
+      g_pair.u_combiner.u_mix.c6_mix[SampleW+1:SampleW-1] inside {3'b000, 3'b111})
     else $error("crossfade result out of range");
 
     credit_bound :

@@ -156,7 +156,7 @@ bind btm_servo btm_servo_chk u_servo_chk (
     .status_o        (status_o),
     .lock_lost_o     (lock_lost_o),
     .step_o          (step_o),
-    .inbox_valid_i   (inbox_valid_q),
+    .inbox_valid_i   (u_inbox.inbox_valid_q),
     .take_i          (event_take),
     .event_run_i     (event_run_q),
     .lock_ready_i    (lock_ready),

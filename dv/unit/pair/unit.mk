@@ -1,7 +1,7 @@
 PAIR_RTL := rtl/btm_pkg.sv rtl/btm_pair_pkg.sv rtl/btm_ram_core.sv rtl/btm_ram_sp.sv \
 	rtl/btm_ram_1r1w.sv rtl/btm_pair_fifo.sv rtl/btm_pair_recip.sv rtl/btm_pair_lms_mult.sv \
-	rtl/btm_pair_lms.sv rtl/btm_pair_combiner.sv rtl/btm_pair.sv dv/checkers/btm_pair_chk.sv \
-	dv/checkers/btm_pair_lms_chk.sv
+	rtl/btm_pair_lms.sv rtl/btm_pair_combiner_mix.sv rtl/btm_pair_combiner.sv rtl/btm_pair.sv \
+	dv/checkers/btm_pair_chk.sv dv/checkers/btm_pair_lms_chk.sv
 PAIR_SRC := $(PAIR_RTL) \
 	dv/unit/pair/btm_pair_model_pkg.sv dv/unit/pair/tb_btm_pair.sv
 
