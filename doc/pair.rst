@@ -118,8 +118,8 @@ trim           32 s        0                 trim in 2^-28 periods
 For a pair of A, gB (24-bit), flags fa and fb (the unstable flags of the two samples) and the rate r of
 the pair's generation:
 
-1. If fa or fb is set, the history, P, Pd, age, R, V, count and converged take their start values, g and the
-   trim keep theirs, and the pair ends here.
+1. If fa or fb is set, the history, P, Pd, age, R, V, count and converged take their start values, g
+   and the trim keep theirs, and the pair ends here.
 2. With the stored history:
 
    ==============  ========================================================================
