@@ -1,7 +1,7 @@
 PAIR_RTL := rtl/btm_pkg.sv rtl/btm_pair_pkg.sv rtl/btm_ram_core.sv rtl/btm_ram_sp.sv \
 	rtl/btm_ram_1r1w.sv rtl/btm_pair_fifo.sv rtl/btm_pair_recip.sv rtl/btm_pair_lms_mult.sv \
-	rtl/btm_pair_lms.sv rtl/btm_pair_combiner.sv rtl/btm_pair.sv dv/checkers/btm_pair_chk.sv \
-	dv/checkers/btm_pair_lms_chk.sv
+	rtl/btm_pair_lms.sv rtl/btm_pair_combiner_mix.sv rtl/btm_pair_combiner.sv rtl/btm_pair.sv \
+	dv/checkers/btm_pair_chk.sv dv/checkers/btm_pair_lms_chk.sv
 PAIR_SRC := $(PAIR_RTL) \
 	dv/unit/pair/btm_pair_model_pkg.sv dv/unit/pair/tb_btm_pair.sv
 
@@ -59,6 +59,23 @@ pair_lms_rate4_BUILD := pair_lms
 pair_lms_rate4_ARGS := +test=converge +seed=12 +rate=4 +mu_delay=12 +update_limit=512 +metric_shift=8 \
 	+converge_count=2048 \
 	+settle_ticks=40000 +max_cycles=$(pair_lms_rate4_CYCLES)
+
+# start-up and restart: the trim must not pass the skew by more than a tenth
+TESTS += pair_lms_startup
+pair_lms_startup_CYCLES := 900000
+pair_lms_startup_TOP := tb_btm_pair_lms
+pair_lms_startup_SRC := $(PAIR_LMS_SRC)
+pair_lms_startup_BUILD := pair_lms
+pair_lms_startup_ARGS := +test=startup +seed=24 +settle_ticks=2000 +max_cycles=$(pair_lms_startup_CYCLES)
+
+TESTS += pair_lms_startup_rate4
+pair_lms_startup_rate4_CYCLES := 7500000
+pair_lms_startup_rate4_TOP := tb_btm_pair_lms
+pair_lms_startup_rate4_SRC := $(PAIR_LMS_SRC)
+pair_lms_startup_rate4_BUILD := pair_lms
+pair_lms_startup_rate4_ARGS := +test=startup +seed=25 +rate=4 +mu_delay=12 +update_limit=512 \
+	+metric_shift=8 +converge_count=2048 +settle_ticks=30000 +restart_ticks=5000 \
+	+max_cycles=$(pair_lms_startup_rate4_CYCLES)
 
 # twice the H6 delay between the resampler and the estimator
 TESTS += pair_lms_latency
