@@ -266,3 +266,15 @@ would hang, and Medium where a target or a budget would be missed.
        the word it takes, which allows a stall of 11,580 - C - 2S cycles (test.rst).
      - ``test_stall_s256`` (stall of 4,588 cycles) and ``test_stall_4541_s256`` (both fail on the old
        design), the ``modif_*`` parity check, ``top_test_pulse``, ``top_test_sine``.
+   * - R18
+     - The energies P and Pd that normalize the pair estimator's updates started at zero after reset, at
+       a run start and after a flagged pair, so the first updates were many times too large and piled up
+       behind the publication delay. The trim peaked at 734 ns for a 300 ns skew with the steps of
+       ``top_pair_short``, and at -529 ns for -300 ns at the default steps.
+     - Medium
+     - A 16-bit age per channel is cleared with the energies at every start. The first pair with a full
+       history seeds P and Pd, they are then smoothed with a shift of min(energy_shift, log2 of age),
+       and no update is made before age reaches 2^energy_shift (pair.rst).
+     - ``pair_lms_startup`` (r = 0, fails on the old design at -529 ns) and ``pair_lms_startup_rate4``
+       (r = 4), skews of +300 and -300 ns, peak within 1.1 times the skew; ``top_pair_short`` against the
+       model.

@@ -7,9 +7,9 @@ and the timepulse front end. The front end timestamps each rising edge of ``time
 judges it against the predicted instant of the next pulse, stands in a predicted pulse when the real one
 is missing, and labels every pulse it emits. The servo takes every emitted pulse, runs the third-order
 loop of the Grid time specification and pushes one interval context per pulse. The grid token generator
-is not built yet.
+(tokens.rst) pops the contexts.
 
-The unit is split into six modules:
+The unit is split into these modules:
 
 =======================  ===================================================================
 Module                   Contents
@@ -19,6 +19,9 @@ Module                   Contents
 ``btm_pulse_frontend``   timepulse synchronizer, rising edge detect, timestamp
 ``btm_pulse_tracker``    prediction, acceptance window, stand-ins, holdover and return
 ``btm_servo``            per-pulse loop, slew and step, lock, interval contexts, readouts
+``btm_servo_inbox``      event inbox and the working event of the servo
+``btm_servo_sequencer``  step order, issue and completion of the servo's steps
+``btm_servo_operands``   operand selection, mode gains and signs of each step
 ``btm_servo_alu``        limb-serial adder and shift-add multiplier of the servo
 =======================  ===================================================================
 

@@ -128,10 +128,12 @@ Simulation speed and the wall time of each test are in `doc/verification.rst`.
 
 Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason.
 
-- The pair trim overshoots at the start of a run (734 ns for a 300 ns skew with the quick steps of
-  `top_pair_short`), because the energies that normalize the updates start at zero. Records are not
-  affected, since the channel stays on A alone until it has converged. The pair tests run at r = 0 and
-  r = 1 with one or two channels, and no test makes a disagreement fallback to B.
+- With the large steps of `top_pair_short` (mu_delay 7) the pair loop itself overshoots by about a
+  quarter of the skew (371 ns for 300 ns in the estimator's bench), because its loop gain is above the
+  bound for a monotonic approach. The start-up overshoot from energies starting at zero is removed, and
+  at the default steps the peak stays within 1.1 times the skew (`make test-pair_lms_startup`,
+  `make test-pair_lms_startup_rate4`). Records are not affected, since the channel stays on A alone
+  until it has converged.
 - The rounded resampler prototype gives its phases a time error of up to 3.57e-6 input periods in the
   passband (printed by `scripts/btm_proto_gen.py`), which is 0.22 ns at r = 0 but 0.89 ns at r = 2 and
   3.6 ns at r = 4, above the resampler's 0.5 ns share of the timing budget from r = 2 on. The earlier
