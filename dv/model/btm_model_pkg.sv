@@ -542,7 +542,7 @@ package btm_model_pkg;
     btm_final_channel final_alone[];
     longint alone_last[];
     pair_setting_t pair_cfg;
-    int unsigned pair_health[];
+    btm_pair_health health;
     longint pair_ticks;
     int unsigned resampled_ticks;
     int unsigned h6_serial[];
@@ -615,7 +615,7 @@ package btm_model_pkg;
       final_channel = new[channels];
       group_delay_shadow = new[channels];
       last_output = new[streams];
-      pair_health = new[streams];
+      health = new(streams);
       foreach (sinc[s]) begin
         sinc[s] = new();
         droop[s] = new();
@@ -756,7 +756,7 @@ package btm_model_pkg;
       if (test_unit != null) test_unit.reset();
       resampled_ticks = 0;
       pair_cfg = default_pair_setting();
-      foreach (pair_health[s]) pair_health[s] = 0;
+      health.clear();
       pair_ticks = 0;
       clear_local();
       clear_grid();
@@ -1134,8 +1134,10 @@ package btm_model_pkg;
         if (setting != local_setting) begin
           if (setting.run) begin
             clear_local();
-            if (!local_setting.run || !config_before(setting).run)
+            if (!local_setting.run || !config_before(setting).run) begin
               foreach (detector[s]) detector[s].clear();
+              health.clear();
+            end
           end
           local_setting = setting;
         end
@@ -1147,6 +1149,7 @@ package btm_model_pkg;
           unstable =
               detector[s].evaluate(entry.bits[c], entry.pulsed[c], limits, detected, request);
           if (detected) detections++;
+          health.word(s, entry.word, detected);
           stream_word(s, entry.bits[c], unstable, setting, entry.word);
         end
       end
@@ -1487,14 +1490,22 @@ package btm_model_pkg;
         in = pair[c].combine(
             a,
             b,
-            pair_health[c*modulators],
-            pair_health[c*modulators+1],
+            health.figure[c*modulators],
+            health.figure[c*modulators+1],
             config_of(a.serial).rate,
             pair_cfg,
             1,
             source,
             settling
         );
+        if (pair[c].fallback && !health.fallback_certain(c * modulators, c * modulators + 1))
+          model_error($sformatf(
+                      "fallback of channel %0d at pair tick %0d: health a %0d, b %0d changed too recently to tell the stream",
+                      c,
+                      pair_ticks,
+                      health.figure[c*modulators],
+                      health.figure[c*modulators+1]
+                      ));
         if (c == channels - 1) pair_ticks++;
         in.pair = {settling, source};
       end else begin

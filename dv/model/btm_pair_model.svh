@@ -210,6 +210,7 @@
     btm_pair_estimator estimator;
     bit fallback;
     int unsigned fallbacks;
+    int unsigned fallbacks_b;
 
     // trims published at the end of each block of pair ticks, by block parity
     longint published[2];
@@ -237,6 +238,7 @@
       above = 0;
       fallback = 0;
       fallbacks = 0;
+      fallbacks_b = 0;
       estimator.clear();
       published[0] = 0;
       published[1] = 0;
@@ -324,6 +326,7 @@
               hold = 1;
               fallback = 1;
               fallbacks++;
+              if (next == PairB) fallbacks_b++;
             end
           end
         endcase
@@ -363,5 +366,75 @@
         published[(pair_tick/PairBlock)%2] = estimator.trim_out();
       pair_tick++;
       return out;
+    endfunction
+  endclass
+
+  // modulator health figures as the modulator interface keeps them: a detection adds 4 up to 15,
+  // and a word without one whose number is a multiple of 256 takes 1 off
+  localparam int unsigned HealthMax = 15;
+  localparam int unsigned HealthStep = 4;
+  localparam longint HealthDecayWords = 256;
+
+  // the pair unit reads a figure some words after the model has evaluated them, because the
+  // model runs the combiner as soon as its inputs are known. a change within this many words of the
+  // newest word may or may not be seen by the design
+  localparam longint HealthUnsureWords = 64;
+
+  class btm_pair_health;
+    int unsigned figure[];
+    int unsigned previous[];
+    longint changed_word[];
+    longint newest_word;
+
+    function new(input int unsigned streams);
+      figure = new[streams];
+      previous = new[streams];
+      changed_word = new[streams];
+      clear();
+    endfunction
+
+    function void clear();
+      foreach (figure[s]) begin
+        figure[s] = 0;
+        previous[s] = 0;
+        changed_word[s] = -HealthUnsureWords - 1;
+      end
+      newest_word = -1;
+    endfunction
+
+    function void word(input int unsigned s, input longint number, input bit detected);
+      int unsigned old;
+      old = figure[s];
+      if (detected) figure[s] = (old + HealthStep > HealthMax) ? HealthMax : old + HealthStep;
+      else if (number % HealthDecayWords == 0 && old > 0) figure[s] = old - 1;
+      if (figure[s] != old) begin
+        previous[s] = old;
+        changed_word[s] = number;
+      end
+      if (number > newest_word) newest_word = number;
+    endfunction
+
+    // the figures the design may hold for stream s
+    function void candidates(input int unsigned s, output int unsigned values[$]);
+      values.delete();
+      values.push_back(figure[s]);
+      if (newest_word - changed_word[s] < HealthUnsureWords) values.push_back(previous[s]);
+    endfunction
+
+    // a fallback goes to b only when b's figure is lower, and that must hold for every figure the
+    // design may see
+    function bit fallback_certain(input int unsigned stream_a, input int unsigned stream_b);
+      int unsigned values_a[$], values_b[$];
+      bit to_b, first;
+      candidates(stream_a, values_a);
+      candidates(stream_b, values_b);
+      first = 1;
+      foreach (values_a[i])
+      foreach (values_b[j]) begin
+        if (first) to_b = values_b[j] < values_a[i];
+        else if (to_b != (values_b[j] < values_a[i])) return 0;
+        first = 0;
+      end
+      return 1;
     endfunction
   endclass

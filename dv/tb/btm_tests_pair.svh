@@ -6,8 +6,8 @@ localparam real TrimUnitsPerSecond = 16777216.0 * ModulatorHz;
 localparam real GainOneReadout = 4194304.0;
 
 pair_setting_t pair_setting;
-real pair_skew_s = 0.0;
-real pair_gain_b = 1.0;
+real pair_skew_s[C];
+real pair_gain_b[C];
 int unsigned readout_checks = 0;
 
 // the model finishes a pair tick, and the design gets half a tick to follow it
@@ -101,9 +101,9 @@ task automatic check_pair_readouts(input string when, input bit show = 1);
     if (show)
       $display(
           "pair %s: channel %0d tick %0d trim %.3f ns (residual %.3f ns) gain %.6f (residual %.5f %%) status %0h",
-          when, c, tick, trim_ns(signed'(trim)), trim_ns(signed'(trim)) - pair_skew_s * 1e9,
+          when, c, tick, trim_ns(signed'(trim)), trim_ns(signed'(trim)) - pair_skew_s[c] * 1e9,
           real'(signed'(gain)) / GainOneReadout,
-          (real'(signed'(gain)) / GainOneReadout * pair_gain_b - 1.0) * 100.0, status);
+          (real'(signed'(gain)) / GainOneReadout * pair_gain_b[c] - 1.0) * 100.0, status);
   end
   if (model.pair_ticks != tick) fail("pair readouts were taken across a pair tick");
 endtask
@@ -114,8 +114,6 @@ task automatic set_pair_signal(input real skew_ns, input real gain_b, input bit 
   btm_rng noise_rng;
   real high_hz;
   noise_rng = new(seed + 101);
-  pair_skew_s = skew_ns * 1e-9;
-  pair_gain_b = gain_b;
   high_hz = 0.4 * 4000.0 / real'(1 << plusarg_int("rate", 0));
   for (int c = 0; c < C; c++) begin
     modulator_a[c].tones = new();
@@ -129,15 +127,23 @@ task automatic set_pair_signal(input real skew_ns, input real gain_b, input bit 
       board.tone_amplitude[c] = $pow(10.0, level_dbfs / 20.0);
     end
     modulator_b[c].tones = modulator_a[c].tones;
-    modulator_b[c].delay_s = pair_skew_s;
-    modulator_b[c].gain = gain_b;
+    set_pair_channel(c, skew_ns, gain_b);
   end
 endtask
 
-// bring-up at r with a 64-tap linear bank, the pair settings written before the first pulse
+function automatic void set_pair_channel(input int unsigned c, input real skew_ns,
+                                         input real gain_b);
+  pair_skew_s[c] = skew_ns * 1e-9;
+  pair_gain_b[c] = gain_b;
+  modulator_b[c].delay_s = pair_skew_s[c];
+  modulator_b[c].gain = gain_b;
+endfunction
+
+// bring-up at r with a 64-tap bank, linear unless +minimum, the pair settings written before the
+// first pulse. the linear bank's lead holds the first pair tick back by 75 ticks, 31 M cycles at r = 4
 task automatic start_pair(input int unsigned rate, input pair_setting_t setting);
   bring_up(default_period_ms(rate) * 1e-3);
-  prepare_bank(0, 64, 0);
+  prepare_bank(0, 64, 1'(plusarg_int("minimum", 0)));
   host.write(RegPairLmsStep, {
              16'h0,
              4'(setting.metric_shift),
@@ -172,12 +178,15 @@ function automatic pair_setting_t quick_pair_setting();
 endfunction
 
 // pair ticks until every channel reports convergence, read through the readouts
+int unsigned trace_every = plusarg_int("trace_every", 0);
+
 task automatic wait_pair_converged(input int unsigned max_checks);
   bit [31:0] status;
   bit all;
   longint tick;
   for (int i = 0; i < max_checks; i++) begin
     repeat (16) pair_sync(tick);
+    if (trace_every != 0 && i % trace_every == trace_every - 1) check_pair_readouts("converging");
     all = 1;
     for (int c = 0; c < C; c++) begin
       read_pair(c, PairSelectStatus, status);
@@ -199,24 +208,38 @@ endtask
 task automatic measure_pair_residual(input int unsigned checks, input int unsigned spacing,
                                      input real delay_limit_ns, input real gain_limit);
   real worst_delay, worst_gain, delay, gain_error, sum_delay;
+  real channel_delay[C], channel_gain[C], channel_sum[C];
   longint tick;
   bit [31:0] trim, gain;
   worst_delay = 0.0;
   worst_gain = 0.0;
   sum_delay = 0.0;
+  foreach (channel_delay[c]) begin
+    channel_delay[c] = 0.0;
+    channel_gain[c]  = 0.0;
+    channel_sum[c]   = 0.0;
+  end
   for (int i = 0; i < checks; i++) begin
     repeat (spacing - 1) pair_sync(tick);
     check_pair_readouts("measure", 0);
     for (int c = 0; c < C; c++) begin
       read_pair(c, PairSelectTrim, trim);
       read_pair(c, PairSelectGain, gain);
-      delay = trim_ns(signed'(trim)) - pair_skew_s * 1e9;
-      gain_error = real'(signed'(gain)) / GainOneReadout * pair_gain_b - 1.0;
+      delay = trim_ns(signed'(trim)) - pair_skew_s[c] * 1e9;
+      gain_error = real'(signed'(gain)) / GainOneReadout * pair_gain_b[c] - 1.0;
       sum_delay += delay;
+      channel_sum[c] += delay;
       if (magnitude(delay) > worst_delay) worst_delay = magnitude(delay);
       if (magnitude(gain_error) > worst_gain) worst_gain = magnitude(gain_error);
+      if (magnitude(delay) > channel_delay[c]) channel_delay[c] = magnitude(delay);
+      if (magnitude(gain_error) > channel_gain[c]) channel_gain[c] = magnitude(gain_error);
     end
   end
+  if (C > 1)
+    for (int c = 0; c < C; c++)
+      $display("pair residual, channel %0d (skew %.1f ns, gain %.4f): worst delay %.3f ns, mean %.3f ns, worst gain %.5f %%",
+               c, pair_skew_s[c] * 1e9, pair_gain_b[c], channel_delay[c],
+               channel_sum[c] / real'(checks), channel_gain[c] * 100.0);
   $display("pair residual over %0d checks %0d ticks apart: worst delay %.3f ns, mean %.3f ns, worst gain %.5f %%",
            checks, spacing, worst_delay, sum_delay / real'(checks * C), worst_gain * 100.0);
   if (worst_delay > delay_limit_ns)
@@ -315,6 +338,39 @@ task automatic report_record_fit(input real delay_limit_ns, input real gain_limi
   end
 endtask
 
+// the trim readout of every channel after every pair tick, on the way in: it must never pass
+// the skew by more than the bound
+task automatic watch_trim_bound(input real bound, input int unsigned ticks);
+  longint tick, peak_tick[C];
+  bit [31:0] trim;
+  real toward, peak[C];
+  foreach (peak[c]) begin
+    peak[c] = 0.0;
+    peak_tick[c] = 0;
+  end
+  for (int i = 0; i < ticks; i++) begin
+    pair_sync(tick);
+    for (int c = 0; c < C; c++) begin
+      read_pair(c, PairSelectTrim, trim);
+      if (trim != 32'(model.pair[c].estimator.trim_out()))
+        fail($sformatf("channel %0d after pair tick %0d: trim %0d, model %0d", c, tick,
+                       signed'(trim), model.pair[c].estimator.trim_out()));
+      toward = pair_skew_s[c] < 0.0 ? -trim_ns(signed'(trim)) : trim_ns(signed'(trim));
+      if (toward > peak[c]) begin
+        peak[c] = toward;
+        peak_tick[c] = tick;
+      end
+    end
+  end
+  for (int c = 0; c < C; c++) begin
+    $display("pair trim bound: channel %0d peaks at %.1f ns toward a skew of %.1f ns, pair tick %0d",
+             c, peak[c], magnitude(pair_skew_s[c] * 1e9), peak_tick[c]);
+    if (peak[c] > bound * magnitude(pair_skew_s[c] * 1e9))
+      fail($sformatf("channel %0d: the trim reaches %.1f ns, beyond %.2f times the skew", c,
+                     peak[c], bound));
+  end
+endtask
+
 // 300 ns and 0.5 % on band-limited noise at -20 dBFS with quick settings: trim and gain move
 // toward the truth, and every record and readout matches the model
 task automatic test_pair_short();
@@ -322,22 +378,24 @@ task automatic test_pair_short();
   real first_delay, last_delay;
   set_pair_signal(plusarg_real("skew_ns", 300.0), plusarg_real("gain_b", 1.005), 1, -20.0);
   start_pair(0, quick_pair_setting());
+  if ($test$plusargs("trim_bound")) watch_trim_bound(plusarg_real("trim_bound", 1.1),
+                                                     plusarg_int("bound_ticks", 240));
   run_records(8);
   check_pair_readouts("start");
   read_pair(0, PairSelectTrim, trim);
-  first_delay = trim_ns(signed'(trim)) - pair_skew_s * 1e9;
+  first_delay = trim_ns(signed'(trim)) - pair_skew_s[0] * 1e9;
   for (int k = 0; k < plusarg_int("checks", 6); k++) begin
     run_records(plusarg_int("records", 16));
     check_pair_readouts($sformatf("check %0d", k));
   end
   read_pair(0, PairSelectTrim, trim);
   read_pair(0, PairSelectGain, gain);
-  last_delay = trim_ns(signed'(trim)) - pair_skew_s * 1e9;
+  last_delay = trim_ns(signed'(trim)) - pair_skew_s[0] * 1e9;
   $display("pair short: trim residual %.1f ns at the first check, %.1f ns at the last", first_delay,
            last_delay);
-  if (magnitude(last_delay) > 0.1 * magnitude(pair_skew_s * 1e9))
+  if (magnitude(last_delay) > 0.1 * magnitude(pair_skew_s[0] * 1e9))
     fail($sformatf("trim residual still %.1f ns at the end", last_delay));
-  if (magnitude(real'(signed'(gain)) / GainOneReadout * pair_gain_b - 1.0) > 1e-3)
+  if (magnitude(real'(signed'(gain)) / GainOneReadout * pair_gain_b[0] - 1.0) > 1e-3)
     fail("gain residual still above 0.1 %");
 endtask
 
@@ -536,6 +594,103 @@ task automatic test_pair_disagree();
   if (last_status[0][5:4] != 2'd0) fail("channel 0 left a alone while b still disagrees");
 endtask
 
+// every channel with its own skew, both signs, and its own gain on band-limited noise, quick
+// settings throughout: each converges to its own values, and every record matches the model
+task automatic test_pair_channels();
+  real skews[4] = '{300.0, -300.0, 170.0, -60.0};
+  real gains[4] = '{1.005, 0.995, 0.997, 1.002};
+  set_pair_signal(0.0, 1.0, 1, -20.0);
+  for (int c = 0; c < C; c++) set_pair_channel(c, skews[c%4], gains[c%4]);
+  start_pair(0, quick_pair_setting());
+  run_records(8);
+  check_pair_readouts("start");
+  wait_pair_converged(plusarg_int("converge_checks", 100));
+  start_record_fit();
+  measure_pair_residual(plusarg_int("checks", 16), 16, 2.0, 1e-4);
+  report_record_fit(2.0, 1e-4);
+  for (int c = 0; c < C; c++)
+    if (model.pair[c].source != PairAverage)
+      fail($sformatf("channel %0d not averaging at the end", c));
+endtask
+
+// a of channel 0 is stuck long enough for four detections, so its health figure rises to 15,
+// then returns and the channel converges again. once averaging, a takes an offset that leaves it
+// unflagged. the smoothed difference passes the limit, and because a's figure is still the higher,
+// the combiner falls back to b alone. channel 1 keeps averaging
+task automatic test_pair_fallback_b();
+  bit [31:0] value;
+  pair_setting_t setting;
+  longint tick;
+  int unsigned detections, blanking;
+  set_pair_signal(300.0, 1.005, 0, -12.0);
+  setting = quick_pair_setting();
+  setting.converge_count = plusarg_int("converge_count", 32);
+  setting.crossfade_length = 16;
+  setting.disagree_time = 16;
+  start_pair(0, setting);
+  host.write(RegIrqEnable, 32'h1 << IrqPairFallback);
+  wait_pair_converged(plusarg_int("converge_checks", 100));
+  while (model.pair[0].source != PairAverage) pair_sync(tick);
+  check_pair_readouts("averaged");
+
+  // short blanking, so the stuck modulator is detected again every few words
+  blanking = plusarg_int("blanking", 8);
+  host.write(RegBlanking, 32'(blanking));
+  model.limits.blanking = blanking;
+  board.tone_frequency[0] = 0.0;
+  detections = model.detector[0].detections;
+  modulator_a[0].mode = ModStuck;
+  while (model.detector[0].detections < detections + 4) repeat (400) @(posedge clk);
+  modulator_a[0].mode = ModNormal;
+  $display("pair fallback: a of channel 0 detected %0d times, health a %0d b %0d",
+           model.detector[0].detections - detections, model.health.figure[0],
+           model.health.figure[1]);
+  if (model.health.figure[0] != 15) fail("health of a is not 15 after four detections");
+
+  // a returns, the channel restarts on a alone and converges again
+  while (model.pair[0].source != PairA || !model.pair[0].settling) pair_sync(tick);
+  check_pair_readouts("restarted");
+  wait_pair_converged(plusarg_int("converge_checks", 100));
+  while (model.pair[0].source != PairAverage) pair_sync(tick);
+  check_pair_readouts("averaged again");
+  read_register(RegIrqStatus, value);
+  if (value[IrqPairFallback]) fail("PAIR_FALLBACK raised before the disagreement");
+
+  // a offset while its health figure is still above b's
+  modulator_a[0].offset = plusarg_real("offset", 0.25);
+  wait (irq);
+  $display("pair fallback: PAIR_FALLBACK at pair tick %0d, health a %0d b %0d", model.pair_ticks,
+           model.health.figure[0], model.health.figure[1]);
+  read_register(RegIrqStatus, value);
+  if (!value[IrqPairFallback]) fail("the interrupt is not PAIR_FALLBACK");
+  host.write(RegIrqStatus, '1);
+  run_records(24);
+  check_pair_readouts("after the fallback");
+  for (int c = 0; c < C; c++)
+    if (model.pair[c].fallbacks != (c == 0) || model.pair[c].fallbacks_b != (c == 0))
+      fail($sformatf("channel %0d: %0d fallbacks, %0d to b, in the model", c,
+                     model.pair[c].fallbacks, model.pair[c].fallbacks_b));
+  if (last_status[0][5:4] != 2'd1 || last_status[0][6])
+    fail($sformatf("channel 0 status %02h, expected b alone without settling", last_status[0]));
+  run_records(32);
+  check_pair_readouts("b alone");
+  if (last_status[0][5:4] != 2'd1) fail("channel 0 left b alone while a still disagrees");
+  for (int c = 1; c < C; c++)
+    if (last_status[c][5:4] != 2'd2) fail($sformatf("channel %0d not averaging", c));
+endtask
+
+// a few pair ticks at rate r with readouts after every check, too short for convergence
+task automatic test_pair_rate();
+  longint tick;
+  set_pair_signal(300.0, 1.005, 1, -20.0);
+  start_pair(plusarg_int("rate", 4), quick_pair_setting());
+  for (int k = 0; k < plusarg_int("checks", 4); k++) begin
+    repeat (plusarg_int("ticks", 2)) pair_sync(tick);
+    check_pair_readouts($sformatf("check %0d", k));
+  end
+  if (model.pair[0].estimator.trim == 0) fail("the trim did not move");
+endtask
+
 task automatic run_pair_test(input string name);
   case (name)
     "pair_short": test_pair_short();
@@ -544,6 +699,9 @@ task automatic run_pair_test(input string name);
     "pair_crossfade": test_pair_crossfade();
     "pair_unstable": test_pair_unstable();
     "pair_disagree": test_pair_disagree();
+    "pair_channels": test_pair_channels();
+    "pair_fallback_b": test_pair_fallback_b();
+    "pair_rate": test_pair_rate();
     default: $fatal(1, "unknown test %s", name);
   endcase
   $display("pair: %0d readout checks, %0d readouts late", readout_checks, late_readouts);
