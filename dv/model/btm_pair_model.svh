@@ -73,6 +73,7 @@
     int unsigned fill;
     longint energy;
     longint slope_energy;
+    int unsigned age;
     longint residual;
     longint step_mean;
     int unsigned count;
@@ -106,6 +107,7 @@
       fill = 0;
       energy = 0;
       slope_energy = 0;
+      age = 0;
       residual = Max31;
       step_mean = 0;
       count = 0;
@@ -130,7 +132,7 @@
                          input int unsigned rate, input pair_setting_t cfg);
       wide_t c, e, d, s, product, power;
       longint dg, dt, q;
-      int unsigned kp, kd, shift;
+      int unsigned kp, kd, shift, energy_step;
       bit limits_met;
       pairs++;
       flagged = a_bad || b_bad;
@@ -145,15 +147,19 @@
       s = wide_t'(sat24(longint'(d >>> 4)));
 
       if (fill == 4) begin
+        // the energies follow the mean of the pairs seen so far until the shift reaches
+        // energy_shift, and no update is made before that
+        if (age < 65535) age++;
+        energy_step = leading_one(age) < cfg.energy_shift ? leading_one(age) : cfg.energy_shift;
         power = (c * c) >>> 15;
         if (power > wide_t'(Max31)) power = wide_t'(Max31);
-        energy = energy + longint'((power - wide_t'(energy)) >>> cfg.energy_shift);
+        energy = energy + longint'((power - wide_t'(energy)) >>> energy_step);
         power = (s * s) >>> 15;
         if (power > wide_t'(Max31)) power = wide_t'(Max31);
-        slope_energy = slope_energy + longint'((power - wide_t'(slope_energy)) >>> cfg.energy_shift);
+        slope_energy = slope_energy + longint'((power - wide_t'(slope_energy)) >>> energy_step);
         kp = leading_one(energy);
         kd = leading_one(slope_energy);
-        energy_ok = energy > cfg.energy_threshold;
+        energy_ok = age >= (1 << cfg.energy_shift) && energy > cfg.energy_threshold;
         slope_ok = energy_ok && slope_energy > cfg.slope_threshold;
 
         if (energy_ok) begin
