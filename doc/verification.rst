@@ -106,11 +106,17 @@ Transaction-level model
   H1 to H(r + 1) cleared at a generation toggle with the old generation's late jobs dropped, and H6
   windows cleared when an input's generation differs from the stored one;
 * pair unit (``pair.rst``, and the pair trim of ``grid.rst``): the estimator of each channel with every
-  rounding, saturation and limit, the gain on B, the combiner's restart, hold, disagreement, crossfade
-  and fallback rules, the trim published per block of 16 pair ticks and read by the resampler's tick
-  count of the run, and the A-only pass-through when M = 1. The model takes every health figure as
-  zero, so its disagreement fallback keeps A. It also runs A alone through a second final filter,
-  which gives the residual of the averaged records;
+  rounding, saturation and limit, the start-up rule (P and Pd seeded from the first pairs through the
+  age, and no update before the age reaches 2^energy_shift, at a start and after a flagged pair), the
+  gain on B, the combiner's restart, hold, disagreement, crossfade and fallback rules, the trim
+  published per block of 16 pair ticks and read by the resampler's tick count of the run, and the
+  A-only pass-through when M = 1. The health figure of each stream
+  follows ``modif.rst`` (a detection adds 4 up to 15, a word without one whose number is a multiple
+  of 256 takes 1 off, cleared with the detector state at a start), and a disagreement fallback goes to
+  the stream with the lower figure. The model evaluates words before the pair unit reads their figures,
+  so a fallback decided within 64 words of a change of either figure is reported as a model error
+  rather than guessed. The model also runs A alone through a second final filter, which gives the
+  residual of the averaged records;
 * final filter (``final_fir.rst``): exact 56-bit accumulation, linear phase from the loaded half, rounding
   with ties upward, saturation, flags over the window, and the bank of the input's generation;
 * grid time (``grid.rst``): the servo per pulse event with the programmed gains, the interval
@@ -520,6 +526,47 @@ running.
      - 70 M
      - 709 s
      - long
+   * - top_pair_rate4_short
+     - C1 M2
+     - pair loop at r = 4 (4 ms pulses) with a 64-tap minimum-phase bank, band-limited noise at -20
+       dBFS, 300 ns and 1.005, quick settings; readouts against the model every 2 pair ticks for 8
+       ticks, and the trim must move
+     - 20 M
+     - not run
+     - fast
+   * - top_pair_target_r4
+     - C1 M2
+     - pair target at r = 4: quick settings for 120 records, then mu_gain 6, mu_delay 12 and
+       update_limit 512 with metric_shift 5 and converge_count 2,048, readouts every 64 pair ticks
+       while converging, then the residuals as at r = 0
+     - 4,000 M
+     - not run
+     - long
+   * - top_pair_c4
+     - C4 M2
+     - band-limited noise at -20 dBFS with skews of +300, -300, +170 and -60 ns and B gains of 1.005,
+       0.995, 0.997 and 1.002, quick settings throughout: convergence of every channel, 16 readout
+       checks 16 pair ticks apart against the 2 ns and 0.01 % target, and the record fit
+     - 60 M
+     - not run
+     - long
+   * - top_pair_fallback_b
+     - C2 M2
+     - tone at -12 dBFS, 300 ns and 1.005, quick settings with converge_count 32, crossfade 16 and
+       disagree_time 16: once averaged, A of channel 0 is stuck until it has been detected four times
+       (blanking 8 words, health 15), returns, and the channel restarts and converges again; then A
+       takes an offset of 0.25 of full scale without any flag, and the combiner falls back to B alone
+       (A's figure is still the higher) with PAIR_FALLBACK, while channel 1 keeps averaging
+     - 80 M
+     - 1,097 s
+     - long
+   * - top_pair_start
+     - C1 M2
+     - top_pair_short with the trim readout of each channel read after every one of the first 240
+       pair ticks: it must equal the model and never pass the skew by more than 1.1 times
+     - 26 M
+     - 177 s for 6.6 M (part)
+     - fast
 
 Timing target
 -------------
@@ -752,6 +799,20 @@ as the average (0.137 ns), and when A returned the channel went back to A alone 
 Every departure is the one-LSB floor, so neither fallback makes a step. The tone recurrence held on
 every record outside the stuck words (worst residual 1.2e-6 of the amplitude).
 
+In ``top_pair_fallback_b`` (``make long-top_pair_fallback_b``, run with the model before the
+start-up rule, 46.1 M cycles) both channels converged at pair tick 400, A of channel 0 was detected
+four times and its figure reached 15, and the channel restarted at tick 441 and converged again at
+tick 697. The offset on A brought PAIR_FALLBACK at pair tick 737 with the figures at 5 for A and 0 for
+B, and channel 0 stayed on B alone without the settling bit while channel 1 kept averaging (trim
+residual -0.013 ns). All 424 records matched the model, and the tone recurrence held on channel 1
+(worst residual 1.2e-6 of the amplitude).
+
+``top_pair_start`` was run for its first 60 pair ticks (``+bound_ticks=60 +checks=0``) against the
+design before the start-up rule. The trim readouts matched the model while neither had moved (up to
+pair tick 8). From pair tick 9 the design's trim moved, while the model held it until the age reached
+64, and the design's trim peaked at 737.5 ns at pair tick 41, against the bound of 330 ns. The test is
+meant to pass with the design that follows the rule.
+
 In ``top_pair_short`` (``make test-top_pair_short``) the trim passes the skew early and reaches 734 ns at
 pair tick 49, because P and Pd start from zero and the first updates are normalized by a power that is
 still far too small, and the two-block publication lets them accumulate before their effect is seen. It
@@ -853,9 +914,10 @@ again on the integrated design, so their wall times in the table are those of th
 servo and resampler. ``top_power5`` passed every check of the testbench and the scoreboard from
 power-up seed 5 (the model's SETTLING rule aside).
 
-The pair tests run at r = 0 and 1 with one or two channels, and only the target test at r = 1 runs
-past r = 0. The model takes the modulators' health figures as zero, so no test makes a disagreement
-fallback to B, and the pair settings are written only between two pair ticks. The top-level tests of
+The pair tests that were run use r = 0 and 1 with one or two channels, and only the target test at
+r = 1 runs past r = 0. The tests at r = 4 and at C = 4 (``top_pair_rate4_short``,
+``top_pair_target_r4``, ``top_pair_c4``) are registered but were not run with the model of the
+current start-up rule, and the pair settings are written only between two pair ticks. The top-level tests of
 the test unit use one build (C = 2) at r = 0 and fit tones at 250 Hz only. They do not reach the
 saturation of the counts or COUNT_STATUS.LOST, and no test stalls the sinc long enough to move an
 injected value. The timing target is measured at C = 1 only and with 1 kHz pulses, at r = 0 and r = 2,
