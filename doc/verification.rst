@@ -529,9 +529,9 @@ running.
    * - top_pair_rate4_short
      - C1 M2
      - pair loop at r = 4 (4 ms pulses) with a 64-tap minimum-phase bank, band-limited noise at -20
-       dBFS, 300 ns and 1.005, quick settings; readouts against the model every 2 pair ticks for 8
-       ticks, and the trim must move
-     - 20 M
+       dBFS, 300 ns and 1.005, quick settings with energy_shift 2 (a hold of 4 pair ticks); readouts
+       against the model every 2 pair ticks for 8 ticks, and the trim must move
+     - 26 M
      - not run
      - fast
    * - top_pair_target_r4
@@ -806,6 +806,11 @@ tick 697. The offset on A brought PAIR_FALLBACK at pair tick 737 with the figure
 B, and channel 0 stayed on B alone without the settling bit while channel 1 kept averaging (trim
 residual -0.013 ns). All 424 records matched the model, and the tone recurrence held on channel 1
 (worst residual 1.2e-6 of the amplitude).
+
+An earlier form of ``top_pair_rate4_short`` (energy_shift 6, a budget of 20 M cycles) ran out of its
+budget after three readout checks (pair ticks 3, 6 and 9, all equal to the model), because the first
+pair tick at r = 4 comes about 12 M cycles into the run. With energy_shift 6 the start-up hold would
+also keep the trim still for 64 pair ticks (52 M cycles), hence energy_shift 2 and 26 M cycles.
 
 ``top_pair_start`` was run for its first 60 pair ticks (``+bound_ticks=60 +checks=0``) against the
 design before the start-up rule. The trim readouts matched the model while neither had moved (up to

@@ -679,11 +679,15 @@ task automatic test_pair_fallback_b();
     if (last_status[c][5:4] != 2'd2) fail($sformatf("channel %0d not averaging", c));
 endtask
 
-// a few pair ticks at rate r with readouts after every check, too short for convergence
+// a few pair ticks at rate r with readouts after every check, too short for convergence. a small
+// energy_shift keeps the start-up hold within the run
 task automatic test_pair_rate();
   longint tick;
+  pair_setting_t setting;
+  setting = quick_pair_setting();
+  setting.energy_shift = plusarg_int("energy_shift", setting.energy_shift);
   set_pair_signal(300.0, 1.005, 1, -20.0);
-  start_pair(plusarg_int("rate", 4), quick_pair_setting());
+  start_pair(plusarg_int("rate", 4), setting);
   for (int k = 0; k < plusarg_int("checks", 4); k++) begin
     repeat (plusarg_int("ticks", 2)) pair_sync(tick);
     check_pair_readouts($sformatf("check %0d", k));
