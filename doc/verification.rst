@@ -520,6 +520,22 @@ running.
      - 70 M
      - 709 s
      - long
+   * - top_alias_r0
+     - C1 M2
+     - r = 0, 64-tap linear bank: one tone of 0.15 of full scale in the alias band of each
+       decimation stage (sinc 63.6 kHz, droop 31.44 kHz, H1 14.4 kHz, H6 6.56 kHz), fitted at its
+       alias frequency over 48 settled records against 130 dB, with the floor fitted at eight
+       empty frequencies and required 10 dB below the 130 dB level
+     - 16 M
+     - 762 s
+     - fast
+   * - top_alias_r4
+     - C2 M2
+     - as top_alias_r0 at r = 4 (4 ms pulses), eight stages (sinc to H5 and H6) dealt to two
+       channels, four tones of 0.15 of full scale each, 28 settled records
+     - 140 M
+     - not run
+     - long
 
 Timing target
 -------------

@@ -374,6 +374,7 @@ task automatic run_test(input string name);
     "bank_shorten": test_bank_shorten();
     "stop_protect": test_stop_protect();
     "rate_epoch": test_rate_epoch();
+    "alias": test_alias();
     "test_pulse", "test_step", "test_sine", "test_dac", "test_counters": test_unit_test(name);
     default: run_pair_test(name);
   endcase
@@ -623,6 +624,160 @@ task automatic test_rate_epoch();
   while (board.epochs == epochs_before) @(record_done);
   run_until_settled(200);
   run_records(plusarg_int("records", 8));
+endtask
+
+// alias bands: one tone per decimation stage, placed in the band that folds onto the passband at
+// that stage, and each fitted at its alias frequency on the settled records
+real alias_time[$];
+real alias_value[C][$];
+bit alias_active = 0;
+
+function automatic void alias_record(input btm_record record);
+  if (!alias_active || record.flags[FlagSettling] || record.flags[FlagInvalid]) return;
+  if (!label_gps.exists(record.label)) return;
+  alias_time.push_back(true_instant(record));
+  for (int c = 0; c < C; c++) alias_value[c].push_back(real'(record.sample[c]));
+endfunction
+
+// amplitude in LSB of a tone of free phase at one frequency, mean removed
+function automatic real alias_fit(input int unsigned channel, input real frequency);
+  real mean, ss, sc, cc, ys, yc, det, a, b, x;
+  mean = 0.0;
+  foreach (alias_value[channel][i]) mean += alias_value[channel][i];
+  mean = mean / real'(alias_value[channel].size());
+  ss = 0.0;
+  sc = 0.0;
+  cc = 0.0;
+  ys = 0.0;
+  yc = 0.0;
+  foreach (alias_time[i]) begin
+    x = frequency * alias_time[i];
+    x = 2.0 * Pi * (x - $floor(x));
+    ss += $sin(x) * $sin(x);
+    sc += $sin(x) * $cos(x);
+    cc += $cos(x) * $cos(x);
+    ys += (alias_value[channel][i] - mean) * $sin(x);
+    yc += (alias_value[channel][i] - mean) * $cos(x);
+  end
+  det = ss * cc - sc * sc;
+  a = (ys * cc - yc * sc) / det;
+  b = (yc * ss - ys * sc) / det;
+  return $sqrt(a * a + b * b);
+endfunction
+
+// gain of the loaded bank at a frequency in units of the output rate
+function automatic real bank_gain(input int taps[], input real frequency_fs);
+  real re, im;
+  re = 0.0;
+  im = 0.0;
+  foreach (taps[n]) begin
+    re += real'(taps[n]) * $cos(Pi * frequency_fs * real'(n));
+    im -= real'(taps[n]) * $sin(Pi * frequency_fs * real'(n));
+  end
+  return $sqrt(re * re + im * im) / 8388608.0;
+endfunction
+
+// the tone of stage j sits at F - g fs below the stage's output rate F and folds onto g fs. tones
+// are dealt to the channels in turn, and each channel shares the 0.6 of full scale that its
+// modulator takes equally among its tones.
+task automatic test_alias();
+  int unsigned rate, records, stages;
+  real fs, limit_db, line, gain, rejection;
+  real stage_rate[$], alias_fs[$], amplitude[$], floor_rms[C];
+  real blank_fs[$] = '{0.08, 0.12, 0.16, 0.20, 0.24, 0.28, 0.32, 0.38};
+  real spread[$] = '{0.10, 0.14, 0.18, 0.22, 0.26, 0.30};
+  string stage_name[$];
+  int unsigned per_channel[C];
+  rate = plusarg_int("rate", 0);
+  records = plusarg_int("records", 48);
+  limit_db = plusarg_real("reject_db", 130.0);
+  fs = 4000.0 / real'(1 << rate);
+
+  // sinc, droop, H1 to H(r + 1), H6
+  stage_rate.push_back(64000.0);
+  stage_name.push_back("sinc");
+  stage_rate.push_back(32000.0);
+  stage_name.push_back("droop");
+  for (int s = 0; s <= rate; s++) begin
+    stage_rate.push_back(16000.0 / real'(1 << s));
+    stage_name.push_back($sformatf("H%0d", s + 1));
+  end
+  stage_rate.push_back(2.0 * fs);
+  stage_name.push_back("H6");
+  stages = stage_rate.size();
+
+  // H6 at its worst point (1.64 fs), the last halfband near its band edge, the rest spread out
+  for (int j = 0; j < stages - 2; j++) alias_fs.push_back(spread[j]);
+  alias_fs.push_back(0.40);
+  alias_fs.push_back(0.36);
+  for (int c = 0; c < C; c++) begin
+    per_channel[c] = 0;
+    modulator_a[c].tones = new();
+    modulator_b[c].tones = new();
+    board.tone_frequency[c] = 0.0;
+  end
+  for (int j = 0; j < stages; j++) per_channel[j%C]++;
+  for (int j = 0; j < stages; j++) begin
+    real frequency;
+    amplitude.push_back(0.6 / real'(per_channel[j%C]));
+    frequency = stage_rate[j] - alias_fs[j] * fs;
+    modulator_a[j%C].tones.add(amplitude[j], frequency, 0.3 * j);
+    modulator_b[j%C].tones.add(amplitude[j], frequency, 0.3 * j);
+    $display("alias tone %0d: %s band, %.3f Hz at %.3f of full scale on channel %0d, folds onto %.2f fs",
+             j, stage_name[j], frequency, amplitude[j], j % C, alias_fs[j]);
+  end
+
+  bring_up(default_period_ms(rate) * 1e-3);
+  prepare_bank(0, 64, 0);
+  start_first(rate, 0, 200, default_period_ms(rate));
+  run_until_settled(200);
+  alias_active = 1;
+  run_records(records);
+  alias_active = 0;
+  $display("alias: %0d settled records fitted", alias_time.size());
+  if (alias_time.size() < records) fail($sformatf("only %0d records fitted", alias_time.size()));
+
+  // the floor is the fit at frequencies where no tone folds
+  for (int c = 0; c < C; c++) begin
+    real sum, peak, level;
+    sum  = 0.0;
+    peak = 0.0;
+    foreach (blank_fs[k]) begin
+      level = alias_fit(c, blank_fs[k] * fs);
+      sum += level * level;
+      if (level > peak) peak = level;
+    end
+    floor_rms[c] = $sqrt(sum / real'(blank_fs.size()));
+    $display("alias: channel %0d floor %.4f LSB rms, %.4f LSB peak over %0d empty frequencies", c,
+             floor_rms[c], peak, blank_fs.size());
+  end
+
+  // residual against the tone, with the bank's own gain at the alias frequency taken out
+  for (int j = 0; j < stages; j++) begin
+    real level, tone_lsb;
+    level = alias_fit(j % C, alias_fs[j] * fs);
+    gain = bank_gain(bank_taps[0], alias_fs[j]);
+    tone_lsb = amplitude[j] * 8388608.0;
+    rejection = 20.0 * $log10(tone_lsb * gain / level);
+    line = tone_lsb * $pow(10.0, -limit_db / 20.0) * gain;
+    $display(
+        "alias: %-5s band %10.3f Hz -> %.2f fs: residual %.4f LSB, bank gain %.5f, rejection %.1f dB, floor at %.1f dB",
+        stage_name[j], stage_rate[j] - alias_fs[j] * fs, alias_fs[j], level, gain, rejection,
+        20.0 * $log10(tone_lsb * gain / floor_rms[j%C]));
+    if (level > line)
+      fail($sformatf("%s band: rejection %.1f dB, below %.0f dB", stage_name[j], rejection,
+                     limit_db));
+
+    // the limit is shown only where it lies 10 dB or more above the floor
+    if (line < 3.0 * floor_rms[j%C])
+      fail($sformatf(
+           "%s band: the %.0f dB level (%.4f LSB) is within 10 dB of the floor (%.4f LSB rms)",
+           stage_name[j],
+           limit_db,
+           line,
+           floor_rms[j%C]
+           ));
+  end
 endtask
 
 `include "btm_tests_test.svh"

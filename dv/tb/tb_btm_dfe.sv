@@ -266,6 +266,7 @@ module tb_btm_dfe #(
       board.take(record);
       time_record(record);
       pair_record(record);
+      alias_record(record);
       if (dump_enabled) begin
         line = $sformatf("record %0d %0d %0d", record.label, record.index, record.flags);
         foreach (record.sample[c]) line = {line, $sformatf(" %0d", record.sample[c])};
