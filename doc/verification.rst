@@ -536,6 +536,15 @@ running.
      - 140 M
      - not run
      - long
+   * - top_regs_bus
+     - C1 M2
+     - wait states of register, GROUP_DELAY and test window reads and writes, of a refused write
+       and of unmapped reads; CYCLE_LO of the first access cycle; WINDOW at 131,071 accepted and
+       131,072 and above refused; TIMESTAMP_HI zero after reset and the pair read across a pulse;
+       24 records at the largest window with a glitch halfway between two pulses
+     - 9 M
+     - 450 s
+     - fast
 
 Timing target
 -------------

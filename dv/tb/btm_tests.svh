@@ -375,6 +375,7 @@ task automatic run_test(input string name);
     "stop_protect": test_stop_protect();
     "rate_epoch": test_rate_epoch();
     "alias": test_alias();
+    "regs_bus": test_regs_bus();
     "test_pulse", "test_step", "test_sine", "test_dac", "test_counters": test_unit_test(name);
     default: run_pair_test(name);
   endcase
@@ -782,3 +783,4 @@ endtask
 
 `include "btm_tests_test.svh"
 `include "btm_tests_pair.svh"
+`include "btm_tests_regs.svh"

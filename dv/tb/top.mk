@@ -175,3 +175,11 @@ TOP_FAST += $(CHECK_FAST)
 TESTS += $(CHECK_FAST)
 TOP_LONG += $(CHECK_LONG)
 LONG_TESTS += $(CHECK_LONG)
+
+# register and bus behaviour of the interface document: wait states, the cycle a read samples,
+# the WINDOW limit and the timestamp pair
+TOP_TB += dv/tb/btm_tests_regs.svh
+REGS_FAST := top_regs_bus
+$(eval $(call top_test,top_regs_bus,top_c1_m2,$(C1M2),+test=regs_bus +seed=73,9000000))
+TOP_FAST += $(REGS_FAST)
+TESTS += $(REGS_FAST)
