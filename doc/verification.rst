@@ -545,6 +545,15 @@ running.
      - 9 M
      - 450 s
      - fast
+   * - top_stop_bank
+     - C1 M2
+     - stop at a pulse: STATUS bits 1, 5 and 7 set, BANK0_CFG, BANK0_DELAY and COEF_SELECT of the
+       stopped bank refused at once, BANK1_DELAY accepted, an apply in the window refused with
+       REFUSED_TRANSITION; no record of the stopped run after the FIFO has emptied; both banks
+       reloaded as soon as STATUS bit 5 clears, then a restart and a switch to bank 1
+     - 30 M
+     - 599 s
+     - fast
 
 Timing target
 -------------

@@ -376,6 +376,7 @@ task automatic run_test(input string name);
     "rate_epoch": test_rate_epoch();
     "alias": test_alias();
     "regs_bus": test_regs_bus();
+    "stop_bank": test_stop_bank();
     "test_pulse", "test_step", "test_sine", "test_dac", "test_counters": test_unit_test(name);
     default: run_pair_test(name);
   endcase

@@ -2,6 +2,33 @@ localparam bit [11:0] TimestampHiAddr = 12'h04c;
 localparam bit [11:0] TestPeriodAddr = 12'h208;
 localparam bit [11:0] UnmappedAddr = 12'h3f0;
 localparam int unsigned WindowMax = 131071;
+localparam int unsigned StatusTransition = 1;
+localparam int unsigned StatusBank0Protected = 5;
+localparam int unsigned StatusRefusedTransition = 19;
+
+// a record of the stopped generation may still leave while the fifo empties, which with a ready
+// sink takes a few beats
+localparam longint unsigned StopDrainCycles = 4000;
+
+bit stop_watch = 0;
+bit stop_generation;
+longint unsigned stop_cycle;
+int unsigned stop_tail_records = 0;
+int unsigned stop_late_records = 0;
+
+function automatic void stop_record(input btm_record record);
+  if (!stop_watch || record.generation != stop_generation) return;
+  if (cycle <= stop_cycle + StopDrainCycles) begin
+    stop_tail_records++;
+    return;
+  end
+  stop_late_records++;
+  if (stop_late_records <= 4)
+    fail($sformatf("%s of the stopped run leaves %0d cycles after the stop", record.describe(),
+                   cycle - stop_cycle));
+  else errors++;
+endfunction
+
 // one transfer driven here, so that its wait states (access cycles with pready low) are counted
 task automatic timed_transfer(input bit write, input bit [11:0] addr, input bit [31:0] wdata,
                               output bit [31:0] rdata, output bit slverr,
@@ -120,4 +147,90 @@ task automatic test_regs_bus();
   run_records(24);
   read_register(RegGlitchCount, value);
   if (value != 1) fail($sformatf("GLITCH_COUNT %0d with the largest window, expected 1", value));
+endtask
+
+// a stop protects the stopped bank until the local stages halt: writes at once are refused, an
+// apply in the window is refused, the other bank stays writable, no record of the stopped run
+// leaves after the fifo has emptied, and the bank reloaded as soon as it is free serves the restart
+task automatic test_stop_bank();
+  bit [31:0] status, value, unused;
+  bit refused;
+  bit [31:0] label;
+  int unsigned polls;
+  set_tones(0.25);
+  bring_up(1e-3);
+  prepare_bank(0, 64, 0);
+  prepare_bank(1, 64, 1);
+  start_first(0, 0, 200, 1);
+  run_records(12);
+
+  // stop at the pulse after next, and the bank writes at once
+  label = tracker.label + 2;
+  arm_apply(label, 0, 0, 0, 200, 1);
+  @(apply_event);
+  repeat (200) @(posedge clk);
+  stop_generation = active_generation;
+  stop_cycle = apply_cycle;
+  stop_watch = 1;
+  read_register(RegStatus, status);
+  $display("stop at label %0d, STATUS %08h %0d cycles after it", label, status, cycle - stop_cycle);
+  if (!status[StatusTransition] || !status[StatusBank0Protected] || !status[7])
+    fail($sformatf("STATUS %08h right after the stop, expected bits 1, 5 and 7", status));
+  host.write(RegBank0Cfg, {15'h0, 1'b0, 7'h0, 9'd64}, 1);
+  host.write(RegBank0Delay, {8'h0, bank_delay(64, 0)}, 1);
+  host.write(RegCoefSelect, 32'h0, 1);
+  host.write(RegBank1Delay, {8'h0, bank_delay(64, 1)});
+  read_register(RegStatus, status);
+  if (!status[StatusTransition])
+    fail($sformatf("STATUS %08h: the window closed before the apply could be tried", status));
+
+  // an apply inside the window is refused, with SH_BANK taken into the shadow copy
+  host.write(RegIrqStatus, '1);
+  arm_apply(tracker.label + 1, 1, 0, 1, 200, 1, 1);
+  host.check(RegShBank, 1);
+  begin
+    bit [31:0] refused_label;
+    refused_label = tracker.label + 1;
+    while (tracker.label < refused_label) @(pulse_event);
+  end
+  repeat (2000) @(posedge clk);
+  read_register(RegStatus, status);
+  if (!status[StatusRefusedTransition])
+    fail($sformatf("STATUS %08h after an apply in the stop window, expected REFUSED_TRANSITION",
+                   status));
+  read_register(RegConfigErrorCount, value);
+  if (value != 1) fail($sformatf("CONFIG_ERROR_COUNT %0d after the refused apply", value));
+  read_register(RegIrqStatus, value);
+  if (!value[IrqConfigError]) fail("no CONFIG_ERROR interrupt after the refused apply");
+  check_active(0, 0, 0, 1, 200);
+
+  // poll until the bank is free, probing it on the way
+  polls = 0;
+  forever begin
+    read_register(RegStatus, status);
+    if (!status[StatusBank0Protected]) break;
+    polls++;
+    if (!status[StatusTransition])
+      fail($sformatf("STATUS %08h: bank 0 protected outside a transition", status));
+    host.transfer(1, RegBank0Delay, {8'h0, bank_delay(64, 0)}, unused, refused);
+    if (!refused) fail("bank 0 written while the stopped run could still read it");
+    repeat (2000) @(posedge clk);
+  end
+  if (status[StatusTransition]) fail($sformatf("STATUS %08h: bank 0 free inside a transition", status));
+  $display("bank 0 protected for %0d polls (%0d cycles) after the stop; %0d records of the stopped run left after it",
+           polls, cycle - stop_cycle, stop_tail_records);
+  if (polls == 0) fail("bank 0 was free at once after the stop");
+
+  // reload at once with other taps, then a pulse period passes with no record of the stopped run
+  prepare_bank(0, 64, 1);
+  prepare_bank(1, 64, 0);
+  repeat (409600) @(posedge clk);
+  if (stop_late_records != 0)
+    fail($sformatf("%0d records of the stopped run left after the fifo had emptied",
+                   stop_late_records));
+  stop_watch = 0;
+  apply_next(0, 0, 200, 1);
+  run_records(12);
+  apply_next(0, 1, 200, 1);
+  run_records(12);
 endtask

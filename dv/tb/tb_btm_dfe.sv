@@ -267,6 +267,7 @@ module tb_btm_dfe #(
       time_record(record);
       pair_record(record);
       alias_record(record);
+      stop_record(record);
       if (dump_enabled) begin
         line = $sformatf("record %0d %0d %0d", record.label, record.index, record.flags);
         foreach (record.sample[c]) line = {line, $sformatf(" %0d", record.sample[c])};

@@ -177,9 +177,10 @@ TOP_LONG += $(CHECK_LONG)
 LONG_TESTS += $(CHECK_LONG)
 
 # register and bus behaviour of the interface document: wait states, the cycle a read samples,
-# the WINDOW limit and the timestamp pair
+# the WINDOW limit, the timestamp pair, and the bank protection after a stop
 TOP_TB += dv/tb/btm_tests_regs.svh
-REGS_FAST := top_regs_bus
+REGS_FAST := top_regs_bus top_stop_bank
 $(eval $(call top_test,top_regs_bus,top_c1_m2,$(C1M2),+test=regs_bus +seed=73,9000000))
+$(eval $(call top_test,top_stop_bank,top_c1_m2,$(C1M2),+test=stop_bank +seed=74,30000000))
 TOP_FAST += $(REGS_FAST)
 TESTS += $(REGS_FAST)
