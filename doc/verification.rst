@@ -536,6 +536,12 @@ running.
      - 140 M
      - not run
      - long
+   * - top_c128_short
+     - C128 M2
+     - full channel count, 256-tap minimum phase, 4 records (1.44 M cycles used)
+     - 3 M
+     - 65 s
+     - fast
    * - top_regs_bus
      - C1 M2
      - wait states of register, GROUP_DELAY and test window reads and writes, of a refused write

@@ -166,11 +166,13 @@ $(eval $(call top_test,top_pair_disagree,top_c2_m2,$(C2M2),+test=pair_disagree +
 TESTS += $(PAIR_FAST)
 LONG_TESTS += $(PAIR_LONG)
 
-# alias bands of the fixed chain at r = 0 and r = 4, one tone per decimation stage
-CHECK_FAST := top_alias_r0
+# alias bands of the fixed chain at r = 0 and r = 4, one tone per decimation stage, and the full
+# channel count in a run short enough for the fast tier
+CHECK_FAST := top_alias_r0 top_c128_short
 CHECK_LONG := top_alias_r4
 $(eval $(call top_test,top_alias_r0,top_c1_m2,$(C1M2),+test=alias +rate=0 +records=48 +seed=70,16000000))
 $(eval $(call top_test,top_alias_r4,top_c2_m2,$(C2M2),+test=alias +rate=4 +records=28 +seed=71,140000000))
+$(eval $(call top_test,top_c128_short,top_c128_m2,$(C128M2),+test=run +taps=256 +minimum=1 +records=4 +seed=72,3000000))
 TOP_FAST += $(CHECK_FAST)
 TESTS += $(CHECK_FAST)
 TOP_LONG += $(CHECK_LONG)
