@@ -567,6 +567,46 @@ running.
      - 26 M
      - 177 s for 6.6 M (part)
      - fast
+   * - top_alias_r0
+     - C1 M2
+     - r = 0, 64-tap linear bank: one tone of 0.15 of full scale in the alias band of each
+       decimation stage (sinc 63.6 kHz, droop 31.44 kHz, H1 14.4 kHz, H6 6.56 kHz), fitted at its
+       alias frequency over 48 settled records against 130 dB, with the floor fitted at eight
+       empty frequencies and required 10 dB below the 130 dB level
+     - 16 M
+     - 762 s
+     - fast
+   * - top_alias_r4
+     - C2 M2
+     - as top_alias_r0 at r = 4 (4 ms pulses), eight stages (sinc to H5 and H6) dealt to two
+       channels, four tones of 0.15 of full scale each, 28 settled records
+     - 140 M
+     - not run
+     - long
+   * - top_c128_short
+     - C128 M2
+     - full channel count, 256-tap minimum phase, 4 records (1.44 M cycles used)
+     - 3 M
+     - 65 s
+     - fast
+   * - top_regs_bus
+     - C1 M2
+     - wait states of register, GROUP_DELAY and test window reads and writes, of a refused write
+       and of unmapped reads; CYCLE_LO of the first access cycle; WINDOW at 131,071 accepted and
+       131,072 and above refused; TIMESTAMP_HI zero after reset and the pair read across a pulse;
+       24 records at the largest window with a glitch halfway between two pulses
+     - 9 M
+     - 450 s
+     - fast
+   * - top_stop_bank
+     - C1 M2
+     - stop at a pulse: STATUS bits 1, 5 and 7 set, BANK0_CFG, BANK0_DELAY and COEF_SELECT of the
+       stopped bank refused at once, BANK1_DELAY accepted, an apply in the window refused with
+       REFUSED_TRANSITION; no record of the stopped run after the FIFO has emptied; both banks
+       reloaded as soon as STATUS bit 5 clears, then a restart and a switch to bank 1
+     - 30 M
+     - 599 s
+     - fast
 
 Timing target
 -------------

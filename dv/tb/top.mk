@@ -184,3 +184,24 @@ LONG_TESTS += $(PAIR_MORE_LONG)
 $(eval $(call top_test,top_pair_start,top_c1_m2,$(C1M2),+test=pair_short +trim_bound=1.1 +bound_ticks=240 +seed=60,26000000))
 TOP_FAST += top_pair_start
 TESTS += top_pair_start
+
+# alias bands of the fixed chain at r = 0 and r = 4, one tone per decimation stage, and the full
+# channel count in a run short enough for the fast tier
+CHECK_FAST := top_alias_r0 top_c128_short
+CHECK_LONG := top_alias_r4
+$(eval $(call top_test,top_alias_r0,top_c1_m2,$(C1M2),+test=alias +rate=0 +records=48 +seed=70,16000000))
+$(eval $(call top_test,top_alias_r4,top_c2_m2,$(C2M2),+test=alias +rate=4 +records=28 +seed=71,140000000))
+$(eval $(call top_test,top_c128_short,top_c128_m2,$(C128M2),+test=run +taps=256 +minimum=1 +records=4 +seed=72,3000000))
+TOP_FAST += $(CHECK_FAST)
+TESTS += $(CHECK_FAST)
+TOP_LONG += $(CHECK_LONG)
+LONG_TESTS += $(CHECK_LONG)
+
+# register and bus behaviour of the interface document: wait states, the cycle a read samples,
+# the WINDOW limit, the timestamp pair, and the bank protection after a stop
+TOP_TB += dv/tb/btm_tests_regs.svh
+REGS_FAST := top_regs_bus top_stop_bank
+$(eval $(call top_test,top_regs_bus,top_c1_m2,$(C1M2),+test=regs_bus +seed=73,9000000))
+$(eval $(call top_test,top_stop_bank,top_c1_m2,$(C1M2),+test=stop_bank +seed=74,30000000))
+TOP_FAST += $(REGS_FAST)
+TESTS += $(REGS_FAST)
