@@ -62,6 +62,8 @@ h[0] to h[L/2 - 1], and the filter uses h[L - 1 - k] = h[k]. For a minimum-phase
 h[L - 1]. Taps beyond the length in use are never read.
 
 The registers refuse writes to a bank that is in use, so a write never meets a read of the same bank.
+Once ``cfg_i.run`` is low the unit reads no bank at all (see `Run, stop and reset`_), and after a stop
+the registers keep the stopped bank protected until the local stages have halted, which is far later.
 A write always takes the RAM port, and a read in the same cycle would return the previous output,
 which the checker reports as an error. The coefficient RAMs are not cleared by a reset or by the
 clearing sweep, so the host loads both banks it intends to use after power-up.

@@ -82,15 +82,29 @@ clears the group delay table, its shadow copy and the previous values of `Group 
 APB timing
 ^^^^^^^^^^
 
-A transfer is decoded in its setup cycle. A register read returns the value that the register holds in
-the setup cycle. A write takes effect at the clock edge that ends the access cycle in which ``pready`` is
-high, and a register output driven by it (``window_o``, ``capture_cfg_o`` and the like) changes in the
-following cycle. ``pready`` is high in the first access cycle, so a transfer takes two cycles and transfers
-can follow back to back, with these exceptions, all at GROUP_DELAY:
+The address of a transfer is registered in its setup cycle, together with its register index, which is
+decoded from ``paddr`` in that cycle. The read multiplexer and the group delay RAM take only these
+registered values, so no path runs from an APB input into them. A register read returns the value that
+the register holds in the first access cycle and is registered before it reaches ``prdata``. A write
+takes effect at the clock edge that ends the access cycle in which ``pready`` is high, and a register
+output driven by it (``window_o``, ``capture_cfg_o`` and the like) changes in the following cycle.
 
-* a read has one wait state for the RAM latency, plus one for every cycle in which the engine port reads
-  the same RAM half when the read would be issued (see `Group delays`_);
-* every access waits while the table is cleared after reset (NumChannels cycles, STATUS bit 8).
+The wait states of a transfer, counted as access cycles with ``pready`` low, are:
+
+==========================  ===========  ======================================================================
+Access                      Wait states  Cycles from setup to the last access cycle
+==========================  ===========  ======================================================================
+register write              0            2
+register read               1            3
+GROUP_DELAY write           0            2, plus the wait while the table is cleared after reset
+GROUP_DELAY read            2            4, plus one for every cycle in which the engine port reads the same
+                                         RAM half when the read would be issued (see `Group delays`_)
+test unit window            1            3, read or write (0x200 to 0x2FC)
+==========================  ===========  ======================================================================
+
+Every GROUP_DELAY access also waits while the table is cleared after reset (NumChannels cycles, STATUS
+bit 8). Transfers can follow back to back. A refused write has the wait states of its kind, and an
+unmapped read (GROUP_DELAY[c] with c >= C included) has that of a register read.
 
 ``pready``, ``pslverr`` and ``prdata`` are low while the unit is in reset. ``pslverr`` is high, with
 ``pready``, for an unmapped address (including GROUP_DELAY[c] with c >= C), a write to a read-only register
@@ -130,11 +144,11 @@ Offset    Name                 Access   Reset       Fields
 0x03C     ERROR_INFO           W1C      0           8:0 sticky internal overrun per unit
 0x040     CYCLE_LO             RO       counter     31:0 of the cycle counter, bits 63:32 are latched into CYCLE_HI by this read
 0x044     CYCLE_HI             RO       0           upper half latched by the last CYCLE_LO read
-0x048     TIMESTAMP_LO         RO       0           31:0 of the last pulse timestamp
-0x04C     TIMESTAMP_HI         RO       0           63:32 of the last pulse timestamp
+0x048     TIMESTAMP_LO         RO       0           31:0 of the last pulse timestamp, bits 63:32 are latched into TIMESTAMP_HI by this read
+0x04C     TIMESTAMP_HI         RO       0           upper half latched by the last TIMESTAMP_LO read
 0x050     LAST_LABEL           RO       0           label of the last pulse
 0x054     NEXT_LABEL           RW       0           label of the next pulse, used once
-0x058     WINDOW               RW       40960       acceptance half-width in cycles (100 us)
+0x058     WINDOW               RW       40960       acceptance half-width in cycles (100 us), at most 131,071
 0x05C     MISS_LIMIT           RW       3           7:0 missed pulses before holdover
 0x060     GLITCH_COUNT         RO       0           pulses outside the window, saturating
 0x064     MISSED_COUNT         RO       0           missed pulses, saturating
@@ -200,13 +214,19 @@ Counters saturate at 0xFFFFFFFF except RECORD_COUNT, which wraps. A counter coun
 its input strobe is high (GLITCH_COUNT ``glitch_i``, MISSED_COUNT ``missed_i``, INSTABILITY_COUNT
 ``instability_i``, GAP_COUNT ``gap_i``, RECORD_COUNT ``record_i``, CONFIG_ERROR_COUNT a refused apply).
 Writing COUNTER_CLEAR bit 0 clears all six. INSTABILITY_LAST takes ``instability_stream_i`` with each
-detection. TIMESTAMP_LO, TIMESTAMP_HI and LAST_LABEL take ``pulse_i`` at every ``pulse_valid_i`` and
-change together, so they are read consistently within one pulse interval.
+detection. The pulse timestamp and LAST_LABEL take ``pulse_i`` at every ``pulse_valid_i`` and change
+together. TIMESTAMP_LO returns bits 31:0 of the timestamp and latches bits 63:32 into TIMESTAMP_HI at
+the same edge, as CYCLE_LO does for the cycle counter, so reading LO and then HI gives one 64-bit value
+even when a pulse comes between the two reads. TIMESTAMP_HI keeps the latched half until the next
+TIMESTAMP_LO read and reads zero after reset.
 
 A write to NEXT_LABEL strobes ``next_label_valid_o`` for one cycle, in the cycle after the access cycle,
 with the written value on ``next_label_o``. A write to RESET_PULSE strobes ``reset_pulse_valid_o`` in the
 same way, with the stream on ``reset_pulse_stream_o``. WINDOW, MISS_LIMIT, CAPTURE, the INST registers,
 RESET_WIDTH, BLANKING, RESET_CTRL, the PAIR registers and the BANK registers drive their outputs directly.
+WINDOW is limited to 131,071 cycles (320 us), below a third of the shortest pulse period (1 ms) at any
+oscillator error within 50 ppm, because glitch rejection holds only while the windows of successive
+pulses cannot overlap (see the time base document). A larger value is refused.
 
 Pair estimator registers
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -330,6 +350,7 @@ COEF_SELECT          the target is bank n and bank n is protected, or the target
 COEF_DATA            PSTRB is not 0xF, no target is selected, the target is protected, or COEF_ADDR has reached the target's word count
 COEF_CHECK           bit 0 is written 1 and no target is selected or the target is protected
 SLEW_LIMIT           the value (bits 21:0) is above 3,518,437 (``MaxSlewLimit``)
+WINDOW               the value is 131,072 (2^17) or above (``MaxWindow`` is 131,071)
 GROUP_DELAY[c]       PSTRB bits 2:0 are not all set, the value (bits 23:0) is above 0x07FFFF (``MaxGroupDelay``), or a transition is in progress
 ===================  ==================================================================================================================
 
@@ -538,27 +559,41 @@ An engine read of the other generation in the pulse cycle of an apply       It r
 An engine read of the new generation from the first cycle after the pulse   It returns the applied value (the shadow copy at the apply edge).
 An engine read of the old generation from the first cycle after the pulse   It returns the value active before the apply, until the next accepted write of that channel.
 A GROUP_DELAY write and the end of a transition in one cycle                The transition is judged before the edge, so the write is refused.
-``local_run_i`` falling and an apply, a GROUP_DELAY or a prototype write    Judged before the edge: the apply and the write are refused in that cycle.
+``local_run_i`` falling and an apply, a GROUP_DELAY or a protected write   Judged before the edge: the apply and the write are refused in that cycle.
 ``record_i`` or ``gap_i`` that ends a transition, and an apply pulse        The apply is judged with the transition still in progress and is refused. A ``framer_generation_i`` that already equals the active generation in the pulse cycle counts as caught up.
 ``step_i`` or ``lock_lost_i`` and a write one to clear of its bit           The bit stays set.
-A coefficient write and an engine read of that bank                         They never meet during a run. After a stop, see below.
+A coefficient write and an engine read of that bank                         They never meet, see below.                       
 A CYCLE_LO read and a carry into the upper half                             Both halves are taken at the same edge, so the pair is coherent.
-A read and an event                                                         The read returns the value before the event's edge.
+A TIMESTAMP_LO read and a pulse                                             The read returns the low half from before the pulse and latches the upper half from before it.
+A read and an event in its first access cycle                              The read returns the value before the event's edge.
 ==========================================================================  =====================================================================================================================================================================================
 
 
-A coefficient write and an engine read of the same target cannot meet while a run goes on. The final
-filter reads only the bank of ``cfg_gen_o[g]`` for samples of generation g. Writes are refused to the
-active bank while RUN is active, and to the previous generation's bank during a transition. After a
-change of configuration the transition lasts until the framer has started a record of the new
+A coefficient write and an engine read of the same target never meet. The final filter reads only the
+bank of ``cfg_gen_o[g]`` for samples of generation g, and only while RUN is active. Writes are refused
+to the active bank while RUN is active, and to the previous generation's bank during a transition.
+After a change of configuration the transition lasts until the framer has started a record of the new
 generation, and by then every sample of the old generation has left the final filter, because every
 engine keeps stream order. The prototype is protected while RUN is active or the local stages run, which
 covers every tick that the resampler computes.
 
-After a stop the previous generation's bank stays protected until ``local_run_i`` falls, which is at
-least as late as the resampler's last tick. The last samples of that tick reach the final filter a few
-microseconds later, so software that reloads the stopped bank must first see the last record of the
-interval before the stop pulse written (RECORD_COUNT).
+A stop protects the stopped generation's bank in the same way as the prototype. From the edge at which
+the stop takes effect until ``local_run_i`` falls, a transition is in progress (STATUS bit 1), and the
+stopped bank n is protected (STATUS bit 5 for bank 0, bit 6 for bank 1) together with the prototype
+(STATUS bit 7). In that window:
+
+* BANKn_CFG, BANKn_DELAY, COEF_SELECT with target n, and COEF_DATA or COEF_CHECK while bank n is
+  selected complete with ``pslverr`` and have no effect;
+* a write to SH_BANK is accepted into the shadow copy like any shadow write, and an apply is refused
+  with REFUSED_TRANSITION (CONFIG_ERROR, counted in CONFIG_ERROR_COUNT), so no bank can be selected
+  for a run;
+* writes to the other bank are accepted.
+
+The window ends at the edge after ``local_run_i`` falls, and STATUS bits 1 and 5 or 6 read clear from
+then on. The final filter has then long finished with the stopped generation: it drops its buffer,
+the job in its lane and the samples it receives once RUN is clear, so no read of the stopped bank comes
+later than the cycle after the stop takes effect. A host that polls STATUS can reload the bank as soon
+as its protected bit is clear, with no other wait.
 
 Output records
 --------------
@@ -664,9 +699,12 @@ only while the framer has at least 4 free record slots, so the catch-up does not
 itself. How many records settle depends on the rate, the bank and the lead between a tick and the arrival
 of its inputs.
 
-A start is an apply that sets RUN, and its records begin with the epoch above. A stop at pulse L ends the
-run after the interval before L, whose records are all computed and sent. Intervals from L on yield no
-records, and records already in the FIFO are still sent whole. The local stages halt after the last tick
+A start is an apply that sets RUN, and its records begin with the epoch above. A stop at pulse L clears
+RUN at once. H6, the pair unit, the final filter and the framer then discard the samples of the stopped
+run still in flight, and a record in assembly is abandoned, so the last records sent are those in the
+FIFO when the stop takes effect. Because of the lead between a tick and its processing, these can end
+before the interval before L is complete. Intervals from L on yield no records, and records already in
+the FIFO are still sent whole. The local stages halt after the last tick
 of the stopped generation (``local_run_i`` falls), and until then the stop counts as a transition.
 
 When the first record of a configuration is itself dropped, the next record written carries the new

@@ -279,6 +279,12 @@ the APB pins next to the registers, or placing the pins again after a first glob
 recover it. The worst hold slack (-59 ps) is still the output ports against their -122 ps minimum output
 delay with an ideal clock, which is left to the hold repair after clock tree synthesis.
 
+The register unit has since been changed so that this path ends earlier. ``paddr`` now goes only
+through the address decode into the address and index registers of the setup cycle, and the read
+multiplexer and the group delay RAM take their address from those registers, at the cost of one more
+wait state on reads (interface.rst, APB timing). The figures above are of the design before that
+change, and the layout has not been repeated since.
+
 Reduced size
 ~~~~~~~~~~~~
 

@@ -192,8 +192,9 @@ of its event, while the next decision that uses either comes at least P - W cycl
 Range of the window
 -------------------
 
-W is meant to lie below P / 3, where windows of successive pulses never overlap. Values up to 2^31 - 1
-follow the same rules. The clamp of the high bound to 2^32 - 2 (a 32-bit elapsed counter that saturates
+W is meant to lie below P / 3, where windows of successive pulses never overlap. The registers refuse
+WINDOW values of 2^17 (320 us) and above, which keeps W below P / 3 for every legal pulse period and an
+oscillator error within 50 ppm. At the port, values up to 2^31 - 1 follow the same rules. The clamp of the high bound to 2^32 - 2 (a 32-bit elapsed counter that saturates
 at 2^32 - 1) only keeps larger values from stalling the stand-ins. Above 2^31 the timing of a stand-in
 that waits one slot is not specified.
 

@@ -17,7 +17,16 @@
  *   all byte strobes (L/2 words for a linear bank, L for minimum phase, 8192 for the prototype),
  *   then COEF_CRC and 1 to COEF_CHECK. The CRC is zlib's crc32 over the little-endian bytes of the
  *   words as written, so on a little-endian host crc32(0, (const void *)words, 4 * count). A
- *   passing check sets BTM_STATUS_*_VALID, a failing one raises CRC_ERROR.
+ *   passing check sets BTM_STATUS_*_VALID, a failing one raises CRC_ERROR. After a stop the
+ *   stopped bank can be reloaded once its BTM_STATUS_BANKn_PROTECTED bit reads clear.
+ *
+ * 64-bit readouts
+ *   Read CYCLE_LO before CYCLE_HI and TIMESTAMP_LO before TIMESTAMP_HI. The LO read latches the
+ *   upper half, so the pair is one value.
+ *
+ * Bus timing
+ *   Reads have one wait state (GROUP_DELAY reads two, or more while the engine uses the RAM),
+ *   writes none, and the test window at 0x200 one for both.
  */
 
 /* register offsets */
@@ -183,6 +192,9 @@
 #define BTM_ERROR_RESAMPLER          (1u << 7)
 #define BTM_ERROR_TOKEN              (1u << 8)
 #define BTM_ERROR_ALL                0x000001FFu
+
+/* WINDOW, cycles, refused above this */
+#define BTM_WINDOW_MAX               131071u
 
 /* TIME_STATUS */
 #define BTM_TIME_TRACKING            (1u << 0)
