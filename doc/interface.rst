@@ -85,9 +85,9 @@ APB timing
 The address of a transfer is registered in its setup cycle, together with its register index, which is
 decoded from ``paddr`` in that cycle. The read multiplexer and the group delay RAM take only these
 registered values, so no path runs from an APB input into them. A register read returns the value that
-the register holds in the first access cycle and is registered before it reaches ``prdata``. A write
-takes effect at the clock edge that ends the access cycle in which ``pready`` is high, and a register
-output driven by it (``window_o``, ``capture_cfg_o`` and the like) changes in the following cycle.
+the register holds in the first access cycle and is registered before it reaches ``prdata``. A write takes effect at the clock edge that ends the access
+cycle in which ``pready`` is high, and a register output driven by it (``window_o``, ``capture_cfg_o``
+and the like) changes in the following cycle.
 
 The wait states of a transfer, counted as access cycles with ``pready`` low, are:
 
@@ -288,7 +288,7 @@ BIAS_LIMIT          2^-32 periods                               6,596,820 (1.50 
 LOCK_COUNT          pulses                                      256                              accepted pulses in track, after acquisition or a return, before lock
 ==================  ==========================================  ===============================  ==================================================================
 
-The readouts take ``servo_status_i`` (``servo_status_t``) in the setup cycle of the read, as every
+The readouts take ``servo_status_i`` (``servo_status_t``) in the first access cycle of the read, as every
 register does. The servo scales and saturates the fields and changes them together once per pulse
 event, so a read after the PULSE interrupt and before the next pulse gives a consistent set. All four
 are signed two's complement.

@@ -3,6 +3,7 @@ rtl/btm_coef_pkg.sv
 rtl/btm_hb_pkg.sv
 rtl/btm_resampler_pkg.sv
 rtl/btm_pair_pkg.sv
+rtl/btm_regs_pkg.sv
 rtl/btm_cycle_counter.sv
 rtl/btm_dfe.sv
 rtl/btm_droop.sv
@@ -43,8 +44,13 @@ rtl/btm_regs_apply.sv
 rtl/btm_regs_coef.sv
 rtl/btm_regs_counter.sv
 rtl/btm_regs_crc.sv
+rtl/btm_regs_decode.sv
 rtl/btm_regs_events.sv
 rtl/btm_regs_group_delay.sv
+rtl/btm_regs_chain.sv
+rtl/btm_regs_servo.sv
+rtl/btm_regs_shadow.sv
+rtl/btm_regs_time.sv
 rtl/btm_reset_sync.sv
 rtl/btm_sinc.sv
 rtl/btm_sync.sv

@@ -113,6 +113,10 @@ module btm_dfe
 
   // test unit
   logic regs_test_req;
+  logic [5:0] regs_test_addr;
+  logic regs_test_write;
+  logic [31:0] regs_test_wdata;
+  logic [3:0] regs_test_strb;
   logic [31:0] test_regs_rdata;
   logic test_regs_error;
   logic test_sinc_inject_enable;
@@ -286,6 +290,10 @@ module btm_dfe
       .local_generation_i         (local_cfg.generation),
       .local_start_i              (modif_resampler_gen_start[local_cfg.generation]),
       .test_req_o                 (regs_test_req),
+      .test_addr_o                (regs_test_addr),
+      .test_write_o               (regs_test_write),
+      .test_wdata_o               (regs_test_wdata),
+      .test_strb_o                (regs_test_strb),
       .test_rdata_i               (test_regs_rdata),
       .test_error_i               (test_regs_error)
   );
@@ -498,10 +506,10 @@ module btm_dfe
       .mod_period_i        (timebase_modif_period),
       .mod_phase_i         (timebase_modif_phase),
       .req_i               (regs_test_req),
-      .write_i             (pwrite),
-      .addr_i              (paddr[7:2]),
-      .wdata_i             (pwdata),
-      .strb_i              (pstrb),
+      .write_i             (regs_test_write),
+      .addr_i              (regs_test_addr),
+      .wdata_i             (regs_test_wdata),
+      .strb_i              (regs_test_strb),
       .rdata_o             (test_regs_rdata),
       .error_o             (test_regs_error),
       .inject_enable_o     (test_sinc_inject_enable),

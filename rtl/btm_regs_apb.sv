@@ -9,8 +9,9 @@ module btm_regs_apb (
     output logic [31:0] prdata_o,
     output logic        pslverr_o,
 
-    // register file side, sampled in the first cycle of a transfer
+    // decode of the setup cycle, and read data of the first access cycle
     output logic        start_o,
+    output logic        read_sample_o,
     input  logic [31:0] read_data_i,
     input  logic        read_error_i,
     input  logic        ram_read_i,
@@ -37,6 +38,7 @@ module btm_regs_apb (
 );
 
   logic        access_q;
+  logic        first_q;
   logic        cmd_write_q;
   logic [31:0] cmd_wdata_q;
   logic [ 3:0] cmd_strb_q;
@@ -65,12 +67,19 @@ module btm_regs_apb (
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
+      first_q <= 1'b0;
+    end else begin
+      first_q <= start_o;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
       cmd_write_q     <= 1'b0;
       cmd_wdata_q     <= '0;
       cmd_strb_q      <= '0;
       cmd_ram_read_q  <= 1'b0;
       cmd_ram_write_q <= 1'b0;
-      read_data_q     <= '0;
       read_error_q    <= 1'b0;
     end else if (start_o) begin
       cmd_write_q     <= pwrite_i;
@@ -78,14 +87,24 @@ module btm_regs_apb (
       cmd_strb_q      <= pstrb_i;
       cmd_ram_read_q  <= ram_read_i & ~pwrite_i;
       cmd_ram_write_q <= ram_write_i & pwrite_i;
-      read_data_q     <= read_data_i;
       read_error_q    <= read_error_i;
     end
   end
 
-  // group delay reads, issued as soon as the half holding the entry is free
-  assign ram_read_req_o = start_o ? (ram_read_i & ~pwrite_i) :
-                                    (access_q & cmd_ram_read_q & ~ram_issued_q);
+  // registers are read in the first access cycle, from the registered index, so no path runs
+  // from the APB inputs into the read multiplexer
+  assign read_sample_o = access_q & first_q & ~cmd_write_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_data_q <= '0;
+    end else if (read_sample_o) begin
+      read_data_q <= read_data_i;
+    end
+  end
+
+  // group delay reads, issued from the registered channel as soon as its half is free
+  assign ram_read_req_o = access_q & cmd_ram_read_q & ~ram_issued_q;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -122,7 +141,7 @@ module btm_regs_apb (
 
   // response
   always_comb begin
-    ready = 1'b1;
+    ready = cmd_write_q | ~first_q;
     if (cmd_ram_read_q) ready = ram_read_s2_q;
     if (cmd_ram_write_q) ready = ~ram_write_busy_i;
     if (cmd_ext_q) ready = ext_resp_q;

@@ -25,7 +25,8 @@ module btm_regs_chk
     input logic        [         2:0] coef_protected,
     input logic                       apply_done,
     input logic                       apply_refused,
-    input logic                       in_transition
+    input logic                       in_transition,
+    input logic        [        31:0] window_o
 );
 
   logic       transition_seen;
@@ -156,6 +157,14 @@ module btm_regs_chk
   a_irq_reset :
   assert property (@(posedge clk) !rst_ni |-> !irq_o);
 
+  // the stopped bank stays protected until the local stages halt
+  a_stop_bank_protected :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      !cfg_o.run && local_run_i |-> coef_protected[previous_bank] && coef_protected[2]);
+
+  a_window_legal :
+  assert property (@(posedge clk) disable iff (!rst_ni) window_o <= 32'd131_071);
+
   a_slew_limit_legal :
   assert property (@(posedge clk) disable iff (!rst_ni) servo_cfg_o.slew_limit <= MaxSlewLimit);
 
@@ -191,5 +200,6 @@ bind btm_regs btm_regs_chk #(
     .coef_protected          (coef_protected),
     .apply_done              (apply_done),
     .apply_refused           (apply_refused),
-    .in_transition           (in_transition)
+    .in_transition           (in_transition),
+    .window_o                (window_o)
 );

@@ -152,6 +152,10 @@ module tb_btm_regs;
       .group_delay_rd_data_o      (group_delay_rd_data),
       // the test unit's window is answered by a stub that refuses every access
       .test_req_o                 (),
+      .test_addr_o                (),
+      .test_write_o               (),
+      .test_wdata_o               (),
+      .test_strb_o                (),
       .test_rdata_i               ('0),
       .test_error_i               (1'b1)
   );
@@ -481,6 +485,7 @@ module tb_btm_regs;
       RegInstDensityWindow: return value[7:0] == 0;
       RegBank0Cfg, RegBank1Cfg: return value[0] || value[8:0] < 64 || value[8:0] > MaxTaps;
       RegSlewLimit: return value[21:0] > 3_518_437;
+      RegWindow: return value > 131_071;
       default: begin
         if (word >= RegGroupDelayBase) return strb[2:0] != 3'b111 || value[23:0] > 24'h07_ffff;
         return 1'b0;
@@ -804,9 +809,9 @@ module tb_btm_regs;
     apply_reset();
     rd_expect(RegId, BlockId, "first cycle after reset");
     apply_reset();
-    wr(RegWindow, 32'h1234_5678);
-    rd_expect(RegWindow, 32'h1234_5678, "write in the first cycle after reset");
-    check(window == 32'h1234_5678, "window_o");
+    wr(RegWindow, 32'h0001_5678);
+    rd_expect(RegWindow, 32'h0001_5678, "write in the first cycle after reset");
+    check(window == 32'h0001_5678, "window_o");
     apply_reset();
     rd(RegStatus, data);
     check(data[StatusGroupDelayInit], "group delay clear sweep after reset");
@@ -947,17 +952,19 @@ module tb_btm_regs;
     int strobes_before;
     wait_group_delay_init();
 
-    // back-to-back write then read, no wait states
-    apb(1'b1, RegWindow, 32'hcafe_f00d, 4'hf, data, error, waits, aborted);
+    // back-to-back write then read, a write without wait states and a read with one
+    apb(1'b1, RegWindow, 32'h0001_f00d, 4'hf, data, error, waits, aborted);
     check(waits == 0 && !error, "write without wait");
     apb(1'b0, RegWindow, '0, '0, data, error, waits, aborted);
-    check(waits == 0 && data == 32'hcafe_f00d, "back-to-back read");
+    check(waits == 1 && data == 32'h0001_f00d, $sformatf("back-to-back read: %0d waits", waits));
+    apb(1'b0, RegGroupDelayBase + 12'(4 * NumChannels), '0, '0, data, error, waits, aborted);
+    check(waits == 1 && error && data == 0, $sformatf("unmapped read: %0d waits", waits));
 
     // strobes merge bytes, none leaves the register
-    wr(RegWindow, 32'h1111_2222, 4'b0101);
-    rd_expect(RegWindow, 32'hca11_f022, "byte strobes");
+    wr(RegWindow, 32'h1100_2222, 4'b0101);
+    rd_expect(RegWindow, 32'h0000_f022, "byte strobes");
     wr(RegWindow, 32'h0, 4'b0000);
-    rd_expect(RegWindow, 32'hca11_f022, "no strobes");
+    rd_expect(RegWindow, 32'h0000_f022, "no strobes");
     strobes_before = next_label_strobes;
     wr(RegNextLabel, 32'h0000_0077, 4'b0000);
     idle(2);
@@ -975,11 +982,11 @@ module tb_btm_regs;
           "RESET_PULSE strobe");
     rd_expect(RegResetPulse, 0, "write-only reads zero");
 
-    // a group delay read waits one cycle of RAM latency, and longer while the engine reads
-    // the half that holds the host's entry
+    // a group delay read waits for the address register and the RAM latency, and longer while
+    // the engine reads the half that holds the host's entry
     gd_write(1, 24'h00_abcd);
     apb(1'b0, RegGroupDelayBase + 12'd4, '0, '0, data, error, waits, aborted);
-    check(waits == 1 && data == 32'h00_abcd, $sformatf("group delay read: %0d waits", waits));
+    check(waits == 2 && data == 32'h00_abcd, $sformatf("group delay read: %0d waits", waits));
     gd_write(2, 24'h00_0042);
     wr(RegApplyLabel, 32'd10);
     wr(RegCtrl, 32'h1);
@@ -995,7 +1002,7 @@ module tb_btm_regs;
         gd_manual_en = 1'b0;
       end
     join
-    check(waits == 1 && data == 32'h00_0042, $sformatf("engine on the other half: %0d waits", waits
+    check(waits == 2 && data == 32'h00_0042, $sformatf("engine on the other half: %0d waits", waits
           ));
     fork
       apb(1'b0, RegGroupDelayBase + 12'd8, '0, '0, data, error, waits, aborted);
@@ -1882,6 +1889,137 @@ module tb_btm_regs;
     rd_expect(RegCoefAddr, 2, "prototype load continues");
   endtask
 
+
+  // a stop keeps the stopped bank protected until the local stages halt
+  task automatic test_stop_bank();
+    logic [31:0] status;
+    logic [31:0] bank_word;
+    int seen_before;
+    wait_group_delay_init();
+    load_bank(1'b0, 1'b0, 64);
+    load_bank(1'b1, 1'b1, 64);
+    wr(RegBank0Delay, 32'h0000_1234);
+
+    // run on bank 0
+    write_shadow(1'b1, 3'd0, 1'b0, 9'd200, 10'd1000);
+    apply_at(32'd10, 1'b1);
+    local_run = 1'b1;
+    framer_follow();
+    rd(RegStatus, status);
+    check(status[StatusProtected] && !status[StatusProtected+1] && !status[StatusTransition],
+          $sformatf("running on bank 0, status %08h", status));
+
+    // stop: bank 0 stays protected in the tail, bank 1 is free
+    write_shadow(1'b0, 3'd0, 1'b0, 9'd200, 10'd1000);
+    apply_at(32'd11, 1'b1);
+    rd(RegStatus, status);
+    check(
+        status[StatusTransition] && status[StatusProtected] && !status[StatusProtected+1] &&
+          status[StatusPrototypeProtected] && status[StatusValid],
+        $sformatf("stop tail, status %08h", status));
+    rd(RegBank0Cfg, bank_word);
+    seen_before = coef_seen.size();
+    wr_refused(RegBank0Cfg, 32'h0001_0080);
+    wr_refused(RegBank0Delay, 32'h0000_0042);
+    wr_refused(RegCoefSelect, 32'd0);
+    idle(2);
+    check(coef_seen.size() == seen_before, "coefficient write in the stop tail");
+    rd_expect(RegBank0Cfg, bank_word, "refused BANK0_CFG");
+    rd_expect(RegBank0Delay, 32'h0000_1234, "refused BANK0_DELAY");
+    rd_expect(RegCoefSelect, 32'd1, "refused COEF_SELECT");
+    rd(RegStatus, status);
+    check(status[StatusValid], "bank 0 still valid after the refused writes");
+
+    // a bank select is a shadow write, and an apply is refused
+    wr(RegShBank, 32'd1);
+    rd_expect(RegShBank, 32'd1, "SH_BANK in the stop tail");
+    write_shadow(1'b1, 3'd0, 1'b1, 9'd200, 10'd1000);
+    apply_at(32'd12, 1'b0, ReasonTransition);
+    wr(RegBank1Delay, 32'h0000_0077);
+    rd_expect(RegBank1Delay, 32'h0000_0077, "other bank in the stop tail");
+
+    // the window ends with the local stages
+    local_run = 1'b0;
+    idle(1);
+    rd(RegStatus, status);
+    check(
+        !status[StatusTransition] && !status[StatusProtected] && !status[StatusPrototypeProtected],
+        $sformatf("after the tail, status %08h", status));
+    wr(RegBank0Delay, 32'h0000_0042);
+    rd_expect(RegBank0Delay, 32'h0000_0042, "BANK0_DELAY after the tail");
+    load_bank(1'b0, 1'b1, 128);
+    write_shadow(1'b1, 3'd0, 1'b0, 9'd200, 10'd1000);
+    apply_at(32'd13, 1'b1);
+  endtask
+
+  // timestamp and cycle pairs latched by their low half, and the window limit
+  task automatic test_time();
+    logic [31:0] data;
+    logic [31:0] high;
+    logic [63:0] first_stamp;
+    logic [63:0] cycle_before;
+    logic [63:0] cycle_after;
+
+    // the upper half is latched by the low read, not by the pulse
+    cycle_load_value = 64'h0000_0003_ffff_fff0;
+    cycle_load = 1'b1;
+    idle(1);
+    cycle_load = 1'b0;
+    send_pulse(32'h21);
+    first_stamp = pulse.timestamp;
+    rd_expect(RegTimestampHi, 0, "timestamp high before a low read");
+    rd_expect(RegTimestampLo, first_stamp[31:0], "timestamp low");
+    idle(20);
+    check(cycle[63:32] == 32'h4, "counter carried before the second pulse");
+    send_pulse(32'h22);
+    check(pulse.timestamp[63:32] != first_stamp[63:32], "pulses on both sides of the carry");
+    rd_expect(RegTimestampHi, first_stamp[63:32], "timestamp high of the first pulse");
+    rd_expect(RegLastLabel, 32'h22, "last label");
+    rd_expect(RegTimestampLo, pulse.timestamp[31:0], "timestamp low of the second pulse");
+    rd_expect(RegTimestampHi, pulse.timestamp[63:32], "timestamp high of the second pulse");
+
+    // a pulse between the two reads of a pair
+    first_stamp = pulse.timestamp;
+    rd_expect(RegTimestampLo, first_stamp[31:0], "timestamp low before a pulse");
+    cycle_load_value = 64'h0000_0009_0000_0100;
+    cycle_load = 1'b1;
+    idle(1);
+    cycle_load = 1'b0;
+    send_pulse(32'h23);
+    rd_expect(RegTimestampHi, first_stamp[63:32], "timestamp high across a pulse");
+
+    // the counter's low half wraps between the two reads
+    cycle_load_value = 64'h0000_0005_ffff_fff4;
+    cycle_load = 1'b1;
+    idle(1);
+    cycle_load   = 1'b0;
+    cycle_before = cycle;
+    rd(RegCycleLo, data);
+    cycle_after = cycle;
+    idle(16);
+    check(cycle[63:32] == 32'h6, "counter carried between the reads");
+    rd(RegCycleHi, high);
+    check(high == 32'h5 && {high, data} >= cycle_before && {high, data} <= cycle_after, $sformatf(
+          "cycle %08h_%08h outside %h..%h", high, data, cycle_before, cycle_after));
+    rd(RegCycleLo, data);
+    rd(RegCycleHi, high);
+    check(high == 32'h6, "cycle high after the carry");
+
+    // window limit
+    wr(RegWindow, 32'd131_071);
+    idle(1);
+    check(window == 32'd131_071, "largest window");
+    wr_refused(RegWindow, 32'd131_072);
+    wr_refused(RegWindow, 32'hffff_ffff);
+    wr_refused(RegWindow, 32'h0002_0000, 4'b0100);
+    rd_expect(RegWindow, 32'd131_071, "refused windows");
+    check(window == 32'd131_071, "window_o after refused writes");
+    wr(RegWindow, 32'h0000_0000, 4'b0100);
+    rd_expect(RegWindow, 32'h0000_ffff, "window lowered by one byte");
+    wr(RegWindow, 32'd0);
+    rd_expect(RegWindow, 32'd0, "zero window");
+  endtask
+
   initial begin
     rst_ni             = 1'b0;
     psel               = 1'b0;
@@ -1929,6 +2067,8 @@ module tb_btm_regs;
       "servo": test_servo();
       "group_delay": test_group_delay();
       "prototype": test_prototype();
+      "stop_bank": test_stop_bank();
+      "time": test_time();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     idle(4);
