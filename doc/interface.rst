@@ -85,7 +85,9 @@ APB timing
 The address of a transfer is registered in its setup cycle, together with its register index, which is
 decoded from ``paddr`` in that cycle. The read multiplexer and the group delay RAM take only these
 registered values, so no path runs from an APB input into them. A register read returns the value that
-the register holds in the first access cycle and is registered before it reaches ``prdata``. A write takes effect at the clock edge that ends the access
+the register holds in the first access cycle and is registered before it reaches ``prdata``. CYCLE_LO is
+read from a copy of the counter one cycle late, so it returns the count of the setup cycle, and CYCLE_HI
+takes the upper half of that same count. A write takes effect at the clock edge that ends the access
 cycle in which ``pready`` is high, and a register output driven by it (``window_o``, ``capture_cfg_o``
 and the like) changes in the following cycle.
 

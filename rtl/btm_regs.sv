@@ -225,6 +225,7 @@ module btm_regs #(
   logic      [            31:0] gap_count;
   logic      [            31:0] config_error_count;
   logic      [            31:0] record_count;
+  logic      [            31:0] cycle_lo;
   logic      [            31:0] cycle_hi;
   logic      [            31:0] timestamp_lo;
   logic      [            31:0] timestamp_hi;
@@ -299,7 +300,7 @@ module btm_regs #(
     register_word[IdxIrqStatus] = 32'(irq_status);
     register_word[IdxIrqEnable] = 32'(irq_enable);
     register_word[IdxErrorInfo] = 32'(error_info);
-    register_word[IdxCycleLo] = cycle_i[31:0];
+    register_word[IdxCycleLo] = cycle_lo;
     register_word[IdxCycleHi] = cycle_hi;
     register_word[IdxTimestampLo] = timestamp_lo;
     register_word[IdxTimestampHi] = timestamp_hi;
@@ -600,6 +601,7 @@ module btm_regs #(
       .miss_limit_o      (miss_limit_o),
       .next_label_valid_o(next_label_valid_o),
       .next_label_o      (next_label_o),
+      .cycle_lo_o        (cycle_lo),
       .cycle_hi_o        (cycle_hi),
       .timestamp_lo_o    (timestamp_lo),
       .timestamp_hi_o    (timestamp_hi),

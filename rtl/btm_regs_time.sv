@@ -23,6 +23,7 @@ module btm_regs_time
     output logic        next_label_valid_o,
     output logic [31:0] next_label_o,
 
+    output logic [31:0] cycle_lo_o,
     output logic [31:0] cycle_hi_o,
     output logic [31:0] timestamp_lo_o,
     output logic [31:0] timestamp_hi_o,
@@ -33,6 +34,7 @@ module btm_regs_time
   logic [       7:0] miss_limit_q;
   logic [      31:0] next_label_q;
   logic              next_label_valid_q;
+  logic [CycleW-1:0] cycle_q;
   logic [      31:0] cycle_hi_q;
   logic [CycleW-1:0] timestamp_q;
   logic [      31:0] timestamp_hi_q;
@@ -72,12 +74,22 @@ module btm_regs_time
     end
   end
 
+  // the counter one cycle late, so a read sampled in the first access cycle returns the count
+  // of its setup cycle
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_q <= '0;
+    end else begin
+      cycle_q <= cycle_i;
+    end
+  end
+
   // a low half read latches the upper half at the same edge
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       cycle_hi_q <= '0;
     end else if (read_sample_i && index_i == IdxCycleLo) begin
-      cycle_hi_q <= cycle_i[63:32];
+      cycle_hi_q <= cycle_q[63:32];
     end
   end
 
@@ -103,13 +115,14 @@ module btm_regs_time
   assign miss_limit_o = miss_limit_q;
   assign next_label_valid_o = next_label_valid_q;
   assign next_label_o = next_label_q;
+  assign cycle_lo_o = cycle_q[31:0];
   assign cycle_hi_o = cycle_hi_q;
   assign timestamp_lo_o = timestamp_q[31:0];
   assign timestamp_hi_o = timestamp_hi_q;
   assign last_label_o = last_label_q;
 
-  // the low half of the counter is read directly, and the pulse's slot fields are not shown
+  // the pulse's slot fields are not shown
   logic unused_bits;
-  assign unused_bits = ^{cycle_i[31:0], pulse_i.predicted, pulse_i.period, pulse_i.phase};
+  assign unused_bits = ^{pulse_i.predicted, pulse_i.period, pulse_i.phase};
 
 endmodule
