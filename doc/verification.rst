@@ -592,7 +592,7 @@ running.
    * - top_regs_bus
      - C1 M2
      - wait states of register, GROUP_DELAY and test window reads and writes, of a refused write
-       and of unmapped reads; CYCLE_LO of the first access cycle; WINDOW at 131,071 accepted and
+       and of unmapped reads; CYCLE_LO of the setup cycle; WINDOW at 131,071 accepted and
        131,072 and above refused; TIMESTAMP_HI zero after reset and the pair read across a pulse;
        24 records at the largest window with a glitch halfway between two pulses
      - 9 M

@@ -488,7 +488,7 @@ task automatic calibrate_time();
   model.calibrate(period0_cycle);
   origin_known = 1;
 
-  // a read returns the counter of its first access cycle, the cycle after the host drives psel
+  // a read returns the counter of its setup cycle, which is the cycle the host drives psel in
   if (check_clock_phase) begin
     bit [31:0] counter;
     longint unsigned setup;
@@ -496,12 +496,12 @@ task automatic calibrate_time();
     setup = cycle_now();
     #(PeriodNs * 0.1);
     read_register(RegCycleLo, counter);
-    if (longint'(setup) + 1 - longint'(counter) != longint'(period0_cycle))
+    if (longint'(setup) - longint'(counter) != longint'(period0_cycle))
       fail($sformatf(
-           "CYCLE_LO read with setup in cycle %0d is %0d, so the counter is zero in cycle %0d, not %0d",
+           "CYCLE_LO read in cycle %0d is %0d, so the counter is zero in cycle %0d, not %0d",
            setup,
            counter,
-           longint'(setup) + 1 - longint'(counter),
+           longint'(setup) - longint'(counter),
            period0_cycle
            ));
   end

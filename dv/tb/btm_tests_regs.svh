@@ -116,12 +116,11 @@ task automatic test_regs_bus();
   prepare_bank(0, 64, 0);
   start_first(0, 0, 200, 1);
 
-  // a read returns the value of its first access cycle
+  // cycle_lo returns the count of the setup cycle, although other registers are sampled one cycle later
   timed_transfer(0, RegCycleLo, 0, value, slverr, waits, setup);
-  expected = longint'(setup) + 1 - longint'(period0_cycle);
+  expected = longint'(setup) - longint'(period0_cycle);
   if (longint'(value) != expected)
-    fail($sformatf("CYCLE_LO %0d for a setup cycle at counter %0d, expected the first access cycle %0d",
-                   value, expected - 1, expected));
+    fail($sformatf("CYCLE_LO %0d, expected %0d, the count of its setup cycle", value, expected));
   host.check(RegCycleHi, 0);
 
   // a pulse between the two halves: HI is the half latched by the LO read
