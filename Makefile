@@ -35,8 +35,13 @@ include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/formal/formal.mk
 -include dv/tb/top.mk
 
-.PHONY: all ci lint coef-check elab test coverage known-issues mutants synth pnr clean help
+.PHONY: all ci lint coef-check elab test coverage known-issues mutants synth pnr clean help list-tests
 all: lint elab test
+
+# name, build and expected wall time of every test, for scripts
+list-tests:
+	@printf '%s %s %s %s\n' $(foreach t,$(TESTS),$(t) $($(t)_BUILD) $(or $($(t)_SECONDS),-) $(or $($(t)_CYCLES),0)) | \
+		awk '{ print $$1, $$2, ($$3 == "-" ? $$4 / 100000 : $$3) }'
 
 help:
 	@echo "targets: lint elab test mutants synth pnr model clean"
@@ -62,6 +67,8 @@ endef
 
 define test_template
 $(1)_BIN = $(BUILD)/sim/$$($(1)_BUILD)/V$$($(1)_TOP)
+.PHONY: build-$(1)
+build-$(1): $$($(1)_BIN)
 test-$(1): $$($(1)_BIN)
 	@mkdir -p $(BUILD)/log
 	@start=$$$$(date +%s); \

@@ -48,5 +48,37 @@ them, because its own bench does not loop the DAC into the chain. Row 33's line 
 gained its lock count, and its text now appears three times in the file, so the row gives the new line
 number.
 
-``make mutants`` runs each row's tests one after the other and ends the row at the first test that
-reports the fault.
+Running
+-------
+
+``make mutants`` first builds, from an unchanged copy, one binary of every build that the table's tests
+use, so that the copies of the rows find every unchanged object in the compiler cache. It then takes
+the rows longest first, by the expected time of their tests, and for each row copies the tree, applies
+the fault and runs the row's tests one after the other, ending the row at the first test that reports
+the fault. Each test is built before it is run. The build has a wall-clock limit of its own (2,400 s),
+and a build that fails or runs out of time is reported as a build error and counts as no kill. Only the
+run is timed: every process of it may use 900 s of processor time, and a run that is still going after
+3,600 s of wall time is ended as well. The limit is in processor time because ``make ci`` runs the
+mutants beside the rest of CI at a lower priority. A run that reaches either limit is a time-out, which
+is no kill. Each row's test is the fastest test that kills it, and a unit bench wherever one does.
+``scripts/btm_mutants.py run --every`` runs every test of the selected rows and prints the time and
+result of each, which is how the tests were chosen.
+
+A test that reports its fault only through the cycle watchdog of a long run can exceed the limit, so
+the testbench checks the faulted behaviour directly where it can. In ``top_test_dac`` every looped DAC
+bit is compared with the model's as it is taken, and the run ends at the first bit that differs or
+after 512 periods of a running DAC without a change of level.
+
+Moved lines
+-----------
+
+A row keeps the file and line number of its draw. When the line at that number no longer holds the
+row's text, the runner searches the file for the text, and if it is not there, the other files of the
+row's unit and every file whose name begins with the old file's name, which is where a module split off
+from it would be. A single match is used and reported with its new place, several matches are
+reported as ambiguous and a missing text as gone, and both count as failures of the row until the
+table is corrected. ``scripts/btm_mutants.py locate`` makes the same search for every row, writes the new
+file and line of each row that moved into the table, and lists the rows that are ambiguous or gone. A
+row whose text is gone leaves the table, and a later draw adds rows for the new code. The table's line
+numbers were last brought up to date this way when 15 rows had moved within their files, and none was
+ambiguous or gone.

@@ -1,19 +1,29 @@
 #!/usr/bin/env python3
 """Draw and run one-line RTL mutants (deliberate test bugs, applied to copies only).
 
-draw: append rows for the given units to dv/mutants/mutants.tsv, lines chosen by shuf.
-run:  apply each row to a copy of the tree and run its test there.
+draw:   append rows for the given units to dv/mutants/mutants.tsv, lines chosen by shuf.
+run:    apply each row to a copy of the tree, build it, then run its tests there.
+locate: follow rows whose line moved, within its file or into a file split off from it.
 """
 import argparse
 import csv
 import os
 import re
+import resource
 import shutil
+import signal
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 
 TABLE = "dv/mutants/mutants.tsv"
+# limits in seconds: the wall time of a build of a copy, and the processor time of each process of a
+# test run after it (the runs may share the host with the rest of CI at a lower priority, so their
+# wall time says little); a run that is still going after WALL_LIMIT is ended as well
+BUILD_LIMIT = 2400
+RUN_LIMIT = 900
+WALL_LIMIT = 3600
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "waiver"]
 
 # fixed operator list, tried in this order on a drawn line
@@ -62,8 +72,9 @@ UNIT_FILES = {
 }
 
 
-def unit_files(unit):
-    out = subprocess.run(["git", "ls-files", "rtl"], capture_output=True, text=True, check=True).stdout
+def unit_files(unit, root="."):
+    out = subprocess.run(["git", "ls-files", "rtl"], capture_output=True, text=True, check=True,
+                         cwd=root).stdout
     names = [f for f in out.split() if f.endswith(".sv") and not f.endswith("_pkg.sv")]
     return sorted(f for f in names
                   if any(os.path.basename(f).startswith(p) for p in UNIT_FILES[unit]))
@@ -135,59 +146,174 @@ def draw(args):
     write_table(rows)
 
 
-def run_one(row, build):
+# a row's line may have moved since the draw, within its file or into a file split off from it
+def locate(row, root="."):
+    old_file = row["file"]
+    n = int(row["line"]) - 1
+    lines = open(os.path.join(root, old_file)).read().split("\n") if os.path.exists(
+        os.path.join(root, old_file)) else []
+    if n < len(lines) and lines[n].strip() == row["old"]:
+        return old_file, n + 1, ""
+    stem = os.path.basename(old_file)[:-len(".sv")]
+    out = subprocess.run(["git", "ls-files", "rtl"], capture_output=True, text=True, check=True,
+                         cwd=root).stdout.split()
+    unit = unit_files(row["unit"], root) if row["unit"] in UNIT_FILES else []
+    siblings = [f for f in out if f.endswith(".sv") and f != old_file
+                and (os.path.basename(f).startswith(stem) or f in unit)]
+    for files in ([old_file] if lines else [], siblings):
+        hits = []
+        for f in files:
+            for i, text in enumerate(open(os.path.join(root, f)).read().split("\n")):
+                if text.strip() == row["old"]:
+                    hits.append((f, i + 1))
+        if len(hits) == 1:
+            f, line = hits[0]
+            return f, line, f"moved to {f}:{line}"
+        if len(hits) > 1:
+            where = ", ".join(f"{f}:{line}" for f, line in hits)
+            return None, None, f"line ambiguous ({where})"
+    return None, None, "line gone"
+
+
+# a make in a copy, ended with its whole process group at the limit so no simulation is left behind
+def make(work, goal, limit, cpu_limit=None):
+    cmd = ["make", "-C", work, "--no-print-directory", "BUILD=build", goal]
+
+    def limit_cpu():
+        if cpu_limit:
+            resource.setrlimit(resource.RLIMIT_CPU, (cpu_limit, cpu_limit))
+
+    proc = subprocess.Popen(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                            start_new_session=True, preexec_fn=limit_cpu)
+    try:
+        out, _ = proc.communicate(timeout=limit)
+    except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        proc.communicate()
+        return None
+    return subprocess.CompletedProcess(cmd, proc.returncode, out, "")
+
+
+def run_one(row, build, every=False):
     work = os.path.join(build, "mutants", row["id"])
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", "build-*", ".git"))
-    path = os.path.join(work, row["file"])
+    f, line, note = locate(row)
+    if f is None:
+        return row, note, []
+    path = os.path.join(work, f)
     lines = open(path).read().split("\n")
-    n = int(row["line"]) - 1
-    if n >= len(lines) or lines[n].strip() != row["old"]:
-        # the line may have moved since the draw; it is gone only if its text is not there once
-        moved = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(moved) != 1:
-            return row, "line gone"
-        n = moved[0]
-    lines[n] = lines[n].replace(row["old"], row["new"])
+    lines[line - 1] = lines[line - 1].replace(row["old"], row["new"])
     open(path, "w").write("\n".join(lines))
-    # tests run one at a time, and the first that reports the fault ends the row
+
+    # the build has its own limit and is never a kill; only the run is timed
+    verdict, times = "survived", []
     for t in row["test"].split():
-        try:
-            res = subprocess.run(["make", "-C", work, "--no-print-directory", "BUILD=build", f"test-{t}"],
-                                 capture_output=True, text=True, timeout=900)
-        except subprocess.TimeoutExpired:
-            return row, "timed out"
+        res = make(work, f"build-{t}", BUILD_LIMIT)
+        if res is None or res.returncode != 0:
+            tail = "" if res is None else " ".join(res.stdout.strip().split("\n")[-1:])
+            verdict = "build timed out" if res is None else f"build error ({tail[:120]})"
+            break
+        start = time.monotonic()
+        res = make(work, f"test-{t}", WALL_LIMIT, RUN_LIMIT)
+        secs = time.monotonic() - start
+        if res is None or "CPU time limit" in res.stdout:
+            times.append((t, "timed out", secs))
+            verdict = "timed out"
+            if every:
+                continue
+            break
         if re.search(rf"^PASS {re.escape(t)} ", res.stdout, re.M):
+            times.append((t, "passed", secs))
             continue
         # only a failure that a testbench itself reports counts as a kill
         log_path = os.path.join(work, "build", "log", f"{t}.log")
         log = open(log_path, errors="replace").read() if os.path.exists(log_path) else ""
         if re.search(r"TEST FAILED|^%Error|^%Fatal|Assertion failed|watchdog", log, re.M):
-            shutil.rmtree(work, ignore_errors=True)
-            return row, "killed"
-        return row, "crashed" if re.search(r"^FAIL ", res.stdout, re.M) else "not built"
-    return row, "survived"
+            times.append((t, "killed", secs))
+            verdict = "killed"
+            if not every:
+                break
+        else:
+            times.append((t, "crashed", secs))
+            if verdict != "killed":
+                verdict = "crashed"
+            if not every:
+                break
+    if verdict == "killed":
+        shutil.rmtree(work, ignore_errors=True)
+    return row, verdict + (f", {note}" if note else ""), times
+
+
+def test_info():
+    out = subprocess.run(["make", "--no-print-directory", "-s", "list-tests"], capture_output=True,
+                         text=True, check=True).stdout
+    info = {}
+    for text in out.splitlines():
+        name, build, seconds = text.split()
+        info[name] = (build, float(seconds))
+    return info
+
+
+# unmutated builds first, so that every copy finds the unchanged objects in the compiler cache
+def warm(rows, build, jobs):
+    info = test_info()
+    first = {}
+    for r in rows:
+        for t in r["test"].split():
+            if t in info:
+                first.setdefault(info[t][0], t)
+    base = os.path.join(build, "mutants", "base")
+    shutil.rmtree(base, ignore_errors=True)
+    shutil.copytree(".", base, ignore=shutil.ignore_patterns("build", "build-*", ".git"))
+    goals = [f"build-{t}" for t in first.values()]
+    subprocess.run(["make", "-C", base, "--no-print-directory", "-k", "-j", str(jobs), "BUILD=build"]
+                   + goals, capture_output=True, text=True, timeout=BUILD_LIMIT)
+    return info
 
 
 def run(args):
     rows = read_table()
     if args.ids:
         rows = [r for r in rows if r["id"] in args.ids.split(",")]
+    # one compiler cache for the copies, as when make runs the script
+    os.environ.setdefault("CCACHE_DIR", os.path.abspath(os.path.join(args.build, "ccache")))
+    info = warm(rows, args.build, args.jobs)
+    # longest first, by the expected time of the row's first test
+    rows.sort(key=lambda r: -info.get(r["test"].split()[0], ("", 0.0))[1])
     with ThreadPoolExecutor(args.jobs) as pool:
-        results = list(pool.map(lambda r: run_one(r, args.build), rows))
+        results = list(pool.map(lambda r: run_one(r, args.build, args.every), rows))
+    results.sort(key=lambda x: int(x[0]["id"]))
     bad = 0
-    for row, verdict in results:
+    for row, verdict, times in results:
         waived = row["waiver"].strip()
+        runs = " ".join(f"{t}:{v}:{secs:.0f}s" for t, v, secs in times)
         print(f"mutant {row['id']:>3} {row['unit']:<10} {row['file']}:{row['line']} {verdict}"
-              + (f" (waived: {waived})" if waived and verdict == "survived" else ""))
-        if verdict != "killed" and not (verdict == "survived" and waived):
+              + (f" (waived: {waived})" if waived and verdict == "survived" else "")
+              + (f" [{runs}]" if runs else ""))
+        if not verdict.startswith("killed") and not (verdict == "survived" and waived):
             bad += 1
-    killed = sum(1 for _, v in results if v == "killed")
+    killed = sum(1 for _, v, _ in results if v.startswith("killed"))
     print(f"{killed} passed, {bad} failed")
     return 1 if bad else 0
 
 
+# rewrite the file and line of every row whose text moved, and list the rows whose text is gone
+def relocate(args):
+    rows = read_table()
+    for r in rows:
+        f, line, note = locate(r)
+        if f is None:
+            print(f"mutant {r['id']:>3} {r['file']}:{r['line']} {note}")
+        elif note:
+            print(f"mutant {r['id']:>3} {r['file']}:{r['line']} {note}")
+            r["file"], r["line"] = f, line
+    write_table(rows)
+    return 0
+
+
 def main():
+    global TABLE
     p = argparse.ArgumentParser(description=__doc__)
     sub = p.add_subparsers(dest="cmd", required=True)
     d = sub.add_parser("draw")
@@ -197,10 +323,18 @@ def main():
     r.add_argument("--jobs", type=int, default=os.cpu_count())
     r.add_argument("--build", default="build")
     r.add_argument("--ids", default="")
+    r.add_argument("--every", action="store_true", help="run every test of a row, to time each")
+    r.add_argument("--table", default="")
+    loc = sub.add_parser("locate")
+    loc.add_argument("--table", default="")
     args = p.parse_args()
     if args.cmd == "draw":
         draw(args)
         return 0
+    if args.table:
+        TABLE = args.table
+    if args.cmd == "locate":
+        return relocate(args)
     return run(args)
 
 
