@@ -3,6 +3,12 @@ longint test_origin_word = -1;
 longint dac_start_word = -1;
 int unsigned dac_bits_checked = 0;
 int unsigned dac_bit_errors = 0;
+int unsigned dac_run_length = 0;
+bit dac_last_bit = 0;
+
+// a running loop changes level about every 200 periods at 0.99 of full scale, and far more often at
+// the amplitudes of these tests
+localparam int unsigned DacStuckPeriods = 512;
 
 function automatic bit [11:0] test_register(input int unsigned index);
   return RegTestBase + 12'(4 * index);
@@ -38,12 +44,22 @@ function automatic bit looped_dac_bit(input longint unsigned at);
   period   = (longint'(at) - longint'(period0_cycle) + 200) / 400;
   expected = test_model.dac_output(period);
   dac_bits_checked++;
+
+  // the looped stream feeds the chain, so a wrong or stuck bit ends the run at once rather than
+  // leaving the test to wait for records that never settle
   if (test_dac !== expected) begin
-    if (dac_bit_errors < 8)
-      fail($sformatf("test_dac_o %0b in period %0d, the model's dac gives %0b", test_dac, period,
-                     expected));
-    else errors++;
     dac_bit_errors++;
+    fail($sformatf("test_dac_o %0b in period %0d, the model's dac gives %0b", test_dac, period,
+                   expected));
+    $fatal(1, "looped test dac differs from the model");
+  end
+  if (!test_model.dac_running || test_dac !== dac_last_bit) dac_run_length = 0;
+  else dac_run_length++;
+  dac_last_bit = test_dac;
+  if (dac_run_length >= DacStuckPeriods) begin
+    fail($sformatf("test_dac_o held at %0b for %0d periods up to period %0d while running",
+                   test_dac, dac_run_length, period));
+    $fatal(1, "looped test dac stuck");
   end
   return test_dac;
 endfunction
