@@ -48,7 +48,8 @@ help:
 	@echo "single test: make test-NAME   tests: $(TESTS)"
 
 # every test NAME has NAME_TOP, NAME_SRC, optional NAME_BUILD (shared binary),
-# NAME_PARAMS (verilator -G), NAME_ARGS (plusargs) and NAME_CYCLES (budget);
+# NAME_PARAMS (verilator -G), NAME_ARGS (plusargs), NAME_CYCLES (budget) and NAME_SECONDS (measured
+# wall time, for the start order);
 # tests that share a build take top, sources and parameters from the first of them
 $(foreach t,$(TESTS),$(eval $(t)_BUILD ?= $(t)))
 BUILD_KEYS := $(sort $(foreach t,$(TESTS),$($(t)_BUILD)))
@@ -93,10 +94,14 @@ $(BUILD):
 # listed known failures run in their own target and never fail the build
 RUN_TESTS = $(filter-out $(KNOWN_FAIL),$(TESTS))
 
+# expected wall time of a test: NAME_SECONDS where measured, else its budget at 100,000 cycles a second
+longest_first = $(shell printf '%s %s %s\n' $(foreach t,$(1),$(t) $(or $($(t)_SECONDS),-) $(or $($(t)_CYCLES),0)) | \
+	awk '{ print ($$2 == "-" ? $$3 / 100000 : $$2), $$1 }' | sort -k1,1nr -k2,2 | cut -d' ' -f2)
+
+# the longest runs start first, and with them the builds that they wait for
 test:
 	@mkdir -p $(BUILD)/log; rm -f $(BUILD)/log/*.result
-	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(filter top_%,$(RUN_TESTS)) \
-		$(filter-out top_%,$(RUN_TESTS))) || true
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(call longest_first,$(RUN_TESTS))) || true
 	@pass=0; fail=0; \
 	for t in $(RUN_TESTS); do \
 		r=$$(cat $(BUILD)/log/$$t.result 2>/dev/null || echo "not run"); \
@@ -182,8 +187,26 @@ coef-check: test-sine-table | $(BUILD)
 	diff -q dv/tests/cases/btm_prototype.hex $(BUILD)/btm_prototype.hex
 	@echo "resampler prototype matches its generator"
 
-# everything CI runs, in one command; coverage runs the whole suite, so test is not repeated
-ci: lint coef-check elab formal coverage mutants known-issues
+# everything CI runs, in one command; coverage runs the whole suite, so test is not repeated.
+# The checks and proofs, the suite with coverage and the mutants run side by side, in that order of
+# priority, so the proofs keep their time limits and the mutants take the cores that the suite leaves.
+ci: | $(BUILD)
+	@mkdir -p $(BUILD)/log; rm -f $(BUILD)/log/ci_*.rc; start=$$(date +%s); \
+	( $(MAKE) --no-print-directory -k lint coef-check elab formal known-issues > $(BUILD)/log/ci_checks.log 2>&1; \
+	  echo $$? > $(BUILD)/log/ci_checks.rc ) & \
+	( nice -n 10 $(MAKE) --no-print-directory mutants > $(BUILD)/log/ci_mutants.log 2>&1; \
+	  echo $$? > $(BUILD)/log/ci_mutants.rc ) & \
+	nice -n 5 $(MAKE) --no-print-directory coverage; echo $$? > $(BUILD)/log/ci_coverage.rc; \
+	wait; \
+	cat $(BUILD)/log/ci_checks.log $(BUILD)/log/ci_mutants.log; \
+	pass=0; fail=0; \
+	for stage in checks coverage mutants; do \
+		if [ "$$(cat $(BUILD)/log/ci_$$stage.rc 2>/dev/null)" = 0 ]; then pass=$$((pass+1)); \
+		else fail=$$((fail+1)); echo "failed: $$stage"; fi; \
+	done; \
+	echo "ci took $$(( $$(date +%s) - start )) s"; \
+	echo "stages: $$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
 
 clean:
 	rm -rf $(BUILD)

@@ -34,10 +34,16 @@ C16M2 := -GNumChannels=16 -GNumModulators=2 -GMaxTaps=256 $(TOP_GRID)
 C128M2 := -GNumChannels=128 -GNumModulators=2 -GMaxTaps=256 $(TOP_GRID)
 
 TOP_FAST := top_smoke top_rate1 top_rate2 top_rate3 top_rate4 top_lin256_c2 top_min256_c2 \
-	top_c5 top_m1_c3 top_reconfigure top_backpressure top_crc top_unstable top_reset \
-	top_timepulse top_ppm_plus top_ppm_minus top_power5 top_power7 top_power11
+	top_m1_c3 top_reconfigure top_backpressure top_crc top_unstable top_reset \
+	top_timepulse top_ppm_minus top_power5
 TOP_FAST += top_timing_p50_r0_l64 top_stop_protect
-TOP_LONG := top_c4 top_c16 top_c128 top_rate3_settled top_rate4_settled top_precision \
+
+# kept out of the fast tier, each with the fast test that covers what it adds: top_c5 (odd C by
+# top_m1_c3, backpressure by top_backpressure), top_ppm_plus (the same stimulus in
+# top_timing_p50_r0_l64), top_power7 and top_power11 (a synchronizer that starts in reset by
+# top_power5, r = 2 by top_rate2, 256 taps at C = 2 by top_lin256_c2 and top_min256_c2)
+TOP_LONG := top_c5 top_ppm_plus top_power7 top_power11
+TOP_LONG += top_c4 top_c16 top_c128 top_rate3_settled top_rate4_settled top_precision \
 	top_timing_m50_r0_l64 top_timing_p50_r0_l256 top_timing_m50_r0_l256 top_timing_p50_r2_l64 \
 	top_timing_m50_r2_l64 top_timing_p50_r2_l256 top_timing_m50_r2_l256 top_holdover_under \
 	top_holdover_over top_holdover_late top_bank_shorten top_rate_epoch_two top_rate_epoch_none
@@ -138,7 +144,7 @@ long-%:
 # test unit at the top level: injected pulse, step and sine against the model, the test dac looped
 # into modulator a of channel 0, and the clip and instability counts
 TOP_TB += dv/tb/btm_tests_test.svh
-TOP_TEST_UNIT := top_test_pulse top_test_sine top_test_dac top_test_counters
+TOP_TEST_UNIT := top_test_pulse top_test_dac top_test_counters
 $(eval $(call top_test,top_test_pulse,top_c2_m2,$(C2M2),+test=test_pulse +seed=60,18000000))
 $(eval $(call top_test,top_test_step,top_c2_m2,$(C2M2),+test=test_step +seed=61,18000000))
 $(eval $(call top_test,top_test_sine,top_c2_m2,$(C2M2),+test=test_sine +seed=62,15000000))
@@ -146,8 +152,10 @@ $(eval $(call top_test,top_test_dac,top_c2_m2,$(C2M2),+test=test_dac +dac_loop=0
 $(eval $(call top_test,top_test_counters,top_c2_m2,$(C2M2),+test=test_counters +seed=64,12000000))
 TOP_FAST += $(TOP_TEST_UNIT)
 TESTS += $(TOP_TEST_UNIT)
-TOP_LONG += top_test_step
-LONG_TESTS += top_test_step
+# the injected sine is covered by test_sine and test_sine_s256, its path into the chain by
+# top_test_pulse and the sine unit at the top level by top_test_dac
+TOP_LONG += top_test_step top_test_sine
+LONG_TESTS += top_test_step top_test_sine
 
 # pair loop: 300 ns and 0.5 % on band-limited noise, convergence, crossfade, instability, disagreement
 PAIR_FAST := top_pair_short top_pair_low_energy
