@@ -117,11 +117,18 @@ COVERAGE_KNOWN :=
 # the sine table is a generated constant case list, one line per entry, checked whole against its
 # generator by make test-sine-table
 COVERAGE_EXCLUDE := rtl/btm_test_sine_table.sv
+# cover properties that only a long-tier test hits, each with that test
+COVERAGE_KNOWN_POINTS :=
+# every design file with procedural code must appear in the figures (packages and the top, which only
+# connects the units, may have no line to count)
+COVERAGE_SOURCES = $(shell grep -l -E '^\s*(always|always_ff|always_comb|initial|function|task)\b' \
+	$(filter-out %_pkg.sv,$(RTL_SRC)))
 coverage:
 	@rm -rf $(BUILD)/coverage/cov
 	@$(MAKE) --no-print-directory COVERAGE=1 BUILD=$(BUILD)/coverage test
 	$(PYTHON) scripts/btm_coverage.py --dir $(BUILD)/coverage/cov --limit $(COVERAGE_LIMIT) \
-		--known "$(COVERAGE_KNOWN)" --exclude "$(COVERAGE_EXCLUDE)"
+		--known "$(COVERAGE_KNOWN)" --exclude "$(COVERAGE_EXCLUDE)" --tests "$(RUN_TESTS)" \
+		--sources "$(COVERAGE_SOURCES)" --known-points "$(COVERAGE_KNOWN_POINTS)"
 
 known-issues:
 	@mkdir -p $(BUILD)/log

@@ -172,6 +172,40 @@ module btm_pair_chk
     cover property (@(posedge clk) disable iff (!rst_ni) g_pair.u_combiner.state_defer_q);
   end
 
+
+  // source of each channel's previous output, for the crossfade and fallback cover points
+  if (NumModulators == 2) begin : g_cover
+    pair_source_e last_source_q[NumChannels];
+    logic         out_take;
+    pair_source_e last_source;
+
+    assign out_take = out_valid_o && out_ready_i;
+    assign last_source = last_source_q[out_channel_q];
+
+    always_ff @(posedge clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        for (int c = 0; c < NumChannels; c++) last_source_q[c] <= SourceA;
+      end else if (out_take) begin
+        last_source_q[out_channel_q] <= out_o.pair.source;
+      end
+    end
+
+    cover_crossfade_from_a :
+    cover property (@(posedge clk) disable iff (!rst_ni)
+      out_take && (out_o.pair.source == SourceCrossfade) && (last_source == SourceA));
+
+    cover_crossfade_from_b :
+    cover property (@(posedge clk) disable iff (!rst_ni)
+      out_take && (out_o.pair.source == SourceCrossfade) && (last_source == SourceB));
+
+    cover_average_to_a :
+    cover property (@(posedge clk) disable iff (!rst_ni)
+      out_take && (out_o.pair.source == SourceA) && (last_source == SourceAverage));
+
+    cover_average_to_b :
+    cover property (@(posedge clk) disable iff (!rst_ni)
+      out_take && (out_o.pair.source == SourceB) && (last_source == SourceAverage));
+  end
 endmodule
 
 bind btm_pair btm_pair_chk #(

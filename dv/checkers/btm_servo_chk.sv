@@ -142,6 +142,27 @@ module btm_servo_chk
   // reset state of the event register
   assert property (@(posedge clk) !rst_ni |-> !inbox_valid_i && !event_run_i);
 
+
+  // returns from holdover
+  cover_holdover_entry :
+  cover property (@(posedge clk) disable iff (!rst_ni)
+    ctx_valid_o && (status_o.mode == ServoHoldover) && (mode_q != ServoHoldover));
+
+  cover_holdover_exit :
+  cover property (@(posedge clk) disable iff (!rst_ni)
+    ctx_valid_o && (mode_q == ServoHoldover) && (status_o.mode != ServoHoldover));
+
+  cover_slewed_return :
+  cover property (@(posedge clk) disable iff (!rst_ni)
+    ctx_valid_o && (mode_q == ServoHoldover) && (status_o.mode == ServoTrack) && status_o.slewing &&
+      !step_o);
+
+  cover_stepped_return :
+  cover property (@(posedge clk) disable iff (!rst_ni)
+    ctx_valid_o && (mode_q == ServoHoldover) && step_o);
+
+  cover_late_return :
+  cover property (@(posedge clk) disable iff (!rst_ni) late_valid_i && (mode_q == ServoHoldover));
 endmodule
 
 bind btm_servo btm_servo_chk u_servo_chk (

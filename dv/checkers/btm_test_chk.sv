@@ -10,6 +10,7 @@ module btm_test_chk
     input logic    [    PhaseW-1:0] mod_phase_i,
     input logic                     req_i,
     input logic                     write_i,
+    input logic    [           5:0] addr_i,
     input logic    [          31:0] rdata_o,
     input logic                     error_o,
     input logic                     inject_enable_o,
@@ -140,6 +141,30 @@ module btm_test_chk
   assert property (@(posedge clk) disable iff (!rst_ni) dac_sample_cycle |-> dac_loop_idle)
   else $error("dac loop update still running at the next sample");
 
+
+  // saturated counts, seen in a snapshot read
+  localparam logic [5:0] CountClipIndex = 6'h15;
+  localparam logic [5:0] CountInstabilityIndex = 6'h16;
+
+  logic read_clip_q;
+  logic read_instability_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_clip_q <= 1'b0;
+      read_instability_q <= 1'b0;
+    end else begin
+      read_clip_q <= req_i && !write_i && (addr_i == CountClipIndex);
+      read_instability_q <= req_i && !write_i && (addr_i == CountInstabilityIndex);
+    end
+  end
+
+  cover_clip_saturated :
+  cover property (@(posedge clk) disable iff (!rst_ni) read_clip_q && (rdata_o[15:0] == 16'hFFFF));
+
+  cover_instability_saturated :
+  cover property (@(posedge clk) disable iff (!rst_ni)
+    read_instability_q && (rdata_o[15:0] == 16'hFFFF));
 endmodule
 
 bind btm_test btm_test_chk #(

@@ -191,6 +191,16 @@ module btm_timebase_chk
       period_i, 2
   )))));
 
+
+  // holdover
+  cover_holdover_entry :
+  cover property (@(posedge clk) disable iff (!rst_ni) holdover_enter_o);
+
+  cover_holdover_exit :
+  cover property (@(posedge clk) disable iff (!rst_ni) $fell(holdover_o));
+
+  cover_late_return :
+  cover property (@(posedge clk) disable iff (!rst_ni) late_valid_i);
 endmodule
 
 bind btm_timebase btm_timebase_chk u_timebase_chk (
