@@ -43,8 +43,10 @@ state of those registers.
 
 A third draw added rows 44 to 53 when the test unit's top-level tests, the pair estimator and the servo's
 lock count and pulse spacing were integrated: three rows from the test unit, four from the pair unit, two
-from the servo and one from the time base. The test unit's rows name the top-level test that catches
-them, because its own bench does not loop the DAC into the chain. Row 33's line moved when the servo
+from the servo and one from the time base. The test unit's rows first named the top-level tests
+``top_test_dac`` and ``top_test_counters``. They now name the unit tests ``test_reset`` and
+``test_count``, which compare ``test_dac_o`` and every count with the bench's model in every cycle and
+kill the rows within seconds. Row 33's line moved when the servo
 gained its lock count, and its text now appears three times in the file, so the row gives the new line
 number.
 
@@ -55,19 +57,26 @@ Running
 use, so that the copies of the rows find every unchanged object in the compiler cache. It then takes
 the rows longest first, by the expected time of their tests, and for each row copies the tree, applies
 the fault and runs the row's tests one after the other, ending the row at the first test that reports
-the fault. Each test is built before it is run. The build has a wall-clock limit of its own (2,400 s),
-and a build that fails or runs out of time is reported as a build error and counts as no kill. Only the
-run is timed: every process of it may use 900 s of processor time, and a run that is still going after
-3,600 s of wall time is ended as well. The limit is in processor time because ``make ci`` runs the
-mutants beside the rest of CI at a lower priority. A run that reaches either limit is a time-out, which
-is no kill. Each row's test is the fastest test that kills it, and a unit bench wherever one does.
-``scripts/btm_mutants.py run --every`` runs every test of the selected rows and prints the time and
-result of each, which is how the tests were chosen.
+the fault. Each test is built before it is run, under a limit of its own: every process of the build
+may use 3,600 s of processor time. A build that fails or reaches the limit is reported as a build error
+or a build time-out and counts as no kill. Only the run is timed against the test: every process of it
+may use 900 s of processor time. The limits are in processor time because ``make ci`` runs the mutants
+beside the rest of CI at a lower priority, where wall time says little, and a build or run that is
+still going after four hours of wall time is ended as well. A run that reaches a limit is a time-out,
+which is no kill.
+
+Each row names the fastest test that kills it, a unit bench in every row. The candidates of each row
+(its unit's tests, and the smaller builds of the same bench) were run shortest first until one killed
+the fault, and every kill came within 8 s of run time. The rows of the registers unit (27 to 30) were
+not run for this choice and keep their list of tests, shortest first, so the runner still stops at the
+first that kills. Row 20 survives every candidate, as its waiver states. ``scripts/btm_mutants.py run
+--every`` runs every test of the selected rows and prints the time and result of each.
 
 A test that reports its fault only through the cycle watchdog of a long run can exceed the limit, so
 the testbench checks the faulted behaviour directly where it can. In ``top_test_dac`` every looped DAC
 bit is compared with the model's as it is taken, and the run ends at the first bit that differs or
-after 512 periods of a running DAC without a change of level.
+after 512 periods of a running DAC without a change of level. Row 44 now ends ``top_test_dac`` after
+9 s of run time, where it used to reach the runner's limit.
 
 Moved lines
 -----------

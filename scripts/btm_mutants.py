@@ -18,12 +18,12 @@ import time
 from concurrent.futures import ThreadPoolExecutor
 
 TABLE = "dv/mutants/mutants.tsv"
-# limits in seconds: the wall time of a build of a copy, and the processor time of each process of a
-# test run after it (the runs may share the host with the rest of CI at a lower priority, so their
-# wall time says little); a run that is still going after WALL_LIMIT is ended as well
-BUILD_LIMIT = 2400
+# limits in seconds on the processor time of each process of a build of a copy and of a test run
+# after it; the copies share the host with the rest of CI at a lower priority, so their wall time says
+# little, and a build or run still going after WALL_LIMIT is ended as well
+BUILD_LIMIT = 3600
 RUN_LIMIT = 900
-WALL_LIMIT = 3600
+WALL_LIMIT = 14400
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "waiver"]
 
 # fixed operator list, tried in this order on a drawn line
@@ -176,8 +176,9 @@ def locate(row, root="."):
 
 
 # a make in a copy, ended with its whole process group at the limit so no simulation is left behind
-def make(work, goal, limit, cpu_limit=None):
-    cmd = ["make", "-C", work, "--no-print-directory", "BUILD=build", goal]
+def make(work, goals, limit, cpu_limit=None):
+    cmd = ["make", "-C", work, "--no-print-directory", "BUILD=build"]
+    cmd += goals if isinstance(goals, list) else [goals]
 
     def limit_cpu():
         if cpu_limit:
@@ -209,10 +210,13 @@ def run_one(row, build, every=False):
     # the build has its own limit and is never a kill; only the run is timed
     verdict, times = "survived", []
     for t in row["test"].split():
-        res = make(work, f"build-{t}", BUILD_LIMIT)
-        if res is None or res.returncode != 0:
-            tail = "" if res is None else " ".join(res.stdout.strip().split("\n")[-1:])
-            verdict = "build timed out" if res is None else f"build error ({tail[:120]})"
+        res = make(work, f"build-{t}", WALL_LIMIT, BUILD_LIMIT)
+        if res is None or "CPU time limit" in res.stdout:
+            verdict = "build timed out"
+            break
+        if res.returncode != 0:
+            tail = " ".join(res.stdout.strip().split("\n")[-1:])
+            verdict = f"build error ({tail[:120]})"
             break
         start = time.monotonic()
         res = make(work, f"test-{t}", WALL_LIMIT, RUN_LIMIT)
@@ -266,9 +270,9 @@ def warm(rows, build, jobs):
     base = os.path.join(build, "mutants", "base")
     shutil.rmtree(base, ignore_errors=True)
     shutil.copytree(".", base, ignore=shutil.ignore_patterns("build", "build-*", ".git"))
-    goals = [f"build-{t}" for t in first.values()]
-    subprocess.run(["make", "-C", base, "--no-print-directory", "-k", "-j", str(jobs), "BUILD=build"]
-                   + goals, capture_output=True, text=True, timeout=BUILD_LIMIT)
+    # a build that fails here fails again in its rows, where it is reported
+    make(base, ["-k", "-j", str(jobs)] + [f"build-{t}" for t in first.values()], WALL_LIMIT,
+         BUILD_LIMIT)
     return info
 
 
@@ -278,7 +282,7 @@ def run(args):
         rows = [r for r in rows if r["id"] in args.ids.split(",")]
     # one compiler cache for the copies, as when make runs the script
     os.environ.setdefault("CCACHE_DIR", os.path.abspath(os.path.join(args.build, "ccache")))
-    info = warm(rows, args.build, args.jobs)
+    info = warm(rows, args.build, args.jobs) if not args.no_warm else test_info()
     # longest first, by the expected time of the row's first test
     rows.sort(key=lambda r: -info.get(r["test"].split()[0], ("", 0.0))[1])
     with ThreadPoolExecutor(args.jobs) as pool:
@@ -288,10 +292,11 @@ def run(args):
     for row, verdict, times in results:
         waived = row["waiver"].strip()
         runs = " ".join(f"{t}:{v}:{secs:.0f}s" for t, v, secs in times)
+        survived = verdict.startswith("survived")
         print(f"mutant {row['id']:>3} {row['unit']:<10} {row['file']}:{row['line']} {verdict}"
-              + (f" (waived: {waived})" if waived and verdict == "survived" else "")
+              + (f" (waived: {waived})" if waived and survived else "")
               + (f" [{runs}]" if runs else ""))
-        if not verdict.startswith("killed") and not (verdict == "survived" and waived):
+        if not verdict.startswith("killed") and not (survived and waived):
             bad += 1
     killed = sum(1 for _, v, _ in results if v.startswith("killed"))
     print(f"{killed} passed, {bad} failed")
@@ -325,6 +330,7 @@ def main():
     r.add_argument("--ids", default="")
     r.add_argument("--every", action="store_true", help="run every test of a row, to time each")
     r.add_argument("--table", default="")
+    r.add_argument("--no-warm", action="store_true", help="leave out the unchanged builds")
     loc = sub.add_parser("locate")
     loc.add_argument("--table", default="")
     args = p.parse_args()
