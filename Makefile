@@ -201,9 +201,9 @@ ci: | $(BUILD)
 	@mkdir -p $(BUILD)/log; rm -f $(BUILD)/log/ci_*.rc; start=$$(date +%s); \
 	( $(MAKE) --no-print-directory -k lint coef-check elab formal known-issues > $(BUILD)/log/ci_checks.log 2>&1; \
 	  echo $$? > $(BUILD)/log/ci_checks.rc ) & \
-	( nice -n 10 $(MAKE) --no-print-directory mutants > $(BUILD)/log/ci_mutants.log 2>&1; \
+	( nice -n 19 $(MAKE) --no-print-directory mutants > $(BUILD)/log/ci_mutants.log 2>&1; \
 	  echo $$? > $(BUILD)/log/ci_mutants.rc ) & \
-	nice -n 5 $(MAKE) --no-print-directory coverage; echo $$? > $(BUILD)/log/ci_coverage.rc; \
+	nice -n 10 $(MAKE) --no-print-directory coverage; echo $$? > $(BUILD)/log/ci_coverage.rc; \
 	wait; \
 	cat $(BUILD)/log/ci_checks.log $(BUILD)/log/ci_mutants.log; \
 	pass=0; fail=0; \

@@ -185,7 +185,9 @@ Tests
 
 Tests are registered in ``dv/tb/top.mk``. ``make test-NAME`` runs one of the fast tier, ``make
 long-NAME`` one of the long tier, ``make test`` runs the fast tier with the rest of the suite, and
-``make test-long`` runs the long tier. Every test applies its first
+``make test-long`` runs the long tier. ``make test`` and ``make coverage`` run the same tests and start
+the longest first (by ``NAME_SECONDS`` where it is given, otherwise by the cycle budget at 100,000
+cycles a second), so their builds start first as well. Every test applies its first
 configuration at the first pulse after reset, so the data path starts from the clearing sweeps. Tones
 are at 37 Hz x (1 + 0.37 c) / 2^r for channel c, 0.25 of full scale unless stated, and pulses are at
 1 ms (2 ms at r = 3 and 4 ms at r = 4). Wall times were measured on an 8-core host with other jobs
@@ -256,7 +258,7 @@ running.
      - odd channel count (short last beat), 50 % ready, 30 records
      - 8 M
      - 50 s
-     - fast
+     - long
    * - top_m1_c3
      - C3 M1
      - one modulator per channel, 64-tap minimum phase, 30 records
@@ -312,20 +314,25 @@ running.
      - oscillator at +50 ppm with 0.01 ppm/s drift, 15 ns rms jitter, 60 records
      - 12 M
      - 94 s
-     - fast
+     - long
    * - top_ppm_minus
      - C1 M2
      - oscillator at -50 ppm, 15 ns rms jitter, 60 records
      - 12 M
      - 90 s
      - fast
-   * - top_power5, top_power7, top_power11
-     - C1 M2, C2 M2
-     - power-up seeds 5, 7 and 11: r = 0 with 64 taps (8 records), r = 2 (4 records), 256 taps at
-       C = 2 (8 records)
-     - 5 M, 11 M, 10 M
-     - 49 s, not run, not run
+   * - top_power5
+     - C1 M2
+     - power-up seed 5: r = 0 with 64 taps, 8 records
+     - 5 M
+     - 49 s
      - fast
+   * - top_power7, top_power11
+     - C1 M2, C2 M2
+     - power-up seeds 7 and 11: r = 2 (4 records), 256 taps at C = 2 (8 records)
+     - 20 M, 10 M
+     - not run
+     - long
    * - top_timing_p50_r0_l64
      - C1 M2
      - timing target at +50 ppm, 0.01 ppm/s, 15 ns rms jitter, 1 kHz pulses, r = 0, 64-tap linear
@@ -361,7 +368,7 @@ running.
        changed to 1 kHz without a restart and a restart at 0.9 of full scale
      - 15 M
      - 148 s (91 s of CPU)
-     - fast
+     - long
    * - top_test_dac
      - C2 M2
      - ``test_dac_o`` looped into A of channel 0, sine of 0.5 of full scale at 250 Hz; every looped
@@ -520,6 +527,25 @@ running.
      - 70 M
      - 709 s
      - long
+
+Five runs were moved from the fast tier to the long tier to keep CI within its time. Each adds nothing
+that a test of CI does not check:
+
+=====================  ===============================================================================
+Moved test             Covered in CI by
+=====================  ===============================================================================
+top_c5                 ``top_m1_c3`` (odd channel count, short last beat), ``top_backpressure``
+                       (random ready), and C = 5 in ``final_fir_t96_c5``, ``pair_c5`` and
+                       ``pair_m1_c5``
+top_ppm_plus           ``top_timing_p50_r0_l64``, which runs the same oscillator (+50 ppm, 0.01 ppm/s,
+                       15 ns rms jitter) for 240 records and fits the timing as well
+top_power7             ``top_power5`` (a reset synchronizer that starts in reset) and ``top_rate2``
+                       (r = 2)
+top_power11            ``top_power5``, and ``top_lin256_c2`` and ``top_min256_c2`` (256 taps at C = 2)
+top_test_sine          ``test_sine`` and ``test_sine_s256`` (the sine sequence), ``top_test_pulse``
+                       (injection into the chain) and ``top_test_dac`` (the sine unit at the top
+                       level)
+=====================  ===============================================================================
 
 Timing target
 -------------
@@ -789,12 +815,51 @@ checks r = 1 to 4 bit-exactly on records that are still settling, keeps C = 128 
 settling at slow rates in the long tier, and checks the settling count at r = 0 (``top_c4``,
 ``top_c16``) and r = 3. The long tier's longest test took 35 minutes at a load of about 25.
 
-One run of ``.ci/run`` on the integrated design took 45 min 26 s on the 8-core host with nothing else
-running: lint, coefficient checks and elaboration 2 min, the four proofs 5 min, the suite with coverage
-(186 tests and their 54 builds) 25 min, the 52 mutant rows 13 min and the known failure 1 min. That is
-over the half-hour aim. The instrumented builds and the top-level tests of the pair loop and the test
-unit account for most of the growth, and the next step is to move the longest fast-tier runs
-(``top_reconfigure``, ``top_timing_p50_r0_l64``, ``top_rate3``) to the long tier.
+CI time
+-------
+
+``make ci`` runs three streams side by side. Lint, the coefficient checks, elaboration, the proofs and
+the known failure run at normal priority, so the proofs keep their 600 s limit. The suite with coverage
+runs at nice 10 and starts its longest tests first, which starts the top-level builds at once. The
+mutants run at nice 19 and take the cores that the suite leaves, with their limits in processor time
+(``doc/mutants.rst``). Both use ``JOBS`` jobs, the number of cores unless given.
+
+A cold run is set by its builds. Every distinct parameter set is a Verilator build, the coverage builds
+are separate from the plain ones that the mutants and the known failure use, and the compiler cache
+(``build/ccache``) starts empty. The fast tier now has 181 tests on 53 coverage builds, and the mutants
+need 16 plain unit builds. Each top-level build is dominated by one file: Verilator inlines every test
+task into the main process of ``tb_btm_dfe``, which becomes a single coroutine of 113,863 lines (7.2 MB
+of C++), and GCC took about 9 minutes of processor time for it at -O1 in a plain build. The main file
+of the register bench took over 7 minutes. Splitting the test tasks of the testbench into class methods,
+which Verilator does not inline, would let these files compile in parallel.
+
+The earlier cold run on a new 8-core host took about 73 minutes (45 on a warm host), with the suite
+taking 48 and the mutants 20 of them, one after the other. The changes since are:
+
+* the proofs, lint and elaboration (about 7 minutes) run beside the suite;
+* five runs moved to the long tier (above), which removes the C = 5 build and 60 M cycles of
+  top-level simulation from the suite;
+* the mutant rows name unit tests only, so no row builds the top level any more (rows 44 to 46 did,
+  and row 44 ran into the 900 s limit), and every row that was run for the choice is killed within
+  8 s of run time once built;
+* the mutants build each bench once from an unchanged copy, so the copies find every unchanged object
+  in the cache, and they run beside the suite.
+
+The cold time was not measured to the end. A run of ``make ci BUILD=build-ci JOBS=6``, with
+``build-ci`` removed first so that the build folder and the compiler cache were empty, was started on
+the 8-core development host while other work held its load at 25 to 45. After 27 minutes the checks
+had finished (lint and elaboration passed, the coefficient check and the register proof failed, below),
+one coverage build of seven started was done and no test had finished, so the run was stopped and gives
+no figure. On a dedicated host the longest chain is the top_c1_m2 coverage build (about 12 minutes)
+followed by its longest test, ``top_reconfigure`` (48 M cycles, about 12 minutes with coverage), which
+puts a cold ``make ci`` at about 25 to 30 minutes if the other builds and the mutants fit beside it.
+This is an estimate and has to be confirmed on a quiet host, and a host of two cores will take several
+times as long.
+
+In that run the proofs took 166 s (framer), 554 s (modif) and 559 s (halfband), and the register proof
+reached the 600 s limit with its delay_engine task undecided, against 77 s on a quiet host. The
+coefficient check failed because ``scripts/btm_proto_gen.py`` wrote a prototype that differs from
+``dv/tests/cases/btm_prototype.hex`` in 6,285 of its 8,192 lines with NumPy 2.4.6 and SciPy 1.17.1.
 
 Double-precision reference
 --------------------------
@@ -823,9 +888,31 @@ Coverage
 ``make coverage`` builds every test of ``make test`` with Verilator's line and branch coverage and the
 checkers' cover properties, runs them in ``build/coverage``, merges the data with
 ``verilator_coverage`` and summarizes the files of ``rtl/`` with ``lcov``. The target fails below 90 %
-of lines or of branches, when a cover property is never hit, or when a figure cannot be read. The
-generated sine table (``rtl/btm_test_sine_table.sv``) is left out, because each of its 1,034 entries
-counts as a line and ``make coef-check`` compares the whole table with its generator.
+of lines or of branches, when a cover property is never hit, or when a figure cannot be read. It also
+fails when a test of the suite left no data, when a design file with procedural code has no line in the
+figures (so a unit that no build contains cannot drop out of the totals), when an excluded file does not
+exist, and on any line of a test's data that is neither a comment nor a coverage point, because
+``verilator_coverage`` drops such lines from its merge without a message. A cover property that only a
+long-tier test hits can be listed in ``COVERAGE_KNOWN_POINTS`` with that test, and is then reported
+without failing the target. The generated sine table (``rtl/btm_test_sine_table.sv``) is left out,
+because each of its 1,034 entries counts as a line and ``make coef-check`` compares the whole table with
+its generator.
+
+Besides the handshake and queue properties of the units, the checkers cover the events of the test
+plan:
+
+=====================  =========================================  ==========================================
+Checker                Cover properties                           Tests expected to hit them
+=====================  =========================================  ==========================================
+``btm_timebase_chk``   holdover entry, holdover exit, late        ``timebase_holdover``, ``timebase_return``,
+                       return                                     ``top_timepulse``
+``btm_servo_chk``      holdover entry and exit, slewed return,    ``servo_return``, ``servo_late_return``,
+                       stepped return, late return                ``timebase_servo_return``
+``btm_pair_chk``       disagreement fallback, crossfade from A    ``pair_c5``, ``pair_c1``,
+                       and from B, average to A and to B          ``pair_lms_unstable``, ``top_pair_short``
+``btm_test_chk``       clip and instability counts read at        ``test_count``, ``test_count_s1``
+                       saturation (65,535)
+=====================  =========================================  ==========================================
 
 =====================  ==========================  =============
 Figure                 Result                      Limit
@@ -835,7 +922,10 @@ branches               92.8 % (32,280 of 34,802)   90 %
 cover properties       24 of 24 hit                every one
 =====================  ==========================  =============
 
-These figures are from the ``make ci`` run on the integrated design. Four files stay well below the
+These figures are from the earlier ``make ci`` run on the integrated design, before the tier moves of
+this section. The 14 cover properties of the table above have been compiled into the unit benches and
+the C = 2 top-level build (``top_test_dac`` passes with them), but no coverage run has counted them
+yet, so the tests expected to hit them are not confirmed. Four files stay well below the
 limit: ``btm_fir_csa_tree.sv`` (5.9 % of 17 lines), ``btm_droop_csa.sv`` (14.3 % of 7),
 ``btm_regs_crc.sv`` (16.7 % of 12) and ``btm_regs.sv`` (75.6 % of 340). In the first three the
 uncovered lines are the bodies of constant functions (compressor levels, the CRC matrix) that are
