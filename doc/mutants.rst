@@ -46,9 +46,8 @@ lock count and pulse spacing were integrated: three rows from the test unit, fou
 from the servo and one from the time base. The test unit's rows first named the top-level tests
 ``top_test_dac`` and ``top_test_counters``. They now name the unit tests ``test_reset`` and
 ``test_count``, which compare ``test_dac_o`` and every count with the bench's model in every cycle and
-kill the rows within seconds. Row 33's line moved when the servo
-gained its lock count, and its text now appears three times in the file, so the row gives the new line
-number.
+kill the rows within seconds. Row 33's line moved when the servo gained its lock count, and its text
+now appears three times in the file, so the row gives the new line number.
 
 Running
 -------
@@ -81,7 +80,8 @@ after 512 periods of a running DAC without a change of level. Row 44 now ends ``
 Moved lines
 -----------
 
-A row keeps the file and line number of its draw. When the line at that number no longer holds the
+A row gives the file and line number of its draw until ``locate`` (below) updates them. When the line
+at that number no longer holds the
 row's text, the runner searches the file for the text, and if it is not there, the other files of the
 row's unit and every file whose name begins with the old file's name, which is where a module split off
 from it would be. A single match is used and reported with its new place, several matches are
