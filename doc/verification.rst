@@ -847,10 +847,11 @@ taking 48 and the mutants 20 of them, one after the other. The changes since are
 
 The cold time was not measured to the end. A run of ``make ci BUILD=build-ci JOBS=6``, with
 ``build-ci`` removed first so that the build folder and the compiler cache were empty, was started on
-the 8-core development host while other work held its load at 25 to 45. After 27 minutes the checks
-had finished (lint and elaboration passed, the coefficient check and the register proof failed, below),
-one coverage build of seven started was done and no test had finished, so the run was stopped and gives
-no figure. On a dedicated host the longest chain is the top_c1_m2 coverage build (about 12 minutes)
+the 8-core development host while other work held its load at 25 to 45. It was stopped after 41
+minutes and gives no figure. By then the checks had finished (lint and elaboration passed, the
+coefficient check and the register proof failed, below, and the known failure still failed), 11 of the
+53 coverage builds were done while the three top-level builds were still compiling their testbench
+file, and five time base tests had passed in 9 to 41 s each with coverage. On a dedicated host the longest chain is the top_c1_m2 coverage build (about 12 minutes)
 followed by its longest test, ``top_reconfigure`` (48 M cycles, about 12 minutes with coverage), which
 puts a cold ``make ci`` at about 25 to 30 minutes if the other builds and the mutants fit beside it.
 This is an estimate and has to be confirmed on a quiet host, and a host of two cores will take several
