@@ -2,7 +2,7 @@
 SBY ?= sby
 FORMAL_PROOFS := regs halfband modif framer
 FORMAL_PROOFS += local_cfg sinc droop final_fir
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 1800
 FORMAL_DIR = $(BUILD)/formal/proof
 
 .PHONY: formal formal-sim
