@@ -49,6 +49,13 @@ from the servo and one from the time base. The test unit's rows first named the 
 kill the rows within seconds. Row 33's line moved when the servo gained its lock count, and its text
 now appears three times in the file, so the row gives the new line number.
 
+A fourth draw added rows 54 to 59 for the code of the first release's fixes, taking only lines added
+or changed since the previous release of the table (``draw --since REV``, which reads ``git diff``):
+two from the registers and one each from the pair unit, the test unit, the resampler and the local
+configuration switch. Files split off from a module count as new, so rows 54 and 56 fall on code that
+moved into ``btm_regs_chain.sv`` and ``btm_pair_combiner_mix.sv``. The seed of this draw is
+``release-closure``.
+
 Running
 -------
 
@@ -89,5 +96,10 @@ reported as ambiguous and a missing text as gone, and both count as failures of 
 table is corrected. ``scripts/btm_mutants.py locate`` makes the same search for every row, writes the new
 file and line of each row that moved into the table, and lists the rows that are ambiguous or gone. A
 row whose text is gone leaves the table, and a later draw adds rows for the new code. The table's line
-numbers were last brought up to date this way when 15 rows had moved within their files, and none was
-ambiguous or gone.
+numbers were first brought up to date this way when 15 rows had moved within their files.
+
+When the registers, the servo and the pair combiner were split into smaller modules, ``locate`` moved
+rows 20, 32 and 34 into the files split off from their own and followed the rows that moved within a
+file. Rows 7, 33, 51 and 52 were ambiguous, because their text now appears more than once, and were
+given the line of the same statement by hand. Row 28's statement moved into ``btm_regs_chain.sv``,
+where its operand is the port ``merged_i``, so the row's old and new text name that port.

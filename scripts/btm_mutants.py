@@ -88,10 +88,29 @@ def mutate(text):
     return None, None
 
 
-def candidates(files):
+def added_lines(f, since):
+    # line numbers of f that are new or changed since the given revision
+    out = subprocess.run(["git", "diff", "-U0", since, "--", f], capture_output=True, text=True,
+                         check=True).stdout
+    if not out:
+        tracked = subprocess.run(["git", "cat-file", "-e", f"{since}:{f}"], capture_output=True)
+        return None if tracked.returncode == 0 else set(range(1, 100000))
+    lines = set()
+    for m in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", out, re.M):
+        start, count = int(m.group(1)), int(m.group(2) or 1)
+        lines.update(range(start, start + count))
+    return lines
+
+
+def candidates(files, since=""):
     rows = []
     for f in files:
+        fresh = added_lines(f, since) if since else None
+        if since and not fresh:
+            continue
         for n, text in enumerate(open(f).read().splitlines(), 1):
+            if fresh is not None and n not in fresh:
+                continue
             # reset branches are left out, since a mutant there only stops the unit
             if not text.strip() or SKIP.match(text) or NOT_LOGIC.search(text):
                 continue
@@ -133,7 +152,7 @@ def draw(args):
         unit, count, test = spec.split(":")
         test = " ".join(test.split(","))
         count = int(count)
-        cands = [c for c in candidates(unit_files(unit)) if (c[0], str(c[1])) not in taken]
+        cands = [c for c in candidates(unit_files(unit), args.since) if (c[0], str(c[1])) not in taken]
         for kind, share in (("control", (count + 1) // 2), ("data", count // 2)):
             pool = [c for c in cands if c[2] == kind] or cands
             picks = shuf([str(i) for i in range(len(pool))], share, f"{args.seed}-{unit}-{kind}")
@@ -323,6 +342,7 @@ def main():
     sub = p.add_subparsers(dest="cmd", required=True)
     d = sub.add_parser("draw")
     d.add_argument("--seed", default="batumi")
+    d.add_argument("--since", default="", help="draw only lines added or changed since this revision")
     d.add_argument("units", nargs="+", help="unit:count:test[,test...]")
     r = sub.add_parser("run")
     r.add_argument("--jobs", type=int, default=os.cpu_count())
