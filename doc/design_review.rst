@@ -278,3 +278,38 @@ would hang, and Medium where a target or a budget would be missed.
      - ``pair_lms_startup`` (r = 0, fails on the old design at -529 ns) and ``pair_lms_startup_rate4``
        (r = 4), skews of +300 and -300 ns, peak within 1.1 times the skew; ``top_pair_short`` against the
        model.
+   * - R19
+     - After a stop, a reload of the stopped final-filter bank was guarded only by a software rule (wait
+       for RECORD_COUNT), and the interface document said that the stopped generation's samples still
+       reach the final filter.
+     - Medium
+     - The stopped bank stays protected (STATUS bit 1 and bit 5 or 6) until the local stages have
+       stopped. In that window a write or select of it gets PSLVERR and has no effect, and an apply is
+       refused with REFUSED_TRANSITION. The final filter drops its buffer, job and lane at the stop, so it
+       reads no bank once RUN is clear (interface.rst, final_fir.rst).
+     - ``regs_stop_bank``, the checker's ``a_stop_bank_protected``, ``top_stop_bank``,
+       ``top_stop_protect``.
+   * - R20
+     - TIMESTAMP_LO and TIMESTAMP_HI read on either side of a pulse whose timestamp has another upper
+       half gave a 64-bit value mixed from two pulses.
+     - Medium
+     - A TIMESTAMP_LO read latches the upper half into TIMESTAMP_HI (interface.rst).
+     - ``regs_time`` (pulses on both sides of a carry, a pulse between the two reads, and the CYCLE
+       pair across a wrap of the low half), ``top_regs_bus``.
+   * - R21
+     - A WINDOW at or above a third of the pulse period was accepted, so the acceptance windows of
+       successive pulses could overlap and glitch rejection failed.
+     - Medium
+     - A WINDOW write above 131,071 cycles (320 us, below a third of the shortest period at -50 ppm)
+       gets PSLVERR and has no effect.
+     - ``regs_time``, ``regs_apb_random``, the checker's ``a_window_legal``, ``top_regs_bus``.
+   * - R22
+     - After detailed placement at full size the path from ``paddr`` into the group delay read failed
+       setup by 267 ps, because the address ran through the decode and a wide read multiplexer in the
+       setup cycle.
+     - High
+     - The address and its decode are registered in the setup cycle, and the read multiplexer and the
+       group delay RAM take only registered values. Register reads take one wait state and GROUP_DELAY
+       reads two (interface.rst).
+     - ``regs_apb_protocol`` (wait states), the registers' bench and proof, ``top_regs_bus``. Timing of
+       the change has not been measured by ``make synth``.
