@@ -107,8 +107,9 @@ would hang, and Medium where a target or a budget would be missed.
      - Medium
      - H1 to H5 at 19 taps and H6 at 31 taps.
      - ``make coef-check`` runs the generator, which reports at least 140.9 dB of alias rejection at
-       every rate (response.rst). A top-level test with a tone in each alias band is not written
-       yet.
+       every rate (response.rst). ``top_alias_r0`` puts a tone in the alias band of each stage at
+       r = 0 and finds every residual at the floor of the records, at least 137.2 dB below the tone.
+       ``top_alias_r4`` (long tier) is written but has not been run.
    * - 12
      - A sweep of every rate at 256 taps would exceed the ten-minute tier.
      - Medium
