@@ -54,7 +54,10 @@ or changed since the previous release of the table (``draw --since REV``, which 
 two from the registers and one each from the pair unit, the test unit, the resampler and the local
 configuration switch. Files split off from a module count as new, so rows 54 and 56 fall on code that
 moved into ``btm_regs_chain.sv`` and ``btm_pair_combiner_mix.sv``. The seed of this draw is
-``release-closure``.
+``release-closure``. Row 59 first survived the local switch's bench, which did not look at the new
+start strobe, so the checker now asserts that ``gen_start_o`` is exactly the strobe of the generation
+that a switch starts, and ``local_cfg_switch`` kills the row. Each of the six rows names the unit test
+that killed it.
 
 Running
 -------

@@ -8,7 +8,8 @@ module btm_local_cfg_chk
     input logic [PhaseW-1:0] mod_phase_i,
     input logic              gen_done_i,
     input cfg_t              cfg_local_o,
-    input logic              local_run_o
+    input logic              local_run_o,
+    input logic [       1:0] gen_start_o
 );
 
   localparam cfg_t ResetCfg = '{
@@ -80,6 +81,13 @@ module btm_local_cfg_chk
   ))
   else $error("cfg_local changed without a new generation");
 
+  // one strobe for the generation that a switch starts, in the first cycle that holds it
+  local_start_strobe :
+  assert property (@(posedge clk) disable iff (!rst_ni) gen_start_o == (($changed(
+      cfg_local_o
+  ) && cfg_local_o.run) ? 2'(1 << cfg_local_o.generation) : 2'b00))
+  else $error("gen_start_o is not the strobe of a started generation");
+
   cover_switch_running :
   cover property (@(posedge clk) disable iff (!rst_ni) boundary && allowed && cfg_local_o.run);
 
@@ -113,5 +121,6 @@ bind btm_local_cfg btm_local_cfg_chk u_local_cfg_chk (
     .mod_phase_i (mod_phase_i),
     .gen_done_i  (gen_done_i),
     .cfg_local_o (cfg_local_o),
-    .local_run_o (local_run_o)
+    .local_run_o (local_run_o),
+    .gen_start_o (gen_start_o)
 );
