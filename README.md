@@ -47,11 +47,13 @@ RTL is SystemVerilog for one 409.6 MHz clock on ASAP7.
   prototype in two RAM banks by index parity, a 32-input history per stream, grid delays (H6, bank delay,
   group delay) converted through the estimated tick length, local delays (chain, B's clock offset, pair
   trim) in local periods, forward and backward steps, catch-up ticks paced by the record FIFO's room.
+  A new start of a generation is marked by a strobe from the local configuration switch.
 - Local configuration switch: modulator interface, sinc, droop and H1 to H5 take a new configuration only
   after the resampler has finished the old configuration's last tick.
 - Pair estimator: per-channel normalized LMS loop for B's residual delay and gain against A, with a
   five-tap derivative of B, updates only above programmable energy thresholds and while both streams are
-  healthy, and convergence from programmable limits. The gain is applied to B in the combiner. The trim is
+  healthy, and convergence from programmable limits. The energies that normalize the updates are seeded
+  at every start and no update is made until they have settled. The gain is applied to B in the combiner. The trim is
   published once per 16 pair ticks and used by the resampler two blocks later, so records do not depend
   on backpressure. Settings PAIR_LMS_* and per-channel readouts of trim, gain and state.
 - Combiner: A alone with the pair-settling flag until the channel converges, then the average
@@ -64,10 +66,13 @@ RTL is SystemVerilog for one 409.6 MHz clock on ASAP7.
   records counted and marked, SETTLING until the whole chain has refilled.
 - Test unit: pulse, step and sine test signals injected after the sinc for selected streams, a 1-bit
   test DAC stream from a second-order digital sigma-delta modulator of the test sine, per-stream clip and
-  instability counters.
-- Registers: APB4 with wait states and PSLVERR, shadow configuration applied at a commanded timepulse
-  label, coefficient loading with CRC-32 (final filter banks and the 8,192-entry resampler prototype),
-  bank and prototype protection, servo settings and readouts, one level interrupt. The software header is
+  instability counters. Each injected value is bound to its word number, so it holds under every sinc
+  stall that the modulator interface allows.
+- Registers: APB4 with the address and decode registered in the setup cycle (one wait state on reads)
+  and PSLVERR, shadow configuration applied at a commanded timepulse label, coefficient loading with
+  CRC-32 (final filter banks and the 8,192-entry resampler prototype), bank and prototype protection
+  (the stopped bank included until the local stages have stopped), a latched 64-bit timestamp, WINDOW
+  limited to 131,071 cycles, servo settings and readouts, one level interrupt. The software header is
   `sw/btm_regs.h`.
 
 ## Building and testing
@@ -98,8 +103,9 @@ Each figure names the make target that measured it.
 |---|---|---|---|
 | Passband flatness of the fixed stages, 0 to 0.45 fs, every rate | +/-0.01 dB | -0.000003 to +0.000004 dB | `make coef-check` |
 | Alias rejection of the fixed stages, every rate | 130 dB | 140.9 dB (r = 1 to 4), 142.5 dB (r = 0) | `make coef-check` |
+| Alias rejection on the records, r = 0, a tone of 0.15 of full scale in the alias band of each decimation stage | 130 dB | 137.2 to 151.3 dB, every band at the floor of the records (140.4 dB below the tone) | `make test-top_alias_r0` |
 | Time error of the records after lock, tone-phase fit, 1 kHz pulses, r = 0, +50 ppm, 0.01 ppm/s, 15 ns rms jitter, 64-tap bank | +/-20 ns | 2.1 ns mean, 4.7 ns peak | `make test-top_timing_p50_r0_l64` |
-| The same at -50 ppm, 64-tap bank | +/-20 ns | -0.9 ns mean, 2.6 ns peak | `make long-top_timing_m50_r0_l64` |
+| The same at -50 ppm, 64-tap bank | +/-20 ns | -0.9 ns mean, 2.7 ns peak | `make long-top_timing_m50_r0_l64` |
 | The same with the 256-tap bank, +50 and -50 ppm | +/-20 ns | 2.4 ns mean, 5.9 ns peak; 5.3 ns mean, 6.1 ns peak | `make long-top_timing_p50_r0_l256`, `make long-top_timing_m50_r0_l256` |
 | The same at r = 2 (1 ms records), 64-tap bank, +50 and -50 ppm | +/-20 ns | -3.7 ns mean, 10.6 ns peak; -4.6 ns mean, 6.3 ns peak | `make long-top_timing_p50_r2_l64`, `make long-top_timing_m50_r2_l64` |
 | The same after a late holdover return, +20 ppm | +/-20 ns | 1.9 ns mean, 4.8 ns peak | `make long-top_holdover_late` |
@@ -109,8 +115,8 @@ Each figure names the make target that measured it.
 | The same with dropouts and 30 s holdovers | 4.4 ns rms, 18.5 ns peak | 4.04 ns rms, 16.98 ns peak | `make test-servo_dropouts` |
 | The same through a 24 h drift onset up to 0.01 ppm/s | 18.5 ns peak | 18.98 ns (missed) | `make test-servo_onset` |
 | Servo at 1 kHz pulses, the same stimulus | 4.4 ns rms, 18.5 ns peak | 3.85 ns rms, 15.91 ns peak (lock count 32) | `make test-servo_khz` |
-| Worst setup slack, whole design at full size before the pair estimator, first floorplan step, SS, ideal clock | 0 ps or more at 2,441 ps | 427 ps | `make synth` |
-| Standard cells, flops and macros at full size before the pair estimator | | 389,987 cells, 62,302 flops, 62 macros | `make synth` |
+| Worst setup slack at full size with the pair estimator, before the register and test unit fixes of this release, end of floorplan, SS, ideal clock | 0 ps or more at 2,441 ps | 394 ps | `make synth` |
+| Standard cells, flops and macros at full size, the same design | | 520,249 cells, 83,181 flops, 69 macros | `make synth` |
 | Worst slack at full size before the pair estimator, after detailed placement, ideal clock | 0 ps or more | -267 ps setup (SS), -59 ps hold (FF) (missed) | `make synth SYNTH_STAGES=place` |
 | Coverage of the RTL by `make test`, lines and branches (generated sine table left out), and the checkers' cover properties | 90 %, 90 %, every one | 96.8 %, 92.8 %, 24 of 24 | `make coverage` |
 | Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | 51 of 52 killed, 1 waived as equivalent | `make mutants` |
@@ -119,6 +125,7 @@ Each figure names the make target that measured it.
 | Pair residual, B 300 ns late with 0.5 % gain mismatch, band-limited noise at -20 dBFS, r = 0 | 2 ns, 0.01 % | 0.046 ns and 0.00004 % worst over 32 readouts after convergence, -0.001 ns and 0.00000 % fitted on the records | `make long-top_pair_target_r0` |
 | The same at r = 1 | 2 ns, 0.01 % | 0.039 ns and 0.00002 %, -0.004 ns and 0.00001 % on the records | `make long-top_pair_target_r1` |
 | The same in the estimator's own bench at r = 0 and r = 4 | 2 ns, 0.01 % | 0.40 ns and 0.0004 %, 0.85 ns and 0.0003 % | `make test-pair_lms_converge`, `make test-pair_lms_rate4` |
+| Peak trim on the way in, skews of +300 and -300 ns, default steps, r = 0 and r = 4 | within 1.1 times the skew | 300.3 and -300.2 ns; 300.9 and -301.2 ns | `make test-pair_lms_startup`, `make test-pair_lms_startup_rate4` |
 | Step of the output through the crossfade and the fallbacks (time of a -12 dBFS 500 Hz tone) | none | 0.15 ns, one LSB of rounding | `make long-top_pair_crossfade`, `make long-top_pair_unstable` |
 | Chain against double precision | -135 dBFS rms | -149.9 dBFS before the resampler was added, not measured since | `make test-long` |
 
