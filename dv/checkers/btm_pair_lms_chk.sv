@@ -260,11 +260,15 @@ module btm_pair_lms_chk
     end
   end
 
+  // the tick index wraps within a long run, so a slot written since the start is read whatever the
+  // block number, and only blocks 0 and 1 before the first publication read zero
   always_comb begin
     read_expected = '0;
     read_held = 1'b1;
-    if (read_checked && read_block >= BlockW'(2)) begin
+    if (read_checked && pub_valid_q[read_channel][read_block[0]]) begin
       read_expected = pub_value_q[read_channel][read_block[0]];
+    end
+    if (read_checked && read_block >= BlockW'(2)) begin
       read_held = pub_valid_q[read_channel][read_block[0]] &&
           pub_block_q[read_channel][read_block[0]] == read_block - BlockW'(2);
     end
