@@ -539,7 +539,7 @@ running.
        dBFS, 300 ns and 1.005, quick settings with energy_shift 2 (a hold of 4 pair ticks); readouts
        against the model every 2 pair ticks for 8 ticks, and the trim must move
      - 26 M
-     - not run
+     - 839 s
      - fast
    * - top_pair_target_r4
      - C1 M2
@@ -572,7 +572,7 @@ running.
      - top_pair_short with the trim readout of each channel read after every one of the first 240
        pair ticks: it must equal the model and never pass the skew by more than 1.1 times
      - 26 M
-     - 177 s for 6.6 M (part)
+     - 960 s
      - fast
    * - top_alias_r0
      - C1 M2
@@ -878,20 +878,19 @@ budget after three readout checks (pair ticks 3, 6 and 9, all equal to the model
 pair tick at r = 4 comes about 12 M cycles into the run. With energy_shift 6 the start-up hold would
 also keep the trim still for 64 pair ticks (52 M cycles), hence energy_shift 2 and 26 M cycles.
 
-``top_pair_start`` was run for its first 60 pair ticks (``+bound_ticks=60 +checks=0``) against the
-design before the start-up rule. The trim readouts matched the model while neither had moved (up to
-pair tick 8). From pair tick 9 the design's trim moved, while the model held it until the age reached
-64, and the design's trim peaked at 737.5 ns at pair tick 41, against the bound of 330 ns. The test is
-meant to pass with the design that follows the rule.
+``top_pair_start`` (``make test-top_pair_start``) reads the trim after each of the first 240 pair
+ticks. On the design with the start-up rule every readout equals the model's, the trim holds at zero
+until the age reaches 64 and peaks at 301.0 ns for the 300 ns skew, against the bound of 330 ns, and the
+residual is -0.1 ns at the last check. Against the design before the rule the same test saw the trim
+move from pair tick 9 and peak at 737.5 ns at tick 41.
 
-In ``top_pair_short`` (``make test-top_pair_short``) the trim passes the skew early and reaches 734 ns at
-pair tick 49, because P and Pd start from zero and the first updates are normalized by a power that is
-still far too small, and the two-block publication lets them accumulate before their effect is seen. It
-then settles toward the skew (274 ns at tick 209, a residual of -26.5 ns) with the gain within 0.0005 %.
-The records are not affected, since the channel stays on A alone until it has converged. In
+In ``top_pair_short`` (``make test-top_pair_short``) the trim readouts rise to 148, 271, 293 and 299.5 ns
+at pair ticks 113 to 209 with the quick steps, a residual of -0.5 ns at the last check, with every
+readout equal to the model's. Before the start-up rule the same run reached 734 ns at pair tick 49. In
 ``top_pair_low_energy`` (``make test-top_pair_low_energy``) the readouts held trim 0, gain one and
 status 0 for 65 pair ticks at -80 dBFS, and 32 ticks after the rise to -20 dBFS the trim stood at 113
-ns.
+ns. ``top_pair_rate4_short`` (``make test-top_pair_rate4_short``) runs the loop at r = 4 for four
+readout checks, all equal to the model's, and the trim starts to move (61 ns at pair tick 12).
 
 
 Simulation speed
@@ -1050,13 +1049,12 @@ again on the integrated design, so their wall times in the table are those of th
 servo and resampler. ``top_power5`` passed every check of the testbench and the scoreboard from
 power-up seed 5 (the model's SETTLING rule aside).
 
-The pair tests that were run use r = 0 and 1 with one or two channels, and only the target test at
-r = 1 runs past r = 0. The tests at r = 4 and at C = 4 (``top_pair_rate4_short``,
-``top_pair_target_r4``, ``top_pair_c4``) are registered but were not run with the model of the
-current start-up rule, and the pair settings are written only between two pair ticks. The top-level tests of
+The pair target is measured at r = 0 and r = 1 with one channel. ``top_pair_rate4_short`` runs the
+loop at r = 4 for four readouts only, and ``top_pair_target_r4`` and ``top_pair_c4`` are registered but
+have not been run. The pair settings are written only between two pair ticks. The top-level tests of
 the test unit use one build (C = 2) at r = 0 and fit tones at 250 Hz only. They do not reach the
-saturation of the counts or COUNT_STATUS.LOST, and no test stalls the sinc long enough to move an
-injected value. The timing target is measured at C = 1 only and with 1 kHz pulses, at r = 0 and r = 2,
+saturation of the counts or COUNT_STATUS.LOST, and the sinc stall that would move an injected value is
+tested in the test unit's bench (``test_stall_s256``). The timing target is measured at C = 1 only and with 1 kHz pulses, at r = 0 and r = 2,
 and the slower rates r = 3 and 4 keep only their bit-exact checks. A late holdover return is made only
 by ``top_holdover_late``, behind a narrow window and with a slewed error, so a late return that steps
 has no top-level test. MISS_LIMIT, WINDOW (apart from that test) and GROUP_DELAY keep their reset values
