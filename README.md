@@ -135,49 +135,51 @@ Simulation speed and the wall time of each test are in `doc/verification.rst`.
 
 Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason.
 
-- With the large steps of `top_pair_short` (mu_delay 7) the pair loop itself overshoots by about a
-  quarter of the skew (371 ns for 300 ns in the estimator's bench), because its loop gain is above the
-  bound for a monotonic approach. The start-up overshoot from energies starting at zero is removed, and
-  at the default steps the peak stays within 1.1 times the skew (`make test-pair_lms_startup`,
-  `make test-pair_lms_startup_rate4`). Records are not affected, since the channel stays on A alone
-  until it has converged.
-- The rounded resampler prototype gives its phases a time error of up to 3.57e-6 input periods in the
-  passband (printed by `scripts/btm_proto_gen.py`), which is 0.22 ns at r = 0 but 0.89 ns at r = 2 and
-  3.6 ns at r = 4, above the resampler's 0.5 ns share of the timing budget from r = 2 on. The earlier
-  least-squares prototype had the same figure. No timing run at r = 3 or r = 4 has been made.
-- The saturation of the clip and instability counts and COUNT_STATUS.LOST are checked only by the test
-  unit's own bench.
 - `servo_onset` fails (run by `make known-issues`): the 24 h drift onset peaks at 18.98 ns in steady
   tracking against the servo's 18.5 ns share. The onset leaves about 1.3 ns of tracking error on top of
   the curvature within an interval and 4 ns of loop noise. A doubled drift gain (20.78 ns) and narrower
   tracking (18.37 ns, but 25 bias trips) were tried and were not kept.
-- The timing runs at r = 2 with the 256-tap bank and the long tier as a whole were not run with the
-  final design. The r = 0 timing runs with the -50 ppm 64-tap bank and both r = 2 64-tap runs were made
-  before stand-ins followed the servo's period estimate (those runs miss no pulse).
-- A bank written right after a stop can still be read by the final filter for the stopped generation's
-  last samples. The interface document asks software to wait for the interval's last record (RECORD_COUNT)
-  before reloading it; there is no hardware interlock.
-- The resampler recognizes a new start of a generation by a change of its start period. A start exactly a
-  multiple of 2^32 modulator periods (about 70 minutes) after the previous start of the same generation
-  would not be seen, and its tokens would wait for ever.
-- The synthesis and placement figures are of the design before the pair estimator and the servo's lock
-  count were added. `make synth` completes the floorplan at full size with the macros in columns along
-  the core edges. After detailed placement the APB input path from `paddr` into the group delay read
-  fails setup by 267 ps, because the pins are placed before the cells, and the output ports fail hold by
-  59 ps with an ideal clock (to be repaired at clock tree synthesis). Clock tree synthesis, routing,
-  `make pnr` and the gate-level run from X in Icarus have not been run.
-- Glitch rejection holds only for acceptance windows below a third of the pulse period, and larger WINDOW
-  values are not refused. TIMESTAMP_LO and TIMESTAMP_HI are not latched together.
-- Coverage meets its limits in total, but four files stay far below them: three hold constant functions
-  run only at elaboration, and in `btm_regs.sv` the case items of the address decode count as unreached
-  although every register is read by the tests. That cause is not confirmed (`doc/verification.rst`,
-  Coverage).
-- A top-level test with a tone in each alias band (review finding 11) is not written. The generator's
-  response check covers the coefficients.
-- `make ci` took 45 min 26 s on an 8-core host against the half-hour aim (`doc/verification.rst`,
-  Simulation speed). Formal runs its proofs in parallel, mutants stop at their first killing test and
-  simulation builds share a compiler cache, but the suite with coverage alone takes 25 minutes. The
-  longest fast-tier runs are not yet moved to the long tier.
+- Timing is measured at r = 0 and r = 2 only. No timing run has been made at r = 1, 3 or 4 or with a
+  minimum-phase bank, the r = 2 runs with the 256-tap bank and the long tier as a whole have not been
+  run on the final design, the record errors are not yet split into the grid's and the chain's shares,
+  and the chain has not been compared with double precision since the resampler was added. The r = 0
+  runs with the 64-tap bank were repeated with the windowed-sinc prototype, the other timing runs were
+  made before it.
+- The rounded resampler prototype gives its phases a time error of up to 3.57e-6 input periods in the
+  passband (printed by `scripts/btm_proto_gen.py`). That is 0.22 ns at r = 0 but 0.89 ns at r = 2 and
+  3.6 ns at r = 4, above the resampler's 0.5 ns share of the timing budget from r = 2 on. The earlier
+  least-squares prototype had the same figure. The windowed-sinc prototype attenuates only 30 dB at 0.61
+  of the input rate, where the least-squares design had 145 dB, while its images and passband are as
+  good or better. With it `top_test_pulse` fits its pulse train 5.91 ns off (1.87 ns before), within its
+  20 ns limit.
+- The pair loop at r = 4 is run for four readouts only (`top_pair_rate4_short`). The pair target at
+  r = 4 (`top_pair_target_r4`, about 3 G cycles at the default steps) and four channels with their own
+  skews (`top_pair_c4`) are registered in the long tier but have not been run. `top_pair_fallback_b`,
+  which makes a disagreement fallback to B decided by the modulators' health, passed once with the model
+  from before the estimator's start-up rule and has not been run since. The pair target figures at the
+  top level (r = 0 and r = 1) were measured before that rule, and the estimator's bench has not been run
+  at 256 streams.
+- With the large steps of `top_pair_short` (mu_delay 7) the pair loop itself overshoots by about a
+  quarter of the skew (371 ns for 300 ns in the estimator's bench), because its loop gain is above the
+  bound for a monotonic approach. At the default steps the peak stays within 1.1 times the skew. Records
+  are not affected, since the channel stays on A alone until it has converged.
+- `top_alias_r0` shows each alias band only down to the floor of the records (at least 137.2 dB, with
+  the floor 140.4 dB below the tone), so the rejection beyond that rests on the coefficients.
+  `top_alias_r4` (long tier) has not been run.
+- The pair trim publication has no formal proof. Its harness passes the base case to depth 20, but the
+  induction fails on one of the harness's own lemmas, so it is not in `make formal`, and the three trim
+  properties run in simulation only. Of the new proofs only the local switch and the sinc's always-ready
+  task are unbounded; the others are bounded at the depths in `doc/formal.rst`.
+- The tone-phase comparison of A and B over capture cycles and phase offsets at the top level (review
+  finding 4) is not written. The bit-exact records of `top_min256_c2` cover the capture alignment.
+- The saturation of the clip and instability counts and COUNT_STATUS.LOST are checked only by the test
+  unit's own bench.
+- Synthesis and layout: `make synth` was run at full size on the design with the pair estimator but
+  before the register, test unit and resampler fixes of this release, through the floorplan (394 ps of
+  setup slack, and the output ports fail hold by 84 ps with an ideal clock). Placement of that design was
+  started and stopped unfinished. The registered APB address, which removes the path that failed setup
+  by 267 ps after the earlier placement, has not been timed. Clock tree synthesis, routing, `make pnr`
+  unit by unit and the gate-level run from X in Icarus have not been run.
 
 ## Documents
 
