@@ -225,24 +225,29 @@ Note that the small builds are larger than the full ones in four units, because 
 Whole design
 ~~~~~~~~~~~~
 
-``make synth`` at full size (NumChannels 128, NumModulators 2, MaxTaps 256) with the servo, the token
-generator, the resampler, the local switch and the test unit. The pair estimator is not yet part of the
-design that was run.
+``make synth`` at full size (NumChannels 128, NumModulators 2, MaxTaps 256) with every unit, the pair
+estimator included. The run was made before the register unit's registered APB address, the test unit's
+word-bound injection and the resampler's start strobe were added, so its figures are of the design
+without those changes. The machine was shared with other jobs, so the run times are long by an unknown
+factor.
 
 ===============================  ============================
 Quantity                         Value
 ===============================  ============================
-Standard cells                   389,987
-Flops                            62,302
-Macros                           62
-Standard cell area               54,100 um2
-Macro area (Liberty)             149,100 um2
-Synthesis run time               17 min, 1.6 GB peak memory
+Standard cells                   520,249
+Flops                            83,181 (15,516 with asynchronous reset)
+Macros                           69
+Standard cell area               71,600 um2
+Macro area (Liberty)             151,500 um2
+Synthesis run time               40 min, 2.1 GB peak memory
+Floorplan, ``2_1`` to ``2_4``    setup 394 ps, hold -84 ps, 41 % utilization, 32 min, 3.0 GB
 ===============================  ============================
 
-The worst setup path at the first floorplan step starts at the APB address and ends in the group delay
-read of the registers. The hold failures are the output ports, which ask for 122 ps of hold at the
-receiver while the clock is still ideal.
+The pair estimator adds about 130,000 cells and 21,000 flops to the design before it (389,987 cells,
+62,302 flops and 62 macros). At the end of the floorplan the worst setup path runs inside the estimator,
+from its pipeline into the partial products of its squarer, and the hold failures are the output ports,
+which ask for 122 ps of hold at the receiver while the clock is still ideal. Placement of this design
+was started and stopped before global placement had finished, to leave the machine to the simulations.
 
 The resampler was also synthesized on its own at full size (resampler.rst): 76,741 cells, 12,100 flops and
 871 ps of setup slack at SS, the worst path being the tick length into the group delay partial product.
@@ -250,8 +255,8 @@ The resampler was also synthesized on its own at full size (resampler.rst): 76,7
 Layout at full size
 ~~~~~~~~~~~~~~~~~~~
 
-The floorplan was run with ``make synth JOBS=3``, and the placement by the flow's ``place`` target in the
-same folder, which is what ``make synth SYNTH_STAGES=place`` runs. The machine was shared with other
+The layout below is of the design before the pair estimator. The floorplan was run with ``make synth
+JOBS=3``, and the placement by the flow's ``place`` target in the same folder, which is what ``make synth SYNTH_STAGES=place`` runs. The machine was shared with other
 jobs, so the run times are long by an unknown factor. Slack is the flow's own report at the end of each
 step, setup at SS and hold at FF, with an ideal clock. Cells are all instances, including macros, tie
 cells, tap cells and end caps. Utilization is instance area over core area, macros included.
@@ -299,7 +304,8 @@ cells, so layout has to be done unit by unit.
 Not run
 -------
 
-``make pnr`` has not been run. At full size the layout went through detailed placement (``3_5``). Clock
+``make pnr`` has not been run. At full size the layout of the design before the pair estimator went
+through detailed placement (``3_5``), and the design with it through the floorplan. Clock
 tree synthesis, routing, parasitic extraction and post-layout timing have not been run. The hold repair
 of the output ports, the removal checks of the reset net and the routability of the floorplan are
 therefore unknown. The gate-level simulation of the synthesized netlist from X in Icarus has not been
