@@ -1,9 +1,11 @@
 Formal proofs
 =============
 
-Four units carry SymbiYosys proofs of the properties that simulation misses most easily: the atomic
-configuration switch of the registers, the job scheduler of the halfband engine, the holding buffer and
-serializer of the modulator interface, and the record FIFO of the framer. Each proof has one harness
+Ten proofs cover the properties that simulation misses most easily: the atomic configuration switch of
+the registers, the job scheduler of the halfband engine, the holding buffer and serializer of the
+modulator interface, the record FIFO of the framer, the stream schedulers of the sinc, the droop and the
+final filter, the local configuration switch, and the control of the resampler and the grid token
+generator. Each proof has one harness
 module ``dv/formal/btm_<unit>_fv.sv`` that instantiates the unit at a small size, drives every input
 freely under assumptions taken from the unit's documented interface, and states the properties. Each
 proof has one SymbiYosys file ``dv/formal/btm_<unit>.sby``, whose tasks run in parallel.
@@ -16,18 +18,28 @@ checkers and run in Verilator (`Simulation of the same properties`_).
 Running
 -------
 
-``make formal`` runs the proofs in parallel, each under a limit of 600 s of wall time
+``make formal`` runs the proofs in parallel, each under a limit of 1,800 s of wall time
 (``FORMAL_TIMEOUT``), and prints one line per proof followed by a count:
 
 .. code-block:: text
 
-   PASS regs (77s, epoch:PASS hold:PASS coef:PASS delay_engine:PASS delay_host:PASS reach:PASS)
-   PASS halfband (60s, jobs_s1:PASS jobs_s2:PASS jobs_free_s2:PASS stream_s1:PASS reach_s1:PASS)
-   PASS modif (49s, timed:PASS)
-   PASS framer (13s, record:PASS flow:PASS reach:PASS)
-   4 passed, 0 failed
+   PASS regs (175s, epoch:PASS hold:PASS coef:PASS delay_engine:PASS delay_host:PASS reach:PASS)
+   PASS halfband (152s, jobs_s1:PASS jobs_s2:PASS jobs_free_s2:PASS stream_s1:PASS reach_s1:PASS)
+   PASS modif (135s, timed:PASS)
+   PASS framer (44s, record:PASS flow:PASS reach:PASS)
+   PASS local_cfg (37s, switch:PASS reach:PASS)
+   PASS sinc (82s, sched:PASS bound:PASS reach:PASS)
+   PASS droop (170s, sched:PASS bound:PASS reach:PASS)
+   PASS final_fir (155s, sched:PASS bound:PASS)
+   PASS resampler (107s, order_s2:PASS window_s1:PASS reach_s1:PASS)
+   PASS token (106s, ticks:PASS reach:PASS)
+   10 passed, 0 failed
 
-These times are from one run of ``make ci`` on an 8-core host, with the four proofs in parallel.
+These times are from one run of ``.ci/run`` on an 8-core host, with the ten proofs in parallel beside
+the coverage builds. The limit is generous because ``make ci`` runs the proofs beside the coverage and
+mutant builds, and a proof that reaches it counts as failed. The pair trim harness
+(``dv/formal/btm_pair_trim.sby``) is not in ``FORMAL_PROOFS``, because its induction is not closed
+(Schedulers, local switch and pair trim, below).
 
 A proof passes when every task passes. A task that fails or cannot be built makes the proof FAIL, and a
 task that runs out of time or ends without a result makes it UNDECIDED. Both count as failed, and the
