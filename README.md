@@ -119,7 +119,7 @@ Each figure names the make target that measured it.
 | Standard cells, flops and macros at full size, the same design | | 520,249 cells, 83,181 flops, 69 macros | `make synth` |
 | Worst slack at full size before the pair estimator, after detailed placement, ideal clock | 0 ps or more | -267 ps setup (SS), -59 ps hold (FF) (missed) | `make synth SYNTH_STAGES=place` |
 | Coverage of the RTL by `make test`, lines and branches (generated sine table left out), and the checkers' cover properties | 90 %, 90 %, every one | 96.8 %, 92.8 %, 24 of 24 | `make coverage` |
-| Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | 51 of 52 killed, 1 waived as equivalent | `make mutants` |
+| Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | 57 of 58 killed, 1 waived as equivalent | `make mutants` |
 | Test sine injected after the sinc, 250 Hz, 0.6 of full scale | A times the chain's gain, at the instant of its words | 1.0000001 of it, -0.29 ns | `make test-top_test_sine` |
 | Test DAC looped into a modulator input, 250 Hz, 0.5 of full scale | A times the final bank's gain | 1.0000095 of it, -0.01 ns, every bit as the model's | `make test-top_test_dac` |
 | Pair residual, B 300 ns late with 0.5 % gain mismatch, band-limited noise at -20 dBFS, r = 0 | 2 ns, 0.01 % | 0.046 ns and 0.00004 % worst over 32 readouts after convergence, -0.001 ns and 0.00000 % fitted on the records | `make long-top_pair_target_r0` |
