@@ -924,7 +924,7 @@ CI time
 -------
 
 ``make ci`` runs three streams side by side. Lint, the coefficient checks, elaboration, the proofs and
-the known failure run at normal priority, so the proofs keep their 600 s limit. The suite with coverage
+the known failure run at normal priority, and the proofs have a limit of 1,800 s each. The suite with coverage
 runs at nice 10 and starts its longest tests first, which starts the top-level builds at once. The
 mutants run at nice 19 and take the cores that the suite leaves, with their limits in processor time
 (``doc/mutants.rst``). Both use ``JOBS`` jobs, the number of cores unless given.
@@ -950,22 +950,14 @@ taking 48 and the mutants 20 of them, one after the other. The changes since are
 * the mutants build each bench once from an unchanged copy, so the copies find every unchanged object
   in the cache, and they run beside the suite.
 
-The cold time was not measured to the end. A run of ``make ci BUILD=build-ci JOBS=6``, with
-``build-ci`` removed first so that the build folder and the compiler cache were empty, was started on
-the 8-core development host while other work held its load at 25 to 45. It was stopped after 41
-minutes and gives no figure. By then the checks had finished (lint and elaboration passed, the
-coefficient check and the register proof failed, below, and the known failure still failed), 11 of the
-53 coverage builds were done while the three top-level builds were still compiling their testbench
-file, and five time base tests had passed in 9 to 41 s each with coverage. On a dedicated host the longest chain is the top_c1_m2 coverage build (about 12 minutes)
-followed by its longest test, ``top_reconfigure`` (48 M cycles, about 12 minutes with coverage), which
-puts a cold ``make ci`` at about 25 to 30 minutes if the other builds and the mutants fit beside it.
-This is an estimate and has to be confirmed on a quiet host, and a host of two cores will take several
-times as long.
-
-In that run the proofs took 166 s (framer), 554 s (modif) and 559 s (halfband), and the register proof
-reached the 600 s limit with its delay_engine task undecided, against 77 s on a quiet host. The
-coefficient check failed because ``scripts/btm_proto_gen.py`` wrote a prototype that differs from
-``dv/tests/cases/btm_prototype.hex`` in 6,285 of its 8,192 lines with NumPy 2.4.6 and SciPy 1.17.1.
+A cold run was measured with ``.ci/run`` on a fresh clone, with an empty home folder and compiler
+cache, on the 8-core development host while a few unit tests ran beside it. ``make ci`` took 4,112 s
+(68.5 minutes), against the half-hour aim. The checks stream (lint, coefficient checks, elaboration,
+the ten proofs in about 3 minutes, the known failure) and the mutants (57 rows killed, row 20 waived)
+finished well inside that. The suite with coverage set the time: each top-level coverage build spent
+about 25 minutes of one core on the single testbench file, and the top-level tests with coverage ran
+after it for about 35 minutes more, 194 tests in all, none failing. The coverage check itself then
+found three cover points that no test hits (README, Known issues).
 
 Double-precision reference
 --------------------------

@@ -118,7 +118,7 @@ Each figure names the make target that measured it.
 | Worst setup slack at full size with the pair estimator, before the register and test unit fixes of this release, end of floorplan, SS, ideal clock | 0 ps or more at 2,441 ps | 394 ps | `make synth` |
 | Standard cells, flops and macros at full size, the same design | | 520,249 cells, 83,181 flops, 69 macros | `make synth` |
 | Worst slack at full size before the pair estimator, after detailed placement, ideal clock | 0 ps or more | -267 ps setup (SS), -59 ps hold (FF) (missed) | `make synth SYNTH_STAGES=place` |
-| Coverage of the RTL by `make test`, lines and branches (generated sine table left out), and the checkers' cover properties | 90 %, 90 %, every one | 96.8 %, 92.8 %, 24 of 24 | `make coverage` |
+| Coverage of the RTL by `make test`, lines and branches (generated sine table left out), and the checkers' cover properties | 90 %, 90 %, every one | 98.6 %, 93.8 %, 54 of 57 (three listed below) | `make coverage` |
 | Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | 57 of 58 killed, 1 waived as equivalent | `make mutants` |
 | Test sine injected after the sinc, 250 Hz, 0.6 of full scale | A times the chain's gain, at the instant of its words | 1.0000001 of it, -0.29 ns | `make test-top_test_sine` |
 | Test DAC looped into a modulator input, 250 Hz, 0.5 of full scale | A times the final bank's gain | 1.0000095 of it, -0.01 ns, every bit as the model's | `make test-top_test_dac` |
@@ -172,6 +172,17 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   task are unbounded; the others are bounded at the depths in `doc/formal.rst`.
 - The tone-phase comparison of A and B over capture cycles and phase offsets at the top level (review
   finding 4) is not written. The bit-exact records of `top_min256_c2` cover the capture alignment.
+- `make ci` took 68.5 minutes (4,112 s) in `.ci/run` on a clean clone with an empty compiler cache on
+  an 8-core host, against the half-hour aim. The stages run side by side, five runs moved to the long
+  tier and the mutants use unit benches only, but each top-level coverage build spends about 25 minutes
+  compiling one file (every test task of the testbench is inlined into one coroutine), and the top-level
+  tests with coverage follow it. Splitting the test tasks into class methods is the next step.
+- Three cover points added with the scheduler proofs are hit by no test of the suite and are listed in
+  `COVERAGE_KNOWN_POINTS`: the droop's full queue under an output stall (`cover_sched_full` of the
+  droop), a final-filter tick served without a stall up to the last channel (`cover_sched_tick_clean`)
+  and a trim read in the cycle that publishes its block (`cover_read_at_publish`).
+- Coverage meets its limits in total, but `btm_droop_csa.sv`, `btm_fir_csa_tree.sv` and
+  `btm_regs_crc.sv` stay far below them, because they hold constant functions run only at elaboration.
 - The saturation of the clip and instability counts and COUNT_STATUS.LOST are checked only by the test
   unit's own bench.
 - Synthesis and layout: `make synth` was run at full size on the design with the pair estimator but
