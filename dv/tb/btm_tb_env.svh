@@ -1,31 +1,3 @@
-// the framer flags settling for the chain's refill plus half the longest final filter
-localparam int unsigned SettleChain = 17;
-localparam int SettleRecords = SettleChain + 128;
-
-// settings of the running test
-int unsigned errors = 0;
-int unsigned active_rate = 0;
-int unsigned active_period_ms = 1000;
-bit active_generation = 0;
-bit [31:0] active_label = 0;
-
-function automatic void fail(input string text);
-  errors++;
-  $display("ERROR at cycle %0d: %s", cycle, text);
-endfunction
-
-// outputs that reset holds low
-function automatic void check_reset_outputs(input string when);
-  if (apb.pready !== 1'b0 || apb.pslverr !== 1'b0 || apb.prdata !== 32'h0)
-    fail({"apb outputs not idle ", when});
-  if (axis.tvalid !== 1'b0 || axis.tlast !== 1'b0) fail({"stream outputs not idle ", when});
-  if (irq !== 1'b0) fail({"irq_o high ", when});
-  if (mod_clk_a !== 1'b0 || mod_clk_b !== 1'b0 || mod_rst !== '0 || test_dac !== 1'b0)
-    fail({"modulator outputs not low ", when});
-endfunction
-
-localparam int unsigned PowerUpEdges = 4;
-
 // reset with an apb transfer held during it that must not complete, then the first access in
 // the first cycle after the synchronizer releases
 task automatic reset_dut(input int unsigned cycles = 16);
@@ -82,16 +54,6 @@ task automatic reset_dut(input int unsigned cycles = 16);
   active_generation = 0;
 endtask
 
-function automatic void check_clock_rise(input longint unsigned at);
-  if (!check_clock_phase || !origin_known || (at - period0_cycle) % 400 == 0) return;
-  if (clock_phase_errors < 4)
-    fail($sformatf(
-         "mod_clk_a_o rises in cycle %0d, phase %0d of the time base", at, (at - period0_cycle) % 400
-         ));
-  else errors++;
-  clock_phase_errors++;
-endfunction
-
 task automatic read_register(input bit [11:0] addr, output bit [31:0] data);
   host.read(addr, data);
 endtask
@@ -127,12 +89,6 @@ task automatic load_bank(input bit bank, input int coefficients[], input bit min
   model.set_bank(bank, coefficients, minimum_phase, length, delay, !corrupt_crc);
 endtask
 
-
-// resampler prototype through the coefficient port, 8,192 words with their crc
-localparam int unsigned PrototypeWords = 8192;
-localparam string PrototypeFile = "dv/tests/cases/btm_prototype.hex";
-int prototype[];
-
 task automatic load_prototype(input bit corrupt_crc = 0);
   logic [23:0] table_words[PrototypeWords];
   logic [31:0] words[$];
@@ -141,12 +97,7 @@ task automatic load_prototype(input bit corrupt_crc = 0);
   int file;
   file = $fopen(PrototypeFile, "r");
   if (file == 0) begin
-`ifdef BTM_GRID
     $fatal(1, "prototype %s not found", PrototypeFile);
-`else
-    $display("note: no prototype table, the resampler is not in this build");
-    return;
-`endif
   end
   $fclose(file);
   $readmemh(PrototypeFile, table_words);
@@ -170,21 +121,8 @@ task automatic load_prototype(input bit corrupt_crc = 0);
   if (value[IrqCrcError] != corrupt_crc)
     fail($sformatf("crc error interrupt %0d after a prototype load", value[IrqCrcError]));
   host.write(RegIrqStatus, 32'h1 << IrqCrcError);
-`ifdef BTM_GRID
   if (!corrupt_crc) model.set_prototype(prototype);
-`endif
 endtask
-
-// servo gains for the pulse rate: the per-pulse gains stay, and the frequency gains, which act per
-// base tick, halve with every doubling of the pulse period
-servo_cfg_t servo_setting;
-
-function automatic servo_gain_t gain_of(input int unsigned mantissa, input int unsigned shift);
-  servo_gain_t gain;
-  gain.mantissa = 16'(mantissa);
-  gain.shift = 6'(shift);
-  return gain;
-endfunction
 
 task automatic program_servo(input int unsigned period_ms);
   int unsigned extra;
@@ -220,7 +158,6 @@ task automatic program_servo(input int unsigned period_ms);
 endtask
 
 task automatic write_servo();
-`ifdef BTM_GRID
   host.write(RegGainTrackPhase, 32'(servo_setting.track_phase));
   host.write(RegGainTrackFreq, 32'(servo_setting.track_freq));
   host.write(RegGainTrackDrift, 32'(servo_setting.track_drift));
@@ -235,20 +172,12 @@ task automatic write_servo();
   host.write(RegBiasLimit, servo_setting.bias_limit);
   host.write(RegLockCount, 32'(servo_setting.lock_count));
   model.set_servo(servo_setting);
-`endif
 endtask
-
-// the local stages report the start period of each generation, which the model needs
-localparam bit [11:0] LocalStartAddr = 12'h06c;
-bit polling = 0;
-bit [31:0] local_start_last;
-longint unsigned apply_cycle = 0;
 
 task automatic poll_local_start();
   bit [31:0] value;
   forever begin
     repeat (50000) @(posedge clk);
-`ifdef BTM_GRID
     if (polling) begin
       read_register(LocalStartAddr, value);
 
@@ -260,75 +189,13 @@ task automatic poll_local_start();
         model.local_start(active_generation, value);
       end
     end
-`endif
   end
 endtask
 
-// timing against the true grid instants, on locked records past settling
-btm_timing_meter meters[C];
-bit measure_timing = 0;
-bit timing_unlocked = 0;
-real previous_instant;
-bit previous_instant_valid = 0;
-
-function automatic real true_instant(input btm_record record);
-  return label_gps[record.label] + real'(record.index) * output_interval_s(record.rate);
-endfunction
-
-int unsigned untimed_records = 0;
-int unsigned step_records = 0;
-int unsigned slewing_records = 0;
-int unsigned invalid_records = 0;
-
-// locked, settled and complete records only, unless a debug run measures every record
-function automatic bit measurable(input btm_record record);
-  if (record.flags[FlagInvalid] || record.flags[FlagStep] || record.flags[FlagSlewing]) return 0;
-  return timing_unlocked || (record.flags[FlagLocked] && !record.flags[FlagSettling]);
-endfunction
-
-function automatic void time_record(input btm_record record);
-  real instant;
-  if (record.flags[FlagStep]) step_records++;
-  if (record.flags[FlagSlewing]) slewing_records++;
-  if (record.flags[FlagInvalid]) invalid_records++;
-  if (!label_gps.exists(record.label)) begin
-    if (untimed_records++ < 4) fail($sformatf("%s: no pulse of this label was sent", record.describe()));
-    else errors++;
-    previous_instant_valid = 0;
-    return;
-  end
-  instant = true_instant(record);
-  if (previous_instant_valid && !record.flags[FlagGap] && !record.flags[FlagEpoch]) begin
-    real step;
-    step = instant - previous_instant - output_interval_s(record.rate);
-    if ((step > 1e-9 || step < -1e-9) && untimed_records++ >= 4) errors++;
-    else if (step > 1e-9 || step < -1e-9)
-      fail($sformatf(
-           "%s: tag lies %.3f us after the previous one, expected %.3f us",
-           record.describe(),
-           (instant - previous_instant) * 1e6,
-           output_interval_s(record.rate) * 1e6
-           ));
-  end
-  previous_instant = instant;
-  previous_instant_valid = 1;
-  if (!measure_timing) return;
-  if (!measurable(record)) begin
-    foreach (meters[c]) meters[c].clear_block();
-    return;
-  end
-  foreach (meters[c]) meters[c].add(instant, real'(record.sample[c]) / 8388608.0);
-`ifdef BTM_GRID
-  if (grid_trace) trace_record(record);
-`endif
-endfunction
-
 task automatic start_timing(input int unsigned block);
   timing_unlocked = $test$plusargs("timing_unlocked");
-`ifdef BTM_GRID
   grid_trace = $test$plusargs("grid_trace");
   if (grid_trace) model.keep_tokens = 1;
-`endif
   foreach (meters[c]) begin
     meters[c] = new(board.tone_frequency[c], block);
     meters[c].reference_phase = modulator_a[c].tones.phase[0];
@@ -339,10 +206,8 @@ endtask
 // rms and peak of the block errors, against the limit, with a minimum number of blocks
 task automatic report_timing(input real limit_ns, input int unsigned minimum_blocks);
   measure_timing = 0;
-`ifdef BTM_GRID
   show_servo();
   if (grid_trace) report_contexts();
-`endif
   foreach (meters[c]) begin
     $display(
         "timing channel %0d: %0d blocks of %0d records at %.3f Hz, mean %.2f ns, rms %.2f ns, peak %.2f ns, amplitude %.6f",
@@ -362,112 +227,6 @@ task automatic report_timing(input real limit_ns, input int unsigned minimum_blo
            ));
   end
 endtask
-
-`ifdef BTM_GRID
-// position error of the grid against the oscillator model: each token's position against the true
-// local instant of its projected tick, and each context against its pulse
-bit grid_trace = 0;
-real token_error_ns[bit [63:0]];
-int unsigned tokens_traced = 0;
-real record_grid_sum = 0.0;
-int unsigned record_grid_count = 0;
-
-function automatic real local_periods_of_gps(input real gps);
-  return (oscillator.local_of_gps(gps) / CycleSeconds - real'(period0_cycle)) / 400.0;
-endfunction
-
-function automatic real periods_of_position(input logic [63:0] position);
-  return real'(position[63:32]) + real'(position[31:0]) / 4294967296.0;
-endfunction
-
-function automatic void trace_tokens();
-  btm_model_token made_token;
-  real offset_ticks, gps;
-  while (tokens_traced < model.done_tokens.size()) begin
-    made_token = model.done_tokens[tokens_traced++];
-    if (!label_gps.exists(made_token.token.tag.label)) continue;
-    offset_ticks = real'(made_token.tick) + real'(RecordAlign) +
-        real'(made_token.setting.bank.delay) / 65536.0;
-    gps = label_gps[made_token.token.tag.label] +
-        offset_ticks * output_interval_s(made_token.setting.rate) / 4.0;
-    token_error_ns[{made_token.token.tag.label, 32'(made_token.tick)}] =
-        (periods_of_position(made_token.token.position) - local_periods_of_gps(gps)) * 1e9 /
-        ModulatorHz;
-  end
-endfunction
-
-// grid error of a measured record: the token errors of its ticks weighted by h6 and the bank of the
-// run (bank 0), which is the time error the tone fit should see if the data path adds none
-function automatic void trace_record(input btm_record record);
-  real weight, weighted, total;
-  int unsigned ticks;
-  int tick;
-  bit [31:0] label;
-  bit [63:0] key;
-  trace_tokens();
-  ticks = (16 * active_period_ms) >> record.rate;
-  weighted = 0.0;
-  total = 0.0;
-  for (int q = 0; q < bank_taps[0].size(); q++) begin
-    for (int n = 0; n < btm_coef_pkg::H6Taps; n++) begin
-      int distance;
-      distance = n - int'(btm_coef_pkg::H6Taps / 2);
-      if (distance == 0) weight = real'(btm_coef_pkg::H6Centre);
-      else if (distance % 2 != 0)
-        weight = real'(btm_coef_pkg::H6Coef[((distance < 0 ? -distance : distance) - 1) / 2]);
-      else continue;
-      weight = weight * real'(bank_taps[0][q]);
-      label = record.label;
-      tick = 4 * int'(record.index) + 3 - 2 * q - n;
-      while (tick < 0) begin
-        label--;
-        tick += int'(ticks);
-      end
-      key = {label, 32'(tick)};
-      if (!token_error_ns.exists(key)) return;
-      weighted += weight * token_error_ns[key];
-      total += weight;
-    end
-  end
-  record_grid_sum += weighted / total;
-  record_grid_count++;
-endfunction
-
-function automatic void report_contexts();
-  real gps, error_ns, true_length, ppm;
-  for (int k = 0; k < model.servo.contexts.size(); k++) begin
-    interval_ctx_t ictx;
-    ictx = model.servo.contexts[k];
-    if (!label_gps.exists(ictx.label)) continue;
-    gps = label_gps[ictx.label];
-    error_ns = (periods_of_position(ictx.position) - local_periods_of_gps(gps)) * 1e9 / ModulatorHz;
-    true_length = (local_periods_of_gps(gps + 0.5 * real'(active_period_ms) * 1e-3) -
-                   local_periods_of_gps(gps)) / (0.5 * real'(active_period_ms) * 16.0);
-    ppm = (real'(ictx.tick_length) / 281474976710656.0 / true_length - 1.0) * 1e6;
-    $display("grid: context %0d label %0d position error %.2f ns, tick length error %.4f ppm%s%s",
-             k, ictx.label, error_ns, ppm, ictx.locked ? " locked" : "",
-             ictx.holdover ? " holdover" : "");
-  end
-  foreach (tracker.emitted[k]) begin
-    if (!label_gps.exists(tracker.emitted[k].label)) continue;
-    $display("grid: pulse label %0d slot %0d, %.2f ns after its true instant%s",
-             tracker.emitted[k].label, tracker.emitted[k].timestamp,
-             (real'(tracker.emitted[k].timestamp - longint'(period0_cycle)) - 0.5 -
-              local_periods_of_gps(label_gps[tracker.emitted[k].label]) * 400.0) * 1e9 / ClockHz,
-             tracker.emitted[k].predicted ? " predicted" : "");
-  end
-  if (record_grid_count > 0)
-    $display("grid: %0d measured records, mean error of the grid as the tone fit sees it %.2f ns",
-             record_grid_count, -record_grid_sum / real'(record_grid_count));
-endfunction
-`endif
-
-longint unsigned period0_cycle;
-longint unsigned first_edge_a;
-bit calibration_pending;
-bit check_clock_phase;
-bit origin_known;
-int unsigned clock_phase_errors;
 
 // the first pulse's timestamp fixes the cycle of period 0 exactly: a timestamp is the counter
 // value in the cycle that begins at the sampling edge
@@ -530,20 +289,9 @@ task automatic arm_apply(input bit [31:0] label, input bit run, input int unsign
   host.write(RegCtrl, 32'h1);
   if (!expect_refusal) begin
     if (run) begin
-`ifdef BTM_GRID
       // the model judges settling by the first record without INVALID, and tones are checked
       // from the first settled record on
       epoch = new(next_generation, rate, period_ms, label, -1, plusarg_int("tone_start", 0));
-`else
-      epoch = new(
-          next_generation,
-          rate,
-          period_ms,
-          label,
-          settling_records,
-          SettleChain + 1 + model.bank[bank].length / 2
-      );
-`endif
       board.expect_epoch(epoch);
     end
     model.expect_epoch(label, run, rate, bank, phase, period_ms, next_generation);
@@ -614,11 +362,6 @@ task automatic check_active(input bit run, input int unsigned rate, input bit ba
   if (value[8:0] != phase) fail($sformatf("ACTIVE1 %08h, expected phase %0d", value, phase));
 endtask
 
-// the first record of a generation waits for the lead of its bank, up to 268 ticks
-function automatic longint unsigned first_record_timeout();
-  return 64'd4_000_000 + 64'd300 * 64'd25_600 * (64'd1 << active_rate);
-endfunction
-
 task automatic run_records(input int unsigned count);
   int unsigned target;
   target = board.records + count;
@@ -641,60 +384,6 @@ task automatic set_tones(input real amplitude, input real base_hz = 37.0);
   end
 endtask
 
-// windowed-sinc lowpass for the final filter, cut at 0.45 of the output rate, q1.23
-function automatic void design_linear(input int unsigned length, output int taps[]);
-  real center, x, ideal, window, sum;
-  real values[];
-  values = new[length];
-  taps = new[length];
-  center = (length - 1) / 2.0;
-  sum = 0.0;
-  for (int i = 0; i < length; i++) begin
-    x = i - center;
-    ideal = (x == 0.0) ? 0.45 : $sin(Pi * 0.45 * x) / (Pi * x);
-    window = 0.42 - 0.5 * $cos(2.0 * Pi * i / (length - 1)) +
-        0.08 * $cos(4.0 * Pi * i / (length - 1));
-    values[i] = ideal * window;
-    sum = sum + values[i];
-  end
-  for (int i = 0; i < length; i++) taps[i] = int'($floor(values[i] / sum * 8388608.0 + 0.5));
-endfunction
-
-// input of scripts/btm_chain_ref.py
-function automatic void write_dump(input bit [31:0] label0, input int final_taps[],
-                                   input int averaged);
-  int file;
-  string line;
-  file = $fopen(dump_path, "w");
-  $fdisplay(file,
-            "param channels %0d modulators %0d rate %0d period_ms %0d label0 %0d averaged %0d", C,
-            M, active_rate, active_period_ms, label0, averaged);
-  $fdisplay(file, "epoch_gps %.15e", epoch_gps);
-  line = "final";
-  foreach (final_taps[i]) line = {line, $sformatf(" %0d", final_taps[i])};
-  $fdisplay(file, "%s", line);
-  for (int c = 0; c < C; c++)
-  foreach (modulator_a[c].tones.amplitude[i])
-  $fdisplay(
-      file,
-      "tone %0d %.12e %.12e %.12e",
-      c,
-      modulator_a[c].tones.amplitude[i],
-      modulator_a[c].tones.frequency[i],
-      modulator_a[c].tones.phase[i]
-  );
-  for (int s = 0; s < S; s++) begin
-    for (int start = 0; start < dump_bits[s].size(); start += 4096) begin
-      $fwrite(file, "bits %0d ", s);
-      for (int i = start; i < start + 4096 && i < dump_bits[s].size(); i++)
-      $fwrite(file, "%0d", dump_bits[s][i]);
-      $fwrite(file, "\n");
-    end
-  end
-  foreach (dump_records[i]) $fdisplay(file, "%s", dump_records[i]);
-  $fclose(file);
-endfunction
-
 task automatic finish_test();
   bit [31:0] value;
   record_timeout = 0;
@@ -704,10 +393,6 @@ task automatic finish_test();
   $display("cycles %0d, pulses %0d, records %0d, beats %0d", cycle, pulses_sent, sink.records,
            sink.beats_total);
   read_register(RegErrorInfo, value);
-`ifndef BTM_GRID
-  // the resampler and token sources are not connected before the grid units exist
-  value = value & 32'h7f;
-`endif
   if (value != 0) fail($sformatf("ERROR_INFO %08h: an internal queue overran", value));
   $display("errors: testbench %0d, scoreboard %0d, sink %0d, apb %0d, model %0d", errors,
            board.errors, sink.errors, host.errors, model.errors);

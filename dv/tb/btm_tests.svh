@@ -1,39 +1,3 @@
-int bank_taps[2][];
-bit [31:0] first_label;
-
-function automatic int unsigned plusarg_int(input string name, input int unsigned fallback);
-  int unsigned value;
-  if ($value$plusargs({name, "=%d"}, value)) return value;
-  return fallback;
-endfunction
-
-function automatic real plusarg_real(input string name, input real fallback);
-  real value;
-  if ($value$plusargs({name, "=%f"}, value)) return value;
-  return fallback;
-endfunction
-
-// minimum-phase bank: the linear design under a decaying window, so no two taps pair up
-function automatic void design_minimum(input int unsigned length, output int taps[]);
-  int  linear[];
-  real values[];
-  real sum;
-  design_linear(length, linear);
-  values = new[length];
-  taps = new[length];
-  sum = 0.0;
-  for (int i = 0; i < length; i++) begin
-    values[i] = real'(linear[i]) * $exp(-3.0 * i / length);
-    sum = sum + values[i];
-  end
-  for (int i = 0; i < length; i++) taps[i] = int'($floor(values[i] / sum * 8388608.0 + 0.5));
-endfunction
-
-// a linear bank of L taps delays by (L - 1) / 2 samples at 2 fs, which is L - 1 ticks
-function automatic bit [23:0] bank_delay(input int unsigned length, input bit minimum_phase);
-  return minimum_phase ? 24'h0 : 24'(length - 1) << 16;
-endfunction
-
 task automatic prepare_bank(input bit bank, input int unsigned length, input bit minimum_phase,
                             input bit corrupt_crc = 0);
   if (minimum_phase) design_minimum(length, bank_taps[bank]);
@@ -41,8 +5,6 @@ task automatic prepare_bank(input bit bank, input int unsigned length, input bit
   load_bank(bank, bank_taps[bank], minimum_phase, length, bank_delay(length, minimum_phase),
             corrupt_crc);
 endtask
-
-localparam bit [31:0] FirstLabel = 32'd1000;
 
 // reset and the oscillator and pulse model from plusargs, pulses not yet running
 task automatic bring_up(input real period_s);
@@ -108,10 +70,6 @@ task automatic apply_next(input int unsigned rate, input bit bank, input int uns
   end
 endtask
 
-function automatic int unsigned default_period_ms(input int unsigned rate);
-  return rate <= 2 ? 1 : (rate == 3 ? 2 : 4);
-endfunction
-
 // c = 1, m = 2, r = 0, 64-tap linear bank through the coefficient port, apply at a pulse
 task automatic test_smoke();
   set_tones(0.25);
@@ -139,7 +97,6 @@ task automatic test_run();
   model.set_capture(plusarg_int("capture_a", 0), plusarg_int("capture_b", 0));
   prepare_bank(0, taps, minimum_phase);
   start_first(rate, 0, phase, period_ms);
-`ifdef BTM_GRID
   if ($test$plusargs("servo_trace"))
     fork
       forever begin
@@ -148,7 +105,6 @@ task automatic test_run();
         show_servo();
       end
     join_none
-`endif
   if ($test$plusargs("timing")) start_timing(plusarg_int("timing_block", 8));
   run_records(records);
   if ($test$plusargs("timing"))
@@ -182,9 +138,7 @@ task automatic test_backpressure();
   bring_up(1e-3);
   prepare_bank(0, 64, 0);
   prepare_bank(1, 64, 1);
-`ifdef BTM_GRID
   model.set_paced(1);
-`endif
   sink.ready_probability = 0.3;
   start_first(0, 0, 200, 1);
   run_records(20);
@@ -355,7 +309,7 @@ task automatic test_timepulse();
 endtask
 
 task automatic disable_pulses();
-  disable drive_pulses;
+  if (pulse_driver != null) pulse_driver.kill();
   timepulse = 1'b0;
 endtask
 
@@ -410,11 +364,6 @@ task automatic wait_converged(input real bound_ns, input int unsigned in_row,
   if (row < in_row)
     fail($sformatf("PHASE_ERROR not within %.1f ns for %0d pulses in a row", bound_ns, in_row));
 endtask
-
-// the step threshold in seconds from the register (2^-16 periods)
-function automatic real step_threshold_s();
-  return real'(servo_setting.step_threshold) / 65536.0 / ModulatorHz;
-endfunction
 
 // the timepulse returns from holdover with a phase error just under or just over the step
 // threshold: the slew is flagged until it is within the slew limit, the step is flagged and
@@ -627,57 +576,6 @@ task automatic test_rate_epoch();
   run_until_settled(200);
   run_records(plusarg_int("records", 8));
 endtask
-
-// alias bands: one tone per decimation stage, placed in the band that folds onto the passband at
-// that stage, and each fitted at its alias frequency on the settled records
-real alias_time[$];
-real alias_value[C][$];
-bit alias_active = 0;
-
-function automatic void alias_record(input btm_record record);
-  if (!alias_active || record.flags[FlagSettling] || record.flags[FlagInvalid]) return;
-  if (!label_gps.exists(record.label)) return;
-  alias_time.push_back(true_instant(record));
-  for (int c = 0; c < C; c++) alias_value[c].push_back(real'(record.sample[c]));
-endfunction
-
-// amplitude in LSB of a tone of free phase at one frequency, mean removed
-function automatic real alias_fit(input int unsigned channel, input real frequency);
-  real mean, ss, sc, cc, ys, yc, det, a, b, x;
-  mean = 0.0;
-  foreach (alias_value[channel][i]) mean += alias_value[channel][i];
-  mean = mean / real'(alias_value[channel].size());
-  ss = 0.0;
-  sc = 0.0;
-  cc = 0.0;
-  ys = 0.0;
-  yc = 0.0;
-  foreach (alias_time[i]) begin
-    x = frequency * alias_time[i];
-    x = 2.0 * Pi * (x - $floor(x));
-    ss += $sin(x) * $sin(x);
-    sc += $sin(x) * $cos(x);
-    cc += $cos(x) * $cos(x);
-    ys += (alias_value[channel][i] - mean) * $sin(x);
-    yc += (alias_value[channel][i] - mean) * $cos(x);
-  end
-  det = ss * cc - sc * sc;
-  a = (ys * cc - yc * sc) / det;
-  b = (yc * ss - ys * sc) / det;
-  return $sqrt(a * a + b * b);
-endfunction
-
-// gain of the loaded bank at a frequency in units of the output rate
-function automatic real bank_gain(input int taps[], input real frequency_fs);
-  real re, im;
-  re = 0.0;
-  im = 0.0;
-  foreach (taps[n]) begin
-    re += real'(taps[n]) * $cos(Pi * frequency_fs * real'(n));
-    im -= real'(taps[n]) * $sin(Pi * frequency_fs * real'(n));
-  end
-  return $sqrt(re * re + im * im) / 8388608.0;
-endfunction
 
 // the tone of stage j sits at F - g fs below the stage's output rate F and folds onto g fs. tones
 // are dealt to the channels in turn, and each channel shares the 0.6 of full scale that its

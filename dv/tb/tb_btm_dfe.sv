@@ -181,22 +181,18 @@ module tb_btm_dfe #(
     late_before = tracker.late_returns;
     tracker.rising(sampling_edge);
     report_emitted(pulses.gps_of_pulse(pulse_number));
-`ifdef BTM_GRID
     if (tracker.late_returns != late_before) begin
       model.late_return(sampling_edge);
       follow_spacing();
     end
-`endif
   endfunction
 
   // the stand-in spacing that the servo offers the front end after its last event
   function automatic void follow_spacing();
-`ifdef BTM_GRID
     longint periods;
     int unsigned phase;
     tracker.spacing_valid = model.spacing_of(int'(tracker.period / 409600), periods, phase);
     tracker.spacing = 400 * periods + longint'(phase);
-`endif
   endfunction
 
   // every pulse the time base emits goes to the model in order, after the apply it carries
@@ -217,9 +213,7 @@ module tb_btm_dfe #(
         tracker.period = longint'(armed_period_ms) * 409600;
         ->apply_event;
       end
-`ifdef BTM_GRID
       model.pulse(pulse.label, pulse.timestamp, pulse.predicted, pulse.holdover_enter);
-`endif
     end
     follow_spacing();
   endfunction
@@ -233,8 +227,11 @@ module tb_btm_dfe #(
     end
   endtask
 
+  process pulse_driver;
+
   task automatic drive_pulses();
     real at;
+    pulse_driver = process::self();
     pulse_number = pulses.first_pulse_after(real'(cycle_now()) * CycleSeconds);
     forever begin
       at = pulses.local_of_pulse(pulse_number);
@@ -295,8 +292,17 @@ module tb_btm_dfe #(
     end
   end
 
-  `include "btm_tb_env.svh"
-  `include "btm_tests.svh"
+  `include "btm_tb_env_data.svh"
+  `include "btm_tests_data.svh"
+
+  // the tasks are class methods because Verilator inlines module tasks into their callers, which
+  // made the whole testbench one coroutine that took the compiler half an hour
+  class btm_top_tests;
+    `include "btm_tb_env.svh"
+    `include "btm_tests.svh"
+  endclass
+
+  btm_top_tests tests;
 
   initial begin
     string test;
@@ -330,12 +336,13 @@ module tb_btm_dfe #(
     end
     $display("test %s: C %0d M %0d MaxTaps %0d seed %0d budget %0d cycles", test, C, M, MaxTaps,
              seed, cycle_budget);
+    tests = new();
     fork
       advance_pulses();
-      poll_local_start();
+      tests.poll_local_start();
     join_none
-    run_test(test);
-    finish_test();
+    tests.run_test(test);
+    tests.finish_test();
   end
 
 endmodule

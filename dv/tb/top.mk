@@ -2,7 +2,7 @@
 TOP_RTL = $(shell sed -e 's/\#.*//' rtl/btm_dfe.f 2>/dev/null)
 TOP_CHECKERS = $(foreach f,$(sort $(wildcard dv/checkers/btm_*_chk.sv)),$(if $(filter rtl/$(patsubst %_chk.sv,%,$(notdir $(f))).sv,$(TOP_RTL)),$(f)))
 TOP_TB = dv/tb/btm_tb_if.sv dv/tb/btm_tb_pkg.sv dv/model/btm_model_pkg.sv dv/tb/tb_btm_dfe.sv \
-	dv/tb/btm_tb_env.svh dv/tb/btm_tests.svh $(wildcard dv/model/*.svh)
+	$(wildcard dv/tb/*.svh) $(wildcard dv/model/*.svh)
 TOP_SRC = $(TOP_RTL) $(TOP_CHECKERS) $(TOP_TB)
 
 # testbench components alone: modulator spectrum and density, record parser, crc
@@ -22,16 +22,13 @@ $(1)_CYCLES := $(5)
 $(1)_ARGS := $(4) +cycles=$(5)
 endef
 
-# the grid-time environment (model, prototype, servo settings) is compiled once the model has it
-TOP_GRID := $(if $(wildcard dv/model/btm_grid_model.svh),+define+BTM_GRID)
-
-C1M2 := -GNumChannels=1 -GNumModulators=2 -GMaxTaps=256 $(TOP_GRID)
-C2M2 := -GNumChannels=2 -GNumModulators=2 -GMaxTaps=256 $(TOP_GRID)
-C4M2 := -GNumChannels=4 -GNumModulators=2 -GMaxTaps=256 $(TOP_GRID)
-C5M2 := -GNumChannels=5 -GNumModulators=2 -GMaxTaps=256 $(TOP_GRID)
-C3M1 := -GNumChannels=3 -GNumModulators=1 -GMaxTaps=256 $(TOP_GRID)
-C16M2 := -GNumChannels=16 -GNumModulators=2 -GMaxTaps=256 $(TOP_GRID)
-C128M2 := -GNumChannels=128 -GNumModulators=2 -GMaxTaps=256 $(TOP_GRID)
+C1M2 := -GNumChannels=1 -GNumModulators=2 -GMaxTaps=256
+C2M2 := -GNumChannels=2 -GNumModulators=2 -GMaxTaps=256
+C4M2 := -GNumChannels=4 -GNumModulators=2 -GMaxTaps=256
+C5M2 := -GNumChannels=5 -GNumModulators=2 -GMaxTaps=256
+C3M1 := -GNumChannels=3 -GNumModulators=1 -GMaxTaps=256
+C16M2 := -GNumChannels=16 -GNumModulators=2 -GMaxTaps=256
+C128M2 := -GNumChannels=128 -GNumModulators=2 -GMaxTaps=256
 
 TOP_FAST := top_smoke top_rate1 top_rate2 top_rate3 top_rate4 top_lin256_c2 top_min256_c2 \
 	top_m1_c3 top_reconfigure top_backpressure top_crc top_unstable top_reset \
@@ -143,7 +140,6 @@ long-%:
 
 # test unit at the top level: injected pulse, step and sine against the model, the test dac looped
 # into modulator a of channel 0, and the clip and instability counts
-TOP_TB += dv/tb/btm_tests_test.svh
 TOP_TEST_UNIT := top_test_pulse top_test_dac top_test_counters
 $(eval $(call top_test,top_test_pulse,top_c2_m2,$(C2M2),+test=test_pulse +seed=60,18000000))
 $(eval $(call top_test,top_test_step,top_c2_m2,$(C2M2),+test=test_step +seed=61,18000000))
@@ -161,7 +157,6 @@ LONG_TESTS += top_test_step top_test_sine
 PAIR_FAST := top_pair_short top_pair_low_energy
 PAIR_LONG := top_pair_target_r0 top_pair_target_r1 top_pair_crossfade top_pair_unstable \
 	top_pair_disagree
-TOP_TB += dv/tb/btm_tests_pair.svh
 
 $(eval $(call top_test,top_pair_short,top_c1_m2,$(C1M2),+test=pair_short +seed=60,20000000))
 $(eval $(call top_test,top_pair_low_energy,top_c1_m2,$(C1M2),+test=pair_low_energy +seed=61,14000000))
@@ -207,7 +202,6 @@ LONG_TESTS += $(CHECK_LONG)
 
 # register and bus behaviour of the interface document: wait states, the cycle a read samples,
 # the WINDOW limit, the timestamp pair, and the bank protection after a stop
-TOP_TB += dv/tb/btm_tests_regs.svh
 REGS_FAST := top_regs_bus top_stop_bank
 $(eval $(call top_test,top_regs_bus,top_c1_m2,$(C1M2),+test=regs_bus +seed=73,9000000))
 $(eval $(call top_test,top_stop_bank,top_c1_m2,$(C1M2),+test=stop_bank +seed=74,30000000))
