@@ -20,6 +20,11 @@ CUTOFF = 0.46
 BETA = 17.0
 LAMBDA_BITS = 18
 MARGIN = 1e-6
+SEARCH = 14
+TONES = 63
+UNIT = 2.0**40
+GAIN_WEIGHT = 0.5
+TIME_LIMIT = 5e-7
 
 
 def bessel_i0(x):
@@ -63,8 +68,8 @@ def quantize(h):
     q = np.round(scaled).astype(np.int64)
     residual = scaled - q
 
-    # every phase sums to exactly one; corrections go to the taps rounded furthest, mirrored
-    for p in range(PHASES // 2 + 1):
+    # phases 0 and 256 are their own mirrors and have no time error, so they only need their sum
+    for p in (0, PHASES // 2):
         index = PHASES * np.arange(TAPS) + p
         short = one - q[index].sum()
         if short == 0:
@@ -72,11 +77,8 @@ def quantize(h):
         if p == 0:
             q[PHASES * (TAPS // 2)] += short
             continue
-
-        # the middle phase is its own mirror, so only its first half is chosen from
-        if p == PHASES // 2:
-            index = index[: TAPS // 2]
-            short //= 2
+        index = index[: TAPS // 2]
+        short //= 2
         step = int(np.sign(short))
         count = abs(short)
         key = step * residual[index]
@@ -89,11 +91,76 @@ def quantize(h):
             q[index[t]] += step
             q[SIZE - index[t]] += step
 
+    # phase 512 - p is phase p reversed, so it takes the mirror of each choice
+    for p in range(1, PHASES // 2):
+        index = PHASES * np.arange(TAPS) + p
+        for t, step in choose(p, q[index], residual[index]):
+            q[index[t]] += step
+            q[SIZE - index[t]] += step
+
     for p in range(PHASES):
         assert q[PHASES * np.arange(TAPS) + p].sum() == one, p
     assert np.all(q[1:] == q[1:][::-1]) and q[0] == 0
     assert q.max() < (1 << (COEF_W - 1)) and q.min() >= -(1 << (COEF_W - 1))
     return q
+
+
+def choose(p, coef, residual):
+    one = 1 << FRAC_BITS
+    coef = [int(c) for c in coef]
+    residual = [float(r) for r in residual]
+    short = one - sum(coef)
+
+    # only the taps rounded nearest one half may go the other way
+    order = sorted(range(TAPS), key=lambda t: -abs(residual[t]))
+    if abs(residual[order[SEARCH - 1]]) - abs(residual[order[SEARCH]]) < MARGIN:
+        fail(f"phase {p} has a near tie in its choice of taps")
+    taps = order[:SEARCH]
+    steps = [1 if residual[t] > 0 else -1 for t in taps]
+
+    # time error of the phase and gain error of its rounding at each tone, and their change per
+    # step, in units of 2^-40 input period so that the search below is exact integer arithmetic.
+    # The gain term keeps the images down, because they sum the phases' rounding errors in band.
+    time = []
+    gain = []
+    time_step = []
+    gain_step = []
+    for i in range(1, TONES + 1):
+        w = 2 * math.pi * PASS_EDGE * i / TONES
+        theta = [w * (t - TAPS // 2 + p / PHASES) for t in range(TAPS)]
+        cos = [math.cos(x) for x in theta]
+        sin = [math.sin(x) for x in theta]
+        re = math.fsum(c * x for c, x in zip(coef, cos)) / one
+        im = -math.fsum(c * x for c, x in zip(coef, sin)) / one
+        power = re * re + im * im
+        time.append(round(math.atan2(im, re) / w * UNIT))
+        error = -math.fsum(r * x for r, x in zip(residual, cos)) / one
+        gain.append(round(GAIN_WEIGHT * error / w * UNIT))
+        time_step.append([round(-s * (sin[t] * re + cos[t] * im) / power / one / w * UNIT)
+                          for s, t in zip(steps, taps)])
+        gain_step.append([round(GAIN_WEIGHT * s * cos[t] / one / w * UNIT) for s, t in zip(steps, taps)])
+
+    # every pattern of steps, bit j of pattern m stepping taps[j]
+    time = np.array([time], np.int64)
+    gain = np.array([gain], np.int64)
+    time_step = np.array(time_step, np.int64).T
+    gain_step = np.array(gain_step, np.int64).T
+    total = np.zeros(1, np.int64)
+    for j in range(SEARCH):
+        time = np.concatenate((time, time + time_step[j]))
+        gain = np.concatenate((gain, gain + gain_step[j]))
+        total = np.concatenate((total, total + steps[j]))
+    cost = np.maximum(np.abs(time).max(axis=1), np.abs(gain).max(axis=1))
+    cost[total != short] = np.iinfo(np.int64).max
+
+    # equal costs go to the lower pattern; a last-bit difference of sin, cos or atan2 can move
+    # each rounded term by one unit, so the two best patterns must lie further apart than that
+    best, second = np.argsort(cost, kind="stable")[:2]
+    if cost[best] == np.iinfo(np.int64).max:
+        fail(f"phase {p} is {short} LSB short")
+    if cost[second] - cost[best] <= 2 * (SEARCH + 1):
+        fail(f"phase {p} has a near tie in its rounding choice")
+    return [(taps[j], steps[j]) for j in range(SEARCH) if best >> j & 1]
 
 
 def magnitude(h, n=1 << 21):
@@ -114,7 +181,8 @@ def figures(h, q):
     for k in range(1, PHASES // 2):
         images |= np.abs(f - k) <= PASS_EDGE
     db = lambda x: 20 * np.log10(x)
-    print(f"passband ripple (prototype)    {db(passband.min()):+.6f} to {db(passband.max()):+.6f} dB")
+    print(f"passband ripple (prototype)    {db(passband.min()) * 1e3:+.4f} to "
+          f"{db(passband.max()) * 1e3:+.4f} mdB")
     print(f"stopband from {IMAGE_EDGE}          {db(mag[f >= IMAGE_EDGE].max()):.1f} dB")
     print(f"images of the signal band      {db(mag[images].max()):.1f} dB")
 
@@ -157,6 +225,7 @@ def figures(h, q):
           f"{db(linear_error[:, tones <= 0.05].max()):.1f} dBFS up to 0.05")
     print(f"with rounded coefficients      peak {db(fixed_error.max()):.1f} dBFS, "
           f"rms {db(np.sqrt(np.mean(fixed_error**2))):.1f} dBFS")
+    return worst_time
 
 
 def crc(q):
@@ -170,13 +239,16 @@ def main():
     args = parser.parse_args()
     h = design()
     q = quantize(h)
+    print(f"{SIZE} coefficients, peak {q.max()} ({q.max() / 2**FRAC_BITS:.6f})")
+    print(f"crc-32 of the load (bits 31:24 zero) 0x{crc(q):08x}")
+    worst_time = figures(h, q)
+    if worst_time > TIME_LIMIT:
+        fail(f"time error {worst_time:.2e} of an input period exceeds {TIME_LIMIT:.0e}")
     with open(args.out, "w") as out:
         out.write("// generated by scripts/btm_proto_gen.py\n")
         for value in q:
             out.write(f"{int(value) & 0xFFFFFF:06x}\n")
-    print(f"wrote {args.out}, {SIZE} coefficients, peak {q.max()} ({q.max() / 2**FRAC_BITS:.6f})")
-    print(f"crc-32 of the load (bits 31:24 zero) 0x{crc(q):08x}")
-    figures(h, q)
+    print(f"wrote {args.out}")
 
 
 if __name__ == "__main__":
