@@ -247,36 +247,61 @@ Prototype
 which starts with one comment line (``$readmemh`` skips it) followed by 8,192 lines of six hex digits,
 entry k on line k + 2. The design is a windowed sinc on the 512-times grid with its cutoff at 0.46 of the
 input rate and a Kaiser window (beta 17) less its edge value, so entries 0 and 8,192 are zero and the
-kernel is symmetric about offset 0. Each phase is divided by its own sum before rounding, and the
-rounding of each phase is corrected on its largest residuals so that the 16 coefficients of every phase
-sum to exactly 2^22, while the symmetry is kept.
+kernel is symmetric about offset 0. Each phase is divided by its own sum before rounding, and the 16
+coefficients of every phase sum to exactly 2^22 after it. Phase 512 - p is phase p reversed, so each
+rounding choice made for phase p is mirrored into phase 512 - p and the table stays symmetric. Phases 0
+and 256 are their own mirrors and have no time error. They are rounded to nearest and would be
+corrected on their largest residuals if their sums missed 2^22, which neither does.
+
+Every other phase chooses which coefficients round up and which round down. Only the 14 taps whose
+residuals lie nearest one half may round the other way, and every pattern of them that keeps the sum at
+2^22 is tried (at most 2^14 per phase). Each pattern is scored at 63 tones from 0.0018 to 0.1125 of the
+input rate by the larger of two terms: the time error of the phase, and half the gain error of its
+rounding divided by 2 pi f. Both are taken as linear in the steps and counted in integer units of 2^-40
+input period, so the search is exact. The lowest score wins, and equal scores go to the lower pattern
+number. The gain term is needed because the images of the signal band sum the rounding errors of all
+phases in the band. Scored on time error alone, with the gain term left out, the worst phase reaches
+2.1e-7 input periods, but the images rise to -145.2 dB and the rounded-coefficient error to a peak of
+-120.2 dBFS. The two taps left out of a phase have residuals within 0.19 LSB of zero, so stepping one of
+them would leave it more than 0.8 LSB from its exact value. A search of 12 or 13 taps meets a near tie in
+phase 29 (see below), and a search of all 16 taps lowers the worst phase only to 2.0e-7 input periods at
+about four times the run time.
 
 The kernel is computed from scalar library functions in closed form, with no linear solve, because a
 least-squares design of 8,191 taps is ill-conditioned and its rounded coefficients changed with the
-numerical library and with the processor. The generator stops with an error when a scaled coefficient
-lies within 10^-6 LSB of a rounding boundary, or when the residuals that decide a phase correction lie
-within 10^-6 LSB of each other. The closest cases are 4.8 x 10^-5 LSB and 2.3 x 10^-3 LSB, and a
-vectorized evaluation of the same kernel differs by at most 3 x 10^-9 LSB.
+numerical library and with the processor. The search uses the same scalar functions. The generator
+stops with an error in these cases:
+
+- a scaled coefficient lies within 10^-6 LSB of a rounding boundary (closest 4.8 x 10^-5 LSB),
+- the residuals that decide which taps a phase may step lie within 10^-6 LSB of each other (closest
+  3.7 x 10^-5 LSB, phase 19),
+- the two best patterns of a phase score within 30 units of each other, the most that a last-bit
+  difference of the host's sine, cosine or arctangent can move them (closest 58 units, phase 187),
+- the time error of any phase exceeds 5 x 10^-7 input periods (0.5 ns at r = 4), so ``make
+  coef-check`` fails.
+
+A vectorized evaluation of the same kernel differs by at most 3 x 10^-9 LSB.
 
 The pass band is 0 to 0.1125 of the input rate, and only the images of it (k +/- 0.1125) need
 attenuation. Input content elsewhere aliases to within a few parts per million of its own frequency,
 where H6 and the final filter reject it together with that content. The transition therefore runs from
-0.1125 to 0.8875, and the gain at 0.61 is only -30 dB.
+0.1125 to 0.8875, and the gain at 0.61 is only -30 dB. The figures below are printed by ``make
+coef-check``.
 
-=============================================  ==================================
+=============================================  =============================================
 Figure                                         Value
-=============================================  ==================================
-pass band ripple of the prototype              -0.0004 to +0.0003 mdB
-stop band from 0.8875                          -144.8 dB
-images of the signal band (k +/- 0.1125)       -146.7 dB
-gain of every phase, 0 to 0.1125               within 0.0057 mdB
-phase of every phase, 0 to 0.1125              within 6.5e-7 rad
-time error of every phase, 0 to 0.1125         3.6e-6 input periods (0.22 ns at r = 0)
+=============================================  =============================================
+pass band ripple of the prototype              -0.0002 to +0.0001 mdB
+stop band from 0.8875                          -141.5 dB
+images of the signal band (k +/- 0.1125)       -153.4 dB
+gain of every phase, 0 to 0.1125               within 0.0030 mdB
+phase of every phase, 0 to 0.1125              within 1.7e-7 rad
+time error of every phase, 0 to 0.1125         2.4e-7 input periods (0.24 ns at r = 4)
 linear interpolation, mid phase, peak          -132.5 dBFS at 0.1125, -146.5 dBFS up to 0.05
-rounded coefficients and the 2^-26 floor       peak -124.8 dBFS, rms -133.5 dBFS
+rounded coefficients and the 2^-26 floor       peak -126.4 dBFS, rms -138.6 dBFS
 peak coefficient                               3,858,760 (0.9200) at offset 0
-CRC-32 of the load                             0x36836BF1
-=============================================  ==================================
+CRC-32 of the load                             0x4733F63B
+=============================================  =============================================
 
 The load is 8,192 COEF_DATA writes in index order with the coefficient in bits 23:0 and bits 31:24
 zero. The CRC covers the words as written, so a host that sign-extends the coefficients into bits
@@ -284,8 +309,11 @@ zero. The CRC covers the words as written, so a host that sign-extends the coeff
 linear interpolation between 512 phases, so it stays below -135 dBFS only up to about 0.08 of the
 input rate. The last row compares the fixed-point coefficients with the unrounded design; the
 precision model uses the same rounded coefficients, so it counts as a response error, not as noise.
-The time error of the unrounded kernel is 7.6e-8 input periods, so the row above is set by the
-rounding to 22 fraction bits. It scales with the input period and reaches 3.6 ns at r = 4.
+
+The time error scales with the input period: 0.015 ns at r = 0, 0.06 ns at r = 2 and 0.24 ns at r = 4.
+The unrounded kernel has 7.6e-8 input periods of it, and rounding every coefficient to nearest would
+give up to 3.6e-6 (3.6 ns at r = 4). The chosen rounding raises the stop band between the images from
+-144.8 dB (rounded to nearest) to -141.5 dB, which the aliasing argument above allows.
 
 Verification
 ------------
