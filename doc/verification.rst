@@ -678,7 +678,7 @@ switch to tracking, so the 64-tap runs at r = 0 take 240 records to measure at l
 =========================  ===========================================  ======  =======  ======  ======  ============
 Test                       Stimulus                                     Blocks  Mean     Rms     Peak    Traced grid
 =========================  ===========================================  ======  =======  ======  ======  ============
-top_timing_p50_r0_l64      +50 ppm, 0.01 ppm/s, 15 ns jitter, 64 taps   8       2.11     2.59    4.67    2.12
+top_timing_p50_r0_l64      +50 ppm, 0.01 ppm/s, 15 ns jitter, 64 taps   8       2.11     2.60    4.75    2.12
 top_timing_m50_r0_l64      -50 ppm, 0.01 ppm/s, 15 ns jitter, 64 taps   6       -0.86    1.66    2.59    -0.83
 top_timing_p50_r0_l256     +50 ppm, 256 taps                            7       2.38     3.77    5.86    2.76
 top_timing_m50_r0_l256     -50 ppm, 256 taps                            7       5.25     5.31    6.06    5.22
@@ -772,7 +772,7 @@ applied to the neighbouring word moves the fits by 15.6 us and the step edge by 
      - Measured
      - Result
    * - top_test_pulse
-     - fundamental 1.0000045 of the expected 23,437.72 LSB, time error 5.91 ns, mean 11,718.781 LSB
+     - fundamental 0.9999993 of the expected 23,437.72 LSB, time error 5.35 ns, mean 11,718.719 LSB
        against 11,718.753, TEST on every record of channel 0 and on none of channel 1, then on
        every record of channel 1 after the mask moved
      - pass
@@ -781,7 +781,7 @@ applied to the neighbouring word moves the fits by 15.6 us and the step edge by 
        centroid 0.000 periods from where the words change
      - pass
    * - top_test_sine
-     - amplitude 1.0000001 of the expected 5,000,629.65 LSB, time error -0.29 ns
+     - amplitude 1.0000001 of the expected 5,000,629.65 LSB, time error -0.23 ns
      - pass
    * - top_test_dac
      - amplitude 1.0000095 of the expected 4,194,307.83 LSB, time error -0.01 ns, all 32,148

@@ -104,7 +104,7 @@ Each figure names the make target that measured it.
 | Passband flatness of the fixed stages, 0 to 0.45 fs, every rate | +/-0.01 dB | -0.000003 to +0.000004 dB | `make coef-check` |
 | Alias rejection of the fixed stages, every rate | 130 dB | 140.9 dB (r = 1 to 4), 142.5 dB (r = 0) | `make coef-check` |
 | Alias rejection on the records, r = 0, a tone of 0.15 of full scale in the alias band of each decimation stage | 130 dB | 137.2 to 151.3 dB, every band at the floor of the records (140.4 dB below the tone) | `make test-top_alias_r0` |
-| Time error of the records after lock, tone-phase fit, 1 kHz pulses, r = 0, +50 ppm, 0.01 ppm/s, 15 ns rms jitter, 64-tap bank | +/-20 ns | 2.1 ns mean, 4.7 ns peak | `make test-top_timing_p50_r0_l64` |
+| Time error of the records after lock, tone-phase fit, 1 kHz pulses, r = 0, +50 ppm, 0.01 ppm/s, 15 ns rms jitter, 64-tap bank | +/-20 ns | 2.11 ns mean, 4.75 ns peak | `make test-top_timing_p50_r0_l64` |
 | The same at -50 ppm, 64-tap bank | +/-20 ns | -0.9 ns mean, 2.7 ns peak | `make long-top_timing_m50_r0_l64` |
 | The same with the 256-tap bank, +50 and -50 ppm | +/-20 ns | 2.4 ns mean, 5.9 ns peak; 5.3 ns mean, 6.1 ns peak | `make long-top_timing_p50_r0_l256`, `make long-top_timing_m50_r0_l256` |
 | The same at r = 2 (1 ms records), 64-tap bank, +50 and -50 ppm | +/-20 ns | -3.7 ns mean, 10.6 ns peak; -4.6 ns mean, 6.3 ns peak | `make long-top_timing_p50_r2_l64`, `make long-top_timing_m50_r2_l64` |
@@ -120,7 +120,7 @@ Each figure names the make target that measured it.
 | Worst slack at full size before the pair estimator, after detailed placement, ideal clock | 0 ps or more | -267 ps setup (SS), -59 ps hold (FF) (missed) | `make synth SYNTH_STAGES=place` |
 | Coverage of the RTL by `make test`, lines and branches (generated sine table left out), and the checkers' cover properties | 90 %, 90 %, every one | 98.6 %, 93.8 %, 54 of 57 (three listed below) | `make coverage` |
 | Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | 57 of 58 killed, 1 waived as equivalent | `make mutants` |
-| Test sine injected after the sinc, 250 Hz, 0.6 of full scale | A times the chain's gain, at the instant of its words | 1.0000001 of it, -0.29 ns | `make test-top_test_sine` |
+| Test sine injected after the sinc, 250 Hz, 0.6 of full scale | A times the chain's gain, at the instant of its words | 1.0000001 of it, -0.23 ns | `make long-top_test_sine` |
 | Test DAC looped into a modulator input, 250 Hz, 0.5 of full scale | A times the final bank's gain | 1.0000095 of it, -0.01 ns, every bit as the model's | `make test-top_test_dac` |
 | Pair residual, B 300 ns late with 0.5 % gain mismatch, band-limited noise at -20 dBFS, r = 0 | 2 ns, 0.01 % | 0.046 ns and 0.00004 % worst over 32 readouts after convergence, -0.001 ns and 0.00000 % fitted on the records | `make long-top_pair_target_r0` |
 | The same at r = 1 | 2 ns, 0.01 % | 0.039 ns and 0.00002 %, -0.004 ns and 0.00001 % on the records | `make long-top_pair_target_r1` |
@@ -145,13 +145,16 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   and the chain has not been compared with double precision since the resampler was added. The r = 0
   runs with the 64-tap bank were repeated with the windowed-sinc prototype, the other timing runs were
   made before it.
-- The rounded resampler prototype gives its phases a time error of up to 3.57e-6 input periods in the
-  passband (printed by `scripts/btm_proto_gen.py`). That is 0.22 ns at r = 0 but 0.89 ns at r = 2 and
-  3.6 ns at r = 4, above the resampler's 0.5 ns share of the timing budget from r = 2 on. The earlier
-  least-squares prototype had the same figure. The windowed-sinc prototype attenuates only 30 dB at 0.61
-  of the input rate, where the least-squares design had 145 dB, while its images and passband are as
-  good or better. With it `top_test_pulse` fits its pulse train 5.91 ns off (1.87 ns before), within its
-  20 ns limit.
+- The windowed-sinc resampler prototype attenuates only 30 dB at 0.61 of the input rate, where the
+  earlier least-squares design had 145 dB, and -141.5 dB between the images of the signal band, while
+  its images (-153.4 dB) and passband (-0.0002 to +0.0001 mdB) are as good or better (all printed by
+  `make coef-check`). Its rounding is now chosen phase by phase, which brings the time error of every
+  phase down to 2.4e-7 input periods in the passband (`make coef-check`, 3.57e-6 when rounded to
+  nearest), 0.24 ns at r = 4 within the resampler's 0.5 ns share. No top-level timing run has been
+  made at r = 4, and of the other timing runs only `top_timing_p50_r0_l64` (2.11 ns mean, 4.75 ns peak)
+  has been repeated with this rounding. With it `top_test_pulse` fits its pulse train 5.35 ns off
+  (`make test-top_test_pulse`, 5.91 ns with nearest rounding and 1.87 ns with the least-squares
+  prototype), within its 20 ns limit.
 - The pair loop at r = 4 is run for four readouts only (`top_pair_rate4_short`). The pair target at
   r = 4 (`top_pair_target_r4`, about 3 G cycles at the default steps) and four channels with their own
   skews (`top_pair_c4`) are registered in the long tier but have not been run. `top_pair_fallback_b`,
