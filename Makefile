@@ -25,6 +25,7 @@ cov_run = +verilator+coverage+file+$(BUILD)/cov/$(1).dat
 endif
 
 TESTS :=
+LONG_TESTS :=
 KNOWN_FAIL :=
 
 # compiler cache for the simulation builds, shared by the mutants' copies of the tree
@@ -34,6 +35,14 @@ export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
 include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/formal/formal.mk
 -include dv/tb/top.mk
+
+# long runs kept out of make test and CI so that CI fits a two-core host; each is covered there by
+# the test named in doc/verification.rst, and make test-long or make long-NAME runs it
+CI_MOVED := servo_noise servo_dropouts servo_khz timebase_servo_return timebase_servo_glitch \
+	timebase_servo_missed local_cfg_random top_stop_protect top_reset top_pair_short \
+	top_pair_rate4_short top_crc top_timepulse top_test_counters top_rate3
+TESTS := $(filter-out $(CI_MOVED),$(TESTS))
+LONG_TESTS += $(CI_MOVED)
 
 .PHONY: all ci lint coef-check elab test coverage known-issues mutants synth pnr clean help list-tests
 all: lint elab test
@@ -169,7 +178,7 @@ elab: | $(BUILD)
 
 # one-line mutants from dv/mutants/mutants.tsv, each applied to a copy and run against its tests
 mutants:
-	$(PYTHON) scripts/btm_mutants.py run --jobs $(JOBS) --build $(BUILD)
+	COVERAGE=1 $(PYTHON) scripts/btm_mutants.py run --jobs $(JOBS) --build $(BUILD)
 
 # asap7 flow, outside CI: synth at full size, pnr at the reduced size below
 PNR_PARAMS ?= NumChannels 2 NumModulators 2 MaxTaps 64
@@ -197,15 +206,18 @@ coef-check: test-sine-table | $(BUILD)
 	@echo "resampler prototype matches its generator"
 
 # everything CI runs, in one command; coverage runs the whole suite, so test is not repeated.
-# The checks and proofs, the suite with coverage and the mutants run side by side, in that order of
-# priority, so the proofs keep their time limits and the mutants take the cores that the suite leaves.
+# The checks and proofs run beside the suite. The known failures then reuse the suite's binaries,
+# and the mutants build with the suite's flags, so their copies find the unchanged objects in the
+# compiler cache.
 ci: | $(BUILD)
 	@mkdir -p $(BUILD)/log; rm -f $(BUILD)/log/ci_*.rc; start=$$(date +%s); \
-	( $(MAKE) --no-print-directory -k lint coef-check elab formal known-issues > $(BUILD)/log/ci_checks.log 2>&1; \
+	( $(MAKE) --no-print-directory -k lint coef-check elab formal > $(BUILD)/log/ci_checks.log 2>&1; \
 	  echo $$? > $(BUILD)/log/ci_checks.rc ) & \
-	( nice -n 19 $(MAKE) --no-print-directory mutants > $(BUILD)/log/ci_mutants.log 2>&1; \
-	  echo $$? > $(BUILD)/log/ci_mutants.rc ) & \
 	nice -n 10 $(MAKE) --no-print-directory coverage; echo $$? > $(BUILD)/log/ci_coverage.rc; \
+	echo "coverage stage ended at $$(( $$(date +%s) - start )) s"; \
+	$(MAKE) --no-print-directory COVERAGE=1 BUILD=$(BUILD)/coverage known-issues; \
+	nice -n 10 $(MAKE) --no-print-directory mutants > $(BUILD)/log/ci_mutants.log 2>&1; \
+	echo $$? > $(BUILD)/log/ci_mutants.rc; \
 	wait; \
 	cat $(BUILD)/log/ci_checks.log $(BUILD)/log/ci_mutants.log; \
 	pass=0; fail=0; \

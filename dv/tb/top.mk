@@ -106,7 +106,7 @@ $(eval $(call top_test,top_precision,top_c1_m2,$(C1M2),+test=run +rate=0 +taps=2
 
 TESTS += $(TOP_FAST)
 
-LONG_TESTS := $(TOP_LONG)
+LONG_TESTS += $(TOP_LONG)
 
 # the precision run is judged by the double-precision reference
 PRECISION_DUMP = $(BUILD)/log/top_precision.dump
