@@ -4,7 +4,7 @@ reach
 
 [options]
 trim: mode prove
-trim: depth 20
+trim: depth 6
 reach: mode cover
 reach: depth 40
 

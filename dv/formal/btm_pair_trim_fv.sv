@@ -197,14 +197,27 @@ module btm_pair_trim_fv
   env_read_lead :
   assume property (@(posedge clk) !(trim_rd_en && read_running) || read_lead <= TickW'(PairBlock));
 
-  // the value expected two cycles after a read: zero outside a run and for blocks 0 and 1, else
-  // the value published at the end of block b - 2, which must be the one in the slot
+  // the value expected two cycles after a read: zero outside a run, else what the block's slot holds,
+  // which must be block b - 2, or the cleared slot in blocks 0 and 1
   logic signed [TrimW-1:0] expected;
   logic                    expected_held;
   logic signed [TrimW-1:0] expected_q;
   logic signed [TrimW-1:0] expected_2q;
   logic                    read_q;
   logic                    read_2q;
+
+  always_comb begin
+    expected = '0;
+    expected_held = 1'b1;
+    if (read_running) begin
+      if (value_valid_q[read_channel][read_slot]) begin
+        expected = value_q[read_channel][read_slot];
+        expected_held = value_block_q[read_channel][read_slot] == read_block - BlockW'(2);
+      end else begin
+        expected_held = read_block < BlockW'(2);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -236,60 +249,88 @@ module btm_pair_trim_fv
   cover property (@(posedge clk) rst_ni && read_2q && trim_rd_en && read_running &&
       done_q[0] != '0);
 
-  // invariants for the induction at one channel: the tick in flight, the block count and the slot
-  // contents against the harness's own count
+  // invariants for the induction at one channel
   localparam int unsigned Stages = 15;
 
-  logic        [TrimTickW-1:0] flight_tick;
-  logic        [     BlockW:0] done_block;
-  logic        [   Stages-1:0] flight;
-  logic                        flight_match;
-  logic signed [    TrimW-1:0] slot0_value;
-  logic signed [    TrimW-1:0] slot1_value;
-  logic                        slot0_ok;
-  logic                        slot1_ok;
-  logic                        blocks_ok;
+  logic        [       1:0] published_count_q;
+  logic        [BlockW-1:0] done_block;
+  logic                     done_parity;
+  logic        [Stages-1:0] flight;
+  logic                     flight_match;
+  logic signed [ TrimW-1:0] slot0_value;
+  logic signed [ TrimW-1:0] slot1_value;
+  logic                     slot0_ok;
+  logic                     slot1_ok;
+  logic                     blocks_ok;
+  logic                     clean;
 
-  assign flight_tick = done_q[0];
-  assign done_block = (BlockW + 1)'(done_q[0] >> PairBlockLog);
+  // blocks published since the start, saturating at two
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) published_count_q <= '0;
+    else if (start || sweep) published_count_q <= '0;
+    else if (block_end && published_count_q != 2'd2) published_count_q <= published_count_q + 1'b1;
+  end
+
+  assign done_block = BlockW'(done_q[0] >> PairBlockLog);
+  assign done_parity = done_block[0];
   assign slot0_value = u_dut.g_slot[0].u_slot_ram.mem[0];
   assign slot1_value = u_dut.g_slot[1].u_slot_ram.mem[0];
   assign slot0_ok = value_valid_q[0][0] ? slot0_value == value_q[0][0] : slot0_value == '0;
   assign slot1_ok = value_valid_q[0][1] ? slot1_value == value_q[0][1] : slot1_value == '0;
 
+  // the one tick in flight is tick done_q of the run
   always_comb begin
     flight_match = 1'b1;
     for (int k = 1; k <= Stages; k++) begin
       flight[k-1] = u_dut.valid_q[k];
-      if (u_dut.valid_q[k] && (u_dut.pipe_q[k].publish != (flight_tick[PairBlockLog-1:0] == '1) ||
-                               u_dut.pipe_q[k].slot != flight_tick[PairBlockLog]))
+      if (u_dut.valid_q[k] && (u_dut.pipe_q[k].publish != (done_q[0][PairBlockLog-1:0] == '1) ||
+                               u_dut.pipe_q[k].slot != done_q[0][PairBlockLog] ||
+                               u_dut.pipe_q[k].channel != '0))
         flight_match = 1'b0;
-    end
-    blocks_ok = 1'b1;
-    for (int b = 0; b < 2; b++) begin
-      if (value_valid_q[0][b] != ((done_block >= 1 && b == 32'(!done_block[0])) || done_block >= 2))
-        blocks_ok = 1'b0;
-      if (value_valid_q[0][b] && value_block_q[0][b] !=
-          BlockW'((b == 32'(done_block[0])) ? done_block - 2 : done_block - 1))
-        blocks_ok = 1'b0;
     end
   end
 
+  // the slot of the last block finished holds it after one publication, the other slot the block
+  // before after two
+  always_comb begin
+    blocks_ok = published_count_q != 2'd3;
+    if (value_valid_q[0][!done_parity] != (published_count_q != 2'd0)) blocks_ok = 1'b0;
+    if (value_valid_q[0][done_parity] != (published_count_q == 2'd2)) blocks_ok = 1'b0;
+    if (value_valid_q[0][!done_parity] && value_block_q[0][!done_parity] != done_block - BlockW'(1))
+      blocks_ok = 1'b0;
+    if (value_valid_q[0][done_parity] && value_block_q[0][done_parity] != done_block - BlockW'(2))
+      blocks_ok = 1'b0;
+    if (published_count_q == 2'd0 && done_q[0] >= TrimTickW'(PairBlock)) blocks_ok = 1'b0;
+    if (published_count_q == 2'd1 &&
+        (done_q[0] < TrimTickW'(PairBlock) || done_q[0] >= TrimTickW'(2 * PairBlock)))
+      blocks_ok = 1'b0;
+  end
+
+  // the state of reset, which a start restores
+  assign clean = u_dut.sweep_addr_q == '0 && flight == '0 && pending_q == '0 && done_q[0] == '0 &&
+      u_dut.block_tick_q == '0 && !value_valid_q[0][0] && !value_valid_q[0][1] &&
+      published_count_q == '0;
+
+  lemma_clean :
+  assert property (@(posedge clk) NumChannels != 1 || !rst_ni || ((run_q || sweep) &&
+      (!sweep || clean)));
+
   lemma_flight_one :
-  assert property (@(posedge clk) NumChannels != 1 || !rst_ni || sweep ||
+  assert property (@(posedge clk) NumChannels != 1 || !rst_ni ||
       ((flight & (flight - 1'b1)) == '0 && pending_q[0] == (flight != '0)));
 
   lemma_flight_match :
-  assert property (@(posedge clk) NumChannels != 1 || !rst_ni || sweep || flight_match);
+  assert property (@(posedge clk) NumChannels != 1 || !rst_ni || (flight_match &&
+      next_channel_q == '0));
 
   lemma_flight_tick :
-  assert property (@(posedge clk) NumChannels != 1 || !rst_ni || sweep ||
+  assert property (@(posedge clk) NumChannels != 1 || !rst_ni ||
       u_dut.block_tick_q == (PairBlockLog + 1)'(done_q[0] + TrimTickW'(pending_q[0])));
 
   lemma_slots :
   assert property (@(posedge clk) NumChannels != 1 || !rst_ni || sweep || (slot0_ok && slot1_ok));
 
   lemma_blocks :
-  assert property (@(posedge clk) NumChannels != 1 || !rst_ni || sweep || blocks_ok);
+  assert property (@(posedge clk) NumChannels != 1 || !rst_ni || blocks_ok);
 
 endmodule

@@ -123,6 +123,9 @@ framer_fv_c7_PARAMS := -GNumChannels=7
 framer_fv_c7_ARGS := +seed=3 +ready_pct=60 +gap_pct=30 +max_cycles=40000
 framer_fv_c7_CYCLES := 40000
 
+# pair trim publication at one channel, unbounded
+FORMAL_PROOFS += pair_trim
+
 # unit tests that run the checkers of the scheduler, local switch and pair trim proofs
 FORMAL_SIM_TESTS += local_cfg_switch local_cfg_random sinc_s1 sinc_s5 sinc_s256 droop_s1 droop_s5 droop_s256
 FORMAL_SIM_TESTS += final_fir_lin64_c3 final_fir_stall_c3 final_fir_t64_c1
