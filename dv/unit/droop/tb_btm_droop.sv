@@ -10,6 +10,8 @@ module tb_btm_droop;
   localparam int unsigned Guard = DroopGuardBits;
   localparam int unsigned Low = Frac - Guard;
   localparam int unsigned SumW = DroopSumW;
+  localparam int unsigned QueueDepth = 8;
+  localparam int unsigned FullHold = 40;
 
   logic clk = 1'b0;
   logic rst_ni = 1'b1;
@@ -56,6 +58,11 @@ module tb_btm_droop;
   int unsigned deviations = 0;
   int unsigned outputs = 0;
   real error_power = 0.0;
+  int unsigned full_stalls = 0;
+  int unsigned full_seen = 0;
+  bit release_watch = 1'b0;
+  longint unsigned release_take = 0;
+  longint unsigned release_give = 0;
   real rounding_power = 0.0;
 
   always #1.2207 clk = ~clk;
@@ -229,6 +236,7 @@ module tb_btm_droop;
       if (cfg.run) begin
         model_input(in_data);
         processed++;
+        if (release_watch && release_take == 0) release_take = cycle;
       end else begin
         discarded++;
       end
@@ -251,6 +259,7 @@ module tb_btm_droop;
   always @(posedge clk) begin
     if (out_valid && out_ready && rst_ni) begin
       received++;
+      if (release_watch && release_give == 0) release_give = cycle;
       if (expected_q.size() == 0) begin
         $display("unexpected output %p", out_data);
         errors++;
@@ -305,6 +314,63 @@ module tb_btm_droop;
     rst_ni <= 1'b1;
   endtask
 
+  function automatic int unsigned odd_streams();
+    odd_streams = 0;
+    for (int s = 0; s < NumStreams; s++) odd_streams += 32'(input_count[s] % 2);
+  endfunction
+
+  // output held until the input waits on 8 held outputs, then released
+  task automatic fill_queue();
+    int unsigned taken;
+    int unsigned given;
+    int unsigned odd_before;
+    int unsigned held;
+    longint unsigned start;
+    ready_pct = 0;
+    repeat (2) @(posedge clk);
+    taken = processed;
+    given = received;
+    odd_before = odd_streams();
+    start = cycle;
+    inputs_left = 4 * QueueDepth + 2 * NumStreams;
+    driver_on = 1'b1;
+    held = 0;
+    while (held < FullHold && cycle < start + 2000) begin
+      @(posedge clk);
+      if (in_valid && !in_ready) held++;
+      else held = 0;
+    end
+    driver_on = 1'b0;
+    if (held < FullHold) begin
+      $display("input never held with the output stalled");
+      errors++;
+    end
+
+    // the credit counts every processed input and frees it at its output or drop
+    if (expected_q.size() != QueueDepth || received != given ||
+        processed - taken != 2 * QueueDepth + odd_streams() - odd_before) begin
+      $display(
+          "full queue: %0d outputs owed, %0d given, %0d inputs taken with %0d to %0d odd streams",
+          expected_q.size(), received - given, processed - taken, odd_before, odd_streams());
+      errors++;
+    end else begin
+      full_seen++;
+    end
+
+    // no input before an output frees an entry
+    release_take = 0;
+    release_give = 0;
+    release_watch = 1'b1;
+    ready_pct = 100;
+    drain();
+    release_watch = 1'b0;
+    if (release_give == 0 || (release_take != 0 && release_take <= release_give)) begin
+      $display("input taken in cycle %0d, first output after the stall in cycle %0d", release_take,
+               release_give);
+      errors++;
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("inputs=%d", inputs_per_phase)) inputs_per_phase = 4000;
@@ -321,6 +387,23 @@ module tb_btm_droop;
 
     repeat (5) @(posedge clk);
     rst_ni <= 1'b1;
+
+    // short run of full queues only
+    if ($value$plusargs("full_stalls=%d", full_stalls)) begin
+      stream_mode = 0;
+      valid_pct   = 100;
+      repeat (full_stalls) begin
+        fill_queue();
+        run_inputs($urandom_range(2 * NumStreams, 1));
+        drain();
+      end
+      $display("processed %0d, received %0d, full queues %0d of %0d", processed, received,
+               full_seen, full_stalls);
+      if (errors == 0 && full_seen == full_stalls && expected_q.size() == 0)
+        $display("TEST PASSED");
+      else $display("TEST FAILED");
+      $finish;
+    end
 
     // streams in order, then in random order with same-stream runs
     stream_mode = 0;

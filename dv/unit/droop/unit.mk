@@ -25,3 +25,20 @@ droop_s256_PARAMS := -GNumStreams=256
 droop_s256_BUILD := droop_s256
 droop_s256_ARGS := +seed=3 +inputs=30000 +ready_pct=80
 droop_s256_CYCLES := 2500000
+
+# output held until the queue is full and the input waits, several times
+TESTS += droop_full_s1
+droop_full_s1_TOP := tb_btm_droop
+droop_full_s1_SRC := $(DROOP_SRC)
+droop_full_s1_PARAMS := -GNumStreams=1
+droop_full_s1_BUILD := droop_s1
+droop_full_s1_ARGS := +seed=4 +full_stalls=6 +inputs=200
+droop_full_s1_CYCLES := 120000
+
+TESTS += droop_full_s5
+droop_full_s5_TOP := tb_btm_droop
+droop_full_s5_SRC := $(DROOP_SRC)
+droop_full_s5_PARAMS := -GNumStreams=5
+droop_full_s5_BUILD := droop_s5
+droop_full_s5_ARGS := +seed=5 +full_stalls=6 +inputs=200
+droop_full_s5_CYCLES := 120000
