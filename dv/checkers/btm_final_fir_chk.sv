@@ -165,6 +165,7 @@ module btm_final_fir_chk
   int unsigned     sched_tick_steps_q;
   logic            sched_tick_armed_q;
   logic            sched_tick_clean_q;
+  int unsigned     sched_tick_inputs_q;
   logic            sched_first_pending_q;
 
   function automatic int unsigned fir_steps(input bank_cfg_t bank);
@@ -192,6 +193,7 @@ module btm_final_fir_chk
       sched_now_q           <= 0;
       sched_tick_armed_q    <= 1'b0;
       sched_tick_clean_q    <= 1'b0;
+      sched_tick_inputs_q   <= 0;
       sched_first_pending_q <= 1'b0;
     end else begin
       sched_run_q      <= run_i;
@@ -208,6 +210,28 @@ module btm_final_fir_chk
         sched_tick_armed_q <= 1'b0;
       end else begin
         if (sched_sweeping_q && slot_reserved_i == '0 && !out_valid_o) sched_armed_q <= 1'b1;
+
+        // an odd tick whose first sample meets an idle lane, offered back to back with the output
+        // free, gives its first output within K + 12 cycles and its last within C x K + 12; this
+        // comes before the queue update, whose push and pop act at once
+        if (sched_keep && sched_armed_q && in_i.channel == '0 && sched_parity_q[0] &&
+            sched_owed_q.size() == 0 && sched_quiet_q >= 2 * NumChannels + 8) begin
+          sched_tick_start_q    <= sched_now_q;
+          sched_tick_steps_q    <= sched_steps;
+          sched_tick_armed_q    <= 1'b1;
+          sched_tick_clean_q    <= 1'b1;
+          sched_tick_inputs_q   <= 1;
+          sched_first_pending_q <= 1'b1;
+        end else begin
+          if (sched_give) sched_first_pending_q <= 1'b0;
+          if (sched_give && 32'(out_o.channel) == NumChannels - 1) sched_tick_armed_q <= 1'b0;
+          if (sched_keep && sched_tick_inputs_q < NumChannels)
+            sched_tick_inputs_q <= sched_tick_inputs_q + 1;
+          // the rest of the tick must be offered without a gap, as in the proof
+          if (!out_ready_i || (sched_tick_armed_q && sched_tick_inputs_q < NumChannels && !in_valid_i))
+            sched_tick_clean_q <= 1'b0;
+        end
+
         if (sched_keep) begin
           sched_taken_q <= 1'b1;
           sched_parity_q[in_i.channel] <= !sched_parity_q[in_i.channel];
@@ -216,23 +240,6 @@ module btm_final_fir_chk
           end
         end
         if (sched_give && sched_owed_q.size() > 0) void'(sched_owed_q.pop_front());
-
-        // an odd tick whose first sample meets an idle lane, offered back to back with the output
-        // free, gives its first output within K + 12 cycles and its last within C x K + 12
-        if (sched_keep && sched_armed_q && in_i.channel == '0 && sched_parity_q[0] &&
-            sched_owed_q.size() == 0 && sched_quiet_q >= 2 * NumChannels + 8) begin
-          sched_tick_start_q    <= sched_now_q;
-          sched_tick_steps_q    <= sched_steps;
-          sched_tick_armed_q    <= 1'b1;
-          sched_tick_clean_q    <= 1'b1;
-          sched_first_pending_q <= 1'b1;
-        end else begin
-          if (sched_give) sched_first_pending_q <= 1'b0;
-          if (sched_give && 32'(out_o.channel) == NumChannels - 1) sched_tick_armed_q <= 1'b0;
-          if (!out_ready_i || (sched_tick_armed_q && !sched_keep && !in_ready_o) ||
-              (sched_tick_armed_q && !in_valid_i && sched_owed_q.size() < NumChannels))
-            sched_tick_clean_q <= 1'b0;
-        end
       end
     end
   end

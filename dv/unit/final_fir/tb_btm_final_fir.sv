@@ -52,6 +52,8 @@ module tb_btm_final_fir;
   bit extreme;
   bit check_ready;
   bit swap_banks;
+  bit check_span;
+  int unsigned bank_steps[2];
 
   int errors = 0;
   int unsigned received = 0;
@@ -198,6 +200,18 @@ module tb_btm_final_fir;
         if (latency < latency_min) latency_min = latency;
         if (latency > latency_max) latency_max = latency;
         if (32'(out_data.channel) == NumChannels - 1 && span > tick_span_max) tick_span_max = span;
+        // an idle lane and the output free: first output K + 12 and last C x K + 12 cycles after
+        // the tick's first sample
+        if (check_span) begin
+          int unsigned steps;
+          steps = bank_steps[bank_of_gen[exp.generation]];
+          if ((out_data.channel == '0 && span > steps + 12) ||
+              (32'(out_data.channel) == NumChannels - 1 && span > NumChannels * steps + 12)) begin
+            errors++;
+            $display("output of channel %0d %0d cycles after its tick's first sample, K = %0d",
+                     out_data.channel, span, steps);
+          end
+        end
         if (out_data !== exp) begin
           errors++;
           if (errors < 10) begin
@@ -249,8 +263,9 @@ module tb_btm_final_fir;
     int unsigned len;
     int unsigned words;
     int taps[HistoryLimit];
-    len   = model.effective_length(raw_length);
+    len = model.effective_length(raw_length);
     words = (bank_mode == ModeLinear) ? len / 2 : len;
+    bank_steps[b] = words;
     if (kind == 2) lowpass(len, taps);
     for (int unsigned k = 0; k < HistoryLimit; k++) begin
       if (kind == 0) taps[k] = random_coef(len, $urandom_range(1));
@@ -370,6 +385,7 @@ module tb_btm_final_fir;
     extreme = $test$plusargs("extreme");
     check_ready = $test$plusargs("check_ready");
     swap_banks = $test$plusargs("swap_banks");
+    check_span = $test$plusargs("check_span");
     void'($urandom(seed));
 
     model = new(NumChannels, MaxTaps);

@@ -103,3 +103,13 @@ final_fir_stall_c3_PARAMS := -GNumChannels=3 -GMaxTaps=256
 final_fir_stall_c3_BUILD := finalfir_c3_t256
 final_fir_stall_c3_ARGS := +seed=10 +mode0=0 +len0=64 +mode1=1 +len1=64 +ticks=150 +ready_pct=3 \
 	$(FINAL_FIR_EVENTS) +cycle_limit=$(final_fir_stall_c3_CYCLES)
+
+# ticks into an idle lane with the output never stalled, so every tick is served without a stall
+TESTS += final_fir_clean_c3
+final_fir_clean_c3_CYCLES := 60000
+final_fir_clean_c3_TOP := tb_btm_final_fir
+final_fir_clean_c3_SRC := $(FINAL_FIR_SRC)
+final_fir_clean_c3_PARAMS := -GNumChannels=3 -GMaxTaps=256
+final_fir_clean_c3_BUILD := finalfir_c3_t256
+final_fir_clean_c3_ARGS := +seed=11 +mode0=1 +len0=64 +mode1=0 +len1=64 +ticks=40 +tick_cycles=400 \
+	+ready_pct=100 +check_ready +check_span +cycle_limit=$(final_fir_clean_c3_CYCLES)
