@@ -260,17 +260,16 @@ module btm_pair_lms_chk
     end
   end
 
-  // the tick index wraps within a long run, so a slot written since the start is read whatever the
-  // block number, and only blocks 0 and 1 before the first publication read zero
+  // block numbers wrap with the tick index, so a written slot must hold block b - 2 modulo 2^11, and
+  // only blocks 0 and 1 before the first publication read the cleared slot
   always_comb begin
     read_expected = '0;
     read_held = 1'b1;
     if (read_checked && pub_valid_q[read_channel][read_block[0]]) begin
       read_expected = pub_value_q[read_channel][read_block[0]];
-    end
-    if (read_checked && read_block >= BlockW'(2)) begin
-      read_held = pub_valid_q[read_channel][read_block[0]] &&
-          pub_block_q[read_channel][read_block[0]] == read_block - BlockW'(2);
+      read_held = pub_block_q[read_channel][read_block[0]] == read_block - BlockW'(2);
+    end else if (read_checked) begin
+      read_held = read_block < BlockW'(2);
     end
   end
 

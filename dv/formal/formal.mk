@@ -129,6 +129,7 @@ FORMAL_PROOFS += pair_trim
 # unit tests that run the checkers of the scheduler, local switch and pair trim proofs
 FORMAL_SIM_TESTS += local_cfg_switch local_cfg_random sinc_s1 sinc_s5 sinc_s256 droop_s1 droop_s5 droop_s256
 FORMAL_SIM_TESTS += final_fir_lin64_c3 final_fir_stall_c3 final_fir_t64_c1
+FORMAL_SIM_TESTS += droop_full_s1 droop_full_s5 final_fir_clean_c3
 FORMAL_SIM_TESTS += pair_lms_restart pair_lms_c1 pair_lms_lead pair_lms_converge
 
 formal-sim:
