@@ -1,11 +1,11 @@
 Formal proofs
 =============
 
-Ten proofs cover the properties that simulation misses most easily: the atomic configuration switch of
-the registers, the job scheduler of the halfband engine, the holding buffer and serializer of the
+Eleven proofs cover the properties that simulation misses most easily: the atomic configuration switch
+of the registers, the job scheduler of the halfband engine, the holding buffer and serializer of the
 modulator interface, the record FIFO of the framer, the stream schedulers of the sinc, the droop and the
-final filter, the local configuration switch, and the control of the resampler and the grid token
-generator. Each proof has one harness
+final filter, the local configuration switch, the publication of the pair trim, and the control of the
+resampler and the grid token generator. Each proof has one harness
 module ``dv/formal/btm_<unit>_fv.sv`` that instantiates the unit at a small size, drives every input
 freely under assumptions taken from the unit's documented interface, and states the properties. Each
 proof has one SymbiYosys file ``dv/formal/btm_<unit>.sby``, whose tasks run in parallel.
@@ -35,11 +35,12 @@ Running
    PASS token (106s, ticks:PASS reach:PASS)
    10 passed, 0 failed
 
-These times are from one run of ``.ci/run`` on an 8-core host, with the ten proofs in parallel beside
-the coverage builds. The limit is generous because ``make ci`` runs the proofs beside the coverage and
-mutant builds, and a proof that reaches it counts as failed. The pair trim harness
-(``dv/formal/btm_pair_trim.sby``) is not in ``FORMAL_PROOFS``, because its induction is not closed
-(Schedulers, local switch and pair trim, below).
+These times are from one run of ``.ci/run`` on an 8-core host, with the ten proofs in parallel beside the
+coverage builds. The limit is generous because ``make ci`` runs the proofs beside the coverage and mutant
+builds, and a proof that reaches it counts as failed. The pair trim proof joined the list after that run.
+A later run of ``make formal`` with all eleven proofs passed them in 1,380 s of wall time on a host whose
+load average stayed between 30 and 60 on 8 cores, where the registers took 1,364 s, close to the limit,
+and the pair trim 1,064 s (108 s of CPU time).
 
 A proof passes when every task passes. A task that fails or cannot be built makes the proof FAIL, and a
 task that runs out of time or ends without a result makes it UNDECIDED. Both count as failed, and the
@@ -200,12 +201,13 @@ reach of a cover trace, so drops are reached in simulation only. The proof takes
 Schedulers, local switch and pair trim
 --------------------------------------
 
-Four further proofs, and a fifth that is not yet closed, cover the engines that serve many streams from
-one schedule and the two hand-overs between local and grid time. They follow the harness pattern above.
-Where no induction closed, the proof is a bounded check from reset and states its depth. The proofs run
-as ``make formal`` with the others. The wall times below are from one run of ``make formal`` with these
-four proofs in parallel, on a machine shared with simulations and a layout run (load average about 30
-on 8 cores), so the CPU time of all tasks of a proof, from separate runs, is given as well.
+Five further proofs cover the engines that serve many streams from one schedule and the two hand-overs
+between local and grid time. They follow the harness pattern above. Where no induction closed, the proof
+is a bounded check from reset and states its depth. The proofs run as ``make formal`` with the others.
+The wall times below are from one run of ``make formal`` with these four proofs in parallel, on a machine
+shared with simulations and a layout run (load average about 30 on 8 cores), so the CPU time of all tasks
+of a proof, from separate runs, is given as well. The pair trim row is from the run of all eleven proofs
+given under Running, with its CPU time from the same run.
 
 =============  ============================================  ======================  ===========  ========
 Proof          Tasks (engine)                                Result                  Wall time    CPU time
@@ -217,6 +219,7 @@ Proof          Tasks (engine)                                Result             
 ``droop``      ``sched``, ``bound`` (abc bmc3, depth 28),    bounded, pass           356 s        137 s
                ``reach``
 ``final_fir``  ``sched``, ``bound`` (abc bmc3, depth 90)     bounded, pass           413 s        111 s
+``pair_trim``  ``trim`` (k-induction, depth 6), ``reach``    unbounded, pass         1,064 s      108 s
 =============  ============================================  ======================  ===========  ========
 
 Sinc and droop schedulers
@@ -327,19 +330,33 @@ Property                              Statement
 ====================================  ======================================================================
 ``trim_publish_block``                a slot is written exactly at the write-back of a tick n with n mod 16
                                       = 15, for that channel, into slot floor(n/16) mod 2 only
-``trim_read_published``               a read of block b >= 2 finds in slot b mod 2 the value of block b - 2
+``trim_read_published``               a read of block b finds in slot b mod 2 the value of block b - 2
+                                      (block numbers modulo 2^11), or the cleared slot for b = 0 and 1
+                                      before the first publication
 ``trim_read_value``                   ``trim_o``, two cycles after a read, equals the value published at the
                                       end of block floor(m/32) - 2, or 0 for blocks 0 and 1, while stopped
                                       or during the sweep
 ====================================  ======================================================================
 
-The harness ``dv/formal/btm_pair_trim_fv.sv`` states these properties with RUN set from reset, and
-``dv/formal/btm_pair_trim.sby`` runs task ``trim`` by k-induction of depth 20 with lemmas on the tick
-in flight, the block count and the slot contents. The base case passes to depth 20, which reaches only
-the sweep and reads of blocks 0 and 1, because a block end needs 16 ticks of about 16 cycles each.
-The induction step fails on the harness's own lemma ``lemma_flight_one`` (one tick in flight at one
-channel), so the lemmas are incomplete and the proof is not part of ``make formal``. The three
-properties are checked in simulation only, by ``btm_pair_lms_chk``.
+RUN is set from reset, so every run starts with the sweep of a reset. Task ``trim`` proves the three
+properties by k-induction of depth 6 with ``smtbmc yices``, and the proof is unbounded. Its lemmas
+state that:
+
+* during the sweep the harness and the unit are in the state of reset (no tick in flight, no count, no
+  block tick, no slot recorded), and outside it RUN has been sampled;
+* at most one tick is in flight, exactly while the harness holds a pair pending, and its publish and
+  slot bits and the unit's block tick counter follow from the harness's count q of write-backs;
+* each slot holds the value recorded for it, or 0 while none is recorded;
+* after one publication the slot of block floor(q/16) - 1 holds that block, and after two the other
+  slot holds block floor(q/16) - 2, with block numbers taken modulo 2^11 like those of the reads.
+
+The harness counts publications up to two, so the lemmas stay true when the 16-bit count wraps. The base
+case of depth 6 reaches no block end, so publication is covered by the induction step alone. Task
+``reach`` covers a read while running after a write-back at step 20 and a second write-back at step 35.
+Three copies of the unit, each with one fault, failed the proof: a read that took the slot from bit 4 of
+its tick instead of bit 5 (``trim_read_value``), a publication at tick 14 of a block
+(``lemma_flight_match``) and a publication into the other slot (``lemma_flight_match``, in the base case
+at step 5).
 
 Simulation of these properties
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -347,19 +364,39 @@ Simulation of these properties
 The properties are also written as concurrent SVA in the units' own checkers and run by their unit
 tests: ``btm_sinc_chk`` and ``btm_droop_chk`` (``sched_*`` per stream, with the wait bound only while
 fewer than 7 outputs are owed and the latency bound only for inputs taken more than 16 cycles after
-the output was last held), ``btm_final_fir_chk``
-(``sched_*``, armed from the end of a sweep that finds no result pending, and the bounds only on ticks
-whose output was never held), ``btm_local_cfg_chk`` (``local_after_done``,
-``local_new_generation``) and ``btm_pair_lms_chk`` (``trim_publish_block``, ``trim_read_published``,
-``trim_read_value``). The checkers also cover both banks in both modes, a stalled input and output, a
-read at a publication and a read of block 2. The tests are listed in ``FORMAL_SIM_TESTS`` of
-``dv/formal/formal.mk``. These passed with the new assertions: ``local_cfg_switch``,
-``local_cfg_random``, ``sinc_s1``, ``sinc_s5``, ``sinc_s256``, ``droop_s1``, ``droop_s5``,
-``droop_s256``, ``final_fir_lin64_c3``, ``final_fir_stall_c3``, ``final_fir_t64_c1``,
-``pair_lms_restart``, ``pair_lms_c1``, ``pair_lms_lead``, ``pair_lms_converge`` and ``top_smoke``. With its
-comparison inverted, ``sched_owed`` of the final filter failed in ``final_fir_stall_c3`` and
-``trim_read_value`` failed in ``pair_lms_c1``, so both are armed in those tests. The other new
-assertions were not checked this way.
+the output was last held), ``btm_final_fir_chk`` (``sched_*``, armed from the end of a sweep that finds
+no result pending, and the bounds only on an odd tick that meets an idle lane, whose other samples are
+offered without a gap and whose output is never held, as the proof assumes), ``btm_local_cfg_chk``
+(``local_after_done``, ``local_new_generation``) and ``btm_pair_lms_chk`` (``trim_publish_block``,
+``trim_read_published``, ``trim_read_value``, in the same form as the harness). The checkers also
+cover both banks in both modes, a stalled input and output, a full droop queue with the input waiting,
+a tick served without a stall up to the last channel, a read at a publication and a read of block 2.
+The tests are listed in ``FORMAL_SIM_TESTS`` of ``dv/formal/formal.mk``. These passed with the
+assertions: ``local_cfg_switch``, ``local_cfg_random``, ``sinc_s1``, ``sinc_s5``, ``sinc_s256``,
+``droop_s1``, ``droop_s5``, ``droop_s256``, ``final_fir_lin64_c3``, ``final_fir_stall_c3``,
+``final_fir_t64_c1``, ``pair_lms_restart``, ``pair_lms_c1``, ``pair_lms_lead``, ``pair_lms_converge``
+and ``top_smoke``.
+
+Two short tests reach the points that the others miss. ``droop_full_s1`` and ``droop_full_s5`` hold
+the droop's output low until the input has waited 40 cycles, six times. Each time 8 outputs are owed,
+none was given, and the inputs taken equal 16 plus the change in the number of streams with an odd
+input count, because every processed input holds a credit until its output or its drop. After the
+release no input is taken before the first output. ``final_fir_clean_c3`` sends 40 ticks of three
+channels, 400 cycles apart, with the output always ready and ``+check_ready``, and checks that the
+first output of a tick comes at most K + 12 and the last at most C x K + 12 cycles after its first
+sample. At K = 64 it measured 76 and 204 cycles, both on the bound.
+
+Until that test the final filter's checker armed its bounds at no tick, because it required an empty
+list of owed outputs after the tick's first sample had already been added to it, so
+``sched_first_bound`` and ``sched_tick_bound`` never ran in simulation. Its condition for a clean tick
+also cleared on any cycle with ``in_ready_o`` low, or without input once an output had left, which no
+tick can avoid. Both are corrected. With both bounds lowered by one cycle, ``sched_first_bound``
+failed first in ``final_fir_clean_c3``. With its comparison inverted, ``sched_owed`` of the final filter
+failed in ``final_fir_stall_c3``, and ``trim_read_value``, ``trim_read_published`` and
+``trim_publish_block`` each failed in ``pair_lms_c1``, so these are armed in those tests. A copy of the
+droop whose input waited at 7 credits failed ``droop_full_s1``, on the checker's ``sched_wait``
+before the test's own count. The other assertions were not checked
+this way.
 
 Not proved
 ^^^^^^^^^^
@@ -372,8 +409,9 @@ Not proved
   bounds of a whole tick beyond 90 cycles from reset; stops, coefficient writes and bank switches while
   running; the arithmetic.
 * Local switch: the stages themselves. The proof shows one change of the one register they all read.
-* Pair trim: not proved (see above); in simulation the trim value is compared with the loop's own trim
-  at the write-back, not with a model.
+* Pair trim: more than one channel, a stop and a restart of RUN (reads while stopped are proved only in
+  the cycle of the start), and the trim value itself, which is a free value at the write-back. In
+  simulation the value is compared with the loop's own trim at the write-back, not with a model.
 
 Simulation of the same properties
 ---------------------------------

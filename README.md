@@ -166,10 +166,10 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
 - `top_alias_r0` shows each alias band only down to the floor of the records (at least 137.2 dB, with
   the floor 140.4 dB below the tone), so the rejection beyond that rests on the coefficients.
   `top_alias_r4` (long tier) has not been run.
-- The pair trim publication has no formal proof. Its harness passes the base case to depth 20, but the
-  induction fails on one of the harness's own lemmas, so it is not in `make formal`, and the three trim
-  properties run in simulation only. Of the new proofs only the local switch and the sinc's always-ready
-  task are unbounded; the others are bounded at the depths in `doc/formal.rst`.
+- The pair trim publication is proved unbounded at one channel only, with RUN set from reset and the
+  trim value free, so stops, restarts and several channels rest on the checker in simulation. Of the
+  scheduler proofs only the local switch and the sinc's always-ready task are unbounded; the others are
+  bounded at the depths in `doc/formal.rst`.
 - The tone-phase comparison of A and B over capture cycles and phase offsets at the top level (review
   finding 4) is not written. The bit-exact records of `top_min256_c2` cover the capture alignment.
 - `make ci` took 68.5 minutes (4,112 s) in `.ci/run` on a clean clone with an empty compiler cache on
@@ -177,10 +177,10 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   tier and the mutants use unit benches only, but each top-level coverage build spends about 25 minutes
   compiling one file (every test task of the testbench is inlined into one coroutine), and the top-level
   tests with coverage follow it. Splitting the test tasks into class methods is the next step.
-- Three cover points added with the scheduler proofs are hit by no test of the suite and are listed in
-  `COVERAGE_KNOWN_POINTS`: the droop's full queue under an output stall (`cover_sched_full` of the
-  droop), a final-filter tick served without a stall up to the last channel (`cover_sched_tick_clean`)
-  and a trim read in the cycle that publishes its block (`cover_read_at_publish`).
+- A trim read in the cycle that publishes its block (`cover_read_at_publish`) is hit by no test of the
+  suite and is listed in `COVERAGE_KNOWN_POINTS`. The droop's full queue under an output stall
+  (`cover_sched_full`) is hit by `droop_full_s1` and `droop_full_s5`, and a final-filter tick served
+  without a stall up to the last channel (`cover_sched_tick_clean`) by `final_fir_clean_c3`.
 - Coverage meets its limits in total, but `btm_droop_csa.sv`, `btm_fir_csa_tree.sv` and
   `btm_regs_crc.sv` stay far below them, because they hold constant functions run only at elaboration.
 - The saturation of the clip and instability counts and COUNT_STATUS.LOST are checked only by the test
