@@ -40,7 +40,8 @@ include $(sort $(wildcard dv/unit/*/unit.mk))
 # the test named in doc/verification.rst, and make test-long or make long-NAME runs it
 CI_MOVED := servo_noise servo_dropouts servo_khz timebase_servo_return timebase_servo_glitch \
 	timebase_servo_missed local_cfg_random top_stop_protect top_reset top_pair_short \
-	top_pair_rate4_short top_crc top_timepulse top_test_counters top_rate3
+	top_pair_rate4_short top_crc top_timepulse top_test_counters top_rate3 top_rate4 top_reconfigure \
+	top_unstable top_alias_r0 top_ppm_minus top_pair_low_energy top_m1_c3
 TESTS := $(filter-out $(CI_MOVED),$(TESTS))
 LONG_TESTS += $(CI_MOVED)
 
@@ -107,9 +108,11 @@ RUN_TESTS = $(filter-out $(KNOWN_FAIL),$(TESTS))
 longest_first = $(shell printf '%s %s %s\n' $(foreach t,$(1),$(t) $(or $($(t)_SECONDS),-) $(or $($(t)_CYCLES),0)) | \
 	awk '{ print ($$2 == "-" ? $$3 / 100000 : $$2), $$1 }' | sort -k1,1nr -k2,2 | cut -d' ' -f2)
 
-# the longest runs start first, and with them the builds that they wait for
+# every build first, then the longest runs first; with builds still running, make would start
+# whichever run is ready and leave the longest for the end
 test:
 	@mkdir -p $(BUILD)/log; rm -f $(BUILD)/log/*.result
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix build-,$(call longest_first,$(RUN_TESTS))) || true
 	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(call longest_first,$(RUN_TESTS))) || true
 	@pass=0; fail=0; \
 	for t in $(RUN_TESTS); do \
@@ -126,10 +129,9 @@ COVERAGE_KNOWN :=
 # the sine table is a generated constant case list, one line per entry, checked whole against its
 # generator by make test-sine-table
 COVERAGE_EXCLUDE := rtl/btm_test_sine_table.sv
-# cover properties that no test of the suite hits, listed as known issues in the README: the droop's
-# full queue under an output stall, a final-filter tick served without a stall up to the last channel,
-# and a trim read in the cycle that publishes its block
-COVERAGE_KNOWN_POINTS := cover_sched_full cover_sched_tick_clean cover_read_at_publish
+# cover properties that no test of the suite hits, listed as known issues in the README: a trim read
+# in the cycle that publishes its block
+COVERAGE_KNOWN_POINTS := cover_read_at_publish
 # every design file with procedural code must appear in the figures (packages and the top, which only
 # connects the units, may have no line to count)
 COVERAGE_SOURCES = $(shell grep -l -E '^\s*(always|always_ff|always_comb|initial|function|task)\b' \
