@@ -96,3 +96,4 @@ endfunction
 `include "btm_tests_test_data.svh"
 `include "btm_tests_pair_data.svh"
 `include "btm_tests_regs_data.svh"
+`include "btm_tests_capture_data.svh"

@@ -207,3 +207,16 @@ $(eval $(call top_test,top_regs_bus,top_c1_m2,$(C1M2),+test=regs_bus +seed=73,90
 $(eval $(call top_test,top_stop_bank,top_c1_m2,$(C1M2),+test=stop_bank +seed=74,30000000))
 TOP_FAST += $(REGS_FAST)
 TESTS += $(REGS_FAST)
+
+# a and b place the same tone at the same instant: r = 0, no skew, the tone fitted on a alone and,
+# after a is stuck, on b alone, with the trim readout within 2 ns of zero. one test per phase offset
+# and pair of capture cycles (a, b)
+CAPTURE_PHASES := 0 1 200 399
+CAPTURE_PAIRS := 0_399 399_0 200_200
+capture_a = $(word 1,$(subst _, ,$(1)))
+capture_b = $(word 2,$(subst _, ,$(1)))
+capture_name = top_capture_p$(1)_a$(call capture_a,$(2))_b$(call capture_b,$(2))
+$(foreach p,$(CAPTURE_PHASES),$(foreach a,$(CAPTURE_PAIRS),$(eval $(call top_test,$(call capture_name,$(p),$(a)),top_c2_m2,$(C2M2),+test=capture +phase=$(p) +capture_a=$(call capture_a,$(a)) +capture_b=$(call capture_b,$(a)) +seed=80,18000000))))
+CAPTURE_TESTS := $(foreach p,$(CAPTURE_PHASES),$(foreach a,$(CAPTURE_PAIRS),$(call capture_name,$(p),$(a))))
+TOP_LONG += $(CAPTURE_TESTS)
+LONG_TESTS += $(CAPTURE_TESTS)
