@@ -132,12 +132,12 @@ task automatic start_pair(input int unsigned rate, input pair_setting_t setting)
   start_first(rate, 0, 200, default_period_ms(rate));
 endtask
 
-task automatic wait_pair_converged(input int unsigned max_checks);
+task automatic wait_pair_converged(input int unsigned max_checks, input int unsigned spacing = 16);
   bit [31:0] status;
   bit all;
   longint tick;
   for (int i = 0; i < max_checks; i++) begin
-    repeat (16) pair_sync(tick);
+    repeat (spacing) pair_sync(tick);
     if (trace_every != 0 && i % trace_every == trace_every - 1) check_pair_readouts("converging");
     all = 1;
     for (int c = 0; c < C; c++) begin
@@ -153,7 +153,7 @@ task automatic wait_pair_converged(input int unsigned max_checks);
     end
   end
   check_pair_readouts("not converged");
-  fail($sformatf("no convergence within %0d pair ticks", 16 * max_checks));
+  fail($sformatf("no convergence within %0d pair ticks", spacing * max_checks));
 endtask
 
 // residuals of the readouts against the true skew and gain, worst over a number of checks
@@ -316,6 +316,44 @@ task automatic test_pair_target();
   start_record_fit();
   measure_pair_residual(plusarg_int("checks", 32), 16, 2.0, 1e-4);
   report_record_fit(2.0, 1e-4);
+endtask
+
+// the pair target at a slow rate, brought in as a host would: quick steps with a short start-up
+// hold and a short count until the channel converges, then the rate's own settings from the
+// interface document, and the residuals once the last quick updates have reached the resampler.
+// the count of 2,048 clears the converged bit again, but the combiner keeps the average
+task automatic test_pair_slow();
+  pair_setting_t setting;
+  longint tick;
+  set_pair_signal(300.0, 1.005, 1, -20.0);
+  setting = quick_pair_setting();
+  setting.energy_shift = plusarg_int("quick_energy_shift", 4);
+  setting.metric_shift = plusarg_int("quick_metric_shift", 3);
+  setting.converge_count = plusarg_int("quick_count", 32);
+  setting.crossfade_length = plusarg_int("crossfade", 16);
+  start_pair(plusarg_int("rate", 4), setting);
+  wait_pair_converged(plusarg_int("converge_checks", 100), plusarg_int("poll_ticks", 4));
+  check_pair_readouts("quick steps");
+
+  setting.mu_gain = 6;
+  setting.mu_delay = plusarg_int("mu_delay", 12);
+  setting.energy_shift = 6;
+  setting.metric_shift = plusarg_int("metric_shift", 8);
+  setting.update_limit = plusarg_int("update_limit", 512);
+  setting.converge_count = plusarg_int("converge_count", 2048);
+  write_pair_settings(setting);
+  $display("pair: rate settings from pair tick %0d", model.pair_ticks);
+  repeat (plusarg_int("settle_ticks", 32)) pair_sync(tick);
+  check_pair_readouts("settled");
+  for (int c = 0; c < C; c++)
+    if (model.pair[c].source != PairAverage)
+      fail($sformatf("channel %0d not averaging after the change of settings", c));
+
+  start_record_fit();
+  measure_pair_residual(plusarg_int("checks", 16), plusarg_int("spacing", 8), 2.0, 1e-4);
+  report_record_fit(2.0, 1e-4);
+  for (int c = 0; c < C; c++)
+    if (model.pair[c].source != PairAverage) fail($sformatf("channel %0d left the average", c));
 endtask
 
 // below the energy threshold nothing moves: trim 0, gain one, no convergence, then the signal
@@ -578,6 +616,7 @@ task automatic run_pair_test(input string name);
   case (name)
     "pair_short": test_pair_short();
     "pair_target": test_pair_target();
+    "pair_slow": test_pair_slow();
     "pair_low_energy": test_pair_low_energy();
     "pair_crossfade": test_pair_crossfade();
     "pair_unstable": test_pair_unstable();

@@ -788,6 +788,115 @@ module tb_btm_pair_lms;
     end
   endtask
 
+  // reads of channel c issued in back-to-back cycles from the negedge after the last handshake of
+  // a tick, on the readout port (live trim) or on the trim port; result k belongs to the read
+  // sampled at the k-th rising edge after that negedge
+  task automatic read_burst(input int c, input bit trim_port, input longint resampler_tick,
+                            input int count, output longint values[$]);
+    values.delete();
+    for (int k = 0; k < count + 2; k++) begin
+      if (k >= 2) values.push_back(trim_port ? longint'(trim) : longint'($signed(readout)));
+      if (k < count) begin
+        trim_rd_en = trim_port;
+        trim_rd_channel = ChannelW'(c);
+        trim_rd_tick = TrimTickW'(resampler_tick);
+        readout_rd_en = !trim_port;
+        readout_rd_channel = ChannelW'(c);
+        readout_rd_select = ReadoutSelectW'(ReadTrim);
+      end else begin
+        trim_rd_en = 1'b0;
+        readout_rd_en = 1'b0;
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  // trim reads in the cycle that writes back the last pair of a block, so that it publishes the
+  // slot that a read of the same block selects. the cycle of the write-back is found first from
+  // the live trim readout, which shows a write-back from the next cycle on. a read of the block's
+  // own last tick (lead 0) must still return the value of block b - 2, and a read of the next
+  // block the value of block b - 1
+  task automatic test_read_at_publish();
+    longint values[$], old_trim, new_trim, want;
+    int c, write_at, block_ends, distinct;
+    c = NumChannels - 1;
+    for (int ch = 0; ch < NumChannels; ch++) begin
+      make_signal(ch, -20.0);
+      skew[ch]   = ((ch % 2) ? -300.0 : 300.0) / PeriodNs;
+      b_gain[ch] = (ch % 2) ? 0.995 : 1.005;
+    end
+    check_every = 1;
+    repeat (100) run_tick();
+
+    // run_tick returns at the negedge after the last handshake when it makes no check
+    check_every = 1 << 20;
+    write_at = -1;
+    for (int i = 0; i < 50 && write_at < 0; i++) begin
+      old_trim = model.applied_trim(c);
+      run_tick();
+      new_trim = model.applied_trim(c);
+      if (old_trim == new_trim) continue;
+      read_burst(c, 1'b0, 0, 40, values);
+      for (int k = 0; k < values.size(); k++) begin
+        if (values[k] == new_trim && write_at < 0) write_at = k - 1;
+        if (values[k] != ((write_at < 0) ? old_trim : new_trim)) begin
+          $display("ERROR: tick %0d live trim readout %0d at cycle %0d, model %0d then %0d", tick,
+                   values[k], k, old_trim, new_trim);
+          errors++;
+        end
+      end
+    end
+    $display("write-back of channel %0d in cycle %0d after the last handshake of its tick", c,
+             write_at);
+    if (write_at < 1) begin
+      $display("ERROR: no write-back found from the live trim readout");
+      errors++;
+      return;
+    end
+
+    block_ends = 0;
+    distinct = 0;
+    while (block_ends < 16) begin
+      while (run_ticks % PairBlock != PairBlock - 1) run_tick();
+      run_tick();
+      if (block_ends % 2 == 0) begin
+        // lead 0 up to the write-back itself
+        read_burst(c, 1'b1, 2 * (run_ticks - 1) + 1, write_at + 1, values);
+        want = expected_trim(c, run_ticks - 1);
+        if (want != published[c][(run_ticks-1)/PairBlock]) distinct++;
+        for (int k = write_at - 1; k <= write_at; k++) begin
+          trim_reads++;
+          if (values[k] != want) begin
+            $display("ERROR: tick %0d lead 0 trim read in cycle %0d: %0d, block b - 2 %0d", tick, k,
+                     values[k], want);
+            errors++;
+          end
+        end
+      end else begin
+        // next block, around the write-back
+        read_burst(c, 1'b1, 2 * run_ticks, write_at + 2, values);
+        want = expected_trim(c, run_ticks);
+        for (int k = write_at - 1; k <= write_at + 1; k++) begin
+          trim_reads++;
+          if (values[k] != want) begin
+            $display("ERROR: tick %0d trim read of the next block in cycle %0d: %0d, block b - 1 %0d",
+                     tick, k, values[k], want);
+            errors++;
+          end
+        end
+      end
+      block_ends++;
+    end
+    $display("%0d block ends read at their write-back, %0d where blocks b and b - 2 differ",
+             block_ends, distinct);
+    if (distinct < 4) begin
+      $display("ERROR: the trim did not move enough to tell the blocks apart");
+      errors++;
+    end
+    check_every = 1;
+    repeat (4) run_tick();
+  endtask
+
   // generation and rate changes inside a run, off the block boundaries
   task automatic test_generation();
     real worst_delay[NumChannels], worst_gain[NumChannels];
@@ -861,6 +970,7 @@ module tb_btm_pair_lms;
       "limits": test_limits();
       "restart": test_restart();
       "generation": test_generation();
+      "read_at_publish": test_read_at_publish();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

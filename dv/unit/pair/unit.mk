@@ -165,3 +165,21 @@ pair_lms_generation_TOP := tb_btm_pair_lms
 pair_lms_generation_SRC := $(PAIR_LMS_SRC)
 pair_lms_generation_BUILD := pair_lms
 pair_lms_generation_ARGS := +test=generation +seed=23 +max_cycles=$(pair_lms_generation_CYCLES)
+
+# trim reads in the cycle that publishes their block, at lead 0 and into the next block
+TESTS += pair_lms_read_at_publish
+pair_lms_read_at_publish_CYCLES := 200000
+pair_lms_read_at_publish_TOP := tb_btm_pair_lms
+pair_lms_read_at_publish_SRC := $(PAIR_LMS_SRC)
+pair_lms_read_at_publish_BUILD := pair_lms
+pair_lms_read_at_publish_ARGS := +test=read_at_publish +seed=26 \
+	+max_cycles=$(pair_lms_read_at_publish_CYCLES)
+
+# full size: 128 channels, 256 streams
+TESTS += pair_lms_s256
+pair_lms_s256_CYCLES := 6000000
+pair_lms_s256_TOP := tb_btm_pair_lms
+pair_lms_s256_SRC := $(PAIR_LMS_SRC)
+pair_lms_s256_BUILD := pair_lms_s256
+pair_lms_s256_PARAMS := -GNumChannels=128
+pair_lms_s256_ARGS := +test=converge +seed=27 +check_every=25 +max_cycles=$(pair_lms_s256_CYCLES)
