@@ -269,6 +269,18 @@ slow rates the step must be smaller. Every halving of mu gives about 1.4 times l
 values tested are mu_delay = 8 at r = 0 and mu_delay = 12 at r = 4, where the loop then needs about
 12,000 ticks (24 s) to converge from 300 ns.
 
+At slow rates the host therefore brings the loop in with larger steps and writes the rate's own
+settings once the channel has converged. The largest steps that keep G x L within the stability bound
+are mu_delay 7 and mu_gain 4. With energy_shift 4 (a start-up hold of 16 ticks), metric_shift 3,
+update_limit 16,384 and converge_count 32 the channel converges from 300 ns within about 200 ticks at
+any rate, and a crossfade of 16 samples then takes it into the average. The host then writes the
+settings that the interface document gives for the rate (at r = 4 mu_gain 6, mu_delay 12,
+energy_shift 6, metric_shift 8, update_limit 512 and converge_count 2,048). g, the trim and the
+history are kept, and the updates made with the larger steps reach the resampler within 32 ticks. Note
+that a converge_count above the channel's count clears the converged bit at the next pair until the
+count has run out again. The combiner keeps the average meanwhile, because ``conv`` only decides the
+entry into the crossfade.
+
 Convergence
 ^^^^^^^^^^^
 
@@ -597,6 +609,10 @@ pair_lms_startup            C = 2         skews +300 and -300 ns, peak trim read
                                           1.1 times the skew, restart after 50 unstable ticks within
                                           a tenth of the skew, 3,050 ticks and the target
 pair_lms_startup_rate4      C = 2         as startup at r = 4, mu_delay 12, 35,050 ticks                   pass
+pair_lms_read_at_publish    C = 2         trim reads of channel 1 in the cycle that writes back its last   pass
+                                          pair of a block, 16 block ends: lead 0 (the block's own last
+                                          tick) and the first tick of the next block
+pair_lms_s256               C = 128       as converge at 256 streams, readouts every 25 ticks              pass
 ==========================  ============  ===============================================================  ========
 
 Measured residuals, worst over the measuring window (2,000 ticks after 3,000 ticks of settling, 2,000
@@ -622,6 +638,8 @@ pair_lms_lead           0 to 2   tick 1,072    -0.10 to 0.10   0.25 to 0.32 ns  
 pair_lms_generation     0 and 1  yes                           0.24, 0.36 ns    0.00, 0.09    0.0004 %
 pair_lms_startup        0 and 1  yes                           0.17, 0.20 ns    0.02, 0.02    0.0003 %
 pair_lms_startup_rate4  0 and 1  yes                           0.36, 0.43 ns    0.14, 0.06    0.0003 %
+pair_lms_s256           0 to 127 ticks 1,071   -0.30 to 0.28   0.17 to 0.49 ns  -0.064 to     0.0005 %
+                                 to 1,075                                       0.089
 ======================  =======  ============  ==============  ===============  ============  ==========
 
 The pair target (under 2 ns and 0.01 %) is met in every test. In pair_lms_unstable, leaving the average
@@ -631,6 +649,16 @@ never converges, and the channel with a skew of -2.5 periods converges to it. In
 no update is made below the threshold, and the energy bit of the status stays clear. Every test reads
 the trim port at leads up to 15 ticks, and every read returns the value published at the end of block
 b - 2.
+
+pair_lms_read_at_publish finds the cycle of the tick's last write-back from the live trim readout.
+The readout first shows the new trim for a read taken at the 22nd rising edge after the edge that
+accepts the tick's last B sample, so the write-back is at the 21st. The bench then reads the trim port
+of channel 1 at the 20th and 21st edges after the last tick of each of 16 blocks. At lead 0 the read selects the slot that is being written, and it returns the
+value of block b - 2 (in all 8 such block ends that value differs from the one being published), while
+a read of the next block returns the value of block b - 1. The checker's ``cover_read_at_publish`` is hit
+16 times. pair_lms_s256 converges every one of its 128 channels at ticks 1,071 to 1,075, the trim peaks
+at 300.4 and -300.5 ns, and 635,000 history and 610,000 loop state write-backs are deferred over its
+5,000 ticks (1.7 M cycles, 13 s of wall time at a load of about 70).
 
 ``make lint`` and ``make elab`` pass on the whole block with the estimator connected. Before the
 publication slots replaced the trim copy (one more array of C x 28 bits), Yosys mapped the unit at

@@ -1008,6 +1008,8 @@ Checker                Cover properties                           Tests expected
                        stepped return, late return                ``timebase_servo_return``
 ``btm_pair_chk``       disagreement fallback, crossfade from A    ``pair_c5``, ``pair_c1``,
                        and from B, average to A and to B          ``pair_lms_unstable``, ``top_pair_short``
+``btm_pair_lms_chk``   a trim read in the cycle that publishes    ``pair_lms_read_at_publish``
+                       its block
 ``btm_test_chk``       clip and instability counts read at        ``test_count``, ``test_count_s1``
                        saturation (65,535)
 =====================  =========================================  ==========================================
@@ -1023,7 +1025,10 @@ cover properties       54 of 57 hit                every one, or listed
 These figures are from the ``.ci/run`` of the final design (CI time, above). The three cover properties
 that no test hits are listed in ``COVERAGE_KNOWN_POINTS`` and in the README's known issues: the droop's
 ``cover_sched_full`` (a full queue under an output stall, which the droop benches never build up),
-``cover_sched_tick_clean`` of the final filter and ``cover_read_at_publish`` of the pair estimator. Three
+``cover_sched_tick_clean`` of the final filter and ``cover_read_at_publish`` of the pair estimator.
+``pair_lms_read_at_publish`` was added since that run and hits ``cover_read_at_publish`` 16 times in a
+coverage build of its own (``make COVERAGE=1 test-pair_lms_read_at_publish``), so the point can leave
+``COVERAGE_KNOWN_POINTS``. The suite with coverage has not been run again since. Three
 files stay well below the limit: ``btm_fir_csa_tree.sv`` (5.9 % of 17 lines), ``btm_droop_csa.sv``
 (14.3 % of 7) and ``btm_regs_crc.sv`` (16.7 % of 12). Their uncovered lines are the bodies of constant
 functions (compressor levels, the CRC matrix) that are evaluated at elaboration and never run in

@@ -125,6 +125,7 @@ Each figure names the make target that measured it.
 | Pair residual, B 300 ns late with 0.5 % gain mismatch, band-limited noise at -20 dBFS, r = 0 | 2 ns, 0.01 % | 0.046 ns and 0.00004 % worst over 32 readouts after convergence, -0.001 ns and 0.00000 % fitted on the records | `make long-top_pair_target_r0` |
 | The same at r = 1 | 2 ns, 0.01 % | 0.039 ns and 0.00002 %, -0.004 ns and 0.00001 % on the records | `make long-top_pair_target_r1` |
 | The same in the estimator's own bench at r = 0 and r = 4 | 2 ns, 0.01 % | 0.40 ns and 0.0004 %, 0.85 ns and 0.0003 % | `make test-pair_lms_converge`, `make test-pair_lms_rate4` |
+| The same in the estimator's own bench at full size (128 channels, 256 streams), r = 0, skews of +300 and -300 ns | 2 ns, 0.01 % | 0.49 ns and 0.0005 %, worst channel | `make test-pair_lms_s256` |
 | Peak trim on the way in, skews of +300 and -300 ns, default steps, r = 0 and r = 4 | within 1.1 times the skew | 300.3 and -300.2 ns; 300.9 and -301.2 ns | `make test-pair_lms_startup`, `make test-pair_lms_startup_rate4` |
 | Step of the output through the crossfade and the fallbacks (time of a -12 dBFS 500 Hz tone) | none | 0.15 ns, one LSB of rounding | `make long-top_pair_crossfade`, `make long-top_pair_unstable` |
 | Chain against double precision | -135 dBFS rms | -149.9 dBFS before the resampler was added, not measured since | `make test-long` |
@@ -177,10 +178,13 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   tier and the mutants use unit benches only, but each top-level coverage build spends about 25 minutes
   compiling one file (every test task of the testbench is inlined into one coroutine), and the top-level
   tests with coverage follow it. Splitting the test tasks into class methods is the next step.
-- Three cover points added with the scheduler proofs are hit by no test of the suite and are listed in
+- Three cover points added with the scheduler proofs were hit by no test of the suite in the last
+  coverage run and are listed in
   `COVERAGE_KNOWN_POINTS`: the droop's full queue under an output stall (`cover_sched_full` of the
   droop), a final-filter tick served without a stall up to the last channel (`cover_sched_tick_clean`)
-  and a trim read in the cycle that publishes its block (`cover_read_at_publish`).
+  and a trim read in the cycle that publishes its block (`cover_read_at_publish`). The last is now hit
+  by `pair_lms_read_at_publish` (16 times in its own coverage build) but stays in the list until the
+  suite with coverage has been run again.
 - Coverage meets its limits in total, but `btm_droop_csa.sv`, `btm_fir_csa_tree.sv` and
   `btm_regs_crc.sv` stay far below them, because they hold constant functions run only at elaboration.
 - The saturation of the clip and instability counts and COUNT_STATUS.LOST are checked only by the test
