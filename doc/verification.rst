@@ -543,10 +543,12 @@ running.
      - fast
    * - top_pair_target_r4
      - C1 M2
-     - pair target at r = 4: quick settings for 120 records, then mu_gain 6, mu_delay 12 and
-       update_limit 512 with metric_shift 5 and converge_count 2,048, readouts every 64 pair ticks
-       while converging, then the residuals as at r = 0
-     - 4,000 M
+     - pair target at r = 4 with a 64-tap minimum-phase bank: quick settings with energy_shift 4,
+       metric_shift 3, converge_count 32 and a crossfade of 16 until converged (status read every
+       4 pair ticks), then the r = 4 settings of the interface document (mu_gain 6, mu_delay 12,
+       energy_shift 6, metric_shift 8, update_limit 512, converge_count 2,048); after 32 pair ticks
+       the channel must still average, then 16 readout checks 8 pair ticks apart and the record fit
+     - 420 M
      - not run
      - long
    * - top_pair_c4
@@ -555,7 +557,7 @@ running.
        0.995, 0.997 and 1.002, quick settings throughout: convergence of every channel, 16 readout
        checks 16 pair ticks apart against the 2 ns and 0.01 % target, and the record fit
      - 60 M
-     - not run
+     - 2,311 s (623 s of CPU)
      - long
    * - top_pair_fallback_b
      - C2 M2
@@ -565,7 +567,7 @@ running.
        takes an offset of 0.25 of full scale without any flag, and the combiner falls back to B alone
        (A's figure is still the higher) with PAIR_FALLBACK, while channel 1 keeps averaging
      - 80 M
-     - 1,097 s
+     - 2,464 s (696 s of CPU)
      - long
    * - top_pair_start
      - C1 M2
@@ -865,13 +867,32 @@ as the average (0.137 ns), and when A returned the channel went back to A alone 
 Every departure is the one-LSB floor, so neither fallback makes a step. The tone recurrence held on
 every record outside the stuck words (worst residual 1.2e-6 of the amplitude).
 
-In ``top_pair_fallback_b`` (``make long-top_pair_fallback_b``, run with the model before the
-start-up rule, 46.1 M cycles) both channels converged at pair tick 400, A of channel 0 was detected
-four times and its figure reached 15, and the channel restarted at tick 441 and converged again at
-tick 697. The offset on A brought PAIR_FALLBACK at pair tick 737 with the figures at 5 for A and 0 for
-B, and channel 0 stayed on B alone without the settling bit while channel 1 kept averaging (trim
-residual -0.013 ns). All 424 records matched the model, and the tone recurrence held on channel 1
-(worst residual 1.2e-6 of the amplitude).
+In ``top_pair_fallback_b`` (``make long-top_pair_fallback_b``, 47.0 M cycles) both channels
+converged at pair tick 384, A of channel 0 was detected four times and its figure reached 15, and the
+channel restarted at tick 425 and converged again at tick 713. The offset on A brought PAIR_FALLBACK
+at pair tick 756 with the figures at 3 for A and 0 for B, and channel 0 stayed on B alone without the
+settling bit while channel 1 kept averaging (trim residual -0.046 ns). All 433 records matched the
+model, and the tone recurrence held on channel 1 (worst residual 1.2e-6 of the amplitude). The
+estimator of channel 0 keeps updating on the offset A after the fallback, because only a flagged pair
+holds it: its trim moved to 360.3 ns and G by -0.076 %, and its status shows no convergence. The
+combiner stays on B alone, since R keeps the channel from converging while A disagrees. An earlier run
+with the model from before the start-up rule (46.1 M cycles) fell back at pair tick 737 with the
+figures at 5 and 0.
+
+``top_pair_c4`` (``make long-top_pair_c4``, C = 4, 40.4 M cycles) ran every channel with its own skew
+and gain on band-limited noise with the quick settings throughout. Every channel converged by pair
+tick 481, and all 368 records matched the model.
+
+=======  ========  ========  ==================================  ==========================
+Channel  Skew      B gain    Readout residual, worst and mean    Record fit
+=======  ========  ========  ==================================  ==========================
+0        +300 ns   1.005     0.031 ns, -0.004 ns, 0.00004 %      0.032 ns, 0.00000 %
+1        -300 ns   0.995     0.047 ns, -0.010 ns, 0.00007 %      0.010 ns, 0.00001 %
+2        +170 ns   0.997     0.140 ns, 0.031 ns, 0.00009 %       -0.005 ns, -0.00001 %
+3        -60 ns    1.002     0.049 ns, 0.001 ns, 0.00010 %       -0.003 ns, -0.00000 %
+=======  ========  ========  ==================================  ==========================
+
+The readout residual is the worst over 16 checks 16 pair ticks apart after convergence.
 
 An earlier form of ``top_pair_rate4_short`` (energy_shift 6, a budget of 20 M cycles) ran out of its
 budget after three readout checks (pair ticks 3, 6 and 9, all equal to the model), because the first

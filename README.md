@@ -125,6 +125,8 @@ Each figure names the make target that measured it.
 | Pair residual, B 300 ns late with 0.5 % gain mismatch, band-limited noise at -20 dBFS, r = 0 | 2 ns, 0.01 % | 0.046 ns and 0.00004 % worst over 32 readouts after convergence, -0.001 ns and 0.00000 % fitted on the records | `make long-top_pair_target_r0` |
 | The same at r = 1 | 2 ns, 0.01 % | 0.039 ns and 0.00002 %, -0.004 ns and 0.00001 % on the records | `make long-top_pair_target_r1` |
 | The same in the estimator's own bench at r = 0 and r = 4 | 2 ns, 0.01 % | 0.40 ns and 0.0004 %, 0.85 ns and 0.0003 % | `make test-pair_lms_converge`, `make test-pair_lms_rate4` |
+| The same with four channels, skews of +300, -300, +170 and -60 ns and B gains of 1.005, 0.995, 0.997 and 1.002, quick settings | 2 ns, 0.01 % | 0.140 ns and 0.00010 % worst over 16 readouts, 0.032 ns and 0.00001 % on the records | `make long-top_pair_c4` |
+| Disagreement fallback decided by modulator health, A offset without its unstable flag | B alone without settling, PAIR_FALLBACK, the other channel averaging | all three, at health 3 for A and 0 for B, every record as the model | `make long-top_pair_fallback_b` |
 | The same in the estimator's own bench at full size (128 channels, 256 streams), r = 0, skews of +300 and -300 ns | 2 ns, 0.01 % | 0.49 ns and 0.0005 %, worst channel | `make test-pair_lms_s256` |
 | Peak trim on the way in, skews of +300 and -300 ns, default steps, r = 0 and r = 4 | within 1.1 times the skew | 300.3 and -300.2 ns; 300.9 and -301.2 ns | `make test-pair_lms_startup`, `make test-pair_lms_startup_rate4` |
 | Step of the output through the crossfade and the fallbacks (time of a -12 dBFS 500 Hz tone) | none | 0.15 ns, one LSB of rounding | `make long-top_pair_crossfade`, `make long-top_pair_unstable` |
