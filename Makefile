@@ -41,7 +41,7 @@ include $(sort $(wildcard dv/unit/*/unit.mk))
 CI_MOVED := servo_noise servo_dropouts servo_khz timebase_servo_return timebase_servo_glitch \
 	timebase_servo_missed local_cfg_random top_stop_protect top_reset top_pair_short \
 	top_pair_rate4_short top_crc top_timepulse top_test_counters top_rate3 top_rate4 top_reconfigure \
-	top_unstable top_alias_r0 top_ppm_minus top_pair_low_energy top_m1_c3
+	top_unstable top_alias_r0 top_ppm_minus top_pair_low_energy top_m1_c3 pair_lms_s256
 TESTS := $(filter-out $(CI_MOVED),$(TESTS))
 LONG_TESTS += $(CI_MOVED)
 
@@ -129,9 +129,8 @@ COVERAGE_KNOWN :=
 # the sine table is a generated constant case list, one line per entry, checked whole against its
 # generator by make test-sine-table
 COVERAGE_EXCLUDE := rtl/btm_test_sine_table.sv
-# cover properties that no test of the suite hits, listed as known issues in the README: a trim read
-# in the cycle that publishes its block
-COVERAGE_KNOWN_POINTS := cover_read_at_publish
+# cover properties that no test of the suite hits, each listed as a known issue in the README
+COVERAGE_KNOWN_POINTS :=
 # every design file with procedural code must appear in the figures (packages and the top, which only
 # connects the units, may have no line to count)
 COVERAGE_SOURCES = $(shell grep -l -E '^\s*(always|always_ff|always_comb|initial|function|task)\b' \
