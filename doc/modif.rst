@@ -436,7 +436,7 @@ Each test runs at C = 1, 3 and 128 with M = 2 and at C = 2 with M = 1, except ba
 128 and 2 with M = 1) and overrun (C = 128, and 2 with M = 1). All 25 runs in ``dv/unit/modif/unit.mk``
 pass (``make test-modif_<test>_<build>``, for example ``make test-modif_switch_c3``), the longest
 (unstable) in about 1.6 million cycles. The local switch has its own two runs,
-``make test-local_cfg_switch`` and ``make test-local_cfg_random``, which pass in about 12 and 13
+``make test-local_cfg_switch`` and ``make long-local_cfg_random``, which pass in about 12 and 13
 million cycles. With a stall of T cycles in every round, the smallest
 distance between the read of a holding entry and its overwrite was 104 cycles at C = 3 and 105 cycles
 at C = 128, M = 2. Without stalls it was 5,091 cycles at C = 128.

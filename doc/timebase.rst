@@ -468,8 +468,8 @@ in-interval drift curvature (+/-0.8 ns at 0.01 ppm/s), sigma is the loop noise a
 ==========================  ======================================  ================================================
 Test (make target)          Outcome                                 Figures
 ==========================  ======================================  ================================================
-``test-servo_noise``        passes                                  loop noise 4.03 ns over all runs, peak 18.01 ns
-``test-servo_dropouts``     passes                                  loop noise 4.04 ns, peak 16.98 ns, one holdover
+``long-servo_noise``        passes                                  loop noise 4.03 ns over all runs, peak 18.01 ns
+``long-servo_dropouts``     passes                                  loop noise 4.04 ns, peak 16.98 ns, one holdover
                                                                     per 30 s gap and none after two missed pulses
 ``test-servo_return``       passes                                  9.9 us slewed in 91 intervals, 10.1 us stepped,
                                                                     no jump at the return
@@ -478,7 +478,7 @@ Test (make target)          Outcome                                 Figures
 ``test-servo_drift_stop``   passes                                  R2 prediction error -0.019 ms, one step
 ``test-servo_onset``        fails (peak)                            lock at 452, sigma 3.97 ns, mean -1.06 ns, peak
                                                                     18.98 ns, no lock loss
-``test-servo_khz``          passes                                  lock after 56.9 pulses on average, 65 at most,
+``long-servo_khz``          passes                                  lock after 56.9 pulses on average, 65 at most,
                                                                     loop noise 3.85 ns, peak 15.91 ns
 ==========================  ======================================  ================================================
 

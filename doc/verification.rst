@@ -240,13 +240,13 @@ running.
      - r = 3 at 2 ms pulses, 64-tap linear, 8 records
      - 10 M
      - 96 s
-     - fast
+     - long
    * - top_rate4
      - C1 M2
      - r = 4 at 4 ms pulses, 64-tap minimum phase, 5 records
      - 14 M
      - 118 s
-     - fast
+     - long
    * - top_lin256_c2
      - C2 M2
      - 256-tap linear, tone at 0.55 of full scale so pre-added pairs exceed 24 bits, 40 records
@@ -270,14 +270,14 @@ running.
      - one modulator per channel, 64-tap minimum phase, 30 records
      - 8 M
      - 47 s
-     - fast
+     - long
    * - top_reconfigure
      - C1 M2
      - epochs: r 0 to 2 (phase 0), back to 0 with bank 1 (256-tap minimum phase, phase 399), r = 1,
        back to r = 0 and bank 0
      - 24 M
      - 145 s
-     - fast
+     - long
    * - top_backpressure
      - C2 M2
      - 30 % ready, then a stall of 38 records that overflows the FIFO, then a second overflow with
@@ -293,20 +293,20 @@ running.
        read-only register
      - 14 M
      - 92 s
-     - fast
+     - long
    * - top_unstable
      - C2 M2
      - automatic reset on, A of channel 0 stuck, then B of channel 0 oscillating; detection,
        reset pulse width, combiner fallback and restart, unstable status, counters
      - 24 M
      - 135 s
-     - fast
+     - long
    * - top_reset
      - C1 M2
      - reset in the middle of a record on the stream, then a full restart
      - 12 M
      - 29 s
-     - fast
+     - long
    * - top_timepulse
      - C1 M2
      - four glitches 100 us after true pulses and one dropout, then four dropouts in a row
@@ -314,7 +314,7 @@ running.
        GLITCH_COUNT, MISSED_COUNT, TIME_STATUS and LAST_LABEL against the time base model
      - 24 M
      - 146 s
-     - fast
+     - long
    * - top_ppm_plus
      - C1 M2
      - oscillator at +50 ppm with 0.01 ppm/s drift, 15 ns rms jitter, 60 records
@@ -326,7 +326,7 @@ running.
      - oscillator at -50 ppm, 15 ns rms jitter, 60 records
      - 12 M
      - 90 s
-     - fast
+     - long
    * - top_power5
      - C1 M2
      - power-up seed 5: r = 0 with 64 taps, 8 records
@@ -352,7 +352,7 @@ running.
        BANK0_DELAY are refused; then the prototype and bank are reloaded and the path restarted
      - 12 M
      - 131 s
-     - fast
+     - long
    * - top_test_pulse
      - C2 M2
      - pulses of 6,000,000 every 512 words on both streams of channel 0 (mask written as 0xF0F3),
@@ -389,7 +389,7 @@ running.
        each burst, a clear of one stream, a clear of every stream, a refused COUNT_SELECT
      - 12 M
      - 86 s (77 s of CPU)
-     - fast
+     - long
    * - top_c4
      - C4 M2
      - 256-tap linear at r = 0, 170 records, past settling with the tone checks
@@ -495,14 +495,14 @@ running.
        10 % of the skew and gain within 0.1 %
      - 20 M
      - 129 s
-     - fast
+     - long
    * - top_pair_low_energy
      - C1 M2
      - the same at -80 dBFS for 32 records: trim 0, gain one and energy_ok clear in the readouts and
        the model, then -20 dBFS and the trim moves
      - 14 M
      - 84 s
-     - fast
+     - long
    * - top_pair_target_r0, top_pair_target_r1
      - C1 M2
      - pair target: quick settings, then the default steps by register writes, with metric_shift 5
@@ -540,7 +540,7 @@ running.
        against the model every 2 pair ticks for 8 ticks, and the trim must move
      - 26 M
      - 839 s
-     - fast
+     - long
    * - top_pair_target_r4
      - C1 M2
      - pair target at r = 4 with a 64-tap minimum-phase bank: quick settings with energy_shift 4,
@@ -584,7 +584,7 @@ running.
        empty frequencies and required 10 dB below the 130 dB level
      - 16 M
      - 762 s
-     - fast
+     - long
    * - top_alias_r4
      - C2 M2
      - as top_alias_r0 at r = 4 (4 ms pulses), eight stages (sinc to H5 and H6) dealt to two
@@ -617,24 +617,56 @@ running.
      - 599 s
      - fast
 
-Five runs were moved from the fast tier to the long tier to keep CI within its time. Each adds nothing
-that a test of CI does not check:
+The fast tier is what CI can run on a two-core host within its time. The runs below were moved from
+it to the long tier, which ``make test-long`` runs and ``make long-NAME`` runs one at a time. Each is
+covered in CI by the tests named beside it, and none of them is a feature's only test:
 
-=====================  ===============================================================================
-Moved test             Covered in CI by
-=====================  ===============================================================================
-top_c5                 ``top_m1_c3`` (odd channel count, short last beat), ``top_backpressure``
-                       (random ready), and C = 5 in ``final_fir_t96_c5``, ``pair_c5`` and
-                       ``pair_m1_c5``
-top_ppm_plus           ``top_timing_p50_r0_l64``, which runs the same oscillator (+50 ppm, 0.01 ppm/s,
-                       15 ns rms jitter) for 240 records and fits the timing as well
-top_power7             ``top_power5`` (a reset synchronizer that starts in reset) and ``top_rate2``
-                       (r = 2)
-top_power11            ``top_power5``, and ``top_lin256_c2`` and ``top_min256_c2`` (256 taps at C = 2)
-top_test_sine          ``test_sine`` and ``test_sine_s256`` (the sine sequence), ``top_test_pulse``
-                       (injection into the chain) and ``top_test_dac`` (the sine unit at the top
-                       level)
-=====================  ===============================================================================
+=======================  ===============================================================================
+Moved test               Covered in CI by
+=======================  ===============================================================================
+top_c5                   ``top_backpressure`` (random ready), and C = 5 in ``final_fir_t96_c5``,
+                         ``pair_c5`` and ``pair_m1_c5``
+top_ppm_plus             ``top_timing_p50_r0_l64``, which runs the same oscillator (+50 ppm, 0.01 ppm/s,
+                         15 ns rms jitter) for 240 records and fits the timing as well
+top_power7, top_power11  ``top_power5`` (a reset synchronizer that starts in reset), ``top_rate2`` (r = 2),
+                         ``top_lin256_c2`` and ``top_min256_c2`` (256 taps at C = 2)
+top_test_sine            ``test_sine`` and ``test_sine_s256`` (the sine sequence), ``top_test_pulse``
+                         (injection into the chain) and ``top_test_dac`` (the sine unit at the top
+                         level)
+top_test_counters        ``test_count``, ``test_count_s1`` and ``test_count_s256`` (counts, saturation
+                         and clears in the test unit's bench)
+top_reset                ``top_reset_phase``, the same test with the check of the modulator clock phase
+top_pair_short           ``top_pair_start``, the same test with the bound on the trim added
+top_pair_rate4_short     ``pair_lms_rate4`` and ``pair_lms_startup_rate4`` (the estimator at r = 4) and
+                         ``top_pair_start`` (the loop through the resampler)
+top_pair_low_energy      ``pair_lms_low_energy`` (no update below the energy thresholds)
+top_rate3, top_rate4     ``top_rate2`` and ``top_rate1`` at the top level, r = 3 and r = 4 in
+                         ``halfband_s256_r3``, ``halfband_s256_r4``, ``token_rate3`` and ``token_rate4``
+top_m1_c3                ``pair_m1_c5``, ``modif_*_c2m1`` and the one-modulator lint build
+top_reconfigure          ``local_cfg_switch`` and the unbounded local switch proof (the switch after the
+                         last old tick), ``top_stop_bank`` (stop and restart at the top level),
+                         ``token_epochs`` and ``regs_apply`` (epochs and applies)
+top_stop_protect         ``top_stop_bank`` (protection until the local stages have stopped) and
+                         ``regs_stop_bank``
+top_crc                  ``regs_coef`` and ``regs_prototype`` (CRC refusal and reload), ``top_regs_bus``
+                         (PSLVERR on unmapped addresses)
+top_timepulse            ``timebase_glitch``, ``timebase_missing``, ``timebase_holdover``,
+                         ``timebase_return`` and ``timebase_labels``, and the glitch of ``top_regs_bus``
+top_unstable             ``modif_unstable_*`` (detection), ``pair_c1`` and ``pair_c5`` (fallback and
+                         flags), ``pair_lms_unstable``
+top_alias_r0             ``make coef-check`` (the rejection of every alias band by the coefficients)
+top_ppm_minus            ``top_timing_p50_r0_l64`` (the servo at the top level) and the servo bench
+servo_noise,             ``servo_return``, ``servo_late_return`` and ``servo_drift_stop`` (the loop, its
+servo_dropouts           holdover and returns in the servo bench) and ``top_timing_p50_r0_l64`` (the loop
+                         at 1 kHz pulses with jitter and drift, against the +/-20 ns target)
+servo_khz                ``top_timing_p50_r0_l64``, with the same gains at 1 kHz pulses
+timebase_servo_return,   ``servo_return`` and ``servo_late_return`` (stepped, slewed and late returns),
+timebase_servo_glitch,   ``timebase_glitch``, ``timebase_missing`` and ``timebase_return`` (the front end
+timebase_servo_missed    with the same events)
+local_cfg_random         ``local_cfg_switch`` and the unbounded local switch proof
+pair_lms_s256            ``pair_lms_c8`` and ``pair_lms_c3`` (several channels), ``top_c128_short`` (the
+                         estimator at 128 channels in the design)
+=======================  ===============================================================================
 
 Timing target
 -------------
@@ -905,12 +937,12 @@ until the age reaches 64 and peaks at 301.0 ns for the 300 ns skew, against the 
 residual is -0.1 ns at the last check. Against the design before the rule the same test saw the trim
 move from pair tick 9 and peak at 737.5 ns at tick 41.
 
-In ``top_pair_short`` (``make test-top_pair_short``) the trim readouts rise to 148, 271, 293 and 299.5 ns
+In ``top_pair_short`` (``make long-top_pair_short``) the trim readouts rise to 148, 271, 293 and 299.5 ns
 at pair ticks 113 to 209 with the quick steps, a residual of -0.5 ns at the last check, with every
 readout equal to the model's. Before the start-up rule the same run reached 734 ns at pair tick 49. In
-``top_pair_low_energy`` (``make test-top_pair_low_energy``) the readouts held trim 0, gain one and
+``top_pair_low_energy`` (``make long-top_pair_low_energy``) the readouts held trim 0, gain one and
 status 0 for 65 pair ticks at -80 dBFS, and 32 ticks after the rise to -20 dBFS the trim stood at 113
-ns. ``top_pair_rate4_short`` (``make test-top_pair_rate4_short``) runs the loop at r = 4 for four
+ns. ``top_pair_rate4_short`` (``make long-top_pair_rate4_short``) runs the loop at r = 4 for four
 readout checks, all equal to the model's, and the trim starts to move (61 ns at pair tick 12).
 
 

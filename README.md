@@ -103,18 +103,18 @@ Each figure names the make target that measured it.
 |---|---|---|---|
 | Passband flatness of the fixed stages, 0 to 0.45 fs, every rate | +/-0.01 dB | -0.000003 to +0.000004 dB | `make coef-check` |
 | Alias rejection of the fixed stages, every rate | 130 dB | 140.9 dB (r = 1 to 4), 142.5 dB (r = 0) | `make coef-check` |
-| Alias rejection on the records, r = 0, a tone of 0.15 of full scale in the alias band of each decimation stage | 130 dB | 137.2 to 151.3 dB, every band at the floor of the records (140.4 dB below the tone) | `make test-top_alias_r0` |
+| Alias rejection on the records, r = 0, a tone of 0.15 of full scale in the alias band of each decimation stage | 130 dB | 137.2 to 151.3 dB, every band at the floor of the records (140.4 dB below the tone) | `make long-top_alias_r0` |
 | Time error of the records after lock, tone-phase fit, 1 kHz pulses, r = 0, +50 ppm, 0.01 ppm/s, 15 ns rms jitter, 64-tap bank | +/-20 ns | 2.11 ns mean, 4.75 ns peak | `make test-top_timing_p50_r0_l64` |
 | The same at -50 ppm, 64-tap bank | +/-20 ns | -0.9 ns mean, 2.7 ns peak | `make long-top_timing_m50_r0_l64` |
 | The same with the 256-tap bank, +50 and -50 ppm | +/-20 ns | 2.4 ns mean, 5.9 ns peak; 5.3 ns mean, 6.1 ns peak | `make long-top_timing_p50_r0_l256`, `make long-top_timing_m50_r0_l256` |
 | The same at r = 2 (1 ms records), 64-tap bank, +50 and -50 ppm | +/-20 ns | -3.7 ns mean, 10.6 ns peak; -4.6 ns mean, 6.3 ns peak | `make long-top_timing_p50_r2_l64`, `make long-top_timing_m50_r2_l64` |
 | The same after a late holdover return, +20 ppm | +/-20 ns | 1.9 ns mean, 4.8 ns peak | `make long-top_holdover_late` |
 | The r = 2 runs with the 256-tap bank | +/-20 ns | not run | `make test-long` |
-| Servo loop noise at 1 s pulses, +/-50 ppm, 0.01 ppm/s, 15 ns rms jitter, all runs together | 4.4 ns rms | 4.03 ns rms | `make test-servo_noise` |
-| Servo share of the time error at 1 s pulses (20 ns less the resampler's 0.5 ns and the pair's 1 ns) | 18.5 ns peak | 18.01 ns from lock | `make test-servo_noise` |
-| The same with dropouts and 30 s holdovers | 4.4 ns rms, 18.5 ns peak | 4.04 ns rms, 16.98 ns peak | `make test-servo_dropouts` |
+| Servo loop noise at 1 s pulses, +/-50 ppm, 0.01 ppm/s, 15 ns rms jitter, all runs together | 4.4 ns rms | 4.03 ns rms | `make long-servo_noise` |
+| Servo share of the time error at 1 s pulses (20 ns less the resampler's 0.5 ns and the pair's 1 ns) | 18.5 ns peak | 18.01 ns from lock | `make long-servo_noise` |
+| The same with dropouts and 30 s holdovers | 4.4 ns rms, 18.5 ns peak | 4.04 ns rms, 16.98 ns peak | `make long-servo_dropouts` |
 | The same through a 24 h drift onset up to 0.01 ppm/s | 18.5 ns peak | 18.98 ns (missed) | `make test-servo_onset` |
-| Servo at 1 kHz pulses, the same stimulus | 4.4 ns rms, 18.5 ns peak | 3.85 ns rms, 15.91 ns peak (lock count 32) | `make test-servo_khz` |
+| Servo at 1 kHz pulses, the same stimulus | 4.4 ns rms, 18.5 ns peak | 3.85 ns rms, 15.91 ns peak (lock count 32) | `make long-servo_khz` |
 | Worst setup slack at full size with the pair estimator, before the register and test unit fixes of this release, end of floorplan, SS, ideal clock | 0 ps or more at 2,441 ps | 394 ps | `make synth` |
 | Standard cells, flops and macros at full size, the same design | | 520,249 cells, 83,181 flops, 69 macros | `make synth` |
 | Worst slack at full size before the pair estimator, after detailed placement, ideal clock | 0 ps or more | -267 ps setup (SS), -59 ps hold (FF) (missed) | `make synth SYNTH_STAGES=place` |
