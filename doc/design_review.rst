@@ -52,9 +52,12 @@ would hang, and Medium where a target or a budget would be missed.
      - Capture cycles count from each group's own edge, the edge number travels with the bit, and
        words pack on each group's own boundary.
      - ``modif_capture_*`` (every capture cycle with phase offsets 0, 200 and 399),
-       ``modif_offset_*`` (offset changes in mid-run), and ``top_min256_c2`` (offset 399, capture
-       cycles 399 and 0, records bit-exact against the model). The tone-phase comparison of A and B
-       needs the resampler and is not built yet.
+       ``modif_offset_*`` (offset changes in mid-run), ``top_min256_c2`` (offset 399, capture
+       cycles 399 and 0, records bit-exact against the model), and in the long tier the twelve
+       ``top_capture_*`` runs (phase offsets 0, 1, 200 and 399, capture cycles (0, 399), (399, 0)
+       and (200, 200) of A and B): the tone fitted on A alone and, after A is stuck, on B alone
+       must agree within 0.5 ns, with the trim readout within 2 ns of zero. All twelve pass, with B
+       within 0.073 ns of A (verification.rst).
    * - 5
      - Two symmetric samples at -3 dBFS sum beyond 24 bits in the linear-phase final filter.
      - High

@@ -893,6 +893,196 @@ ns. ``top_pair_rate4_short`` (``make test-top_pair_rate4_short``) runs the loop 
 readout checks, all equal to the model's, and the trim starts to move (61 ns at pair tick 12).
 
 
+
+Capture phase
+-------------
+
+Each modulator group counts its capture cycle from its own clock edge, so bit n of B is the bit that
+B's edge n launched for every capture cycle and phase offset, and the resampler evaluates B
+``phase_offset`` / 400 periods earlier to take B's clock offset out (``grid.rst``). Records made from A
+alone and from B alone must therefore show the same tone at the same instant. The ``top_capture_*``
+tests check this at the records, one configuration each, on the C = 2, M = 2 build at r = 0 with a
+64-tap linear bank, 1 ms pulses and an oscillator without offset, drift or jitter.
+
+Both modulators of a channel sample the same tone at -12 dBFS (500 Hz on channel 0 and 550 Hz on
+channel 1), B without skew and with unit gain. The pair registers keep their reset values, so no channel
+converges within the run (PAIR_LMS_COUNT is 1,024 pair ticks) and both stay on A alone with the
+settling bit. After the first record without SETTLING the timing meter fits one block of 8 records
+on each channel, and each of these records must equal the model's output of A alone. A of channel 1 is
+then held at one, with BLANKING at 2,000 words and AUTO_RESET clear, so that the run limit flags it
+within a few words and keeps it flagged for 31 ms. INSTABILITY_LAST must name stream 2, and the
+combiner switches channel 1 to B alone. A record still holds A samples in its final filter window
+while its instant lies less than 63 ticks (3.94 ms at r = 0) after the first stuck bit, so records up to
+4.2 ms after it are skipped. The next block of 8 records is then fitted, with channel 1 on B alone
+(SOURCE 1) and channel 0 still on A alone.
+
+At zero offset and without jitter every pulse comes exactly 409,600 cycles after the previous one and
+at the same point of a clock cycle, so the servo sees no error and the grid stands still from the first
+pulse. The fits therefore use records before lock, which would come only after SETTLE_COUNT and
+LOCK_COUNT pulses (16 each). Channel 0, which stays on A alone, shows that the grid did not move
+between the two blocks.
+
+A run passes when:
+
+* the fit of channel 1 on B alone lies within 0.5 ns of its fit on A alone;
+* the fit of channel 0 moves by at most 0.5 ns between the two blocks;
+* every block lies within the 20 ns timing target;
+* the trim readout of each channel (PAIR_READ select 0) equals the model's and lies within 2 ns of zero
+  after the first settled record, after the fit on A and after the fit on B;
+* every record equals the model and meets the invariants, with the tone recurrence of channel 1 left
+  unchecked from the stuck bits to the fit on B.
+
+A B bit taken from the wrong edge places B a whole modulator period (976.6 ns) off, which the
+comparison shows directly, and the trim then moves toward it once the estimator's start-up hold of 64
+pair ticks has passed. What remains of a correct design comes from the resampler. B is interpolated
+up to 8 of the 512 prototype phases away from A (399 steps of 2.44 ns against an input period of 64
+modulator periods at r = 0), and the rounded prototype gives each phase a time error of up to 0.22 ns.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 10 9 9 9 10 9 10
+
+   * - Test (``make long-NAME``)
+     - Phase offset
+     - Capture A, B
+     - A alone
+     - B alone
+     - B - A
+     - Channel 0 moved
+     - Largest trim
+     - Wall time (processor)
+   * - ``top_capture_p0_a0_b399``
+     - 0
+     - 0, 399
+     - 0.269
+     - 0.276
+     - 0.008
+     - 0.053
+     - 0.016
+     - 839 s (173 s)
+   * - ``top_capture_p0_a399_b0``
+     - 0
+     - 399, 0
+     - 0.269
+     - 0.276
+     - 0.008
+     - 0.053
+     - 0.016
+     - 895 s (187 s)
+   * - ``top_capture_p0_a200_b200``
+     - 0
+     - 200, 200
+     - 0.269
+     - 0.276
+     - 0.008
+     - 0.053
+     - 0.016
+     - 844 s (177 s)
+   * - ``top_capture_p1_a0_b399``
+     - 1
+     - 0, 399
+     - 0.269
+     - 0.311
+     - 0.042
+     - 0.053
+     - 0.022
+     - 856 s (185 s)
+   * - ``top_capture_p1_a399_b0``
+     - 1
+     - 399, 0
+     - 0.269
+     - 0.311
+     - 0.042
+     - 0.053
+     - 0.022
+     - 830 s (186 s)
+   * - ``top_capture_p1_a200_b200``
+     - 1
+     - 200, 200
+     - 0.269
+     - 0.311
+     - 0.042
+     - 0.053
+     - 0.022
+     - 834 s (195 s)
+   * - ``top_capture_p200_a0_b399``
+     - 200
+     - 0, 399
+     - 0.269
+     - 0.342
+     - 0.073
+     - 0.053
+     - 0.067
+     - 815 s (195 s)
+   * - ``top_capture_p200_a399_b0``
+     - 200
+     - 399, 0
+     - 0.269
+     - 0.342
+     - 0.073
+     - 0.053
+     - 0.067
+     - 815 s (201 s)
+   * - ``top_capture_p200_a200_b200``
+     - 200
+     - 200, 200
+     - 0.269
+     - 0.342
+     - 0.073
+     - 0.053
+     - 0.067
+     - 825 s (201 s)
+   * - ``top_capture_p399_a0_b399``
+     - 399
+     - 0, 399
+     - 0.269
+     - 0.272
+     - 0.003
+     - 0.053
+     - 0.026
+     - 599 s (195 s)
+   * - ``top_capture_p399_a399_b0``
+     - 399
+     - 399, 0
+     - 0.269
+     - 0.272
+     - 0.003
+     - 0.053
+     - 0.026
+     - 598 s (199 s)
+   * - ``top_capture_p399_a200_b200``
+     - 399
+     - 200, 200
+     - 0.269
+     - 0.272
+     - 0.003
+     - 0.053
+     - 0.026
+     - 560 s (195 s)
+
+Fits are the time errors of channel 1's block against the true instants of the records, in ns. The
+largest trim is the largest readout of either channel at the three readings. At each phase offset the
+three pairs of capture cycles gave the same fits to the last digit, as they must when every capture
+cycle returns the bit of its own group's edge, because the records are then the same. B lies within
+0.073 ns of A at every offset and the trim within 0.067 ns of zero, against limits of 0.5 and 2 ns.
+The fit on A (0.269 ns) and the 0.053 ns by which channel 0 moves between its two blocks are the same
+in every run, since A's records do not depend on B's offset. Every record of every run matched the
+model, and the tone recurrence held with a worst residual of 1.1e-6 of the amplitude.
+
+To show that the comparison catches a misplaced B, ``top_capture_p399_a399_b0`` was run once by hand
+with ``+skew_ns=976.5625``, which delays B's modulator by one period as a bit from the wrong edge would.
+Every record still matched the model, but the trim readouts stood at 100.5 and 118.9 ns at the first
+settled record and 215.8 and 262.6 ns after the fit on A, and the fit on B alone lay 711.0 ns from the
+fit on A (the period less the 265.6 ns of trim that B carried once A was stuck). The run failed with
+eight errors.
+
+Every run used 12.72 M cycles for 98 records, of which 39 were settling and 16 were fitted, with the
+first settled record at 6.71 M cycles and the first record on B alone at 11.83 M cycles. A run took
+173 to 201 s of processor time, which is above the 120 s that a run may take in the fast tier even on
+an idle host, so all twelve are in the long tier. ``top_min256_c2`` keeps the records of phase offset
+399 with capture cycles 399 and 0 bit-exact in the fast tier. The wall times in the table were taken
+three runs at a time at a load of 25 to 60.
+
 Simulation speed
 ----------------
 

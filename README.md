@@ -170,8 +170,12 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   induction fails on one of the harness's own lemmas, so it is not in `make formal`, and the three trim
   properties run in simulation only. Of the new proofs only the local switch and the sinc's always-ready
   task are unbounded; the others are bounded at the depths in `doc/formal.rst`.
-- The tone-phase comparison of A and B over capture cycles and phase offsets at the top level (review
-  finding 4) is not written. The bit-exact records of `top_min256_c2` cover the capture alignment.
+- The tone-phase comparison of A and B over capture cycles and phase offsets (review finding 4,
+  `top_capture_*`) runs in the long tier only, because one configuration takes 12.7 M cycles (173 to
+  201 s of processor time, above the 120 s of the fast tier). It covers phase offsets 0, 1, 200 and
+  399 with capture cycles (0, 399), (399, 0) and (200, 200) at C = 2, r = 0 and zero oscillator
+  offset, with one block of 8 records fitted on each stream. All twelve runs pass (B within 0.073 ns
+  of A, trim within 0.067 ns of zero). The fast tier keeps the bit-exact records of `top_min256_c2`.
 - `make ci` took 68.5 minutes (4,112 s) in `.ci/run` on a clean clone with an empty compiler cache on
   an 8-core host, against the half-hour aim. The stages run side by side, five runs moved to the long
   tier and the mutants use unit benches only, but each top-level coverage build spends about 25 minutes
