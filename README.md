@@ -110,6 +110,7 @@ Each figure names the make target that measured it.
 | The same at r = 2 (1 ms records), 64-tap bank, +50 and -50 ppm | +/-20 ns | -3.7 ns mean, 10.6 ns peak; -4.6 ns mean, 6.3 ns peak | `make long-top_timing_p50_r2_l64`, `make long-top_timing_m50_r2_l64` |
 | The same after a late holdover return, +20 ppm | +/-20 ns | 1.9 ns mean, 4.8 ns peak | `make long-top_holdover_late` |
 | The r = 2 runs with the 256-tap bank | +/-20 ns | not run | `make test-long` |
+| A and B tone instants at r = 0, phase offsets 0, 1, 200, 399, capture cycles (0, 399), (399, 0), (200, 200), the fit on B alone after A is stuck | within 0.5 ns, trim within 2 ns | 0.003 to 0.073 ns, trim at most 0.067 ns, every record as the model | `make long-top_capture_p0_a0_b399` and the eleven other `top_capture_*` runs |
 | Servo loop noise at 1 s pulses, +/-50 ppm, 0.01 ppm/s, 15 ns rms jitter, all runs together | 4.4 ns rms | 4.03 ns rms | `make long-servo_noise` |
 | Servo share of the time error at 1 s pulses (20 ns less the resampler's 0.5 ns and the pair's 1 ns) | 18.5 ns peak | 18.01 ns from lock | `make long-servo_noise` |
 | The same with dropouts and 30 s holdovers | 4.4 ns rms, 18.5 ns peak | 4.04 ns rms, 16.98 ns peak | `make long-servo_dropouts` |
@@ -176,8 +177,6 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   trim value free, so stops, restarts and several channels rest on the checker in simulation. Of the
   scheduler proofs only the local switch and the sinc's always-ready task are unbounded; the others are
   bounded at the depths in `doc/formal.rst`.
-- The tone-phase comparison of A and B over capture cycles and phase offsets at the top level (review
-  finding 4) is not written. The bit-exact records of `top_min256_c2` cover the capture alignment.
 - `make ci` took 68.5 minutes (4,112 s) in `.ci/run` on a clean clone with an empty compiler cache on
   an 8-core host, against the half-hour aim. The stages run side by side, five runs moved to the long
   tier and the mutants use unit benches only, but each top-level coverage build spends about 25 minutes
