@@ -34,6 +34,7 @@ export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
 include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/formal/formal.mk
 -include dv/tb/top.mk
+-include dv/gate/gate.mk
 
 .PHONY: all ci lint coef-check elab test coverage known-issues mutants synth pnr clean help list-tests
 all: lint elab test
