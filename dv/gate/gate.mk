@@ -13,7 +13,7 @@ GATE_TB_PARAMS = $(foreach p,$(shell printf '%s=%s\n' $(GATE_PARAMS)),-Ptb_btm_g
 # known messages of icarus on the asap7 cell models, every other compiler message fails the run
 GATE_KNOWN_MESSAGES := sorry: ifnone with an edge-sensitive path is not supported
 
-.PHONY: gate gate-synth gate-init0 gate-init1 gate-params
+.PHONY: gate gate-synth gate-init0 gate-init1 gate-params gate-rtl
 
 gate-synth: $(GATE_NETLIST)
 
@@ -64,3 +64,17 @@ gate-init0:
 
 gate-init1:
 	@$(MAKE) --no-print-directory gate GATE_INIT=1
+
+# the same testbench on the RTL in Verilator, at the same size, to check the testbench itself
+gate_rtl_params = $(foreach p,$(shell printf '%s=%s\n' $(GATE_PARAMS)),-G$(p))
+gate-rtl: | $(BUILD)
+	@mkdir -p $(GATE_DIR)/rtl
+	@$(VERILATOR) --binary --timing --timescale 1ns/1ps -j 2 -O1 -Wno-fatal -Wno-lint -Wno-style \
+		-Wno-TIMESCALEMOD -DBTM_GATE_RTL -Irtl --top-module tb_btm_gate $(gate_rtl_params) \
+		--Mdir $(GATE_DIR)/rtl $(RTL_SRC) $(GATE_TB) > $(GATE_DIR)/rtl/build.log 2>&1 || \
+		{ tail -20 $(GATE_DIR)/rtl/build.log; echo "FAIL gate-rtl: build"; exit 1; }
+	@$(GATE_DIR)/rtl/Vtb_btm_gate > $(GATE_DIR)/rtl/run.log 2>&1; rc=$$?; \
+	grep '^gate:' $(GATE_DIR)/rtl/run.log; \
+	if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $(GATE_DIR)/rtl/run.log && \
+	   ! grep -q '^ERROR\|TEST FAILED' $(GATE_DIR)/rtl/run.log; then echo "PASS gate-rtl"; \
+	else grep -m10 'ERROR\|FAILED' $(GATE_DIR)/rtl/run.log; echo "FAIL gate-rtl"; exit 1; fi

@@ -60,35 +60,11 @@ module tb_btm_gate;
       .NumModulators(NumModulators),
       .MaxTaps      (MaxTaps)
   ) dut (
-`else
-  btm_dfe dut (
-`endif
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .mod_clk_a_o (mod_clk_a_o),
-      .mod_clk_b_o (mod_clk_b_o),
-      .mod_rst_o   (mod_rst_o),
-      .mod_data_a_i(mod_data_a_i),
-      .mod_data_b_i(mod_data_b_i),
-      .timepulse_i (timepulse_i),
-      .paddr       (paddr),
-      .psel        (psel),
-      .penable     (penable),
-      .pwrite      (pwrite),
-      .pwdata      (pwdata),
-      .pstrb       (pstrb),
-      .pprot       (pprot),
-      .pready      (pready),
-      .prdata      (prdata),
-      .pslverr     (pslverr),
-      .tdata       (tdata),
-      .tkeep       (tkeep),
-      .tlast       (tlast),
-      .tvalid      (tvalid),
-      .tready      (tready),
-      .test_dac_o  (test_dac_o),
-      .irq_o       (irq_o)
+      .*
   );
+`else
+  btm_dfe dut (.*);
+`endif
 
   // 409.6 MHz
   always begin
@@ -135,8 +111,9 @@ module tb_btm_gate;
   endtask
 
   task automatic finish_test();
-    $display("gate: %0d cycles simulated, %0d reads, %0d writes, %0d cycles of control outputs checked",
-             cycles_run, reads, writes, known_checks);
+    $display(
+        "gate: %0d cycles simulated, %0d reads, %0d writes, %0d cycles of control outputs checked",
+        cycles_run, reads, writes, known_checks);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $fflush();
@@ -189,7 +166,8 @@ module tb_btm_gate;
              test_dac_o
              ));
       // no record without RUN
-      if (tvalid !== 1'b0 || tlast !== 1'b0) fail("tvalid or tlast high without a running configuration");
+      if (tvalid !== 1'b0 || tlast !== 1'b0)
+        fail("tvalid or tlast high without a running configuration");
       if (mod_rst_o !== '0 && !reset_pulse_allowed) fail("mod_rst_o high without a reset pulse");
       if (test_dac_o !== 1'b0 && !dac_allowed) fail("test_dac_o high while the dac is off");
       if (irq_o !== 1'b0 && !irq_allowed) fail("irq_o high with no enabled source");
@@ -198,8 +176,8 @@ module tb_btm_gate;
 
   // modulator clocks: low until the first rise at the group's offset, then high exactly in the 200
   // phases from the offset (A at 0, B at the default 200)
-  logic a_started = 1'b0;
-  logic b_started = 1'b0;
+  logic   a_started = 1'b0;
+  logic   b_started = 1'b0;
   integer phase;
   always @(negedge clk) begin
     #1.0;
@@ -217,9 +195,12 @@ module tb_btm_gate;
         b_started = 1'b1;
         if (phase != 200) fail($sformatf("mod_clk_b_o rises at phase %0d, expected 200", phase));
       end
-      if (a_started && mod_clk_a_o !== (phase < 200)) fail($sformatf("mod_clk_a_o %b at phase %0d", mod_clk_a_o, phase));
-      if (b_started && mod_clk_b_o !== (phase >= 200)) fail($sformatf("mod_clk_b_o %b at phase %0d", mod_clk_b_o, phase));
-      if (cycle == 1000 && !(a_started && b_started)) fail("a modulator clock has not started by cycle 1000");
+      if (a_started && mod_clk_a_o !== (phase < 200))
+        fail($sformatf("mod_clk_a_o %b at phase %0d", mod_clk_a_o, phase));
+      if (b_started && mod_clk_b_o !== (phase >= 200))
+        fail($sformatf("mod_clk_b_o %b at phase %0d", mod_clk_b_o, phase));
+      if (cycle == 1000 && !(a_started && b_started))
+        fail("a modulator clock has not started by cycle 1000");
     end else if (rst_n === 1'b0 || edges_since_release >= 0) begin
       if (mod_clk_a_o !== 1'b0 || mod_clk_b_o !== 1'b0) fail("modulator clock high in reset");
     end
@@ -239,7 +220,7 @@ module tb_btm_gate;
     pstrb = strb;
     @(negedge clk);
     penable = 1'b1;
-    waits = 0;
+    waits   = 0;
     forever begin
       #1.0;
       if (pready === 1'b1) break;
@@ -340,8 +321,12 @@ module tb_btm_gate;
     transfer(1'b0, RegCycleLo, 32'h0, 4'h0, data, slverr, waits, setup_cycle);
     reads = reads + 1;
     if (data !== setup_cycle || slverr !== 1'b0)
-      fail($sformatf("CYCLE_LO %08h pslverr %b, expected %0d, the count of the setup cycle", data,
-                     slverr, setup_cycle));
+      fail($sformatf(
+           "CYCLE_LO %08h pslverr %b, expected %0d, the count of the setup cycle",
+           data,
+           slverr,
+           setup_cycle
+           ));
     read_check("CYCLE_HI", RegCycleHi, 32'h0);
   endtask
 
@@ -636,7 +621,8 @@ module tb_btm_gate;
       v2 = v2 + v1 - (expected ? 1 : -1);
       repeat (400) begin
         if (test_dac_o !== expected)
-          fail($sformatf("test_dac_o %b in dac period %0d, expected %b", test_dac_o, periods, expected));
+          fail($sformatf(
+               "test_dac_o %b in dac period %0d, expected %b", test_dac_o, periods, expected));
         sample_point();
       end
     end
