@@ -37,6 +37,8 @@ $(GATE_NETLIST): $(RTL_SRC) syn/config.mk dv/gate/gate_synth.tcl $(GATE_DIR)/par
 
 # compile and run; GATE_INIT=0 or 1 starts every flop and macro word at that value instead of x
 GATE_INIT ?=
+# plusargs of the run, for example +dac for the test dac pattern (about 9,000 more cycles)
+GATE_ARGS ?=
 gate_init_files = $(if $(GATE_INIT),dv/gate/btm_gate_flops.v,$(filter %SEQ_RVT_TT_220101.v,$(GATE_CELLS)))
 gate_cell_files = $(filter-out %SEQ_RVT_TT_220101.v,$(GATE_CELLS)) $(gate_init_files)
 gate_tag = $(if $(GATE_INIT),init$(GATE_INIT),x)
@@ -50,7 +52,7 @@ gate: $(GATE_NETLIST)
 	if [ $$rc -ne 0 ] || [ $$unknown -ne 0 ]; then \
 		grep -v -F '$(GATE_KNOWN_MESSAGES)' $$log | head -20; echo "FAIL gate: iverilog (rc $$rc)"; exit 1; \
 	fi; \
-	$(VVP) -n $(GATE_DIR)/tb_$(gate_tag).vvp $(if $(GATE_INIT),+gate_init=$(GATE_INIT)) >> $$log 2>&1; rc=$$?; \
+	$(VVP) -n $(GATE_DIR)/tb_$(gate_tag).vvp $(if $(GATE_INIT),+gate_init=$(GATE_INIT)) $(GATE_ARGS) >> $$log 2>&1; rc=$$?; \
 	secs=$$(( $$(date +%s) - start )); \
 	grep '^gate:' $$log; \
 	if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $$log && ! grep -q '^ERROR\|TEST FAILED\|^VVP\|rror:' $$log; then \
@@ -73,7 +75,7 @@ gate-rtl: | $(BUILD)
 		-Wno-TIMESCALEMOD -DBTM_GATE_RTL -Irtl --top-module tb_btm_gate $(gate_rtl_params) \
 		--Mdir $(GATE_DIR)/rtl $(RTL_SRC) $(GATE_TB) > $(GATE_DIR)/rtl/build.log 2>&1 || \
 		{ tail -20 $(GATE_DIR)/rtl/build.log; echo "FAIL gate-rtl: build"; exit 1; }
-	@$(GATE_DIR)/rtl/Vtb_btm_gate > $(GATE_DIR)/rtl/run.log 2>&1; rc=$$?; \
+	@$(GATE_DIR)/rtl/Vtb_btm_gate +dac > $(GATE_DIR)/rtl/run.log 2>&1; rc=$$?; \
 	grep '^gate:' $(GATE_DIR)/rtl/run.log; \
 	if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $(GATE_DIR)/rtl/run.log && \
 	   ! grep -q '^ERROR\|TEST FAILED' $(GATE_DIR)/rtl/run.log; then echo "PASS gate-rtl"; \
