@@ -74,15 +74,16 @@ module tb_btm_gate;
 
   // cycle count of the time base: zero in the cycle that begins at the second rising edge after
   // rst_n rises, negative before
-  integer edges_since_release = -1;
-  integer cycle = -1000;
-  integer cycles_run = 0;
-  integer cycles_since_assert = -1;
-  integer errors = 0;
-  integer reads = 0;
-  integer writes = 0;
-  integer known_checks = 0;
-  integer access_cycle = 0;
+  integer  edges_since_release = -1;
+  integer  cycle = -1000;
+  integer  cycles_run = 0;
+  integer  cycles_since_assert = -1;
+  integer  errors = 0;
+  integer  reads = 0;
+  integer  writes = 0;
+  integer  known_checks = 0;
+  integer  access_cycle = 0;
+  realtime idle_time = -1.0;
 
   always @(posedge clk) begin
     cycles_run = cycles_run + 1;
@@ -210,7 +211,8 @@ module tb_btm_gate;
   task automatic transfer(input bit write, input bit [11:0] addr, input bit [31:0] wdata,
                           input bit [3:0] strb, output logic [31:0] rdata, output logic slverr,
                           output integer waits, output integer setup_cycle);
-    @(negedge clk);
+    // a transfer follows the previous one back to back, else it starts at the next falling edge
+    if ($realtime != idle_time) @(negedge clk);
     setup_cycle = cycle;
     psel = 1'b1;
     penable = 1'b0;
@@ -236,6 +238,7 @@ module tb_btm_gate;
     rdata = prdata;
     slverr = pslverr;
     @(negedge clk);
+    idle_time = $realtime;
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
@@ -424,6 +427,32 @@ module tb_btm_gate;
     read_check("COUNT_CLIP", 12'h254, 32'h0);
     read_check("COUNT_INSTABILITY", 12'h258, 32'h0);
     read_check("COUNT_STATUS", 12'h260, 32'h0);
+    read_check("GROUP_DELAY[0]", RegGroupDelay, 32'h0);
+  endtask
+
+  // the registers that the test wrote, back at their reset values
+  task automatic written_after_reset();
+    read_check("ID", RegId, 32'h42544D01);
+    read_check("BUILD", RegBuild, BuildValue);
+    read_check("APPLY_LABEL", RegApplyLabel, 32'h0);
+    read_check("SH_RUN", RegShRun, 32'h0);
+    read_check("SH_PHASE", RegShPhase, 200);
+    read_check("SH_PULSE_PERIOD", RegShPulsePeriod, 1000);
+    read_check("STATUS", RegStatus, 32'h0);
+    read_check("IRQ_ENABLE", RegIrqEnable, 32'h0);
+    read_check("WINDOW", RegWindow, 40960);
+    read_check("CAPTURE", 12'h080, 32'h00640064);
+    read_check("RESET_WIDTH", RegResetWidth, 100);
+    read_check("PAIR_LMS_ENERGY", 12'h0C0, 2048);
+    read_check("BANK0_CFG", RegBank0Cfg, 64);
+    read_check("COEF_SELECT", RegCoefSelect, 3);
+    read_check("COEF_ADDR", RegCoefAddr, 32'h0);
+    read_check("COEF_CRC", RegCoefCrc, 32'h0);
+    read_check("COEF_CRC_ACTUAL", RegCoefCrcActual, 32'h0);
+    read_check("GAIN_TRACK_PHASE", RegGainTrackPhase, 32'h0013A5E3);
+    read_check("SLEW_LIMIT", RegSlewLimit, 3518437);
+    read_check("TEST_PERIOD", 12'h208, 64);
+    read_check("TEST_MASK[0]", 12'h220, 32'h0);
     read_check("GROUP_DELAY[0]", RegGroupDelay, 32'h0);
   endtask
 
@@ -660,6 +689,11 @@ module tb_btm_gate;
 
     // a few cycles from power-up with rst_n high, then reset
     repeat (4) @(negedge clk);
+    #1.0;
+    $display(
+        "gate: before reset mod_clk_a_o %b mod_clk_b_o %b mod_rst_o %b tvalid %b tlast %b pready %b pslverr %b irq_o %b test_dac_o %b",
+        mod_clk_a_o, mod_clk_b_o, mod_rst_o, tvalid, tlast, pready, pslverr, irq_o, test_dac_o);
+    @(negedge clk);
     rst_n = 1'b0;
     cycles_since_assert = 0;
     repeat (8) sample_point();
@@ -692,8 +726,7 @@ module tb_btm_gate;
     release_reset();
     @(negedge clk);
     cycle_check();
-    reset_values();
-    repeat (100) @(negedge clk);
+    written_after_reset();
     cycle_check();
 
     finish_test();
