@@ -189,8 +189,13 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   before the register, test unit and resampler fixes of this release, through the floorplan (394 ps of
   setup slack, and the output ports fail hold by 84 ps with an ideal clock). Placement of that design was
   started and stopped unfinished. The registered APB address, which removes the path that failed setup
-  by 267 ps after the earlier placement, has not been timed. Clock tree synthesis, routing, `make pnr`
-  unit by unit and the gate-level run from X in Icarus have not been run.
+  by 267 ps after the earlier placement, has not been timed. Clock tree synthesis, routing and `make pnr`
+  unit by unit have not been run.
+- The gate-level run from X in Icarus (`make gate`) passed on a synthesized, unplaced netlist of
+  NumChannels 1, NumModulators 1 and MaxTaps 64 (260,537 cells): 1,317 cycles of zero-delay simulation
+  with register reads against the specification and every control output known from the first cycle
+  after `rst_n` falls. It sets no RUN and checks no record, and its netlist comes from a Yosys script with
+  the flow's settings and an untimed ABC mapping (`doc/verification.rst`, Gate-level run).
 
 ## Documents
 
