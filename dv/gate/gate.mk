@@ -42,11 +42,12 @@ GATE_ARGS ?=
 gate_init_files = $(if $(GATE_INIT),dv/gate/btm_gate_flops.v,$(filter %SEQ_RVT_TT_220101.v,$(GATE_CELLS)))
 gate_cell_files = $(filter-out %SEQ_RVT_TT_220101.v,$(GATE_CELLS)) $(gate_init_files)
 gate_tag = $(if $(GATE_INIT),init$(GATE_INIT),x)
+gate_init_define = $(if $(GATE_INIT),-DBTM_GATE_INIT=1\'b$(GATE_INIT))
 
 gate: $(GATE_NETLIST)
 	@test -s $(GATE_NETLIST) || { echo "gate: no netlist"; exit 1; }
 	@log=$(GATE_DIR)/sim_$(gate_tag).log; start=$$(date +%s); \
-	$(IVERILOG) -g2012 -o $(GATE_DIR)/tb_$(gate_tag).vvp -s tb_btm_gate $(GATE_TB_PARAMS) \
+	$(IVERILOG) -g2012 -o $(GATE_DIR)/tb_$(gate_tag).vvp -s tb_btm_gate $(GATE_TB_PARAMS) $(gate_init_define) \
 		$(GATE_TB) $(GATE_MODELS) $(GATE_NETLIST) $(gate_cell_files) > $$log 2>&1; rc=$$?; \
 	unknown=$$(grep -v -F '$(GATE_KNOWN_MESSAGES)' $$log | grep -c .); \
 	if [ $$rc -ne 0 ] || [ $$unknown -ne 0 ]; then \
