@@ -1072,8 +1072,10 @@ to check the testbench itself.
 
 ``GATE_INIT=0`` or ``1`` (``make gate-init0``, ``make gate-init1``) starts every flop and every macro word
 at that value instead of X. The library's UDP flops cannot be given a start value, so these runs replace
-the sequential library file with behavioural stand-ins of the three flops that the netlist uses
-(``dv/gate/btm_gate_flops.v``, set wins over reset as in the library).
+the sequential library file with stand-ins of the three flops that the netlist uses
+(``dv/gate/btm_gate_flops.v``), UDPs with an ``initial`` value set by ``BTM_GATE_INIT``, in which set
+wins over reset as in the library. A first version written as ``always`` blocks was still in the Icarus
+compiler after eight minutes and was dropped.
 
 Results
 ^^^^^^^

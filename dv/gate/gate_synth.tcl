@@ -1,6 +1,6 @@
 # netlist of the small build for the gate-level run, with the settings of syn/config.mk
 # (slang, BTM_ASAP7, the macros as black boxes, the flow's flop mapping and excluded cells); abc maps
-# without timing, because the flow's timed script takes over ten minutes at this size
+# without timing, because the flow's timed script more than doubles the run time at this size
 yosys -import
 
 set root $::env(BTM_ROOT)
