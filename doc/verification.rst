@@ -1080,7 +1080,10 @@ compiler after eight minutes and was dropped.
 Results
 ^^^^^^^
 
-``make gate`` passed on the netlist of ``gate_synth.tcl``. Before the reset, with ``rst_n`` high from
+``make gate`` passed on the netlist of ``gate_synth.tcl``, and the same run passed on the flow's own
+netlist (``make gate BUILD=build/gateflow GATE_NETLIST=<flow folder>/results/asap7/btm_dfe/base/1_2_yosys.v``,
+after ``make -f $FLOW_HOME/Makefile`` with ``syn/config.mk`` and ``VERILOG_TOP_PARAMS`` of the same size had
+written it). In both, before the reset, with ``rst_n`` high from
 X, all nine control outputs were X, and from the first cycle after ``rst_n`` fell every one was known in
 every cycle to the end of the run. Every read, wait state and ``pslverr`` matched. The machine was
 shared with other jobs at a load of 20 to 70 on six cores, so the wall times are long by a factor of
@@ -1094,6 +1097,8 @@ Transfers                         214 reads and 108 writes
 Control outputs unknown           none, from the first cycle after ``rst_n`` falls
 Synthesis (``gate_synth.tcl``)    11.4 minutes wall, 275 s processor time, 1.0 GB
 Icarus compile and run            11.7 minutes wall, 267 s processor time, 2.9 GB (compiler)
+The same on the flow's netlist    12.8 minutes wall, 261 s processor time, 2.9 GB, passed
+Synthesis by the flow             24.1 minutes wall, 669 s processor time, 1.0 GB
 ================================  ============================================================
 
 A whole ``make gate`` from a clean build folder thus takes about 9 minutes of processor time. A
@@ -1113,8 +1118,7 @@ The gate-level run does not cover:
 * the time base beyond the counter (no timepulse), the servo, the pair unit (absent at M = 1) and the
   test unit's injection;
 * other sizes, and the ``fakeram7_64x256`` and ``fakeram7_256x256`` macros, which this build does not
-  use;
-* the flow's own timed netlist, which was synthesized but not simulated to the end (see Results).
+  use.
 
 Double-precision reference
 --------------------------
