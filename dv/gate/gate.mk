@@ -21,7 +21,7 @@ gate-synth: $(GATE_NETLIST)
 $(GATE_DIR)/params.txt: gate-params
 	@mkdir -p $(GATE_DIR); echo "$(GATE_PARAMS)" | cmp -s - $@ || echo "$(GATE_PARAMS)" > $@
 
-# yosys with the flow's settings and a fast abc (dv/gate/gate_synth.tcl); a new size or RTL synthesizes
+# yosys with the flow's settings and an untimed abc (dv/gate/gate_synth.tcl); a new size or RTL synthesizes
 # afresh
 $(GATE_NETLIST): $(RTL_SRC) syn/config.mk dv/gate/gate_synth.tcl $(GATE_DIR)/params.txt
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
