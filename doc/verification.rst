@@ -1052,8 +1052,10 @@ Coefficient load                       32 words into bank 0, COEF_ADDR and COEF_
                                        BANK0_VALID and BANK0_CFG clears it
 Reset pulse                            RESET_WIDTH 1, a pulse on stream 0 is high for exactly 400
                                        cycles and changes at phase 5, stream S is refused
-Cycle counter                          CYCLE_LO against the count of its setup cycle at four points
-Second reset                           the reset values again, with the counter from zero
+Cycle counter                          CYCLE_LO against the count of its setup cycle at six points,
+                                       with CYCLE_HI zero
+Second reset                           22 registers, most of them written before, at their reset
+                                       values, and the counter from zero
 =====================================  ==================================================================
 
 In every cycle from the first cycle after ``rst_n`` falls to the end of the run, that is from before
