@@ -1109,6 +1109,12 @@ each, evaluated at both clock edges), which is why the test is kept to about 1,3
 The test DAC (``+dac``) and the longer test were run on the RTL only (``make gate-rtl``, 13,312 cycles,
 passed).
 
+With every flop and macro word at 0 (``make gate-init0``) and at 1 (``make gate-init1``) the same netlist
+passed as well, with every control output known in every checked cycle. At 1 the outputs before the
+reset were high, except ``pready`` and ``pslverr``, and the reset brought them low. These runs took 2.3
+and 2.1 minutes of wall time (91 s and 85 s of processor time), because the stand-in flops are one small
+UDP each where the library's are two, with a timing-check input.
+
 The gate-level run does not cover:
 
 * timing. The cells have zero delay and no SDF is read, so setup, hold, recovery and removal, glitches
