@@ -1112,8 +1112,8 @@ passed).
 With every flop and macro word at 0 (``make gate-init0``) and at 1 (``make gate-init1``) the same netlist
 passed as well, with every control output known in every checked cycle. At 1 the outputs before the
 reset were high, except ``pready`` and ``pslverr``, and the reset brought them low. These runs took 2.3
-and 2.1 minutes of wall time (91 s and 85 s of processor time), because the stand-in flops are one small
-UDP each where the library's are two, with a timing-check input.
+and 2.1 minutes of wall time (91 s and 85 s of processor time). The stand-ins are one small UDP per flop
+where the library has two, one of them with a notifier input, which is the likely reason.
 
 The gate-level run does not cover:
 
