@@ -1083,11 +1083,11 @@ Results
 ^^^^^^^
 
 ``make gate`` passed on the netlist of ``gate_synth.tcl``, and the same run passed on the flow's own
-netlist (``make gate BUILD=build/gateflow GATE_NETLIST=<flow folder>/results/asap7/btm_dfe/base/1_2_yosys.v``,
-after ``make -f $FLOW_HOME/Makefile`` with ``syn/config.mk`` and ``VERILOG_TOP_PARAMS`` of the same size had
-written it). In both, before the reset, with ``rst_n`` high from
-X, all nine control outputs were X, and from the first cycle after ``rst_n`` fell every one was known in
-every cycle to the end of the run. Every read, wait state and ``pslverr`` matched. The machine was
+netlist, written by the flow's ``synth`` target with ``syn/config.mk`` and ``VERILOG_TOP_PARAMS`` of the
+same size. ``GATE_FROM`` runs such a netlist as it is (``make gate GATE_FROM=<flow
+folder>/results/asap7/btm_dfe/base/1_2_yosys.v``), and its size must match ``GATE_PARAMS``. In both runs,
+before the reset, with ``rst_n`` high from X, all nine control outputs were X, and from the first cycle
+after ``rst_n`` fell every one was known in every cycle to the end of the run. Every read, wait state and ``pslverr`` matched. The machine was
 shared with other jobs at a load of 20 to 70 on six cores, so the wall times are long by a factor of
 two to three against the processor times.
 

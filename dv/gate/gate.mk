@@ -44,11 +44,16 @@ gate_cell_files = $(filter-out %SEQ_RVT_TT_220101.v,$(GATE_CELLS)) $(gate_init_f
 gate_tag = $(if $(GATE_INIT),init$(GATE_INIT),x)
 gate_init_define = $(if $(GATE_INIT),-DBTM_GATE_INIT=1\'b$(GATE_INIT))
 
-gate: $(GATE_NETLIST)
-	@test -s $(GATE_NETLIST) || { echo "gate: no netlist"; exit 1; }
+# GATE_FROM names a netlist made elsewhere (the flow's 1_2_yosys.v, or a routed one), run as it is
+GATE_FROM ?=
+gate_netlist = $(or $(GATE_FROM),$(GATE_NETLIST))
+
+gate: $(if $(GATE_FROM),,$(GATE_NETLIST))
+	@test -s $(gate_netlist) || { echo "FAIL gate: no netlist $(gate_netlist)"; exit 1; }
+	@mkdir -p $(GATE_DIR)
 	@log=$(GATE_DIR)/sim_$(gate_tag).log; start=$$(date +%s); \
 	$(IVERILOG) -g2012 -o $(GATE_DIR)/tb_$(gate_tag).vvp -s tb_btm_gate $(GATE_TB_PARAMS) $(gate_init_define) \
-		$(GATE_TB) $(GATE_MODELS) $(GATE_NETLIST) $(gate_cell_files) > $$log 2>&1; rc=$$?; \
+		$(GATE_TB) $(GATE_MODELS) $(gate_netlist) $(gate_cell_files) > $$log 2>&1; rc=$$?; \
 	unknown=$$(grep -v -F '$(GATE_KNOWN_MESSAGES)' $$log | grep -c .); \
 	if [ $$rc -ne 0 ] || [ $$unknown -ne 0 ]; then \
 		grep -v -F '$(GATE_KNOWN_MESSAGES)' $$log | head -20; echo "FAIL gate: iverilog (rc $$rc)"; exit 1; \
