@@ -1087,27 +1087,26 @@ netlist, written by the flow's ``synth`` target with ``syn/config.mk`` and ``VER
 same size. ``GATE_FROM`` runs such a netlist as it is (``make gate GATE_FROM=<flow
 folder>/results/asap7/btm_dfe/base/1_2_yosys.v``), and its size must match ``GATE_PARAMS``. In both runs,
 before the reset, with ``rst_n`` high from X, all nine control outputs were X, and from the first cycle
-after ``rst_n`` fell every one was known in every cycle to the end of the run. Every read, wait state and ``pslverr`` matched. The machine was
-shared with other jobs at a load of 20 to 70 on six cores, so the wall times are long by a factor of
-two to three against the processor times.
+after ``rst_n`` fell every one was known in every cycle to the end of the run. Every read, wait state
+and ``pslverr`` matched. The machine was shared with other jobs at a load of about 20 on six cores (up
+to 70 in the earlier runs), so the wall times are long against the processor times.
 
-================================  ============================================================
-Quantity                          Result
-================================  ============================================================
-Cycles simulated                  1,317 (1,311 of them with the control outputs checked)
-Transfers                         214 reads and 108 writes
-Control outputs unknown           none, from the first cycle after ``rst_n`` falls
-Synthesis (``gate_synth.tcl``)    11.4 minutes wall, 275 s processor time, 1.0 GB
-Icarus compile and run            11.7 minutes wall, 267 s processor time, 2.9 GB (compiler)
-The same on the flow's netlist    12.8 minutes wall, 261 s processor time, 2.9 GB, passed
-Synthesis by the flow             24.1 minutes wall, 669 s processor time, 1.0 GB
-================================  ============================================================
+=====================================  =======================================================
+Quantity                               Result
+=====================================  =======================================================
+Cycles simulated                       1,317 (1,311 of them with the control outputs checked)
+Transfers                              214 reads and 108 writes
+Control outputs unknown                none, from the first cycle after ``rst_n`` falls
+``make gate`` from a clean folder      12.3 minutes wall (synthesis 7.8, Icarus 4.5), 525 s
+                                       processor time, 2.9 GB peak (Icarus compiler)
+``make gate GATE_FROM=`` flow netlist  7.2 minutes wall, 224 s processor time, 2.9 GB
+Synthesis by the flow                  24.1 minutes wall, 669 s processor time, 1.0 GB
+=====================================  =======================================================
 
-A whole ``make gate`` from a clean build folder thus takes about 9 minutes of processor time. A
-profile of the run shows most of the time in the evaluation of the flops' UDPs (48,141 flops, two UDPs
-each, evaluated at both clock edges), which is why the test is kept to about 1,300 cycles.
-The test DAC (``+dac``) and the longer test were run on the RTL only (``make gate-rtl``, 13,312 cycles,
-passed).
+A whole ``make gate`` thus takes about 9 minutes of processor time. A profile of the run shows most of
+the time in the evaluation of the flops' UDPs (48,141 flops, two UDPs each, evaluated at both clock
+edges), which is why the test is kept to about 1,300 cycles. The test DAC check (``+dac``, 13,312
+cycles in all) was run on the RTL only (``make gate-rtl``, passed).
 
 With every flop and macro word at 0 (``make gate-init0``) and at 1 (``make gate-init1``) the same netlist
 passed as well, with every control output known in every checked cycle. At 1 the outputs before the
