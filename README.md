@@ -193,9 +193,8 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   unit by unit have not been run.
 - The gate-level run from X in Icarus (`make gate`) passed on a synthesized, unplaced netlist of
   NumChannels 1, NumModulators 1 and MaxTaps 64 (260,537 cells, 12.3 minutes with synthesis at a load
-  of about 20): 1,317 cycles of zero-delay simulation
-  with register reads against the specification and every control output known from the first cycle
-  after `rst_n` falls. Its netlist comes from a Yosys script with the flow's settings and an untimed ABC
+  of about 20): 1,317 cycles of zero-delay simulation with register reads against the specification and
+  every control output known from the first cycle after `rst_n` falls. Its netlist comes from a Yosys script with the flow's settings and an untimed ABC
   mapping, and the flow's own netlist of the same size passed the same run. It sets no RUN and checks no
   record (`doc/verification.rst`, Gate-level run).
 
