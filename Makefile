@@ -35,6 +35,7 @@ export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
 include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/formal/formal.mk
 -include dv/tb/top.mk
+-include dv/gate/gate.mk
 
 # long runs kept out of make test and CI so that CI fits a two-core host; each is covered there by
 # the test named in doc/verification.rst, and make test-long or make long-NAME runs it
