@@ -113,7 +113,7 @@ longest_first = $(shell printf '%s %s %s\n' $(foreach t,$(1),$(t) $(or $($(t)_SE
 # whichever run is ready and leave the longest for the end
 test:
 	@mkdir -p $(BUILD)/log; rm -f $(BUILD)/log/*.result
-	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix build-,$(call longest_first,$(RUN_TESTS))) || true
+	@$(MAKE) --no-print-directory -s -k -j $(JOBS) $(addprefix build-,$(call longest_first,$(RUN_TESTS))) || true
 	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(call longest_first,$(RUN_TESTS))) || true
 	@pass=0; fail=0; \
 	for t in $(RUN_TESTS); do \
@@ -178,7 +178,9 @@ elab: | $(BUILD)
 		script syn/elab.ys"
 	@echo "elab passed"
 
-# one-line mutants from dv/mutants/mutants.tsv, each applied to a copy and run against its tests
+# one-line mutants from dv/mutants/mutants.tsv, each applied to a copy and run against its tests,
+# built with the coverage flags so that a tree whose suite has run finds the unchanged objects in
+# the compiler cache
 mutants:
 	COVERAGE=1 $(PYTHON) scripts/btm_mutants.py run --jobs $(JOBS) --build $(BUILD)
 
@@ -207,23 +209,19 @@ coef-check: test-sine-table | $(BUILD)
 	diff -q dv/tests/cases/btm_prototype.hex $(BUILD)/btm_prototype.hex
 	@echo "resampler prototype matches its generator"
 
-# everything CI runs, in one command; coverage runs the whole suite, so test is not repeated.
-# The checks and proofs run beside the suite. The known failures then reuse the suite's binaries,
-# and the mutants build with the suite's flags, so their copies find the unchanged objects in the
-# compiler cache.
+# everything CI runs, in one command; coverage runs the whole suite, so test is not repeated. The
+# checks and proofs run beside the suite, and the known failures then reuse the suite's binaries.
+# The mutants run outside CI (make mutants), since with them CI would not fit a two-core host.
 ci: | $(BUILD)
 	@mkdir -p $(BUILD)/log; rm -f $(BUILD)/log/ci_*.rc; start=$$(date +%s); \
 	( $(MAKE) --no-print-directory -k lint coef-check elab formal > $(BUILD)/log/ci_checks.log 2>&1; \
 	  echo $$? > $(BUILD)/log/ci_checks.rc ) & \
 	nice -n 10 $(MAKE) --no-print-directory coverage; echo $$? > $(BUILD)/log/ci_coverage.rc; \
-	echo "coverage stage ended at $$(( $$(date +%s) - start )) s"; \
 	$(MAKE) --no-print-directory COVERAGE=1 BUILD=$(BUILD)/coverage known-issues; \
-	nice -n 10 $(MAKE) --no-print-directory mutants > $(BUILD)/log/ci_mutants.log 2>&1; \
-	echo $$? > $(BUILD)/log/ci_mutants.rc; \
 	wait; \
-	cat $(BUILD)/log/ci_checks.log $(BUILD)/log/ci_mutants.log; \
+	cat $(BUILD)/log/ci_checks.log; \
 	pass=0; fail=0; \
-	for stage in checks coverage mutants; do \
+	for stage in checks coverage; do \
 		if [ "$$(cat $(BUILD)/log/ci_$$stage.rc 2>/dev/null)" = 0 ]; then pass=$$((pass+1)); \
 		else fail=$$((fail+1)); echo "failed: $$stage"; fi; \
 	done; \
