@@ -409,6 +409,7 @@
     int unsigned phase;
     int unsigned lambda;
     logic [31:0] phase_register;
+    logic [63:0] u;
   } resampler_position_t;
 
   function automatic resampler_position_t resampler_split(input logic [63:0] u,
@@ -420,6 +421,7 @@
     position.phase = int'((u >> (29 + rate)) & 64'h1ff);
     position.lambda = int'((u >> (11 + rate)) & 64'h3ffff);
     position.phase_register = 32'(u >> (11 + rate));
+    position.u = u;
     return position;
   endfunction
 

@@ -585,6 +585,13 @@ package btm_model_pkg;
     // test unit, when a test programs it
     btm_test_model test_unit;
 
+    // inputs and positions of one generation for scripts/btm_chain_ref.py
+    bit dump_enabled;
+    logic [15:0] dump_words[][$];
+    int unsigned dump_serial[];
+    int unsigned dump_restarts;
+    string dump_lines[$];
+
     function new(input int unsigned channels, input int unsigned modulators,
                  input int unsigned max_taps);
       this.channels = channels;
@@ -599,6 +606,8 @@ package btm_model_pkg;
       paced = 0;
       auto_local_start = 0;
       keep_tokens = 0;
+      dump_enabled = 0;
+      dump_restarts = 0;
       // a diagnostic run can take pulse positions at the slot edge itself
       half_cycle = $test$plusargs("model_slot_edge") ? 32'h0 : HalfCycleFrac;
       foreach (bank[i]) bank[i] = new();
@@ -612,6 +621,8 @@ package btm_model_pkg;
       grid = new[streams];
       h6_serial = new[streams];
       edge_bit = new[streams];
+      dump_words = new[streams];
+      dump_serial = new[streams];
       final_channel = new[channels];
       group_delay_shadow = new[channels];
       last_output = new[streams];
@@ -1162,6 +1173,11 @@ package btm_model_pkg;
                               input btm_model_config setting, input longint word);
       model_sample_t sample, out;
       btm_local_generation target;
+      if (dump_enabled) begin
+        if (dump_serial[s] != setting.serial && dump_words[s].size() > 0) dump_restarts++;
+        dump_serial[s] = setting.serial;
+        dump_words[s].push_back(bits);
+      end
       sample = sinc[s].push(bits, unstable, setting.generation);
       if (test_unit != null) test_unit.inject(s, word, sample);
       sample.serial = setting.serial;
@@ -1391,6 +1407,13 @@ package btm_model_pkg;
         grid_serial = made_token.setting.serial;
       end
       resampled_ticks++;
+      if (dump_enabled) begin
+        string line;
+        line = $sformatf("tick %0d %0d %0d", made_token.setting.serial, made_token.token.tag.label,
+                         made_token.token.tag.index);
+        foreach (position[s]) line = {line, $sformatf(" %0h", position[s].u)};
+        dump_lines.push_back(line);
+      end
       foreach (position[s]) begin
         n = position[s].n;
         out.flags = '0;
@@ -1486,7 +1509,9 @@ package btm_model_pkg;
       for (int m = 0; m < modulators; m++) if (grid[c*modulators+m].size() == 0) return;
       a = grid[c*modulators].pop_front();
       if (modulators == 2) begin
+        longint gain;
         b = grid[c*modulators+1].pop_front();
+        gain = pair[c].estimator.gain_out();
         in = pair[c].combine(
             a,
             b,
@@ -1508,6 +1533,9 @@ package btm_model_pkg;
                       ));
         if (c == channels - 1) pair_ticks++;
         in.pair = {settling, source};
+        if (dump_enabled)
+          dump_lines.push_back($sformatf("pair %0d %0d %0d %0d %0d", c, gain, source,
+                                         pair[c].weight, pair[c].from_b));
       end else begin
         in = a;
         in.pair = '0;

@@ -235,13 +235,17 @@ endfunction
 
 // input of scripts/btm_chain_ref.py
 function automatic void write_dump(input bit [31:0] label0, input int final_taps[],
-                                   input int averaged);
+                                   input bit minimum_phase);
   int file;
   string line;
   file = $fopen(dump_path, "w");
-  $fdisplay(file,
-            "param channels %0d modulators %0d rate %0d period_ms %0d label0 %0d averaged %0d", C,
-            M, active_rate, active_period_ms, label0, averaged);
+  if (file == 0) begin
+    fail({"cannot write the dump ", dump_path});
+    return;
+  end
+  $fdisplay(file, "param channels %0d modulators %0d rate %0d period_ms %0d label0 %0d minimum %0d",
+            C, M, active_rate, active_period_ms, label0, minimum_phase);
+  $fdisplay(file, "param restarts %0d", model.dump_restarts);
   $fdisplay(file, "epoch_gps %.15e", epoch_gps);
   line = "final";
   foreach (final_taps[i]) line = {line, $sformatf(" %0d", final_taps[i])};
@@ -256,14 +260,17 @@ function automatic void write_dump(input bit [31:0] label0, input int final_taps
       modulator_a[c].tones.frequency[i],
       modulator_a[c].tones.phase[i]
   );
+
+  // words of 16 bits as the sinc takes them, oldest bit in bit 0
   for (int s = 0; s < S; s++) begin
-    for (int start = 0; start < dump_bits[s].size(); start += 4096) begin
-      $fwrite(file, "bits %0d ", s);
-      for (int i = start; i < start + 4096 && i < dump_bits[s].size(); i++)
-      $fwrite(file, "%0d", dump_bits[s][i]);
+    for (int start = 0; start < model.dump_words[s].size(); start += 256) begin
+      $fwrite(file, "words %0d", s);
+      for (int i = start; i < start + 256 && i < model.dump_words[s].size(); i++)
+      $fwrite(file, " %04h", model.dump_words[s][i]);
       $fwrite(file, "\n");
     end
   end
+  foreach (model.dump_lines[i]) $fdisplay(file, "%s", model.dump_lines[i]);
   foreach (dump_records[i]) $fdisplay(file, "%s", dump_records[i]);
   $fclose(file);
 endfunction

@@ -109,7 +109,7 @@ task automatic test_run();
   run_records(records);
   if ($test$plusargs("timing"))
     report_timing(plusarg_real("timing_limit_ns", 20.0), plusarg_int("timing_blocks", 4));
-  if (dump_enabled) write_dump(first_label, bank_taps[0], 1);
+  if (dump_enabled) write_dump(first_label, bank_taps[0], minimum_phase);
 endtask
 
 // rate up and down, bank switch between lengths and modes, phase offset 0 and 399

@@ -112,6 +112,11 @@ endtask
 task automatic start_pair(input int unsigned rate, input pair_setting_t setting);
   bring_up(default_period_ms(rate) * 1e-3);
   prepare_bank(0, 64, 1'(plusarg_int("minimum", 0)));
+  program_pair(setting);
+  start_first(rate, 0, 200, default_period_ms(rate));
+endtask
+
+task automatic program_pair(input pair_setting_t setting);
   host.write(RegPairLmsStep, {
              16'h0,
              4'(setting.metric_shift),
@@ -129,7 +134,6 @@ task automatic start_pair(input int unsigned rate, input pair_setting_t setting)
   host.write(RegPairDisagreeTime, 32'(setting.disagree_time));
   model.set_pair(setting);
   pair_setting = setting;
-  start_first(rate, 0, 200, default_period_ms(rate));
 endtask
 
 task automatic wait_pair_converged(input int unsigned max_checks);
@@ -574,6 +578,33 @@ task automatic test_pair_rate();
   if (model.pair[0].estimator.trim == 0) fail("the trim did not move");
 endtask
 
+// one tone through the whole chain with the pair loop running, dumped for the double-precision
+// reference. the combiner starts on a alone and averages once the channel converges
+task automatic test_precision();
+  int unsigned rate;
+  bit minimum_phase;
+  pair_setting_t setting;
+  rate = plusarg_int("rate", 0);
+  minimum_phase = 1'(plusarg_int("minimum", 0));
+  set_tones(plusarg_real("amplitude", 0.5), plusarg_real("tone_hz", 500.0) / real'(1 << rate));
+  for (int c = 0; c < C; c++)
+    set_pair_channel(c, plusarg_real("skew_ns", 300.0), plusarg_real("gain_b", 1.005));
+  setting = quick_pair_setting();
+  setting.metric_shift = plusarg_int("metric_shift", setting.metric_shift);
+  setting.energy_shift = plusarg_int("energy_shift", setting.energy_shift);
+  setting.converge_count = plusarg_int("converge_count", setting.converge_count);
+  setting.crossfade_length = plusarg_int("crossfade", setting.crossfade_length);
+  bring_up(default_period_ms(rate) * 1e-3);
+  prepare_bank(0, plusarg_int("taps", 256), minimum_phase);
+  program_pair(setting);
+  start_first(rate, 0, 200, default_period_ms(rate));
+  run_records(plusarg_int("records", 400));
+  for (int c = 0; c < C; c++)
+    $display("precision: channel %0d source %0d settling %0d after %0d pair ticks", c,
+             model.pair[c].source, model.pair[c].settling, model.pair_ticks);
+  if (dump_enabled) write_dump(first_label, bank_taps[0], minimum_phase);
+endtask
+
 task automatic run_pair_test(input string name);
   case (name)
     "pair_short": test_pair_short();
@@ -585,6 +616,7 @@ task automatic run_pair_test(input string name);
     "pair_channels": test_pair_channels();
     "pair_fallback_b": test_pair_fallback_b();
     "pair_rate": test_pair_rate();
+    "precision": test_precision();
     default: $fatal(1, "unknown test %s", name);
   endcase
   $display("pair: %0d readout checks, %0d readouts late", readout_checks, late_readouts);

@@ -97,10 +97,9 @@ module tb_btm_dfe #(
   btm_rng rng;
   int unsigned seed;
 
-  // bits and records for the double-precision reference script
+  // records for the double-precision reference script, the model keeps the inputs and positions
   bit dump_enabled = 0;
   string dump_path;
-  bit dump_bits[S][$];
   string dump_records[$];
 
   longint unsigned edges_a = 0;
@@ -122,7 +121,6 @@ module tb_btm_dfe #(
     bits[c] = mod_rst[c*M] ? modulator_a[c].reset_bit() : modulator_a[c].step(gps);
     if (dac_loop_channel >= 0 && dac_loop_channel < C) bits[dac_loop_channel] = looped_dac_bit(at);
     if (model != null) model.push_bits(0, edges_a, at, bits);
-    if (dump_enabled) for (int c = 0; c < C; c++) dump_bits[c*M].push_back(bits[c]);
     edges_a++;
     mod_data_a <= #(ModulatorDelayNs) bits;
   end
@@ -139,7 +137,6 @@ module tb_btm_dfe #(
       for (int c = 0; c < C; c++)
       bits[c] = mod_rst[c*M+1] ? modulator_b[c].reset_bit() : modulator_b[c].step(gps);
       if (model != null) model.push_bits(1, edges_b, at, bits);
-      if (dump_enabled) for (int c = 0; c < C; c++) dump_bits[c*M+1].push_back(bits[c]);
       edges_b++;
       mod_data_b <= #(ModulatorDelayNs) bits;
     end
@@ -267,7 +264,8 @@ module tb_btm_dfe #(
       stop_record(record);
       if (dump_enabled) begin
         line = $sformatf("record %0d %0d %0d", record.label, record.index, record.flags);
-        foreach (record.sample[c]) line = {line, $sformatf(" %0d", record.sample[c])};
+        foreach (record.sample[c])
+        line = {line, $sformatf(" %0d %0d", record.sample[c], record.status[c])};
         dump_records.push_back(line);
       end
     endfunction
@@ -327,6 +325,7 @@ module tb_btm_dfe #(
     model = new(C, M, MaxTaps);
     board.checkers.push_back(model);
     model.verbose = $test$plusargs("model_verbose");
+    model.dump_enabled = dump_enabled;
     check_clock_phase = $test$plusargs("check_clock_phase");
     begin
       progress_handler handler;

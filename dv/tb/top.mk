@@ -40,7 +40,7 @@ TOP_FAST += top_timing_p50_r0_l64 top_stop_protect
 # top_timing_p50_r0_l64), top_power7 and top_power11 (a synchronizer that starts in reset by
 # top_power5, r = 2 by top_rate2, 256 taps at C = 2 by top_lin256_c2 and top_min256_c2)
 TOP_LONG := top_c5 top_ppm_plus top_power7 top_power11
-TOP_LONG += top_c4 top_c16 top_c128 top_rate3_settled top_rate4_settled top_precision \
+TOP_LONG += top_c4 top_c16 top_c128 top_rate3_settled top_rate4_settled \
 	top_timing_m50_r0_l64 top_timing_p50_r0_l256 top_timing_m50_r0_l256 top_timing_p50_r2_l64 \
 	top_timing_m50_r2_l64 top_timing_p50_r2_l256 top_timing_m50_r2_l256 top_holdover_under \
 	top_holdover_over top_holdover_late top_bank_shorten top_rate_epoch_two top_rate_epoch_none
@@ -102,28 +102,38 @@ $(eval $(call top_test,top_c16,top_c16_m2,$(C16M2),+test=run +taps=256 +records=
 $(eval $(call top_test,top_c128,top_c128_m2,$(C128M2),+test=run +taps=256 +minimum=1 +records=20 +seed=19,9000000))
 $(eval $(call top_test,top_rate3_settled,top_c1_m2,$(C1M2),+test=run +rate=3 +taps=256 +records=150 +seed=20,180000000))
 $(eval $(call top_test,top_rate4_settled,top_c1_m2,$(C1M2),+test=run +rate=4 +taps=64 +records=60 +seed=21,112000000))
-$(eval $(call top_test,top_precision,top_c1_m2,$(C1M2),+test=run +rate=0 +taps=256 +records=400 +amplitude=0.5 +dump=$(BUILD)/log/top_precision.dump +seed=22,52000000))
 
 TESTS += $(TOP_FAST)
 
 LONG_TESTS := $(TOP_LONG)
 
-# the precision run is judged by the double-precision reference
-PRECISION_DUMP = $(BUILD)/log/top_precision.dump
+# chain against double precision: a 500 Hz / 2^r tone at half scale with the pair loop running on
+# short settings, the records, inputs and resampler positions dumped and judged by
+# scripts/btm_chain_ref.py (ref-NAME). the 256-tap banks settle after 135 records, 14 M cycles at
+# r = 0 but 221 M at r = 4, so r = 4 uses the 64-tap banks (39 records)
+PRECISION := top_precision_r0_lin top_precision_r0_min top_precision_r4_lin top_precision_r4_min
+PRECISION_PAIR := +test=precision +energy_shift=2 +metric_shift=2 +converge_count=32
+PRECISION_R0 := $(PRECISION_PAIR) +rate=0 +taps=256 +records=400
+PRECISION_R4 := $(PRECISION_PAIR) +rate=4 +taps=64 +records=75
+$(eval $(call top_test,top_precision_r0_lin,top_c1_m2,$(C1M2),$(PRECISION_R0) +dump=$(BUILD)/log/top_precision_r0_lin.dump +seed=22,48000000))
+$(eval $(call top_test,top_precision_r0_min,top_c1_m2,$(C1M2),$(PRECISION_R0) +minimum=1 +dump=$(BUILD)/log/top_precision_r0_min.dump +seed=24,48000000))
+$(eval $(call top_test,top_precision_r4_lin,top_c1_m2,$(C1M2),$(PRECISION_R4) +dump=$(BUILD)/log/top_precision_r4_lin.dump +seed=25,140000000))
+$(eval $(call top_test,top_precision_r4_min,top_c1_m2,$(C1M2),$(PRECISION_R4) +minimum=1 +dump=$(BUILD)/log/top_precision_r4_min.dump +seed=26,140000000))
+LONG_TESTS += $(PRECISION)
 
-.PHONY: test-long ref-top_precision
-ref-top_precision:
-	@if $(PYTHON) scripts/btm_chain_ref.py $(PRECISION_DUMP) --settle 160 > $(BUILD)/log/ref_precision.log 2>&1; \
-	then echo "PASS ref-top_precision"; echo pass > $(BUILD)/log/ref_precision.result; \
-	else echo "FAIL ref-top_precision (log $(BUILD)/log/ref_precision.log)"; echo fail > $(BUILD)/log/ref_precision.result; fi
-	@cat $(BUILD)/log/ref_precision.log
+.PHONY: test-long $(addprefix ref-,$(PRECISION))
+$(addprefix ref-,$(PRECISION)): ref-%:
+	@if $(PYTHON) scripts/btm_chain_ref.py $(BUILD)/log/$*.dump > $(BUILD)/log/ref-$*.log 2>&1; \
+	then echo "PASS ref-$*"; echo pass > $(BUILD)/log/ref-$*.result; \
+	else echo "FAIL ref-$* (log $(BUILD)/log/ref-$*.log)"; echo fail > $(BUILD)/log/ref-$*.result; fi
+	@cat $(BUILD)/log/ref-$*.log
 
 test-long:
 	@mkdir -p $(BUILD)/log
 	@$(MAKE) --no-print-directory -k -j $(JOBS) TESTS="$(LONG_TESTS)" $(addprefix test-,$(LONG_TESTS)) || true
-	@$(MAKE) --no-print-directory ref-top_precision
+	@$(MAKE) --no-print-directory -k $(addprefix ref-,$(PRECISION)) || true
 	@pass=0; fail=0; \
-	for t in $(LONG_TESTS) ref_precision; do \
+	for t in $(LONG_TESTS) $(addprefix ref-,$(PRECISION)); do \
 		r=$$(cat $(BUILD)/log/$$t.result 2>/dev/null || echo "not run"); \
 		if [ "$$r" = pass ]; then pass=$$((pass+1)); else fail=$$((fail+1)); echo "failed: $$t ($$r)"; fi; \
 	done; \
@@ -137,6 +147,7 @@ TESTS += top_reset_phase
 long-%:
 	@mkdir -p $(BUILD)/log
 	@$(MAKE) --no-print-directory TESTS="$*" test-$*
+	@$(if $(filter $*,$(PRECISION)),$(MAKE) --no-print-directory ref-$*)
 
 # test unit at the top level: injected pulse, step and sine against the model, the test dac looped
 # into modulator a of channel 0, and the clip and instability counts
