@@ -226,7 +226,7 @@ def main():
         wrong = np.flatnonzero(np.any((status >> 4) & 3 != source, axis=1))
         if len(wrong):
             raise DumpError(f"{len(wrong)} records whose status source differs from the combiner's, "
-                            f"first {tuple(records[wrong[0], :2])}")
+                            f"first {records[wrong[0], 0]}/{records[wrong[0], 1]}")
 
     # compared span: from the first record after which every record is locked, settled and valid
     good = ((records[:, 2] & FLAG_LOCKED) > 0) & ((records[:, 2] & FLAG_BAD) == 0)
@@ -252,6 +252,12 @@ def main():
         worst = max(worst, level)
         print(f"channel {channel}: sources {counts}; passband deviation {level:.1f} dBFS rms "
               f"against the rounded prototype, {other:.1f} dBFS against the unrounded kernel")
+
+        # the averaged tail on its own, when it is long enough to measure
+        tail = len(sources) - (np.flatnonzero(sources != 2)[-1] + 1 if np.any(sources != 2) else 0)
+        if tail >= MIN_SPAN:
+            print(f"channel {channel}: last {tail} records averaged, passband deviation "
+                  f"{passband_dbfs(got[-tail:] - rounded[channel, m[-tail:]]):.1f} dBFS rms")
 
     interval = 0.25e-3 * 2**rate
     times = (dump["epoch_gps"] + (records[:, 0] - dump["label0"]) * dump["period_ms"] * 1e-3
