@@ -110,14 +110,15 @@ LONG_TESTS := $(TOP_LONG)
 # chain against double precision: a 500 Hz / 2^r tone at half scale with the pair loop running on
 # short settings, the records, inputs and resampler positions dumped and judged by
 # scripts/btm_chain_ref.py (ref-NAME). the 256-tap banks settle after 135 records, 14 M cycles at
-# r = 0 but 221 M at r = 4, so r = 4 uses the 64-tap banks (39 records)
+# r = 0 but 221 M at r = 4, so r = 4 uses the 64-tap banks (39 records). a linear bank holds the first
+# record back by its lead, 13 M cycles for 256 taps at r = 0 and 31 M for 64 taps at r = 4
 PRECISION := top_precision_r0_lin top_precision_r0_min top_precision_r4_lin top_precision_r4_min
 PRECISION_PAIR := +test=precision +energy_shift=2 +metric_shift=2 +converge_count=32
 PRECISION_R0 := $(PRECISION_PAIR) +rate=0 +taps=256 +records=400
 PRECISION_R4 := $(PRECISION_PAIR) +rate=4 +taps=64 +records=75
-$(eval $(call top_test,top_precision_r0_lin,top_c1_m2,$(C1M2),$(PRECISION_R0) +dump=$(BUILD)/log/top_precision_r0_lin.dump +seed=22,48000000))
+$(eval $(call top_test,top_precision_r0_lin,top_c1_m2,$(C1M2),$(PRECISION_R0) +dump=$(BUILD)/log/top_precision_r0_lin.dump +seed=22,64000000))
 $(eval $(call top_test,top_precision_r0_min,top_c1_m2,$(C1M2),$(PRECISION_R0) +minimum=1 +dump=$(BUILD)/log/top_precision_r0_min.dump +seed=24,48000000))
-$(eval $(call top_test,top_precision_r4_lin,top_c1_m2,$(C1M2),$(PRECISION_R4) +dump=$(BUILD)/log/top_precision_r4_lin.dump +seed=25,140000000))
+$(eval $(call top_test,top_precision_r4_lin,top_c1_m2,$(C1M2),$(PRECISION_R4) +dump=$(BUILD)/log/top_precision_r4_lin.dump +seed=25,180000000))
 $(eval $(call top_test,top_precision_r4_min,top_c1_m2,$(C1M2),$(PRECISION_R4) +minimum=1 +dump=$(BUILD)/log/top_precision_r4_min.dump +seed=26,140000000))
 LONG_TESTS += $(PRECISION)
 
