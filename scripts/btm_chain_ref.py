@@ -265,8 +265,15 @@ def main():
     for channel, amplitude, frequency, phase in dump["tone"]:
         fitted, fitted_phase = fit_tone(times, samples[start:, channel], frequency)
         lag = (np.mod(phase - fitted_phase + np.pi, 2 * np.pi) - np.pi) / (2 * np.pi * frequency)
+
+        # phase delay of the bank at the tone, as a linear bank's (L - 1) / 2 samples or none
+        omega = np.pi * frequency * interval
+        response = np.sum(final * np.exp(-1j * omega * np.arange(len(final))))
+        nominal = 0 if dump["minimum"] else (len(final) - 1) / 2
+        bank = -(np.angle(response * np.exp(1j * omega * nominal))) / omega * interval / 2
         print(f"channel {channel}: tone {frequency:.4f} Hz amplitude {fitted:.7f} of {amplitude:.7f}, "
-              f"records lag their tags by {lag * 1e9:.3f} ns")
+              f"records lag their tags by {lag * 1e9:.3f} ns, bank phase delay beyond its nominal "
+              f"{bank * 1e9:.3f} ns")
     print(f"worst deviation {worst:.1f} dBFS against {TARGET_DBFS:.0f}: "
           f"{'pass' if worst < TARGET_DBFS else 'FAIL'}")
     return 0 if worst < TARGET_DBFS else 1
