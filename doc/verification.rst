@@ -420,12 +420,19 @@ running.
      - 105 M
      - 1,869 s
      - long
-   * - top_precision
+   * - top_precision_r0_lin, top_precision_r0_min
      - C1 M2
-     - r = 0, 256-tap linear, tone at 0.5 of full scale, 400 records dumped with the modulator
-       bits for the reference script
-     - 45 M
-     - 1,068 s
+     - r = 0, 256-tap linear and minimum-phase banks, 500 Hz tone at 0.5 of full scale, B 300 ns
+       late with a gain of 1.005, pair loop on short settings, 400 records dumped for
+       ``scripts/btm_chain_ref.py`` (Double-precision reference)
+     - 64 M, 48 M
+     - 1,594 s, 3,250 s
+     - long
+   * - top_precision_r4_lin, top_precision_r4_min
+     - C1 M2
+     - as top_precision_r0_lin at r = 4 (31.25 Hz tone), 64-tap banks, 75 records
+     - 180 M, 140 M
+     - 3,340 s, 5,931 s
      - long
    * - top_timing_m50_r0_l64
      - C1 M2
@@ -962,23 +969,109 @@ found three cover points that no test hits (README, Known issues).
 Double-precision reference
 --------------------------
 
-``scripts/btm_chain_ref.py`` reads the dump of ``top_precision`` (``+dump=FILE``: parameters, the final
-filter, the tones, every modulator bit and every record), runs the cascade in double precision with
-``upfirdn`` and the coefficients of ``rtl/btm_coef_pkg.sv``, aligns it to the records by least squares,
-and reports the rms deviation in 0 to 0.45 fs in dBFS against the -135 dBFS target. It also fits the
-amplitude and phase of each tone against the time tags of the records. ``make test-long`` runs it after
-the simulation.
+The chain is compared with a double-precision evaluation of the same cascade, fed with the same
+modulator bits and evaluated at the same resampler positions. The four tests ``top_precision_*`` run
+``+test=precision``: a 500 / 2^r Hz tone at 0.5 of full scale on both modulators of one channel, B
+300 ns late with a gain of 1.005, the pair loop on short settings (energy_shift 2, metric_shift 2,
+converge_count 32, crossfade 64), so that at r = 0 the combiner moves from A alone to the average
+within the run.
+With ``+dump=FILE`` the test writes, at its end:
 
-================================  =========================================
-Quantity (top_precision, r = 0)   Result
-================================  =========================================
-passband deviation                -149.9 dBFS rms, against -135 dBFS
-tone amplitude                    0.500000 of 0.500000
-records behind their tags         17,183 us (modulo the 27 ms tone period)
-================================  =========================================
+==============  ===================================================================================
+Line            Content
+==============  ===================================================================================
+param           channels, modulators, rate, pulse period, first label, bank mode, and the number of
+                generation restarts seen by the model (must be 0)
+final           the loaded bank in units of 2^-23
+tone            channel, amplitude, frequency and phase of each tone
+words           the 16-bit words that the model's local stages took, per stream, from the first word
+                of the generation (bit 0 is the oldest bit)
+tick            per resampler tick in order: generation, tag label and index, and the 64-bit position
+                u of every stream
+pair            per pair tick and channel: the gain G applied to B, the combiner source, the
+                crossfade weight and from_b
+record          label, index, flags, and the sample and status of every channel
+==============  ===================================================================================
 
-The records lag their tags by the whole delay of the chain, because nothing compensates it until the
-resampler and the grid delays exist.
+The words, positions and combiner values come from the top-level model, which matches every record
+bit for bit, so the reference is evaluated where the hardware was. ``scripts/btm_chain_ref.py`` then
+computes in double precision:
+
+* sinc5, droop and H1 to H(r + 1) with ``upfirdn`` from the generation's first word, zero state in the
+  FIR stages and the alternating start of the sinc history, with the coefficients of
+  ``rtl/btm_coef_pkg.sv``;
+* the interpolator at every tick: n = u >> (38 + r), and the rest of u as a real phase p + f of 512,
+  so y = sum of (h[512 t + p] + f (h[512 t + p + 1] - h[512 t + p])) x[n + 8 - t] over the 16 taps,
+  which is the linear interpolation between phases of "Resampler" without the truncation of the phase
+  and lambda;
+* H6, then the combiner with the pair tick's source: A, gB, (A + gB) / 2, or the crossfade
+  x + (avg - x) q with q the tick's weight in 2^-16 steps, and g = G / 2^22;
+* the final filter, a linear bank mirrored from its first half as the hardware uses it.
+
+Record m of the generation is the final output whose newest tick is 4m + 3, which the tags of the
+dumped ticks identify, so nothing is aligned by search. The source of every record's status must equal
+the combiner source of its newest pair tick. The compared span starts after the last record that is
+not LOCKED, or has SETTLING, GAP, HOLDOVER, SLEWING, STEP or INVALID set, or a channel INVALID, so both
+the framer's settling and the servo's lock are past. The deviation over the span is windowed (Hann),
+summed over 0 to 0.45 fs and judged against -135 dBFS rms. The script fails above the target, on a line
+it cannot parse, on a missing section, tick, input or record, on a status that disagrees with the
+combiner, on more than one generation, and when fewer than 32 records remain after settling.
+
+The judged figure uses the rounded prototype of ``dv/tests/cases/btm_prototype.hex`` scaled by 2^-22.
+The fixed stages and the bank enter the reference with their rounded coefficients too, and "Resampler"
+(section Prototype) counts the rounding of the prototype as a response error of the design, not as
+noise of the arithmetic. The script also reports the deviation against the unrounded kernel of
+``scripts/btm_proto_gen.py`` (its ``design()``, imported), which adds the prototype's rounding error,
+given there as -133.5 dBFS rms at full scale up to 0.1125 of the input rate. That figure is printed
+and not judged.
+
+The script solves no linear system but the 3 x 3 normal equations of the tone fit. FFTs and sums
+can differ between hosts in the last bit of a double, which moves no printed figure.
+
+The minimum-phase runs were made with ``make long-NAME``, the linear ones with the two steps that it
+runs (``make TESTS=NAME test-NAME`` and ``make ref-NAME``), all on the shared 8-core host under a load
+of 20 to 55, so each simulation had 0.15 to 0.8 of a core. ``make test-long`` runs the same tests and
+ref steps. The figures below are the output of ``ref-NAME``.
+
+======================  ==========  ============  ===========  ===========  =========  =======  ===========
+Test                    Compared    Sources       Deviation    Unrounded    Tone       Lag      Wall (CPU)
+                                                  (judged)     kernel       amplitude
+======================  ==========  ============  ===========  ===========  =========  =======  ===========
+top_precision_r0_lin    265 from    243 average,  -143.8 dBFS  -142.0 dBFS  0.4999999  0.34 ns  1,594 s
+                        record 135  22 crossfade                                                (676 s)
+top_precision_r0_min    259 from    242 average,  -143.9 dBFS  -141.9 dBFS  0.4999999  0.35 ns  3,250 s
+                        record 141  17 crossfade                                                (589 s)
+top_precision_r4_lin    36 from     36 A alone    -148.8 dBFS  -148.1 dBFS  0.5000021  0.28 ns  3,340 s
+                        record 39                                                               (2,207 s)
+top_precision_r4_min    35 from     35 A alone    -148.3 dBFS  -147.7 dBFS  0.5000042  0.37 ns  5,931 s
+                        record 40                                                               (1,894 s)
+======================  ==========  ============  ===========  ===========  =========  =======  ===========
+
+Compared is the number of records in the span and the record it starts from, and Sources the combiner
+source of the span's records. The lag is the fitted phase of the tone against the record tags, less
+the bank's own phase delay at the tone beyond its nominal delay. The tests program BANKn_DELAY with
+the linear bank's L - 1 ticks and with zero for a minimum-phase bank, so the minimum-phase records
+lead their tags by the bank's phase delay at the tone (-62,499.9 ns at r = 0, -999,889.4 ns at
+r = 4, modulo the tone period), and the table gives the rest. The lags of 0.28 to 0.37 ns are not
+split between the phase error of the rounded prototype (up to 0.22 ns at r = 0 and 3.6 ns at r = 4,
+section Prototype of "Resampler") and the grid's own error, because these tests do not trace the grid.
+
+All four runs pass, at r = 0 with about 9 dB of margin and the combiner averaging over nine tenths of
+the span, at r = 4 with 13 dB. At r = 4 the pair loop had not converged within the 150 pair ticks of the run (G had reached
+0.99500, the inverse of B's gain), so the combiner passed A alone through and the r = 4 figures cover
+the resampler and the combiner's A path, not the average. The unrounded kernel moves the deviation by
+0.7 to 2 dB, which is the prototype's rounding seen by a half-scale tone. A shift of every dumped
+position by 1 ns, applied by hand to the dump of a short run at r = 0 (``+test=precision +taps=64
++records=160`` with the quick pair settings, not a make target), raises its deviation from -146.3 to
+-119.1 dBFS, so the comparison sees a timing error far below the timing budget.
+
+The wall time of top_precision_r4_min exceeds the hour that the sizing aims at because of the host's
+load. The cycles run (48.5 M, 42.0 M, 160.2 M and 134.3 M) take 10, 9, 33 and 28 minutes at 80,000
+cycles a second, and the runs needed 71,000 to 73,000 cycles per second of processor time. A first run of
+top_precision_r0_lin with the 48 M budget of the minimum-phase run hit the cycle watchdog at 48 M,
+because the linear bank's lead adds 6.5 M cycles, and was repeated with 64 M. The four runs used the
+build of the testbench made before the last change to ``dv/model/btm_model_pkg.sv``, which only
+rewraps the statement that writes the pair line of the dump (``make -o`` kept the build).
 
 Coverage
 --------

@@ -127,7 +127,7 @@ Each figure names the make target that measured it.
 | The same in the estimator's own bench at r = 0 and r = 4 | 2 ns, 0.01 % | 0.40 ns and 0.0004 %, 0.85 ns and 0.0003 % | `make test-pair_lms_converge`, `make test-pair_lms_rate4` |
 | Peak trim on the way in, skews of +300 and -300 ns, default steps, r = 0 and r = 4 | within 1.1 times the skew | 300.3 and -300.2 ns; 300.9 and -301.2 ns | `make test-pair_lms_startup`, `make test-pair_lms_startup_rate4` |
 | Step of the output through the crossfade and the fallbacks (time of a -12 dBFS 500 Hz tone) | none | 0.15 ns, one LSB of rounding | `make long-top_pair_crossfade`, `make long-top_pair_unstable` |
-| Chain against double precision | -135 dBFS rms | -149.9 dBFS before the resampler was added, not measured since | `make test-long` |
+| Chain against double precision (sinc to final filter with the resampler and combiner), 500 / 2^r Hz tone at half scale, passband rms | -135 dBFS rms | r = 0, 256 taps: -143.8 dBFS linear, -143.9 dBFS minimum phase (combiner averaging); r = 4, 64 taps: -148.8 and -148.3 dBFS (A alone, the pair loop had not converged); wall times 1,594, 3,250, 3,340 and 5,931 s | `make test-long`, `make long-top_precision_r0_lin`, `make long-top_precision_r0_min`, `make long-top_precision_r4_lin`, `make long-top_precision_r4_min` |
 
 Simulation speed and the wall time of each test are in `doc/verification.rst`.
 
@@ -141,10 +141,14 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   tracking (18.37 ns, but 25 bias trips) were tried and were not kept.
 - Timing is measured at r = 0 and r = 2 only. No timing run has been made at r = 1, 3 or 4 or with a
   minimum-phase bank, the r = 2 runs with the 256-tap bank and the long tier as a whole have not been
-  run on the final design, the record errors are not yet split into the grid's and the chain's shares,
-  and the chain has not been compared with double precision since the resampler was added. The r = 0
-  runs with the 64-tap bank were repeated with the windowed-sinc prototype, the other timing runs were
-  made before it.
+  run on the final design, and the record errors are not yet split into the grid's and the chain's
+  shares. The r = 0 runs with the 64-tap bank were repeated with the windowed-sinc prototype, the other
+  timing runs were made before it.
+- The chain is compared with double precision at r = 4 with the 64-tap banks only, because the 256-tap
+  banks settle after 135 records of 1.6 M cycles. In those runs the pair loop does not converge within
+  the 75 records, so the average of A and gB is compared at r = 0 only. On the loaded shared host
+  top_precision_r4_min took 5,931 s of wall time, over the hour, for 134 M cycles that take 28 minutes
+  at 80,000 cycles a second.
 - The rounded resampler prototype gives its phases a time error of up to 3.57e-6 input periods in the
   passband (printed by `scripts/btm_proto_gen.py`). That is 0.22 ns at r = 0 but 0.89 ns at r = 2 and
   3.6 ns at r = 4, above the resampler's 0.5 ns share of the timing budget from r = 2 on. The earlier
