@@ -88,9 +88,12 @@ committed coefficient package, sine table and resampler prototype against their 
 (Yosys reads the whole design and finds no latch, loop, undriven or multiply driven net), `formal`
 (SymbiYosys proofs at small sizes, see `doc/formal.rst`), `coverage` (the unit and fast top-level tests,
 fixed seeds, assertions on, random RAM and flop contents at time zero, built with line, branch and
-cover-point coverage, then 90 % of the RTL's lines and branches and every cover point), `mutants` and
+cover-point coverage, then 90 % of the RTL's lines and branches and every cover point) and
 `known-issues` (the listed failing tests, which do not fail the run). `make test` runs the same tests
-without coverage, single tests run as `make test-NAME`, and `make test-long` runs the long tier.
+without coverage. Single tests run as `make test-NAME` in the fast tier and `make long-NAME` in the
+long tier, and `make test-long` runs the whole long tier. The mutants (`make mutants`, deliberate test
+bugs applied to copies of the RTL) run outside CI, because CI must fit a two-core host (see
+`doc/verification.rst`, CI time).
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Yices, Verible, lcov, ccache
 (optional) and Python 3 with NumPy and SciPy. The OpenROAD flow targets `synth` and `pnr` need
 `FLOW_HOME` and run outside CI.
@@ -128,7 +131,7 @@ Each figure names the make target that measured it.
 | The same in the estimator's own bench at r = 0 and r = 4 | 2 ns, 0.01 % | 0.40 ns and 0.0004 %, 0.85 ns and 0.0003 % | `make test-pair_lms_converge`, `make test-pair_lms_rate4` |
 | The same with four channels, skews of +300, -300, +170 and -60 ns and B gains of 1.005, 0.995, 0.997 and 1.002, quick settings | 2 ns, 0.01 % | 0.140 ns and 0.00010 % worst over 16 readouts, 0.032 ns and 0.00001 % on the records | `make long-top_pair_c4` |
 | Disagreement fallback decided by modulator health, A offset without its unstable flag | B alone without settling, PAIR_FALLBACK, the other channel averaging | all three, at health 3 for A and 0 for B, every record as the model | `make long-top_pair_fallback_b` |
-| The same in the estimator's own bench at full size (128 channels, 256 streams), r = 0, skews of +300 and -300 ns | 2 ns, 0.01 % | 0.49 ns and 0.0005 %, worst channel | `make test-pair_lms_s256` |
+| The same in the estimator's own bench at full size (128 channels, 256 streams), r = 0, skews of +300 and -300 ns | 2 ns, 0.01 % | 0.49 ns and 0.0005 %, worst channel | `make long-pair_lms_s256` |
 | Peak trim on the way in, skews of +300 and -300 ns, default steps, r = 0 and r = 4 | within 1.1 times the skew | 300.3 and -300.2 ns; 300.9 and -301.2 ns | `make test-pair_lms_startup`, `make test-pair_lms_startup_rate4` |
 | Step of the output through the crossfade and the fallbacks (time of a -12 dBFS 500 Hz tone) | none | 0.15 ns, one LSB of rounding | `make long-top_pair_crossfade`, `make long-top_pair_unstable` |
 | Chain against double precision (sinc to final filter with the resampler and combiner), 500 / 2^r Hz tone at half scale, passband rms | -135 dBFS rms | r = 0, 256 taps: -143.8 dBFS linear, -143.9 dBFS minimum phase (combiner averaging); r = 4, 64 taps: -148.8 and -148.3 dBFS (A alone, the pair loop had not converged); wall times 1,594, 3,250, 3,340 and 5,931 s | `make test-long`, `make long-top_precision_r0_lin`, `make long-top_precision_r0_min`, `make long-top_precision_r4_lin`, `make long-top_precision_r4_min` |
