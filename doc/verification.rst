@@ -234,7 +234,7 @@ running.
      - r = 2, 64-tap linear, 12 records (one per pulse)
      - 8 M
      - 83 s
-     - fast
+     - long
    * - top_rate3
      - C1 M2
      - r = 3 at 2 ms pulses, 64-tap linear, 8 records
@@ -252,7 +252,7 @@ running.
      - 256-tap linear, tone at 0.55 of full scale so pre-added pairs exceed 24 bits, 40 records
      - 8 M
      - 73 s
-     - fast
+     - long
    * - top_min256_c2
      - C2 M2
      - 256-tap minimum phase, phase offset 399, capture cycles 399 (A) and 0 (B), 40 records
@@ -381,7 +381,7 @@ running.
        bit and the tone of the records, then a stop and a restart at 1 kHz and 0.9 of full scale
      - 15 M
      - 240 s (158 s of CPU)
-     - fast
+     - long
    * - top_test_counters
      - C2 M2
      - A of channel 1 a square wave of 100-bit runs, B of channel 0 stuck low, B of channel 1 a
@@ -635,11 +635,16 @@ top_c5                   ``top_backpressure`` (random ready), and C = 5 in ``fin
                          ``pair_c5`` and ``pair_m1_c5``
 top_ppm_plus             ``top_timing_p50_r0_l64``, which runs the same oscillator (+50 ppm, 0.01 ppm/s,
                          15 ns rms jitter) for 240 records and fits the timing as well
-top_power7, top_power11  ``top_power5`` (a reset synchronizer that starts in reset), ``top_rate2`` (r = 2),
-                         ``top_lin256_c2`` and ``top_min256_c2`` (256 taps at C = 2)
-top_test_sine            ``test_sine`` and ``test_sine_s256`` (the sine sequence), ``top_test_pulse``
-                         (injection into the chain) and ``top_test_dac`` (the sine unit at the top
-                         level)
+top_power7, top_power11  ``top_power5`` (a reset synchronizer that starts in reset) and
+                         ``top_min256_c2`` (256 taps at C = 2)
+top_test_sine            ``test_sine`` and ``test_sine_s256`` (the sine sequence) and ``top_test_pulse``
+                         (injection into the chain)
+top_test_dac             ``test_dac`` (the DAC stream against its model in the test unit's bench) and
+                         the reset check of every top-level test (the DAC output low in reset)
+top_lin256_c2            ``final_fir_lin256_tone_c1`` (a -1 dBFS tone through a 256-tap linear bank,
+                         pre-added pairs beyond 24 bits) and ``top_min256_c2`` (256 taps at C = 2)
+top_rate2                ``top_rate1`` at the top level, r = 2 in ``halfband_s256_r2`` and
+                         ``token_rate2``
 top_test_counters        ``test_count``, ``test_count_s1`` and ``test_count_s256`` (counts, saturation
                          and clears in the test unit's bench)
 top_reset                ``top_reset_phase``, the same test with the check of the modulator clock phase
@@ -647,7 +652,7 @@ top_pair_short           ``top_pair_start``, the same test with the bound on the
 top_pair_rate4_short     ``pair_lms_rate4`` and ``pair_lms_startup_rate4`` (the estimator at r = 4) and
                          ``top_pair_start`` (the loop through the resampler)
 top_pair_low_energy      ``pair_lms_low_energy`` (no update below the energy thresholds)
-top_rate3, top_rate4     ``top_rate2`` and ``top_rate1`` at the top level, r = 3 and r = 4 in
+top_rate3, top_rate4     ``top_rate1`` at the top level, r = 3 and r = 4 in
                          ``halfband_s256_r3``, ``halfband_s256_r4``, ``token_rate3`` and ``token_rate4``
 top_m1_c3                ``pair_m1_c5``, ``modif_*_c2m1`` and the one-modulator lint build
 top_reconfigure          ``local_cfg_switch`` and the unbounded local switch proof (the switch after the
