@@ -208,12 +208,18 @@ task automatic report_timing(input real limit_ns, input int unsigned minimum_blo
   measure_timing = 0;
   show_servo();
   if (grid_trace) report_contexts();
+  if (tone_delay_ticks >= 0.0)
+    $display(
+        "timing bank: phase delay at the tone %.6f ticks, register %.6f ticks, its rounding adds %.3f ns to the fit",
+        tone_delay_ticks, tone_delay_register_ticks,
+        (tone_delay_ticks - tone_delay_register_ticks) * output_interval_s(active_rate) / 4.0 * 1e9);
   foreach (meters[c]) begin
     $display(
         "timing channel %0d: %0d blocks of %0d records at %.3f Hz, mean %.2f ns, rms %.2f ns, peak %.2f ns, amplitude %.6f",
         c, meters[c].errors_s.size(), meters[c].block, meters[c].frequency,
         meters[c].mean_s() * 1e9, meters[c].rms_s() * 1e9, meters[c].peak_s() * 1e9,
         meters[c].amplitudes.size() > 0 ? meters[c].amplitudes[0] : 0.0);
+    if (grid_trace) report_split(c);
     if (meters[c].errors_s.size() < minimum_blocks)
       fail($sformatf(
            "channel %0d: %0d timing blocks measured, at least %0d needed",
@@ -226,6 +232,21 @@ task automatic report_timing(input real limit_ns, input int unsigned minimum_blo
            "channel %0d: peak time error %.2f ns beyond %.1f ns", c, meters[c].peak_s() * 1e9, limit_ns
            ));
   end
+endtask
+
+// the record error of each traced block against the grid error at the same records, and the chain's
+// part as the difference. a block with an untraced record is left out of all three.
+task automatic report_split(input int unsigned c);
+  btm_timing_meter meter;
+  meter = meters[c];
+  $display(
+      "timing split channel %0d: %0d blocks, %0d records, record mean %.2f ns peak %.2f ns, grid mean %.2f ns peak %.2f ns, chain mean %.2f ns peak %.2f ns, %0d blocks untraced",
+      c, meter.grid_s.size(), meter.grid_s.size() * meter.block,
+      btm_timing_meter::mean_of(meter.traced_errors_s) * 1e9,
+      btm_timing_meter::peak_of(meter.traced_errors_s) * 1e9,
+      btm_timing_meter::mean_of(meter.grid_s) * 1e9, btm_timing_meter::peak_of(meter.grid_s) * 1e9,
+      btm_timing_meter::mean_of(meter.chain_s) * 1e9, btm_timing_meter::peak_of(meter.chain_s) * 1e9,
+      meter.untraced_blocks);
 endtask
 
 // the first pulse's timestamp fixes the cycle of period 0 exactly: a timestamp is the counter

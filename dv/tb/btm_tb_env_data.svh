@@ -62,6 +62,36 @@ function automatic real true_instant(input btm_record record);
   return label_gps[record.label] + real'(record.index) * output_interval_s(record.rate);
 endfunction
 
+// a minimum-phase bank has no single group delay, so its delay register can be set to the bank's
+// phase delay at the tone, which is what the tone fit sees (+tone_delay). 16 fraction bits of a tick,
+// where one bank input sample is two ticks.
+real tone_delay_ticks = -1.0;
+real tone_delay_register_ticks = 0.0;
+function automatic bit [23:0] tone_delay(input int taps[], input real cycles_per_sample);
+  real omega, real_part, imaginary_part, sum, moment, centroid, turn;
+  bit [23:0] register;
+  omega = 2.0 * Pi * cycles_per_sample;
+  real_part = 0.0;
+  imaginary_part = 0.0;
+  sum = 0.0;
+  moment = 0.0;
+  foreach (taps[i]) begin
+    real_part += real'(taps[i]) * $cos(omega * i);
+    imaginary_part -= real'(taps[i]) * $sin(omega * i);
+    sum += real'(taps[i]);
+    moment += real'(taps[i]) * i;
+  end
+
+  // phase delay nearest the centroid
+  centroid = moment / sum;
+  turn = -$atan2(imaginary_part, real_part) - omega * centroid;
+  turn = turn - 2.0 * Pi * $floor(turn / (2.0 * Pi) + 0.5);
+  tone_delay_ticks = 2.0 * (centroid + turn / omega);
+  register = 24'($rtoi(tone_delay_ticks * 65536.0 + 0.5));
+  tone_delay_register_ticks = real'(register) / 65536.0;
+  return register;
+endfunction
+
 int unsigned untimed_records = 0;
 int unsigned step_records = 0;
 int unsigned slewing_records = 0;
@@ -73,7 +103,7 @@ function automatic bit measurable(input btm_record record);
 endfunction
 
 function automatic void time_record(input btm_record record);
-  real instant;
+  real instant, grid_error_s;
   if (record.flags[FlagStep]) step_records++;
   if (record.flags[FlagSlewing]) slewing_records++;
   if (record.flags[FlagInvalid]) invalid_records++;
@@ -103,8 +133,9 @@ function automatic void time_record(input btm_record record);
     foreach (meters[c]) meters[c].clear_block();
     return;
   end
-  foreach (meters[c]) meters[c].add(instant, real'(record.sample[c]) / 8388608.0);
-  if (grid_trace) trace_record(record);
+  if (grid_trace && trace_record(record, grid_error_s))
+    foreach (meters[c]) meters[c].add_traced(instant, real'(record.sample[c]) / 8388608.0, grid_error_s);
+  else foreach (meters[c]) meters[c].add(instant, real'(record.sample[c]) / 8388608.0);
 endfunction
 
 // position error of the grid against the oscillator model: each token's position against the true
@@ -139,13 +170,15 @@ function automatic void trace_tokens();
 endfunction
 
 // grid error of a measured record: the token errors of its ticks weighted by h6 and the bank of the
-// run (bank 0), which is the time error the tone fit should see if the data path adds none
-function automatic void trace_record(input btm_record record);
+// run (bank 0), which is the time error the tone fit should see if the data path adds none. the
+// error is returned with the sign of the fit, in seconds.
+function automatic bit trace_record(input btm_record record, output real grid_error_s);
   real weight, weighted, total;
   int unsigned ticks;
   int tick;
   bit [31:0] label;
   bit [63:0] key;
+  grid_error_s = 0.0;
   trace_tokens();
   ticks = (16 * active_period_ms) >> record.rate;
   weighted = 0.0;
@@ -166,17 +199,25 @@ function automatic void trace_record(input btm_record record);
         tick += int'(ticks);
       end
       key = {label, 32'(tick)};
-      if (!token_error_ns.exists(key)) return;
+      if (!token_error_ns.exists(key)) return 0;
       weighted += weight * token_error_ns[key];
       total += weight;
     end
   end
   record_grid_sum += weighted / total;
   record_grid_count++;
+  grid_error_s = -weighted / total * 1e-9;
+  return 1;
 endfunction
 
 function automatic void report_contexts();
   real gps, error_ns, true_length, ppm;
+  real locked_sum, locked_squares, locked_peak;
+  int unsigned locked_count;
+  locked_sum = 0.0;
+  locked_squares = 0.0;
+  locked_peak = 0.0;
+  locked_count = 0;
   for (int k = 0; k < model.servo.contexts.size(); k++) begin
     interval_ctx_t ictx;
     ictx = model.servo.contexts[k];
@@ -189,7 +230,18 @@ function automatic void report_contexts();
     $display("grid: context %0d label %0d position error %.2f ns, tick length error %.4f ppm%s%s",
              k, ictx.label, error_ns, ppm, ictx.locked ? " locked" : "",
              ictx.holdover ? " holdover" : "");
+    if (ictx.locked) begin
+      locked_sum += error_ns;
+      locked_squares += error_ns * error_ns;
+      if ((error_ns < 0 ? -error_ns : error_ns) > locked_peak)
+        locked_peak = error_ns < 0 ? -error_ns : error_ns;
+      locked_count++;
+    end
   end
+  if (locked_count > 0)
+    $display("grid: %0d locked contexts, position error mean %.2f ns, rms %.2f ns, peak %.2f ns",
+             locked_count, locked_sum / real'(locked_count),
+             $sqrt(locked_squares / real'(locked_count)), locked_peak);
   foreach (tracker.emitted[k]) begin
     if (!label_gps.exists(tracker.emitted[k].label)) continue;
     $display("grid: pulse label %0d slot %0d, %.2f ns after its true instant%s",

@@ -872,17 +872,26 @@ package btm_tb_pkg;
     real block_start[$];
     real reference_phase;
     bit have_reference;
+    // grid error of each record as the fit sees it, and the split of each block's error into the
+    // grid's part and the chain's part (the rest)
+    real grid_values[$];
+    real grid_s[$];
+    real chain_s[$];
+    real traced_errors_s[$];
+    int unsigned untraced_blocks;
 
     function new(input real frequency, input int unsigned block);
       this.frequency = frequency;
       this.block = block;
       reference_phase = 0.0;
       have_reference = 0;
+      untraced_blocks = 0;
     endfunction
 
     function void clear_block();
       times.delete();
       values.delete();
+      grid_values.delete();
     endfunction
 
     // value in full-scale units at the record's true instant
@@ -890,6 +899,12 @@ package btm_tb_pkg;
       times.push_back(gps);
       values.push_back(value);
       if (times.size() == block) fit();
+    endfunction
+
+    // the same with the record's traced grid error in seconds
+    function void add_traced(input real gps, input real value, input real grid_error_s);
+      grid_values.push_back(grid_error_s);
+      add(gps, value);
     endfunction
 
     // the tone is sin(2 pi f t + phase), so a time error d makes it sin(2 pi f (t - d) + phase)
@@ -921,8 +936,41 @@ package btm_tb_pkg;
         errors_s.push_back(error_phase / (2.0 * Pi * frequency));
         amplitudes.push_back($sqrt(a * a + b * b));
         block_start.push_back(times[0]);
+        split_block(errors_s[errors_s.size()-1]);
       end
       clear_block();
+    endfunction
+
+    // a block counts only when every record in it was traced
+    function void split_block(input real error_s);
+      real sum;
+      if (grid_values.size() != times.size()) begin
+        untraced_blocks++;
+        return;
+      end
+      sum = 0.0;
+      foreach (grid_values[i]) sum += grid_values[i];
+      grid_s.push_back(sum / real'(grid_values.size()));
+      chain_s.push_back(error_s - grid_s[grid_s.size()-1]);
+      traced_errors_s.push_back(error_s);
+      $display("timing block %0d from %.6f s: record %.2f ns, grid %.2f ns, chain %.2f ns",
+               grid_s.size() - 1, times[0], error_s * 1e9, grid_s[grid_s.size()-1] * 1e9,
+               chain_s[chain_s.size()-1] * 1e9);
+    endfunction
+
+    static function real mean_of(input real series[$]);
+      real sum;
+      sum = 0.0;
+      foreach (series[i]) sum += series[i];
+      return series.size() > 0 ? sum / series.size() : 0.0;
+    endfunction
+
+    static function real peak_of(input real series[$]);
+      real peak;
+      peak = 0.0;
+      foreach (series[i]) if ((series[i] < 0 ? -series[i] : series[i]) > peak)
+        peak = series[i] < 0 ? -series[i] : series[i];
+      return peak;
     endfunction
 
     function real rms_s();

@@ -1,9 +1,13 @@
 task automatic prepare_bank(input bit bank, input int unsigned length, input bit minimum_phase,
                             input bit corrupt_crc = 0);
+  bit [23:0] delay;
   if (minimum_phase) design_minimum(length, bank_taps[bank]);
   else design_linear(length, bank_taps[bank]);
-  load_bank(bank, bank_taps[bank], minimum_phase, length, bank_delay(length, minimum_phase),
-            corrupt_crc);
+  delay = bank_delay(length, minimum_phase);
+  if (minimum_phase && $test$plusargs("tone_delay"))
+    delay = tone_delay(bank_taps[bank],
+                       board.tone_frequency[0] * output_interval_s(plusarg_int("rate", 0)) / 2.0);
+  load_bank(bank, bank_taps[bank], minimum_phase, length, delay, corrupt_crc);
 endtask
 
 // reset and the oscillator and pulse model from plusargs, pulses not yet running

@@ -42,7 +42,9 @@ TOP_FAST += top_timing_p50_r0_l64 top_stop_protect
 TOP_LONG := top_c5 top_ppm_plus top_power7 top_power11
 TOP_LONG += top_c4 top_c16 top_c128 top_rate3_settled top_rate4_settled top_precision \
 	top_timing_m50_r0_l64 top_timing_p50_r0_l256 top_timing_m50_r0_l256 top_timing_p50_r2_l64 \
-	top_timing_m50_r2_l64 top_timing_p50_r2_l256 top_timing_m50_r2_l256 top_holdover_under \
+	top_timing_m50_r2_l64 top_timing_p50_r2_l256 top_timing_m50_r2_l256 top_timing_p50_r1_l64 \
+	top_timing_m50_r1_l64 top_timing_p50_r3_l64 top_timing_m50_r3_l64 top_timing_p50_r4_l64 \
+	top_timing_m50_r4_l64 top_timing_p50_r0_m64 top_timing_m50_r0_m64 top_holdover_under \
 	top_holdover_over top_holdover_late top_bank_shorten top_rate_epoch_two top_rate_epoch_none
 
 $(eval $(call top_test,top_smoke,top_c1_m2,$(C1M2),+test=smoke +check_clock_phase +seed=1,9000000))
@@ -71,7 +73,8 @@ $(eval $(call top_test,top_reset_phase,top_c1_m2,$(C1M2),+test=reset +check_cloc
 
 # timing target: tone phase against the true grid instants at +/-50 ppm, 0.01 ppm/s, 15 ns rms,
 # with the grid's own error traced beside it
-TIMING := +test=run +timing +grid_trace +tone_hz=500 +jitter_ns=15 +drift_ppm=0.01
+TIMING_OSCILLATOR := +test=run +timing +grid_trace +jitter_ns=15 +drift_ppm=0.01
+TIMING := $(TIMING_OSCILLATOR) +tone_hz=500
 $(eval $(call top_test,top_timing_p50_r0_l64,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=50 +rate=0 +taps=64 +records=240 +seed=40,30000000))
 $(eval $(call top_test,top_timing_m50_r0_l64,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=-50 +rate=0 +taps=64 +records=240 +seed=41,30000000))
 $(eval $(call top_test,top_timing_p50_r0_l256,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=50 +rate=0 +taps=256 +records=240 +seed=42,36000000))
@@ -80,6 +83,20 @@ $(eval $(call top_test,top_timing_p50_r2_l64,top_c1_m2,$(C1M2),$(TIMING) +offset
 $(eval $(call top_test,top_timing_m50_r2_l64,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=-50 +rate=2 +taps=64 +records=100 +seed=45,52000000))
 $(eval $(call top_test,top_timing_p50_r2_l256,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=50 +rate=2 +taps=256 +records=180 +seed=46,104000000))
 $(eval $(call top_test,top_timing_m50_r2_l256,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=-50 +rate=2 +taps=256 +records=180 +seed=47,104000000))
+
+# the other rates at 1 ms pulses (r = 1), 2 ms (r = 3) and 4 ms (r = 4), so one record a pulse from
+# r = 2 on. r = 3 and 4 fit blocks of 4 records at a quarter of the record rate, because their lock
+# and lead alone take 40 to 140 M cycles. the minimum-phase bank has its phase delay at the tone in
+# the delay register.
+TIMING_SHORT := $(TIMING_OSCILLATOR) +tone_hz=1000 +timing_block=4
+$(eval $(call top_test,top_timing_p50_r1_l64,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=50 +rate=1 +taps=64 +records=150 +seed=80,45000000))
+$(eval $(call top_test,top_timing_m50_r1_l64,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=-50 +rate=1 +taps=64 +records=150 +seed=81,45000000))
+$(eval $(call top_test,top_timing_p50_r3_l64,top_c1_m2,$(C1M2),$(TIMING_SHORT) +offset_ppm=50 +rate=3 +taps=64 +records=64 +seed=82,90000000))
+$(eval $(call top_test,top_timing_m50_r3_l64,top_c1_m2,$(C1M2),$(TIMING_SHORT) +offset_ppm=-50 +rate=3 +taps=64 +records=64 +seed=83,90000000))
+$(eval $(call top_test,top_timing_p50_r4_l64,top_c1_m2,$(C1M2),$(TIMING_SHORT) +offset_ppm=50 +rate=4 +taps=64 +records=64 +seed=84,180000000))
+$(eval $(call top_test,top_timing_m50_r4_l64,top_c1_m2,$(C1M2),$(TIMING_SHORT) +offset_ppm=-50 +rate=4 +taps=64 +records=64 +seed=85,180000000))
+$(eval $(call top_test,top_timing_p50_r0_m64,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=50 +rate=0 +taps=64 +minimum=1 +tone_delay +records=240 +seed=86,30000000))
+$(eval $(call top_test,top_timing_m50_r0_m64,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=-50 +rate=0 +taps=64 +minimum=1 +tone_delay +records=240 +seed=87,30000000))
 
 # corner cases of the grid: holdover return at the step threshold (250 ns here, with a slew rate
 # that finishes in 8 ms), the change to a shorter lead, the stop window, rate-change epochs
