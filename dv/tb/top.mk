@@ -84,10 +84,10 @@ $(eval $(call top_test,top_timing_m50_r2_l64,top_c1_m2,$(C1M2),$(TIMING) +offset
 $(eval $(call top_test,top_timing_p50_r2_l256,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=50 +rate=2 +taps=256 +records=180 +seed=46,104000000))
 $(eval $(call top_test,top_timing_m50_r2_l256,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=-50 +rate=2 +taps=256 +records=180 +seed=47,104000000))
 
-# the other rates at 1 ms pulses (r = 1), 2 ms (r = 3) and 4 ms (r = 4), so one record a pulse from
-# r = 2 on. r = 3 and 4 fit blocks of 4 records at a quarter of the record rate, because their lock
-# and lead alone take 40 to 140 M cycles. the minimum-phase bank has its phase delay at the tone in
-# the delay register.
+# the other rates at 1 ms pulses (r = 1), 2 ms (r = 3) and 4 ms (r = 4), one record a pulse from
+# r = 2 on. r = 3 and 4 fit blocks of 4 records at a quarter of the record rate, because lead, lock
+# and settling alone take 50 M and 100 M cycles there. the minimum-phase bank has its phase delay at
+# the tone in the delay register.
 TIMING_SHORT := $(TIMING_OSCILLATOR) +tone_hz=1000 +timing_block=4
 $(eval $(call top_test,top_timing_p50_r1_l64,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=50 +rate=1 +taps=64 +records=150 +seed=80,45000000))
 $(eval $(call top_test,top_timing_m50_r1_l64,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=-50 +rate=1 +taps=64 +records=150 +seed=81,45000000))
