@@ -509,7 +509,7 @@ running.
        and converge_count 512, convergence, then 32 (24 at r = 1) readout checks 16 pair ticks apart
        and the residual fitted on the averaged records
      - 120 M, 200 M
-     - 1,331 s, 1,650 s
+     - 2,773 s, 4,226 s (1,180 s and 2,075 s of CPU)
      - long
    * - top_pair_crossfade
      - C2 M2
@@ -549,7 +549,7 @@ running.
        energy_shift 6, metric_shift 8, update_limit 512, converge_count 2,048); after 32 pair ticks
        the channel must still average, then 16 readout checks 8 pair ticks apart and the record fit
      - 420 M
-     - not run
+     - unfinished
      - long
    * - top_pair_c4
      - C4 M2
@@ -846,15 +846,19 @@ largest over the records watched.
 =====================  =======  =========  =====================  =====================  ===============
 Test                   Channel  Converged  Readout residual       Record fit             Departure
 =====================  =======  =========  =====================  =====================  ===============
-top_pair_target_r0     0        tick 1026  0.046 ns, 0.00004 %    -0.001 ns, 0.00000 %
-top_pair_target_r1     0        tick 1010  0.039 ns, 0.00002 %    -0.004 ns, 0.00001 %
+top_pair_target_r0     0        tick 994   0.023 ns, 0.00002 %    0.001 ns, 0.00000 %
+top_pair_target_r1     0        tick 962   0.043 ns, 0.00002 %    -0.031 ns, 0.00000 %
 top_pair_crossfade     0, 1     tick 496   0.022, 0.052 ns                               0.151, 0.137 ns
 top_pair_unstable      0, 1     tick 597   0.003, 0.033 ns                               0.151, 0.137 ns
 =====================  =======  =========  =====================  =====================  ===============
 
 The pair target (2 ns and 0.01 %) is met at r = 0 and r = 1 with a wide margin, both in the readouts
-(``make long-top_pair_target_r0`` and ``make long-top_pair_target_r1``, mean delay residuals of -0.032
-and -0.001 ns) and in the records.
+(``make long-top_pair_target_r0`` and ``make long-top_pair_target_r1``, mean delay residuals of 0.003
+and 0.017 ns) and in the records. These runs are on the design with the start-up rule (79.7 M and
+142.8 M cycles). The hold of 64 pair ticks takes most of the quick phase at r = 1, so the trim stood at
+60 ns when the default steps were written and the default steps did most of the work. At r = 0 the
+quick steps had taken the trim past the skew to 358 ns by pair tick 161. Before the rule the two runs
+converged at pair ticks 1,026 and 1,010 with readout residuals of 0.046 and 0.039 ns.
 The departure from A alone through the crossfade is one LSB of the -12 dBFS tone (0.15 ns at 500
 Hz), which is the rounding of the average and of the final filter, so the crossfade makes no step. In
 ``top_pair_disagree`` the fallback came with PAIR_FALLBACK, channel 0 stayed on A alone with its gain
@@ -893,6 +897,16 @@ Channel  Skew      B gain    Readout residual, worst and mean    Record fit
 =======  ========  ========  ==================================  ==========================
 
 The readout residual is the worst over 16 checks 16 pair ticks apart after convergence.
+
+The wall times of the pair runs in the test table were taken at a machine load of 15 to 70, where each
+simulation had a quarter to half of a core. The processor times are what an idle host needs, about
+67,000 cycles per second at C = 1 and C = 2 and 65,000 at C = 4.
+
+``top_pair_target_r4`` follows the bring-up that the pair document gives for slow rates. Its first
+run (started with the other pair runs) had not finished when this was written. The trim readouts
+printed every 17 pair ticks while it converged with the quick steps show the trim at 63 ns at pair tick
+34, 274 ns at tick 85, a peak of 311.5 ns at tick 136 and 301.4 ns at tick 204, with G within 0.0001 %
+from tick 102, and every readout equal to the model's.
 
 An earlier form of ``top_pair_rate4_short`` (energy_shift 6, a budget of 20 M cycles) ran out of its
 budget after three readout checks (pair ticks 3, 6 and 9, all equal to the model), because the first
@@ -1067,9 +1081,9 @@ again on the integrated design, so their wall times in the table are those of th
 servo and resampler. ``top_power5`` passed every check of the testbench and the scoreboard from
 power-up seed 5 (the model's SETTLING rule aside).
 
-The pair target is measured at r = 0 and r = 1 with one channel. ``top_pair_rate4_short`` runs the
-loop at r = 4 for four readouts only, and ``top_pair_target_r4`` and ``top_pair_c4`` are registered but
-have not been run. The pair settings are written only between two pair ticks. The top-level tests of
+The pair target is measured at r = 0 and r = 1 with one channel and at r = 0 with four channels
+(``top_pair_c4``). ``top_pair_rate4_short`` runs the loop at r = 4 for four readouts only, and the first
+run of ``top_pair_target_r4`` had not finished when this was written. The pair settings are written only between two pair ticks. The top-level tests of
 the test unit use one build (C = 2) at r = 0 and fit tones at 250 Hz only. They do not reach the
 saturation of the counts or COUNT_STATUS.LOST, and the sinc stall that would move an injected value is
 tested in the test unit's bench (``test_stall_s256``). The timing target is measured at C = 1 only and with 1 kHz pulses, at r = 0 and r = 2,

@@ -122,8 +122,9 @@ Each figure names the make target that measured it.
 | Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | 57 of 58 killed, 1 waived as equivalent | `make mutants` |
 | Test sine injected after the sinc, 250 Hz, 0.6 of full scale | A times the chain's gain, at the instant of its words | 1.0000001 of it, -0.29 ns | `make test-top_test_sine` |
 | Test DAC looped into a modulator input, 250 Hz, 0.5 of full scale | A times the final bank's gain | 1.0000095 of it, -0.01 ns, every bit as the model's | `make test-top_test_dac` |
-| Pair residual, B 300 ns late with 0.5 % gain mismatch, band-limited noise at -20 dBFS, r = 0 | 2 ns, 0.01 % | 0.046 ns and 0.00004 % worst over 32 readouts after convergence, -0.001 ns and 0.00000 % fitted on the records | `make long-top_pair_target_r0` |
-| The same at r = 1 | 2 ns, 0.01 % | 0.039 ns and 0.00002 %, -0.004 ns and 0.00001 % on the records | `make long-top_pair_target_r1` |
+| Pair residual, B 300 ns late with 0.5 % gain mismatch, band-limited noise at -20 dBFS, r = 0 | 2 ns, 0.01 % | 0.023 ns and 0.00002 % worst over 32 readouts after convergence, 0.001 ns and 0.00000 % fitted on the records | `make long-top_pair_target_r0` |
+| The same at r = 1 | 2 ns, 0.01 % | 0.043 ns and 0.00002 %, -0.031 ns and 0.00000 % on the records | `make long-top_pair_target_r1` |
+| The same at r = 4, brought in with the quick steps, then the r = 4 settings | 2 ns, 0.01 % | not measured (run unfinished, see known issues) | `make long-top_pair_target_r4` |
 | The same in the estimator's own bench at r = 0 and r = 4 | 2 ns, 0.01 % | 0.40 ns and 0.0004 %, 0.85 ns and 0.0003 % | `make test-pair_lms_converge`, `make test-pair_lms_rate4` |
 | The same with four channels, skews of +300, -300, +170 and -60 ns and B gains of 1.005, 0.995, 0.997 and 1.002, quick settings | 2 ns, 0.01 % | 0.140 ns and 0.00010 % worst over 16 readouts, 0.032 ns and 0.00001 % on the records | `make long-top_pair_c4` |
 | Disagreement fallback decided by modulator health, A offset without its unstable flag | B alone without settling, PAIR_FALLBACK, the other channel averaging | all three, at health 3 for A and 0 for B, every record as the model | `make long-top_pair_fallback_b` |
@@ -155,13 +156,17 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   of the input rate, where the least-squares design had 145 dB, while its images and passband are as
   good or better. With it `top_test_pulse` fits its pulse train 5.91 ns off (1.87 ns before), within its
   20 ns limit.
-- The pair loop at r = 4 is run for four readouts only (`top_pair_rate4_short`). The pair target at
-  r = 4 (`top_pair_target_r4`, about 3 G cycles at the default steps) and four channels with their own
-  skews (`top_pair_c4`) are registered in the long tier but have not been run. `top_pair_fallback_b`,
-  which makes a disagreement fallback to B decided by the modulators' health, passed once with the model
-  from before the estimator's start-up rule and has not been run since. The pair target figures at the
-  top level (r = 0 and r = 1) were measured before that rule, and the estimator's bench has not been run
-  at 256 streams.
+- The pair target at r = 4 has no top-level figure yet. `top_pair_target_r4` now brings the loop in
+  with the quick steps and then writes the r = 4 settings of the interface document, about 360 M
+  cycles instead of 3 G (about 90 minutes of processor time at the measured 67,000 cycles per second,
+  above the 60-minute aim). Its first run was started but had not finished when this was written,
+  because the host was loaded to between 15 and 70 and gave it a quarter to half of a core. The quick
+  steps overshoot at r = 4 as at r = 0 (the trim reached 311.5 ns for 300 ns), which makes the
+  quick phase longer than planned. The loop at r = 4 is measured in the estimator's bench
+  (`pair_lms_rate4`) and at the top level for four readouts (`top_pair_rate4_short`).
+- After a disagreement fallback the estimator keeps updating on the stream that disagrees, because
+  only a flagged pair holds it (in `top_pair_fallback_b` the trim of the channel moved by 60 ns and G
+  by 0.076 %). The channel stays on B alone, and the loop has to converge again once A is repaired.
 - With the large steps of `top_pair_short` (mu_delay 7) the pair loop itself overshoots by about a
   quarter of the skew (371 ns for 300 ns in the estimator's bench), because its loop gain is above the
   bound for a monotonic approach. At the default steps the peak stays within 1.1 times the skew. Records
