@@ -272,8 +272,10 @@ values tested are mu_delay = 8 at r = 0 and mu_delay = 12 at r = 4, where the lo
 At slow rates the host therefore brings the loop in with larger steps and writes the rate's own
 settings once the channel has converged. The largest steps that keep G x L within the stability bound
 are mu_delay 7 and mu_gain 4. With energy_shift 4 (a start-up hold of 16 ticks), metric_shift 3,
-update_limit 16,384 and converge_count 32 the channel converges from 300 ns within about 200 ticks at
-any rate, and a crossfade of 16 samples then takes it into the average. The host then writes the
+update_limit 16,384 and converge_count 32 the trim comes within 1.5 ns of a 300 ns skew in about 200
+ticks at any rate, after an overshoot of a few percent (311.5 ns at tick 136 at r = 4 in
+``make long-top_pair_target_r4``), because these steps exceed the bound for a monotonic approach. The
+channel then converges, and a crossfade of 16 samples takes it into the average. The host then writes the
 settings that the interface document gives for the rate (at r = 4 mu_gain 6, mu_delay 12,
 energy_shift 6, metric_shift 8, update_limit 512 and converge_count 2,048). g, the trim and the
 history are kept, and the updates made with the larger steps reach the resampler within 32 ticks. Note
