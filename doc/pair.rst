@@ -667,10 +667,11 @@ publication slots replaced the trim copy (one more array of C x 28 bits), Yosys 
 C = 4 to about 41,800 generic cells with 10,600 flops, RAMs included. Most flops belong to the
 estimator's pipeline and do not grow with C.
 
-At the top level, ``top_smoke``, ``top_c5``, ``top_m1_c3`` and ``top_backpressure`` pass with the
-estimator running. They are too short for a channel to converge (converge_count is 1,024 ticks).
-``top_unstable`` differs from the top-level model, which has no estimator yet, by 1 to 2 LSB in the
-records where the combiner uses B alone, because B then carries the estimator's gain.
+At the top level the pair tests of the verification document run the unit in the whole chain, with
+every record and readout compared with the model. The pair target is met there at r = 0 and r = 1
+(``make long-top_pair_target_r0``, ``make long-top_pair_target_r1``) and with four channels of their
+own skew and gain (``make long-top_pair_c4``).
 
-Not run: the pair-loop target at the top level, rates 1 to 3 (rate 1 only inside pair_lms_generation),
-the stability bound above by a test that makes the loop ring, synthesis and timing in the ASAP7 flow.
+Not run: the estimator's bench at rates 1 to 3 (rate 1 only inside pair_lms_generation), a finished
+top-level run at r = 4, the stability bound above by a test that makes the loop ring, and layout in the
+ASAP7 flow.
