@@ -640,7 +640,7 @@ pair_lms_lead           0 to 2   tick 1,072    -0.10 to 0.10   0.25 to 0.32 ns  
 pair_lms_generation     0 and 1  yes                           0.24, 0.36 ns    0.00, 0.09    0.0004 %
 pair_lms_startup        0 and 1  yes                           0.17, 0.20 ns    0.02, 0.02    0.0003 %
 pair_lms_startup_rate4  0 and 1  yes                           0.36, 0.43 ns    0.14, 0.06    0.0003 %
-pair_lms_s256           0 to 127 ticks 1,071   -0.30 to 0.28   0.17 to 0.49 ns  -0.064 to     0.0005 %
+pair_lms_s256           all 128  ticks 1,071   -0.30 to 0.28   0.17 to 0.49 ns  -0.064 to     0.0005 %
                                  to 1,075                                       0.089
 ======================  =======  ============  ==============  ===============  ============  ==========
 
