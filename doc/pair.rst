@@ -272,8 +272,10 @@ values tested are mu_delay = 8 at r = 0 and mu_delay = 12 at r = 4, where the lo
 At slow rates the host therefore brings the loop in with larger steps and writes the rate's own
 settings once the channel has converged. The largest steps that keep G x L within the stability bound
 are mu_delay 7 and mu_gain 4. With energy_shift 4 (a start-up hold of 16 ticks), metric_shift 3,
-update_limit 16,384 and converge_count 32 the channel converges from 300 ns within about 200 ticks at
-any rate, and a crossfade of 16 samples then takes it into the average. The host then writes the
+update_limit 16,384 and converge_count 32 the trim comes within 1.5 ns of a 300 ns skew in about 200
+ticks at any rate, after an overshoot of a few percent (311.5 ns at tick 136 at r = 4 in
+``make long-top_pair_target_r4``), because these steps exceed the bound for a monotonic approach. The
+channel then converges, and a crossfade of 16 samples takes it into the average. The host then writes the
 settings that the interface document gives for the rate (at r = 4 mu_gain 6, mu_delay 12,
 energy_shift 6, metric_shift 8, update_limit 512 and converge_count 2,048). g, the trim and the
 history are kept, and the updates made with the larger steps reach the resampler within 32 ticks. Note
@@ -638,7 +640,7 @@ pair_lms_lead           0 to 2   tick 1,072    -0.10 to 0.10   0.25 to 0.32 ns  
 pair_lms_generation     0 and 1  yes                           0.24, 0.36 ns    0.00, 0.09    0.0004 %
 pair_lms_startup        0 and 1  yes                           0.17, 0.20 ns    0.02, 0.02    0.0003 %
 pair_lms_startup_rate4  0 and 1  yes                           0.36, 0.43 ns    0.14, 0.06    0.0003 %
-pair_lms_s256           0 to 127 ticks 1,071   -0.30 to 0.28   0.17 to 0.49 ns  -0.064 to     0.0005 %
+pair_lms_s256           all 128  ticks 1,071   -0.30 to 0.28   0.17 to 0.49 ns  -0.064 to     0.0005 %
                                  to 1,075                                       0.089
 ======================  =======  ============  ==============  ===============  ============  ==========
 
@@ -665,10 +667,11 @@ publication slots replaced the trim copy (one more array of C x 28 bits), Yosys 
 C = 4 to about 41,800 generic cells with 10,600 flops, RAMs included. Most flops belong to the
 estimator's pipeline and do not grow with C.
 
-At the top level, ``top_smoke``, ``top_c5``, ``top_m1_c3`` and ``top_backpressure`` pass with the
-estimator running. They are too short for a channel to converge (converge_count is 1,024 ticks).
-``top_unstable`` differs from the top-level model, which has no estimator yet, by 1 to 2 LSB in the
-records where the combiner uses B alone, because B then carries the estimator's gain.
+At the top level the pair tests of the verification document run the unit in the whole chain, with
+every record and readout compared with the model. The pair target is met there at r = 0 and r = 1
+(``make long-top_pair_target_r0``, ``make long-top_pair_target_r1``) and with four channels of their
+own skew and gain (``make long-top_pair_c4``).
 
-Not run: the pair-loop target at the top level, rates 1 to 3 (rate 1 only inside pair_lms_generation),
-the stability bound above by a test that makes the loop ring, synthesis and timing in the ASAP7 flow.
+Not run: the estimator's bench at rates 1 to 3 (rate 1 only inside pair_lms_generation), a finished
+top-level run at r = 4, the stability bound above by a test that makes the loop ring, and layout in the
+ASAP7 flow.
