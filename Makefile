@@ -171,10 +171,13 @@ elab: | $(BUILD)
 mutants:
 	$(PYTHON) scripts/btm_mutants.py run --jobs $(JOBS) --build $(BUILD)
 
-# asap7 flow, outside CI: synth at full size, pnr at the reduced size below
-PNR_PARAMS ?= NumChannels 2 NumModulators 2 MaxTaps 64
+# asap7 flow, outside CI: synth at full size, pnr unit by unit (sizes in syn/config.mk)
 # flow stages run at full size after synthesis, for example SYNTH_STAGES="floorplan place cts grt"
 SYNTH_STAGES ?= floorplan
+# smallest first
+PNR_UNITS = btm_local_cfg btm_token_gen btm_timebase btm_framer btm_sinc btm_test btm_final_fir \
+	btm_droop btm_pair btm_modif btm_resampler btm_halfband btm_regs
+UNIT ?= $(PNR_UNITS)
 FLOW_RUN = @test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }; \
 	mkdir -p $(BUILD)/flow/$(1) && cd $(BUILD)/flow/$(1) && TMPDIR=/tmp \
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk BTM_ROOT=$(CURDIR) \
@@ -184,8 +187,15 @@ synth:
 	$(call FLOW_RUN,full,synth)
 	$(call FLOW_RUN,full,$(SYNTH_STAGES))
 
+# every unit is laid out and checked even when an earlier one misses
 pnr:
-	$(call FLOW_RUN,reduced,VERILOG_TOP_PARAMS="$(PNR_PARAMS)" finish)
+	@mkdir -p $(BUILD)/flow; failed=""; for unit in $(UNIT); do \
+		start=$$(date +%s); \
+		( $(subst @,,$(call FLOW_RUN,$$unit,DESIGN_NAME=$$unit finish)) ) > $(BUILD)/flow/$$unit.log 2>&1; \
+		echo "$$unit: flow exit $$?, $$(( $$(date +%s) - start )) s, log in $(BUILD)/flow/$$unit.log"; \
+		$(PYTHON) scripts/btm_flow_report.py $(BUILD)/flow/$$unit $$unit || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr missed:$$failed"; exit 1; fi
 
 # the committed coefficient package, sine table and resampler prototype must be what their generators write
 coef-check: test-sine-table | $(BUILD)

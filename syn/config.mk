@@ -1,4 +1,4 @@
-# OpenROAD flow settings for btm_dfe on ASAP7
+# OpenROAD flow settings for btm_dfe and its units on ASAP7
 export PLATFORM = asap7
 export DESIGN_NAME ?= btm_dfe
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
@@ -14,8 +14,11 @@ export ABC_CLOCK_PERIOD_IN_PS = 2441
 # 4,096 bits is a macro through the RAM wrapper, so only constant tables pass this limit
 export SYNTH_MEMORY_MAX_BITS = 32768
 
-# reduced sizes for layout, set by the Makefile's pnr target
-export VERILOG_TOP_PARAMS ?=
+# layout sizes of the units too large to route here at full size; the others use their defaults
+BTM_SIZE_btm_modif = NumChannels 16 NumModulators 2
+BTM_SIZE_btm_resampler = NumChannels 16 NumModulators 2
+BTM_SIZE_btm_pair = NumChannels 16 NumModulators 2
+export VERILOG_TOP_PARAMS ?= $(BTM_SIZE_$(DESIGN_NAME))
 
 BTM_MACROS = fakeram7_64x256 fakeram7_128x64 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39
 export ADDITIONAL_LEFS = $(foreach m,$(BTM_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
@@ -26,12 +29,25 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export CORE_UTILIZATION ?= 40
+# units with many ports for their area get a sparser core, so the pins fit around it
+BTM_UTIL_btm_local_cfg = 10
+BTM_UTIL_btm_timebase = 15
+export CORE_UTILIZATION ?= $(or $(BTM_UTIL_$(DESIGN_NAME)),40)
 export PLACE_DENSITY ?= 0.55
+# repair leaves a margin, because hold at the ports and setup both lose a few ps from the estimated
+# parasitics of repair to the extracted ones after routing
+export HOLD_SLACK_MARGIN ?= 25
+export SETUP_SLACK_MARGIN ?= 25
 export MACRO_PLACE_HALO = 2 2
 export MACRO_PLACEMENT_TCL = $(BTM_ROOT)/syn/macro_place.tcl
-export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
-export POST_PDN_TCL = $(BTM_ROOT)/syn/pdn_post.tcl
 export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
 export PRE_FLOORPLAN_TCL = $(BTM_ROOT)/syn/floorplan_pre.tcl
+export POST_FINAL_REPORT_TCL = $(BTM_ROOT)/syn/corner_report.tcl
+
+# the macro columns fill the left and right core edges, so the pins go on the top and bottom edges
+export PLACE_PINS_ARGS = -exclude left:* -exclude right:*
+# the whole design places its pins at the end of the floorplan, which skips the first global placement
+ifeq ($(DESIGN_NAME),btm_dfe)
+export POST_PDN_TCL = $(BTM_ROOT)/syn/pdn_post.tcl
+endif

@@ -1,0 +1,60 @@
+# figures of the finished layout at both corners, run after the flow's final report
+# (parasitics from extraction, propagated clock)
+set report [open $::env(REPORTS_DIR)/btm_corners.rpt w]
+
+# a path list is freed by the next search, so each slack is read at once
+proc worst_slack_of {args} {
+  set paths [find_timing_paths {*}$args -group_path_count 1 -sort_by_slack]
+  if { [llength $paths] == 0 } { return none }
+  return [format %.0f [get_property [lindex $paths 0] slack]]
+}
+
+proc failing_endpoints {args} {
+  return [llength [find_timing_paths {*}$args -slack_max 0 -group_path_count 1000000 \
+    -endpoint_path_count 1]]
+}
+
+foreach scene {WC BC} {
+  puts $report "setup_slack_$scene [worst_slack_of -path_delay max -scenes $scene]"
+  puts $report "hold_slack_$scene [worst_slack_of -path_delay min -scenes $scene]"
+  puts $report "setup_failing_endpoints_$scene [failing_endpoints -path_delay max -scenes $scene]"
+  puts $report "hold_failing_endpoints_$scene [failing_endpoints -path_delay min -scenes $scene]"
+}
+
+# cell count
+set macros 0
+set physical 0
+set cells 0
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  if { [$master isBlock] } {
+    incr macros
+  } elseif { [$master isFiller] || [string match ENDCAP* [$master getType]] ||
+             [$master getType] eq "CORE_WELLTAP" } {
+    incr physical
+  } else {
+    incr cells
+  }
+}
+puts $report "standard_cells $cells"
+puts $report "macros $macros"
+puts $report "physical_cells $physical"
+
+# a signal net with two or more pins needs a routed wire
+set unrouted 0
+set signal_nets 0
+foreach net [[ord::get_db_block] getNets] {
+  if { [$net getSigType] ne "SIGNAL" } { continue }
+  if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } { continue }
+  incr signal_nets
+  set wire [$net getWire]
+  if { $wire eq "" || $wire eq "NULL" } { incr unrouted }
+}
+puts $report "signal_nets $signal_nets"
+puts $report "unrouted_nets $unrouted"
+close $report
+
+report_checks -path_delay max -scenes WC -group_path_count 5 -digits 0 \
+  > $::env(REPORTS_DIR)/btm_setup_WC.rpt
+report_checks -path_delay min -scenes BC -group_path_count 5 -digits 0 \
+  > $::env(REPORTS_DIR)/btm_hold_BC.rpt
