@@ -15,9 +15,9 @@ export ABC_CLOCK_PERIOD_IN_PS = 2441
 export SYNTH_MEMORY_MAX_BITS = 32768
 
 # layout sizes of the units too large to route here at full size; the others use their defaults
-BTM_SIZE_btm_modif = NumChannels 16 NumModulators 2
+BTM_SIZE_btm_modif = NumChannels 8 NumModulators 2
 BTM_SIZE_btm_resampler = NumChannels 16 NumModulators 2
-BTM_SIZE_btm_pair = NumChannels 16 NumModulators 2
+BTM_SIZE_btm_pair = NumChannels 2 NumModulators 2
 export VERILOG_TOP_PARAMS ?= $(BTM_SIZE_$(DESIGN_NAME))
 
 BTM_MACROS = fakeram7_64x256 fakeram7_128x64 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39
