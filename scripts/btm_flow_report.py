@@ -63,8 +63,11 @@ def main(flow_dir, unit):
         if section not in finish:
             raise ReportError(f"6_finish.rpt has no section '{section}'")
 
-    # router violations, one "violation type" entry each
-    drc = read(reports / "5_route_drc.rpt").count("violation type")
+    # router violations, from the router's last count and its report of one entry each
+    counts = re.findall(r"Number of violations = (\d+)", read(logs / "5_2_route.log"))
+    if not counts:
+        raise ReportError("5_2_route.log has no violation count")
+    drc = max(int(counts[-1]), read(reports / "5_route_drc.rpt").count("violation type"))
 
     # wall time and peak memory of every stage
     wall = 0.0
