@@ -2,13 +2,20 @@ Synthesis and timing
 ====================
 
 The design is synthesized for the ASAP7 PDK with the OpenROAD flow scripts (ORFS), RVT standard cells and
-one clock ``clk`` of 2441 ps (409.6 MHz). Setup is timed at the slow corner (SS, 0.63 V, 100 C) and hold at
-the fast corner (FF, 0.77 V, 25 C). The flow is configured by ``syn/config.mk`` and constrained by
-``syn/constraint.sdc``. Two kinds of run are described here: ``make synth``, which takes the whole design
-at full size through Yosys synthesis, the flow's floorplan stage and, on request, later stages, and a trial
-run per unit, which
-synthesizes one unit with the same cells and times it with OpenSTA. The trial runs exist to find long paths
-early, one unit at a time, and do not replace the flow.
+one clock ``clk`` of 2441 ps (409.6 MHz). Setup is timed at the slow corner (WC: SS, 0.63 V, 100 C) and
+hold at the fast corner (BC: FF, 0.77 V, 25 C), and the finished layouts are timed for both at both
+corners. The flow is configured by ``syn/config.mk`` and constrained by ``syn/constraint.sdc``, the same
+two files for the whole design and for each unit. Three kinds of run are described here: ``make synth``,
+which takes the whole design at full size through Yosys synthesis, the flow's floorplan stage and, on
+request, later stages, ``make pnr``, which lays out the units of ``btm_dfe`` one at a time through the
+whole flow, and a trial run per unit, which synthesizes one unit with the same cells and times it with
+OpenSTA to find long paths early.
+
+The whole design has about 520,000 standard cells, and this machine routes at most about 60,000 ASAP7
+cells (18 GB of memory). Every layout is therefore made unit by unit, each unit at full size where the
+flow fits and otherwise at a reduced size, so that a layout checks the units' timing with real clock
+trees and wires, and the routability of their macro floorplans. The paths between units are covered by
+the port delays of the constraints, not by a layout of the whole design.
 
 Flow settings
 -------------
@@ -16,10 +23,13 @@ Flow settings
 ``make synth`` runs the flow's ``synth`` target and then the targets named by ``SYNTH_STAGES``
 (``floorplan`` by default) in ``build/flow/full``, with ``BTM_ROOT`` set to the repository and
 ``FLOW_HOME`` taken from the environment. The flow's own dependencies decide what is rerun, so
-``SYNTH_STAGES="place cts"`` continues from an existing floorplan. ``make pnr`` runs the
-whole flow at the reduced size of ``PNR_PARAMS`` in ``build/flow/reduced``. ``DESIGN_NAME`` (a unit's
-module name) and ``VERILOG_TOP_PARAMS`` can be set on the command line of the flow's Makefile to take one
-unit through the flow with the same configuration and constraints.
+``SYNTH_STAGES="place cts"`` continues from an existing floorplan. ``make pnr`` runs the flow's
+``finish`` target for each unit of ``PNR_UNITS``, or of ``UNIT`` when it is given, with ``DESIGN_NAME``
+set to the unit, in ``build/flow/<unit>`` with the flow's output in ``build/flow/<unit>.log``. A unit's
+size is ``BTM_SIZE_<unit>`` of ``syn/config.mk`` (its RTL defaults when there is none), passed to the
+flow as ``VERILOG_TOP_PARAMS``. After each unit ``scripts/btm_flow_report.py`` reads its reports,
+prints the unit's row of the results table and fails the target if a report or section is missing or
+a goal is missed. Every unit is run even when an earlier one misses.
 
 ==============================  ===================================  ===================================================
 Setting                         Value                                Reason
@@ -31,12 +41,16 @@ Setting                         Value                                Reason
 ``ABC_CLOCK_PERIOD_IN_PS``      2441                                 ABC maps for the real clock period
 ``CORNER``, ``CORNERS``         ``WC``, ``WC BC``                    setup at SS, hold at FF
 ``ADDITIONAL_LEFS``, ``_LIBS``  the five ``fakeram7`` macros used    macro views for the flow
-``CORE_UTILIZATION``            40
+``VERILOG_TOP_PARAMS``          ``BTM_SIZE_<unit>``                  reduced size of a unit too large to route here
+``CORE_UTILIZATION``            40, 10 or 15 for a few units         a unit with many ports gets room for its pins
 ``PLACE_DENSITY``               0.55
+``HOLD_SLACK_MARGIN``           25                                   see Layout unit by unit
+``SETUP_SLACK_MARGIN``          25                                   see Layout unit by unit
 ``MACRO_PLACE_HALO``            2 2
 ``MACRO_PLACEMENT_TCL``         ``syn/macro_place.tcl``              macro columns, see Floorplan
-``POST_PDN_TCL``                ``syn/pdn_post.tcl``                 pins placed in the floorplan, see Floorplan
+``POST_PDN_TCL``                ``syn/pdn_post.tcl``                 whole design only, pins placed in the floorplan
 ``PLACE_PINS_ARGS``             no pins on the left and right edges  the same rule when placement moves the pins
+``POST_FINAL_REPORT_TCL``       ``syn/corner_report.tcl``            figures of the layout at both corners
 ``GDS_ALLOW_EMPTY``             ``fake.*``                           the fake macros have no layout
 ``ADDER_MAP_FILE``              empty                                adders are left to ABC
 ``PRE_FLOORPLAN_TCL``           ``syn/floorplan_pre.tcl``            see below
@@ -96,21 +110,34 @@ same edges when the flow places the pins again (``3_2``).
 Constraints
 -----------
 
-==========================================  =========================  =========================
-Ports                                       Max delay                  Min delay
-==========================================  =========================  =========================
-APB inputs and ``tready``                   input, 30 % (732 ps)       input, 5 % (122 ps)
-``rst_n``, ``timepulse_i``, modulator data  input, 30 %, false path    input, 5 %, false path
-all outputs                                 output, 30 % (732 ps)      output, -5 % (-122 ps)
-==========================================  =========================  =========================
+The constraints are written once and select their port lists by the design's name (``DESIGN_NAME`` of
+the flow). Every port but ``clk`` has a maximum and a minimum delay, given as a fraction of the period.
+The fractions sit in a table of the file with one default row, so a unit can be given its own budget.
+At present every unit uses the default.
 
-The APB inputs are ``paddr``, ``psel``, ``penable``, ``pwrite``, ``pwdata``, ``pstrb`` and ``pprot``.
-The asynchronous inputs each enter through a two-flop synchronizer (``btm_sync`` or ``btm_reset_sync``), so
-no path from them is timed. This is the only timing exception. Every other input except ``clk`` is taken
-as synchronous, so the same file constrains a unit run on its own, where ``rst_ni`` comes from the reset
-synchronizer of the top and is timed. A minimum output delay of -122 ps asks for
-122 ps of hold at the receiver, which a flop driving an output port cannot give while the clock is ideal.
-Hold repair at clock tree synthesis is meant to buffer these paths.
+=================================================  =========================  =========================
+Ports                                              Max delay                  Min delay
+=================================================  =========================  =========================
+synchronous inputs                                 input, 30 % (732 ps)       input, 5 % (122 ps)
+asynchronous inputs                                input, 30 %, false path    input, 5 %, false path
+all outputs                                        output, 30 % (732 ps)      output, -5 % (-122 ps)
+=================================================  =========================  =========================
+
+============================  =================================================
+Design                        Asynchronous inputs
+============================  =================================================
+``btm_dfe``                   ``rst_n``, ``timepulse_i``, ``mod_data_a_i``, ``mod_data_b_i``
+``btm_timebase``              ``timepulse_i``
+``btm_modif``                 ``mod_data_a_i``, ``mod_data_b_i``
+other units                   none
+============================  =================================================
+
+The asynchronous inputs each enter through a two-flop synchronizer (``btm_sync`` or ``btm_reset_sync``),
+so no path from them is timed. This false path is the only timing exception. At a unit's boundary
+``rst_ni`` comes from the reset synchronizer of the top, so it is synchronous there and its recovery and
+removal checks are timed. A minimum output delay of -122 ps asks for 122 ps of hold at the receiver,
+which a flop driving an output port cannot give while the clock is ideal. The hold repair at clock tree
+synthesis buffers these paths.
 
 RAM macros
 ----------
@@ -156,6 +183,15 @@ tree synthesis::
 
 Note that ``syn/macro_place.tcl`` is a dependency of the flow's macro placement step, so an edit to it
 reruns the layout from the floorplan on.
+
+The layout of every unit in turn, of one unit, and of two units with four threads for the flow::
+
+   make pnr JOBS=4
+   make pnr UNIT=btm_timebase JOBS=4
+   make pnr UNIT="btm_local_cfg btm_modif" JOBS=4
+
+The flow's dependencies are files, so a unit is laid out again from the start only after its folder
+``build/flow/<unit>`` has been removed.
 
 A trial run of one unit, with its parameters and a folder name (results in ``build/syn/<name>/<unit>``)::
 
@@ -290,24 +326,121 @@ multiplexer and the group delay RAM take their address from those registers, at 
 wait state on reads (interface.rst, APB timing). The figures above are of the design before that
 change, and the layout has not been repeated since.
 
-Reduced size
-~~~~~~~~~~~~
+Reduced size of the whole design
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-At the size of ``PNR_PARAMS`` (NumChannels 2, NumModulators 2, MaxTaps 64) the whole design was run as a
-trial (``syn/unit_run.sh btm_dfe "NumChannels 2 NumModulators 2 MaxTaps 64" reduced``). It has 238,510
-standard cells and 48,861 flops, more than at full size, because no array reaches the 4,096 bits of a macro
-and every RAM becomes flops. Its worst register-to-register slack is 1095 ps for setup at SS and 28 ps for hold at FF. The
-halfband alone has 37,799 standard cells at full size, where its RAMs are macros, and its datapath does not
-shrink with the channel count. No reduced build of the whole design is expected to come under 40,000
-cells, so layout has to be done unit by unit.
+At NumChannels 2, NumModulators 2 and MaxTaps 64 the whole design was run as a trial
+(``syn/unit_run.sh btm_dfe "NumChannels 2 NumModulators 2 MaxTaps 64" reduced``) on an earlier
+version of the design. It has 238,510 standard cells and 48,861 flops, more than at full size, because no
+array reaches the 4,096 bits of a macro and every RAM becomes flops. Its worst register-to-register slack
+is 1095 ps for setup at SS and 28 ps for hold at FF. The halfband alone has 37,799 standard cells at full
+size, where its RAMs are macros, and its datapath does not shrink with the channel count. No reduced
+build of the whole design comes near the 60,000 cells that this machine routes, so layout is done unit by
+unit.
+
+Layout unit by unit
+~~~~~~~~~~~~~~~~~~~
+
+``make pnr`` takes each unit instantiated in ``btm_dfe`` through the flow's ``finish`` target, with the
+unit as ``DESIGN_NAME`` and the same configuration, constraints, macros and clock as the whole design.
+The goal for each unit is every net routed, no violation left by the detailed router, and no negative
+setup or hold slack at WC or BC, timed with the parasitics extracted by OpenRCX and a propagated clock.
+
+A unit's core is square and sized by ``CORE_UTILIZATION``, 40 % by default. The pins go on the top and
+bottom edges, because the macro columns of ``syn/macro_place.tcl`` take the left and right edges, and the
+flow places them after its first global placement (``3_1`` and ``3_2``), so each pin lies near its logic.
+Two units have many ports for their area and get a sparser core, so that their pins fit along two edges:
+``btm_local_cfg`` (161 port bits, 10 %) and ``btm_timebase`` (1,098 port bits, 15 %).
+
+The hold repair at clock tree synthesis and after global routing uses the parasitics estimated from
+placement and global routing. In the first layout of ``btm_local_cfg``, repaired to 0 ps, five output
+ports failed hold at BC by up to 7 ps once the extracted parasitics were read. Repair therefore leaves a
+margin of 25 ps for hold and for setup (``HOLD_SLACK_MARGIN`` and ``SETUP_SLACK_MARGIN``). This margin
+changes only how far the flow repairs, not what is checked.
+
+``syn/corner_report.tcl`` runs after the flow's final report, in the same session, and writes
+``btm_corners.rpt`` to the unit's report folder: the worst setup and hold slack and the number of failing
+endpoints at each corner, the counts of standard cells (fill, tap and end cap cells left out), macros and
+signal nets, and the number of signal nets with two or more pins and no routed wire. The flow's own
+``6_finish.rpt`` takes the worst of both corners. ``scripts/btm_flow_report.py`` reads
+``btm_corners.rpt``, checks that ``6_finish.rpt`` holds its timing sections, takes the router's last
+violation count from its log and its report ``5_route_drc.rpt``, and adds up the run times of the
+stage logs. A missing report, section or count fails the check, and so does a missed goal.
+
+Units and sizes
+^^^^^^^^^^^^^^^
+
+A unit runs at full size when its trial synthesis (or the flow's synthesis) stays well below the 60,000
+cells that this machine routes, and otherwise at the size of ``BTM_SIZE_<unit>`` in ``syn/config.mk``.
+The pair estimator and the resampler do not get much smaller with fewer channels: their datapaths do not
+depend on the channel count, and below a certain size their RAMs fall under 4,096 bits and become flops.
+
+==================  =====================================  ============  ============================
+Unit                Size                                   Trial cells   Reason
+==================  =====================================  ============  ============================
+``btm_modif``       NumChannels 8, NumModulators 2         15,778        94,008 at full size
+``btm_resampler``   NumChannels 16, NumModulators 2        49,679        76,741 at full size
+``btm_pair``        NumChannels 2, NumModulators 2         62,797        about 146,000 at full size
+other units         full size (RTL defaults)
+==================  =====================================  ============  ============================
+
+Trial cell counts are from ``syn/unit_run.sh``. The modulator interface has 43,063 cells at NumChannels
+32, and the resampler 69,133 at NumChannels 4, where its history RAMs are flops. The pair has 103,475 at
+NumChannels 16. The modulator interface at NumChannels 32 would fit the machine's memory, but its layout
+would take several hours on the shared machine, so eight channels were chosen. The resampler and the
+pair have no size that fits in the memory left to one layout here.
+
+Results
+^^^^^^^
+
+Slacks are in ps, with extracted parasitics and a propagated clock. Cells are standard cells without
+fill, tap and end cap cells. The wall time is that of ``make pnr UNIT=<unit> JOBS=4`` for the unit, with
+four cores on a machine shared with other jobs, so it is long by an unknown factor. Peak memory is the
+largest of the stage logs.
+
+=================================  ======  ======  ======  =====  =====  =====  =====  =====  =========  =======
+Unit                               Size    Cells   Macros  Setup  Setup  Hold   Hold   DRC    Wall time  Memory
+                                                           WC     BC     WC     BC
+=================================  ======  ======  ======  =====  =====  =====  =====  =====  =========  =======
+``btm_local_cfg``, first run       full    583     0       1371   1553   46     -7     0      13.2 min   1.6 GB
+``btm_local_cfg``                  full    705     0       1334   1536   49     21     0      6.2 min    1.6 GB
+``btm_timebase``, stopped          full    26,894  0       1040   1407   40     28     --     82 min     8.8 GB
+=================================  ======  ======  ======  =====  =====  =====  =====  =====  =========  =======
+
+The first run of ``btm_local_cfg`` repaired hold to 0 ps and missed by 7 ps at BC on five output ports.
+They are flops that drive a port through an inverter and the output buffer, 115 ps in all, against the
+122 ps asked by the -5 % minimum output delay. The second run, with the 25 ps repair margin, meets every
+goal: 767 signal nets routed, no router violation, and no failing endpoint at either corner.
+
+The timebase with its servo has 20,063 cells from synthesis (3,853 flops), far more than the 4,221 of the
+trial run in the table above, which is of the timebase before the servo. Clock tree synthesis added 2,527
+hold buffers for 1,087 endpoints, among them a chain on the reset input for the removal checks.
+Detailed routing was stopped after 41 minutes in the router's first pass, at 80 % with 3,419
+violations and 8.8 GB, to leave the machine to the smaller units. Its slacks were taken from the flow's
+global route result (``5_1_grt.odb``) by a one-off OpenSTA script through the flow's ``run`` target
+(``load_design``, ``set_propagated_clock``, ``estimate_parasitics -global_routing``, the worst path of
+each corner), so they rest on estimated parasitics. The worst setup path at WC runs in the servo, from
+the sequencer's step into the operand select of its ALU (1040 ps), and the worst recovery path, from
+the reset input through the hold buffers of its removal check, has 1070 ps.
 
 Not run
 -------
 
-``make pnr`` has not been run. At full size the layout of the design before the pair estimator went
-through detailed placement (``3_5``), and the design with it through the floorplan. Clock
-tree synthesis, routing, parasitic extraction and post-layout timing have not been run. The hold repair
-of the output ports, the removal checks of the reset net and the routability of the floorplan are
-therefore unknown. The gate-level simulation of the synthesized netlist from X in Icarus has not been
-run. All slacks above use an ideal clock and either no wires or wires estimated from placement, so they
-must not be read as sign-off figures.
+No full-size synthesis of the present design has been run. The whole-design figures above are of an
+older design, before the register unit's registered APB address, the test unit's word-bound injection
+and the resampler's start strobe. At full size the layout of the design before the pair estimator went
+through detailed placement (``3_5``), and the design with it through the floorplan. Clock tree
+synthesis, routing and post-layout timing of the whole design have not been run, and the paths between
+units are timed only against the port delays of the constraints.
+
+No other unit has been laid out. ``btm_token_gen`` (25,311 cells and five ``fakeram7_128x64`` from the
+flow's synthesis), ``btm_sinc``, ``btm_test``, ``btm_final_fir``, ``btm_droop``, ``btm_halfband``,
+``btm_regs`` and ``btm_modif`` at NumChannels 8 were left for lack of time on the shared machine. A first
+run of ``btm_token_gen`` at 20 % utilization was stopped in placement, to start with smaller units.
+``btm_resampler`` and ``btm_pair`` have no size whose layout fits the memory left to one layout here. The
+trial cell counts of the other units in the tables above predate their present RTL where the unit has
+changed since (the timebase by a factor of almost five), so they do not predict a layout's size.
+
+The gate-level simulation of a routed unit from X in Icarus has not been run. The slacks of the trial
+runs and of the whole design use an ideal clock and either no wires or wires estimated from placement,
+so they must not be read as sign-off figures.
