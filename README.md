@@ -239,7 +239,7 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   `btm_pair` (62,797 cells at NumChannels 2, the estimator included) have no reduced size that fits the
   memory of one layout here, so their layout needs a larger machine or a split of the unit. `make pnr`
   with every unit therefore fails. The paths between units are timed only against the port delays of
-  the constraints,.
+  the constraints.
 - The gate-level run from X in Icarus (`make gate`) passed on a synthesized, unplaced netlist of
   NumChannels 1, NumModulators 1 and MaxTaps 64 (260,537 cells, 12.3 minutes with synthesis at a load
   of about 20): 1,317 cycles of zero-delay simulation with register reads against the specification and
