@@ -362,6 +362,36 @@ channel group delay                grid      GROUP_DELAY, converted with the tok
 A record of index i is made from the outputs of ticks up to 4 i + 3, and it represents the grid
 instant of its tag when the bank delay register holds the bank's group delay in ticks.
 
+Timing budget
+-------------
+
+After lock every record must lie within +/-20 ns of the grid instant of its tag, at oscillator offsets
+up to +/-50 ppm, 0.01 ppm/s of drift and 15 ns rms of timepulse jitter. The budget was planned as fixed
+bounds of 3.75 ns (prediction within an interval from the interval-mean tick length 1.25 ns at 1 s
+pulses, drift tracking after a jerk-limited onset 1 ns, resampler interpolation 0.5 ns, pair residual
+on the combined instant 1 ns) plus 3.5 sigma of loop noise (15.4 ns), which left the servo 18.5 ns. The
+servo's measured peak exceeds that share, so the 20 ns is split by the measured bounds below. The grid
+is everything up to the token positions (servo, contexts, token generator), the chain everything after
+them (resampler, ChainOffset, H6, final filter, bank delay register, record alignment), and the chain
+does not depend on the pulse period.
+
+========================  =========  ==============================================================
+Part                      Bound      Measured by
+========================  =========  ==============================================================
+grid at 1 s pulses        18.98 ns   ``make test-servo_onset`` (18.01 ns in ``make test-servo_noise``,
+                                     16.98 ns in ``make test-servo_dropouts``)
+chain                     0.61 ns    ``make long-top_timing_p50_r2_l64``, the largest of the timing
+                                     runs in verification.rst
+pair residual (combined)  0.41 ns    what is left; 0.02 ns in ``make long-top_pair_target_r0``, but
+                                     0.43 ns (half of B's 0.85 ns) in ``make test-pair_lms_rate4``
+total                     20.00 ns
+========================  =========  ==============================================================
+
+The chain's bound is the largest difference between the tone fit of a block of records and the traced
+grid error of the same records (verification.rst) over r = 0 to 4, linear banks of 64 and 256 taps, a
+minimum-phase bank and both offsets, at 1 ms to 4 ms pulses. The grid and the chain together take
+19.59 ns. The pair's residual at r = 4 in its own bench exceeds what is left by 0.02 ns.
+
 Records and settling
 --------------------
 

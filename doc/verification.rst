@@ -344,7 +344,7 @@ running.
      - timing target at +50 ppm, 0.01 ppm/s, 15 ns rms jitter, 1 kHz pulses, r = 0, 64-tap linear
        bank, 500 Hz tone, 240 records
      - 30 M
-     - 400 s
+     - 676 s
      - fast
    * - top_stop_protect
      - C1 M2
@@ -431,25 +431,53 @@ running.
      - C1 M2
      - as top_timing_p50_r0_l64 at -50 ppm
      - 30 M
-     - 568 s
+     - 605 s
      - long
    * - top_timing_p50_r0_l256, top_timing_m50_r0_l256
      - C1 M2
      - timing target at +50 and -50 ppm, r = 0, 256-tap linear bank, 240 records
      - 36 M
-     - 330 s, 280 s
+     - 933 s, 998 s
      - long
    * - top_timing_p50_r2_l64, top_timing_m50_r2_l64
      - C1 M2
      - timing target at +50 and -50 ppm, r = 2 (one record a pulse), 64 taps, 125 Hz tone, 100 records
      - 52 M
-     - 793 s, 549 s
+     - 1,315 s, 549 s (earlier prototype)
      - long
    * - top_timing_p50_r2_l256, top_timing_m50_r2_l256
      - C1 M2
      - timing target at r = 2 with 256 taps (lead of 71 intervals, 135 settling records), 180 records
      - 104 M
      - not run
+     - long
+   * - top_timing_p50_r1_l64, top_timing_m50_r1_l64
+     - C1 M2
+     - timing target at +50 and -50 ppm, r = 1 (two records a pulse), 64 taps, 250 Hz tone, 150
+       records
+     - 45 M
+     - 1,958 s, 1,471 s
+     - long
+   * - top_timing_p50_r3_l64, top_timing_m50_r3_l64
+     - C1 M2
+     - timing target at r = 3 with 2 ms pulses, 64 taps, 125 Hz tone fitted in blocks of 4 records,
+       64 records
+     - 90 M
+     - 3,404 s, 2,116 s
+     - long
+   * - top_timing_p50_r4_l64, top_timing_m50_r4_l64
+     - C1 M2
+     - timing target at r = 4 with 4 ms pulses, 64 taps, 62.5 Hz tone fitted in blocks of 4
+       records, 64 records
+     - 180 M
+     - 5,649 s (fails), not run
+     - long
+   * - top_timing_p50_r0_m64, top_timing_m50_r0_m64
+     - C1 M2
+     - timing target at r = 0 with the 64-tap bank in minimum-phase mode and its phase delay at the
+       tone in BANK0_DELAY, 240 records
+     - 30 M
+     - 847 s, 848 s
      - long
    * - top_holdover_under, top_holdover_over
      - C1 M2
@@ -641,20 +669,32 @@ A record stands for the grid instant of its tag, so its true instant is the GPS 
 carries its label plus the index times the output interval. The modulator models sample the tones at the
 GPS instants of their clock edges through the oscillator map, so a record whose sample represents an
 instant d later than its tag shows the tone delayed by d. The timing meter takes blocks of 8 locked,
-settled records without INVALID, STEP or SLEWING, fits a sin(wt) + b cos(wt) at the known tone
-frequency and phase by least squares against their true instants, and turns the phase of (a, b) into
-the block's time error. A block spans one period of the tone (500 Hz at r = 0, 125 Hz at r = 2), so
-the fit is well conditioned, and the rounding of the samples contributes well under 0.1 ns. A test
-fails when any block lies outside +/-20 ns or fewer than 4 blocks were measured (2 per phase in
-``top_bank_shorten``). ``make test-top_timing_p50_r0_l64`` runs the fast-tier case, and ``make
-test-long`` the rest.
+settled records without INVALID, STEP or SLEWING (4 records at r = 3 and 4), fits a sin(wt) + b cos(wt)
+at the known tone frequency and phase by least squares against their true instants, and turns the
+phase of (a, b) into the block's time error. A block spans one period of the tone (an eighth of the
+record rate, 500 Hz at r = 0, and a quarter of it at r = 3 and 4), so the fit is well conditioned, and
+the rounding of the samples contributes well under 0.1 ns. A test fails when any block lies outside
++/-20 ns or fewer than 4 blocks were measured (2 per phase in ``top_bank_shorten``). ``make
+test-top_timing_p50_r0_l64`` runs the fast-tier case, and ``make test-long`` the rest.
 
 With ``+grid_trace`` the testbench also measures the grid itself. Each token's position is compared
 with the local instant of its projected grid instant through the oscillator map, and each measured
 record gets the errors of its ticks weighted by the H6 and bank coefficients, which is the time error
 that the tone fit would show if the data path added none. Each context's position and tick length are
-compared with the true pulse, and each emitted pulse's slot with its true instant. The trace only prints
-and changes no result.
+compared with the true pulse, and each emitted pulse's slot with its true instant. The meter then
+splits every block. Its grid error is the mean of the traced errors of its records, and the chain's
+error is the block's tone-fit error less that grid error. The chain's error therefore holds everything
+that follows the token positions: the resampler's prototype and interpolation, ChainOffset, H6, the
+bank, the bank delay register and the record alignment. Each block is printed as it is fitted
+(``timing block``), so a run stopped early still gives its figures, and the end of the run prints the
+mean and peak of the three series over the traced blocks (``timing split``) and the mean, rms and peak
+of the position error over the locked contexts. The trace only prints and changes no result.
+
+The minimum-phase bank of the testbench is the 64-tap linear design weighted by exp(-3 i / 64) and run
+in minimum-phase mode, so all 64 taps are applied without symmetry. Such a bank has no single group
+delay, so with ``+tone_delay`` the testbench writes its phase delay at the tone into BANK0_DELAY (63.000111
+ticks, written as 63.000107). The rounding to the register's 2^-16 tick adds 0.24 ns to the chain's
+error at r = 0, and the run prints it (``timing bank``).
 
 Earlier runs missed the target at r = 2 (16.1 ns mean, 23.0 ns peak at +50 ppm) and came close at
 -50 ppm (-16.8 ns mean at r = 0) because the testbench programmed the servo with half of the frequency
@@ -675,27 +715,244 @@ needed no change.
 The testbench now truncates after adding the half. LOCK_COUNT holds lock back for 16 pulses after the
 switch to tracking, so the 64-tap runs at r = 0 take 240 records to measure at least four blocks.
 
-=========================  ===========================================  ======  =======  ======  ======  ============
-Test                       Stimulus                                     Blocks  Mean     Rms     Peak    Traced grid
-=========================  ===========================================  ======  =======  ======  ======  ============
-top_timing_p50_r0_l64      +50 ppm, 0.01 ppm/s, 15 ns jitter, 64 taps   8       2.11     2.59    4.67    2.12
-top_timing_m50_r0_l64      -50 ppm, 0.01 ppm/s, 15 ns jitter, 64 taps   6       -0.86    1.66    2.59    -0.83
-top_timing_p50_r0_l256     +50 ppm, 256 taps                            7       2.38     3.77    5.86    2.76
-top_timing_m50_r0_l256     -50 ppm, 256 taps                            7       5.25     5.31    6.06    5.22
-top_timing_p50_r2_l64      +50 ppm, r = 2, 64 taps                      7       -3.66    5.46    10.62   -3.55
-top_timing_m50_r2_l64      -50 ppm, r = 2, 64 taps                      6       -4.63    4.83    6.26    -4.14
-top_holdover_late, after   +20 ppm, 15 ns jitter, late return           5       1.89     2.73    4.77    2.04
-top_holdover_under, before +20 ppm, no jitter, converged                2       1.11     1.13    1.33
-top_holdover_under, after  slewed return, 237.5 ns hit                  7       -0.55    0.56    0.73
-top_holdover_over, after   stepped return, 262.5 ns hit                 7       -0.62    0.62    0.74
-=========================  ===========================================  ======  =======  ======  ======  ============
+The runs below use the prototype whose phases keep their time error within 5e-7 input periods. Each
+figure pair is the mean and the peak over the traced blocks of the run, in ns, with the grid's part,
+the chain's part (record less grid) and the record's tone-fit error. The records column counts the
+measured records, with the blocks in brackets. Wall times were taken with up to three runs side by
+side on a host whose load average lay between 14 and 70, so they vary by a factor of two for the
+same cycle count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 4 10 6 9 10 10 10 21 10
+
+   * - Run
+     - r
+     - Bank
+     - Offset (ppm)
+     - Records (blocks)
+     - Grid
+     - Chain
+     - Record
+     - Make target
+     - Wall time, cycles
+   * - top_timing_p50_r0_l64
+     - 0
+     - 64 linear
+     - +50
+     - 64 (8)
+     - 2.12, 4.83
+     - -0.01, 0.23
+     - 2.11, 4.75
+     - ``make test-top_timing_p50_r0_l64``
+     - 676 s, 27.2 M
+   * - top_timing_m50_r0_l64
+     - 0
+     - 64 linear
+     - -50
+     - 48 (6)
+     - -0.85, 2.70
+     - -0.01, 0.09
+     - -0.86, 2.65
+     - ``make long-top_timing_m50_r0_l64``
+     - 605 s, 27.2 M
+   * - top_timing_p50_r0_l256
+     - 0
+     - 256 linear
+     - +50
+     - 56 (7)
+     - 2.43, 6.04
+     - -0.04, 0.17
+     - 2.39, 5.94
+     - ``make long-top_timing_p50_r0_l256``
+     - 933 s, 32.1 M
+   * - top_timing_m50_r0_l256
+     - 0
+     - 256 linear
+     - -50
+     - 56 (7)
+     - 5.22, 5.94
+     - -0.02, 0.14
+     - 5.20, 5.94
+     - ``make long-top_timing_m50_r0_l256``
+     - 998 s, 32.1 M
+   * - top_timing_p50_r0_m64
+     - 0
+     - 64 minimum
+     - +50
+     - 56 (7)
+     - -3.76, 6.03
+     - 0.26, 0.38
+     - -3.49, 5.65
+     - ``make long-top_timing_p50_r0_m64``
+     - 847 s, 27.2 M
+   * - top_timing_m50_r0_m64
+     - 0
+     - 64 minimum
+     - -50
+     - 64 (8)
+     - 10.68, 12.87
+     - 0.27, 0.43
+     - 10.96, 13.21
+     - ``make long-top_timing_m50_r0_m64``
+     - 848 s, 27.2 M
+   * - top_timing_p50_r1_l64
+     - 1
+     - 64 linear
+     - +50
+     - 56 (7)
+     - -6.78, 9.51
+     - -0.06, 0.44
+     - -6.84, 9.61
+     - ``make long-top_timing_p50_r1_l64``
+     - 1,958 s, 35.6 M
+   * - top_timing_m50_r1_l64
+     - 1
+     - 64 linear
+     - -50
+     - 64 (8)
+     - 0.77, 2.25
+     - 0.06, 0.21
+     - 0.83, 2.24
+     - ``make long-top_timing_m50_r1_l64``
+     - 1,471 s, 35.6 M
+   * - top_timing_p50_r2_l64
+     - 2
+     - 64 linear
+     - +50
+     - 56 (7)
+     - -3.64, 10.44
+     - -0.03, 0.61
+     - -3.67, 10.66
+     - ``make long-top_timing_p50_r2_l64``
+     - 1,315 s, 50.5 M
+   * - top_timing_m50_r2_l64
+     - 2
+     - 64 linear
+     - -50
+     - not run
+     -
+     -
+     -
+     - ``make long-top_timing_m50_r2_l64``
+     - not run
+   * - top_timing_p50_r2_l256
+     - 2
+     - 256 linear
+     - +50
+     - not run
+     -
+     -
+     -
+     - ``make long-top_timing_p50_r2_l256``
+     - not run
+   * - top_timing_m50_r2_l256
+     - 2
+     - 256 linear
+     - -50
+     - not run
+     -
+     -
+     -
+     - ``make long-top_timing_m50_r2_l256``
+     - not run
+   * - top_timing_p50_r3_l64
+     - 3
+     - 64 linear
+     - +50
+     - 16 (4)
+     - -11.11, 13.77
+     - -0.12, 0.58
+     - -11.23, 13.66
+     - ``make long-top_timing_p50_r3_l64``
+     - 3,404 s, 71.3 M
+   * - top_timing_m50_r3_l64
+     - 3
+     - 64 linear
+     - -50
+     - 16 (4)
+     - -3.00, 4.75
+     - 0.11, 0.19
+     - -2.88, 4.55
+     - ``make long-top_timing_m50_r3_l64``
+     - 2,116 s, 71.3 M
+   * - top_timing_p50_r4_l64
+     - 4
+     - 64 linear
+     - +50
+     - 12 (3)
+     - -1.17, 2.01
+     - 0.16, 0.27
+     - -1.01, 1.82
+     - ``make long-top_timing_p50_r4_l64``
+     - 5,649 s (failed), 142.1 M
+   * - top_timing_m50_r4_l64
+     - 4
+     - 64 linear
+     - -50
+     - not run
+     -
+     -
+     -
+     - ``make long-top_timing_m50_r4_l64``
+     - not run
+
+Every run that finished passed the +/-20 ns target. ``top_timing_p50_r4_l64`` fails its minimum of
+four blocks: 64 records hold only 14 measured ones at r = 4, because the first locked context (pulse
+50) reaches the records only after the lead of 23 intervals, so three blocks were fitted. About 72
+records would give four. ``top_timing_m50_r2_l64``, ``top_timing_p50_r2_l256``,
+``top_timing_m50_r2_l256`` and ``top_timing_m50_r4_l64`` were not run with this prototype for want of
+machine time, with at most three runs at a time at a quarter to a half of a core each.
+
+The chain's part carries no delay. Its mean lies within +/-0.16 ns in every run, once the 0.24 ns of
+the minimum-phase bank's register rounding is taken off, and its peak is 0.61 ns. An uncompensated delay
+would show as a common mean with a pattern: alike at every rate for a fixed delay in local periods,
+16 times larger at r = 4 than at r = 0 for a delay in input periods of a stage, 4 times larger with
+256 taps than with 64 for a bank delay, and of the offset's sign, growing with the lead, for a grid
+delay converted at the nominal tick length (0.23 ns at r = 0 with 64 taps, 1.9 ns at r = 3). The means
+instead change sign between the two offsets at one rate (-0.06 and +0.06 ns at r = 1, -0.12 and +0.11
+ns at r = 3), stay within the prototype's own bound for the phases a run visits (5e-7 input periods,
+0.03 ns at r = 0, 0.25 ns at r = 3 and 0.5 ns at r = 4, where the mean was +0.16 ns), and show no growth with the taps (-0.04 ns with 256 taps). The
+per-block spread of the chain's part (peak 0.61 ns, at r = 2) includes the fit's own weighting: the tone fit
+weights each record of a block by the square of the cosine of the tone's phase, while the grid's part
+is the plain mean of its records, so a grid error that moves by a few ns within a block (one pulse per
+record from r = 2 on) leaves a few tenths of a ns in the difference.
+
+The mean errors of 2 to 11 ns come from the grid, which follows the tone fit block by block within the
+chain's peak, and they come from the servo's lock, not from a delay. The runs measure the first 20 to
+45 locked pulses. At the first locked context the tick length was still 0.41 ppm off at r = 3 and
+0.89 ppm at r = 1 (both at +50 ppm), and the grid's position error fell from 9 to 14 ns there to 3 to 4
+ns over the next 20 to 40 pulses. The tracking gains of the 1 ms pulses give a loop time constant of
+about 20 pulses, so a run holds one or two time constants, and its mean is one sample of the loop's
+error, with either sign (-11.1 to +10.7 ns in the runs above, the largest in
+``top_timing_m50_r0_m64``). The field rate is covered by the servo's own
+bench (timebase.rst), which follows the grid over hours of 1 s pulses.
+
+At 1 s pulses the record error is bounded by the grid's peak from the servo bench plus the chain's peak
+from the runs above, because the chain's arithmetic does not depend on the pulse period. The servo's
+worst peak is 18.98 ns through the 24 h drift onset (``make test-servo_onset``, a listed failure against
+its 18.5 ns share), with 18.01 ns in noise (``make test-servo_noise``) and 16.98 ns with dropouts
+(``make test-servo_dropouts``). With the chain's 0.61 ns the sum is 19.59 ns, within the +/-20 ns target,
+and 0.41 ns are left for the pair. The pair residual moves the combined instant by half of B's residual
+delay. That is 0.02 ns at the top level (``make long-top_pair_target_r0``), but 0.43 ns from the 0.85 ns of
+``make test-pair_lms_rate4`` in the estimator's bench, which would bring the sum to 20.02 ns, 0.02 ns
+over the target. The timing runs do not measure the pair's share themselves. grid.rst states the split.
+
+Earlier runs, made with the earlier prototype (time error up to 3.57e-6 input periods) and without the
+split, are kept for the runs not repeated:
+
+==========================  ===========================================  ======  =======  ======  ======  ============
+Test                        Stimulus                                     Blocks  Mean     Rms     Peak    Traced grid
+==========================  ===========================================  ======  =======  ======  ======  ============
+top_timing_m50_r2_l64       -50 ppm, r = 2, 64 taps                      6       -4.63    4.83    6.26    -4.14
+top_holdover_late, after    +20 ppm, 15 ns jitter, late return           5       1.89     2.73    4.77    2.04
+top_holdover_under, before  +20 ppm, no jitter, converged                2       1.11     1.13    1.33
+top_holdover_under, after   slewed return, 237.5 ns hit                  7       -0.55    0.56    0.73
+top_holdover_over, after    stepped return, 262.5 ns hit                 7       -0.62    0.62    0.74
+==========================  ===========================================  ======  =======  ======  ======  ============
 
 Figures are in ns, and the last column is the mean of the traced grid error over the measured records
-(the holdover threshold tests run without the trace). It agrees with the tone fit within 0.5 ns, so the resampler, H6, the bank and the record alignment add
-no more than their 0.5 ns share of the budget, and what is left is the servo's own error. The mean no
-longer follows the sign of the offset. The two r = 2 runs with the 256-tap bank were not run with the
-corrected gains. The wall times in the test table were taken at a
-machine load of about 20.
+(the holdover threshold tests run without the trace).
 
 In ``top_holdover_late`` the time base model saw one late return, the confirming pulse lying 259 ns
 after its stand-in against a window of 64 cycles (156 ns). No STEP interrupt was raised, 38 records
@@ -1046,8 +1303,8 @@ loop at r = 4 for four readouts only, and ``top_pair_target_r4`` and ``top_pair_
 have not been run. The pair settings are written only between two pair ticks. The top-level tests of
 the test unit use one build (C = 2) at r = 0 and fit tones at 250 Hz only. They do not reach the
 saturation of the counts or COUNT_STATUS.LOST, and the sinc stall that would move an injected value is
-tested in the test unit's bench (``test_stall_s256``). The timing target is measured at C = 1 only and with 1 kHz pulses, at r = 0 and r = 2,
-and the slower rates r = 3 and 4 keep only their bit-exact checks. A late holdover return is made only
+tested in the test unit's bench (``test_stall_s256``). The timing target is measured at C = 1 only, with the shortest pulse period of
+each rate, 3 to 8 blocks a run, at r = 4 at +50 ppm only, and not at r = 2 with 256 taps. A late holdover return is made only
 by ``top_holdover_late``, behind a narrow window and with a slewed error, so a late return that steps
 has no top-level test. MISS_LIMIT, WINDOW (apart from that test) and GROUP_DELAY keep their reset values
 in every test, and the step threshold and slew rate are set to 250 ns (500 ns in
@@ -1077,6 +1334,10 @@ pass and run in the fast tier.
 ``top_holdover_over`` and ``top_holdover_under`` missed the +/-20 ns target in some runs with the
 halved servo gains described under `Timing target`_. With the documented gains and the lock count both
 pass, with 140 records after the return so that four blocks are measured once lock returns.
+
+``top_timing_p50_r4_l64`` (long tier) fails its minimum of four timing blocks. Its 64 records hold 14
+measured ones, since the first locked context reaches the records only after the lead of 23 intervals,
+and three blocks within 1.82 ns were fitted. About 72 records would give four.
 
 ``servo_onset`` is the one listed failure (``make known-issues``). Through a 24 h drift onset up to
 0.01 ppm/s the servo's error peaks at 18.98 ns in steady tracking, against its 18.5 ns share of the

@@ -104,12 +104,19 @@ Each figure names the make target that measured it.
 | Passband flatness of the fixed stages, 0 to 0.45 fs, every rate | +/-0.01 dB | -0.000003 to +0.000004 dB | `make coef-check` |
 | Alias rejection of the fixed stages, every rate | 130 dB | 140.9 dB (r = 1 to 4), 142.5 dB (r = 0) | `make coef-check` |
 | Alias rejection on the records, r = 0, a tone of 0.15 of full scale in the alias band of each decimation stage | 130 dB | 137.2 to 151.3 dB, every band at the floor of the records (140.4 dB below the tone) | `make test-top_alias_r0` |
-| Time error of the records after lock, tone-phase fit, 1 kHz pulses, r = 0, +50 ppm, 0.01 ppm/s, 15 ns rms jitter, 64-tap bank | +/-20 ns | 2.1 ns mean, 4.7 ns peak | `make test-top_timing_p50_r0_l64` |
-| The same at -50 ppm, 64-tap bank | +/-20 ns | -0.9 ns mean, 2.7 ns peak | `make long-top_timing_m50_r0_l64` |
-| The same with the 256-tap bank, +50 and -50 ppm | +/-20 ns | 2.4 ns mean, 5.9 ns peak; 5.3 ns mean, 6.1 ns peak | `make long-top_timing_p50_r0_l256`, `make long-top_timing_m50_r0_l256` |
-| The same at r = 2 (1 ms records), 64-tap bank, +50 and -50 ppm | +/-20 ns | -3.7 ns mean, 10.6 ns peak; -4.6 ns mean, 6.3 ns peak | `make long-top_timing_p50_r2_l64`, `make long-top_timing_m50_r2_l64` |
-| The same after a late holdover return, +20 ppm | +/-20 ns | 1.9 ns mean, 4.8 ns peak | `make long-top_holdover_late` |
-| The r = 2 runs with the 256-tap bank | +/-20 ns | not run | `make test-long` |
+| Time error of the records after lock, tone-phase fit (mean, peak), 1 kHz pulses, r = 0, +50 ppm, 0.01 ppm/s, 15 ns rms jitter, 64-tap bank | +/-20 ns | 2.11 ns, 4.75 ns | `make test-top_timing_p50_r0_l64` |
+| The same at -50 ppm | +/-20 ns | -0.86 ns, 2.65 ns | `make long-top_timing_m50_r0_l64` |
+| The same with the 256-tap bank, +50 and -50 ppm | +/-20 ns | 2.39 ns, 5.94 ns; 5.20 ns, 5.94 ns | `make long-top_timing_p50_r0_l256`, `make long-top_timing_m50_r0_l256` |
+| The same with the 64-tap bank in minimum-phase mode, +50 and -50 ppm | +/-20 ns | -3.49 ns, 5.65 ns; 10.96 ns, 13.21 ns | `make long-top_timing_p50_r0_m64`, `make long-top_timing_m50_r0_m64` |
+| The same at r = 1, 64-tap bank, +50 and -50 ppm | +/-20 ns | -6.84 ns, 9.61 ns; 0.83 ns, 2.24 ns | `make long-top_timing_p50_r1_l64`, `make long-top_timing_m50_r1_l64` |
+| The same at r = 2, 64-tap bank, +50 ppm | +/-20 ns | -3.67 ns, 10.66 ns | `make long-top_timing_p50_r2_l64` |
+| The same at r = 3 (2 ms pulses), 64-tap bank, +50 and -50 ppm | +/-20 ns | -11.23 ns, 13.66 ns; -2.88 ns, 4.55 ns | `make long-top_timing_p50_r3_l64`, `make long-top_timing_m50_r3_l64` |
+| The same at r = 4 (4 ms pulses), 64-tap bank, +50 ppm, three blocks (four needed, so the test fails) | +/-20 ns | -1.01 ns, 1.82 ns | `make long-top_timing_p50_r4_l64` |
+| Chain's part of the time error (record less the traced grid error of the same records), every run above | 0.5 ns (the resampler's share) | within +/-0.16 ns mean after the minimum-phase bank's 0.24 ns of register rounding, 0.61 ns peak (r = 2, +50 ppm, missed) | the runs above |
+| Record error bound at 1 s pulses: servo's worst peak plus the chain's peak, plus half the pair residual | +/-20 ns | 18.98 + 0.61 = 19.59 ns; 20.02 ns with the pair's 0.43 ns at r = 4 (missed), 19.61 ns with its 0.02 ns at r = 0 | `make test-servo_onset`, `make long-top_timing_p50_r2_l64`, `make test-pair_lms_rate4`, `make long-top_pair_target_r0` |
+| The same after a late holdover return, +20 ppm, earlier prototype | +/-20 ns | 1.9 ns mean, 4.8 ns peak | `make long-top_holdover_late` |
+| The r = 2 run at -50 ppm (64 taps), earlier prototype | +/-20 ns | -4.6 ns mean, 6.3 ns peak | `make long-top_timing_m50_r2_l64` |
+| r = 2 with the 256-tap bank, r = 4 at -50 ppm | +/-20 ns | not run | `make long-top_timing_p50_r2_l256`, `make long-top_timing_m50_r2_l256`, `make long-top_timing_m50_r4_l64` |
 | Servo loop noise at 1 s pulses, +/-50 ppm, 0.01 ppm/s, 15 ns rms jitter, all runs together | 4.4 ns rms | 4.03 ns rms | `make test-servo_noise` |
 | Servo share of the time error at 1 s pulses (20 ns less the resampler's 0.5 ns and the pair's 1 ns) | 18.5 ns peak | 18.01 ns from lock | `make test-servo_noise` |
 | The same with dropouts and 30 s holdovers | 4.4 ns rms, 18.5 ns peak | 4.04 ns rms, 16.98 ns peak | `make test-servo_dropouts` |
@@ -139,12 +146,22 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   tracking against the servo's 18.5 ns share. The onset leaves about 1.3 ns of tracking error on top of
   the curvature within an interval and 4 ns of loop noise. A doubled drift gain (20.78 ns) and narrower
   tracking (18.37 ns, but 25 bias trips) were tried and were not kept.
-- Timing is measured at r = 0 and r = 2 only. No timing run has been made at r = 1, 3 or 4 or with a
-  minimum-phase bank, the r = 2 runs with the 256-tap bank and the long tier as a whole have not been
-  run on the final design, the record errors are not yet split into the grid's and the chain's shares,
-  and the chain has not been compared with double precision since the resampler was added. The r = 0
-  runs with the 64-tap bank were repeated with the windowed-sinc prototype, the other timing runs were
-  made before it.
+- `top_timing_p50_r4_l64` fails (long tier): its 64 records hold only 14 measured ones, so three
+  blocks are fitted where four are needed. The first locked context (pulse 50) reaches the records only
+  after the lead of 23 intervals. About 72 records would give four blocks. The three blocks lie within
+  1.82 ns, with 0.27 ns of chain error.
+- Timing runs not made with the current prototype: r = 2 with the 256-tap bank (both offsets), r = 4 at
+  -50 ppm, and r = 2 at -50 ppm with 64 taps. Their earlier figures, where they exist, come from the earlier prototype. The
+  runs measure 3 to 8 blocks each, over the first 20 to 45 locked pulses at 1 to 4 ms pulses, so their
+  means hold the servo's lock transient at those rates (2 to 11 ns) and not its long-run error, and the
+  chain's bound of 0.61 ns rests on 76 blocks in all. The chain has not been compared with double
+  precision since the resampler was added.
+- The record error bound at 1 s pulses, 18.98 ns from the servo's drift onset plus 0.61 ns from the
+  chain, is 19.59 ns. Half of the pair's worst residual (0.85 ns at r = 4 in the estimator's bench)
+  brings it to 20.02 ns, 0.02 ns over the target, while the pair's residual at the top level (r = 0)
+  adds only 0.02 ns. The chain's peak of 0.61 ns is also above the 0.5 ns planned for the resampler,
+  though a few tenths of it come from the tone fit's weighting of the records within a block. The timing
+  runs do not measure the pair's share themselves.
 - The rounded resampler prototype gives its phases a time error of up to 3.57e-6 input periods in the
   passband (printed by `scripts/btm_proto_gen.py`). That is 0.22 ns at r = 0 but 0.89 ns at r = 2 and
   3.6 ns at r = 4, above the resampler's 0.5 ns share of the timing budget from r = 2 on. The earlier
