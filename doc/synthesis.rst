@@ -405,12 +405,18 @@ Unit                               Size    Cells   Macros  Setup  Setup  Hold   
 ``btm_local_cfg``, first run       full    583     0       1371   1553   46     -7     0      13.2 min   1.6 GB
 ``btm_local_cfg``                  full    705     0       1334   1536   49     21     0      6.2 min    1.6 GB
 ``btm_timebase``, stopped          full    26,894  0       1040   1407   40     28     --     82 min     8.8 GB
+``btm_framer``                     full    6,433   4       688    840    81     26     0      43.6 min   9.7 GB
 =================================  ======  ======  ======  =====  =====  =====  =====  =====  =========  =======
 
 The first run of ``btm_local_cfg`` repaired hold to 0 ps and missed by 7 ps at BC on five output ports.
 They are flops that drive a port through an inverter and the output buffer, 115 ps in all, against the
 122 ps asked by the -5 % minimum output delay. The second run, with the 25 ps repair margin, meets every
 goal: 767 signal nets routed, no router violation, and no failing endpoint at either corner.
+
+The framer's four ``fakeram7_2048x39`` form four macro columns, with the standard cells in the 64 um
+between them, on a die of 191 um. The router's first pass left 1,032 violations, and its fourth pass
+none. The worst setup path at WC runs from the ``cfg_i`` input to the ``in_ready_o`` output, through the
+unit, against the input and output delays of 732 ps each.
 
 The timebase with its servo has 20,063 cells from synthesis (3,853 flops), far more than the 4,221 of the
 trial run in the table above, which is of the timebase before the servo. Clock tree synthesis added 2,527

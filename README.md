@@ -118,7 +118,7 @@ Each figure names the make target that measured it.
 | Worst setup slack at full size with the pair estimator, before the register and test unit fixes of this release, end of floorplan, SS, ideal clock | 0 ps or more at 2,441 ps | 394 ps | `make synth` |
 | Standard cells, flops and macros at full size, the same design | | 520,249 cells, 83,181 flops, 69 macros | `make synth` |
 | Worst slack at full size before the pair estimator, after detailed placement, ideal clock | 0 ps or more | -267 ps setup (SS), -59 ps hold (FF) (missed) | `make synth SYNTH_STAGES=place` |
-| Layout unit by unit: every net routed, no router DRC violation, setup and hold slack at WC and BC, extracted parasitics | all routed, 0, 0 ps or more | `btm_local_cfg` met (21 ps worst, hold at BC), `btm_timebase` stopped in detailed routing, other units not run (see Layout) | `make pnr UNIT=btm_local_cfg`, `make pnr UNIT=btm_timebase` |
+| Layout unit by unit: every net routed, no router DRC violation, setup and hold slack at WC and BC, extracted parasitics | all routed, 0, 0 ps or more | `btm_local_cfg` and `btm_framer` met (worst 21 and 26 ps, hold at BC), `btm_timebase` stopped in detailed routing, other units not run (see Layout) | `make pnr UNIT=btm_local_cfg`, `make pnr UNIT=btm_framer`, `make pnr UNIT=btm_timebase` |
 | Coverage of the RTL by `make test`, lines and branches (generated sine table left out), and the checkers' cover properties | 90 %, 90 %, every one | 98.6 %, 93.8 %, 54 of 57 (three listed below) | `make coverage` |
 | Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | 57 of 58 killed, 1 waived as equivalent | `make mutants` |
 | Test sine injected after the sinc, 250 Hz, 0.6 of full scale | A times the chain's gain, at the instant of its words | 1.0000001 of it, -0.29 ns | `make test-top_test_sine` |
@@ -149,8 +149,9 @@ and end cap cells. Wall time is that of `make pnr` for the unit on a machine sha
 | `btm_local_cfg`, first run (repair to 0 ps) | full | 583 | 0 | 1371 ps | 1553 ps | 46 ps | -7 ps | 0 | 13.2 min | missed, five output ports fail hold at BC |
 | `btm_local_cfg` | full | 705 | 0 | 1334 ps | 1536 ps | 49 ps | 21 ps | 0 | 6.2 min | met |
 | `btm_timebase` (with servo) | full | 26,894 after global routing | 0 | 1040 ps | 1407 ps | 40 ps | 28 ps | not finished | 82 min, stopped | stopped in detailed routing, see below |
+| `btm_framer` | full | 6,433 | 4 | 688 ps | 840 ps | 81 ps | 26 ps | 0 | 43.6 min | met |
 
-The figures are from `make pnr UNIT=<unit> JOBS=4`, except the timebase's (below). No other unit has been laid out:
+The figures are from `make pnr UNIT=<unit> JOBS=4`, except the timebase's slacks (below). No other unit has been laid out:
 `btm_token_gen`, `btm_sinc`, `btm_test`, `btm_final_fir`, `btm_droop`, `btm_halfband`, `btm_regs` and
 `btm_modif` (at NumChannels 8, 15,778 cells in its trial synthesis) were left for lack of time on the
 shared machine, and `btm_resampler` and `btm_pair` have no size that fits the memory left to one layout
@@ -158,7 +159,7 @@ here (49,679 cells for the resampler at NumChannels 16 and 62,797 for the pair a
 first `btm_local_cfg` run is kept as the first of its two attempts. Its output ports missed hold at BC
 once the extracted parasitics were read, so the flow's repair now leaves a 25 ps margin. The timebase was
 stopped after 41 minutes of detailed routing, in the router's first pass with 3,419 violations, to leave
-the time to the smaller units. Its figures were taken from the flow's global route result (`5_1_grt.odb`)
+the time to the smaller units. Its slacks were taken from the flow's global route result (`5_1_grt.odb`)
 by a one-off OpenSTA script through the flow's `run` target, with a propagated clock and parasitics
 estimated from the global route, so they are not sign-off figures. The method and the sizes are in
 `doc/synthesis.rst`.
@@ -219,8 +220,8 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   unit's own bench.
 - Synthesis and layout: the full-size `make synth` figures in the table above are of an older design,
   before the register, test unit and resampler fixes of this release, and no full-size synthesis of the
-  present design has been run. Layout is done unit by unit (see Layout). Only `btm_local_cfg` has passed
-  `make pnr`. `btm_timebase` was stopped in detailed routing, with its figures from the global route,
+  present design has been run. Layout is done unit by unit (see Layout). Only `btm_local_cfg` and `btm_framer`
+  have passed `make pnr`. `btm_timebase` was stopped in detailed routing, with its figures from the global route,
   and the other units have not been laid out. `btm_resampler` (49,679 cells at NumChannels 16) and
   `btm_pair` (62,797 cells at NumChannels 2, the estimator included) have no reduced size that fits the
   memory of one layout here, so their layout needs a larger machine or a split of the unit. `make pnr`
