@@ -443,9 +443,9 @@ No other unit has been laid out. ``btm_token_gen`` (25,311 cells and five ``fake
 flow's synthesis), ``btm_sinc``, ``btm_test``, ``btm_final_fir``, ``btm_droop``, ``btm_halfband``,
 ``btm_regs`` and ``btm_modif`` at NumChannels 8 were left for lack of time on the shared machine. A first
 run of ``btm_token_gen`` at 20 % utilization was stopped in placement, to start with smaller units.
-``btm_resampler`` and ``btm_pair`` have no size whose layout fits the memory left to one layout here. The
-trial cell counts of the other units in the tables above predate their present RTL where the unit has
-changed since (the timebase by a factor of almost five), so they do not predict a layout's size.
+``btm_resampler`` and ``btm_pair`` have no size whose layout fits the memory left to one layout here. Some
+trial cell counts in the tables above predate the present RTL (the timebase has grown almost fivefold
+since its trial), so they do not predict a layout's size.
 
 The gate-level simulation of a routed unit from X in Icarus has not been run. The slacks of the trial
 runs and of the whole design use an ideal clock and either no wires or wires estimated from placement,
