@@ -549,7 +549,7 @@ running.
        energy_shift 6, metric_shift 8, update_limit 512, converge_count 2,048); after 32 pair ticks
        the channel must still average, then 16 readout checks 8 pair ticks apart and the record fit
      - 420 M
-     - unfinished after 2 h (52 min of CPU, pair tick 238 of about 430)
+     - unfinished after 2 h 17 min (71 min of CPU, pair tick 302 of about 430)
      - long
    * - top_pair_c4
      - C4 M2
@@ -906,12 +906,14 @@ simulation had a quarter to half of a core. The processor times are what an idle
 run (started with the other pair runs) had not finished when this was written. The trim readouts
 printed every 17 pair ticks while it converged with the quick steps show the trim at 63 ns at pair tick
 34, 274 ns at tick 85, a peak of 311.5 ns at tick 136, 301.4 ns at tick 204 and 299.5 ns at tick 238,
-with G within 0.0001 % from tick 102, and every readout equal to the model's. The channel had not yet
-reported convergence at tick 238, two hours into the run (52 minutes of processor time, about 210 M
-cycles). The switch to the r = 4 settings, 32 ticks of settling and 128 ticks of measurement follow, so
-the whole run needs about 360 M cycles, about 90 minutes on an idle host. The quick phase is longer
-than the 190 ticks that the budget assumed, because the quick steps overshoot. A shorter form would start
-the record fit at the switch and measure over 64 ticks.
+with G within 0.0001 % from tick 102, and every readout equal to the model's. The channel converged
+at pair tick 267, the r = 4 settings took effect from tick 269, and at tick 302, after 32 ticks of
+settling, the trim read 299.23 ns (-0.77 ns of residual) with G exact to 0.00001 %, the converged bit
+cleared by the count of 2,048 and the channel still averaging. The 16 checks over 128 pair ticks that
+give the figure were still running at 2 h 17 min of wall time (71 minutes of processor time, about
+290 M cycles), so the run needs about 360 M cycles, about 90 minutes on an idle host. The quick phase
+is longer than the 190 ticks that the budget assumed, because the quick steps overshoot. A shorter
+form would start the record fit at the switch and measure over 64 ticks.
 
 An earlier form of ``top_pair_rate4_short`` (energy_shift 6, a budget of 20 M cycles) ran out of its
 budget after three readout checks (pair ticks 3, 6 and 9, all equal to the model), because the first
