@@ -238,11 +238,13 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   trim value free, so stops, restarts and several channels rest on the checker in simulation. Of the
   scheduler proofs only the local switch and the sinc's always-ready task are unbounded; the others are
   bounded at the depths in `doc/formal.rst`.
-- `make ci` took 68.5 minutes (4,112 s) in `.ci/run` on a clean clone with an empty compiler cache on
-  an 8-core host, against the half-hour aim. The stages run side by side, five runs moved to the long
-  tier and the mutants use unit benches only, but each top-level coverage build spends about 25 minutes
-  compiling one file (every test task of the testbench is inlined into one coroutine), and the top-level
-  tests with coverage follow it. Splitting the test tasks into class methods is the next step.
+- The mutants no longer run in CI. With them, `.ci/run` on two cores (`taskset -c 0,1`, cold compiler
+  cache) would pass 100 minutes, because the suite with coverage alone ended at 5,454 s. They run with
+  `make mutants`, and the figure in the table above is from that target. Without them and with three
+  more runs moved to the long tier, the same measurement gives about 85 minutes (`doc/verification.rst`,
+  CI time); that figure is derived from the measured run less the moved runs, not measured whole.
+- The long tier as a whole has not been run on the final design. The runs made and their results are
+  in `doc/verification.rst`; the rest are listed there as not run.
 - Coverage meets its limits in total, but `btm_droop_csa.sv`, `btm_fir_csa_tree.sv` and
   `btm_regs_crc.sv` stay far below them, because they hold constant functions run only at elaboration.
 - The saturation of the clip and instability counts and COUNT_STATUS.LOST are checked only by the test
