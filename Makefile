@@ -179,11 +179,9 @@ elab: | $(BUILD)
 		script syn/elab.ys"
 	@echo "elab passed"
 
-# one-line mutants from dv/mutants/mutants.tsv, each applied to a copy and run against its tests,
-# built with the coverage flags so that a tree whose suite has run finds the unchanged objects in
-# the compiler cache
+# one-line mutants from dv/mutants/mutants.tsv, each applied to a copy and run against its tests
 mutants:
-	COVERAGE=1 $(PYTHON) scripts/btm_mutants.py run --jobs $(JOBS) --build $(BUILD)
+	$(PYTHON) scripts/btm_mutants.py run --jobs $(JOBS) --build $(BUILD)
 
 # asap7 flow, outside CI: synth at full size, pnr unit by unit (sizes in syn/config.mk)
 # flow stages run at full size after synthesis, for example SYNTH_STAGES="floorplan place cts grt"

@@ -1475,8 +1475,7 @@ at normal priority, and each proof has a limit of 1,800 s. The suite with covera
 builds every binary first and then starts the runs longest first, because while builds are still going
 make starts whichever run is ready and leaves the longest for the end. The known failures then run on
 the suite's own binaries. Both streams use ``JOBS`` jobs, the number of cores unless given. The mutants
-run outside CI (``make mutants``). They build with the suite's coverage flags, so in a tree whose suite
-has run, every unchanged object of their copies comes from the compiler cache.
+run outside CI (``make mutants``), because with them CI does not fit a two-core host.
 
 A cold run is set by its builds and by the top-level runs. The fast tier has 176 tests on 53 builds, and
 the compiler cache (``build/ccache``) starts empty. The tasks of the top-level testbench are methods of
