@@ -1440,6 +1440,41 @@ an idle host, so all twelve are in the long tier. ``top_min256_c2`` keeps the re
 399 with capture cycles 399 and 0 bit-exact in the fast tier. The wall times in the table were taken
 three runs at a time at a load of 25 to 60.
 
+Long tier on the final design
+-----------------------------
+
+The long tier has not been run as a whole on the final design. The runs below were made on it, each
+with ``make long-NAME`` unless stated, on a host shared with other work, so wall times vary by up to a
+factor of three for the same cycle count. Runs marked "coverage" were made inside a ``make coverage``
+of an earlier fast tier, with the testbench before the timing, precision and pair additions of this
+release, which do not change those tests.
+
+=========================================  ======  ============  =========================================
+Run                                        Result  Wall time     Note
+=========================================  ======  ============  =========================================
+top_timing_* (11 runs)                     pass    605-3,404 s   `Timing target`_
+top_timing_p50_r4_l64                      fail    5,649 s       three blocks where four are needed
+top_capture_* (12 runs)                    pass    560-895 s     `Capture phase`_
+top_precision_* (4 runs)                   pass    1,594-5,931 s `Double-precision reference`_
+top_pair_c4                                pass    2,311 s
+top_pair_fallback_b                        pass    2,464 s
+top_pair_target_r0                         pass    2,773 s
+top_pair_target_r1                         pass    4,226 s
+top_test_sine                              pass    758 s
+top_ppm_plus                               pass    1,592 s
+top_power7                                 pass    2,587 s
+top_power11                                pass    2,193 s
+top_rate2, top_lin256_c2, top_test_dac     pass    345, 270,     coverage, two cores
+                                                   310 s
+top_alias_r0, top_rate4, top_ppm_minus,    pass    288, 458,     coverage, two cores
+top_pair_low_energy                                226, 167 s
+timebase_servo_glitch                      pass    200 s         coverage, two cores
+pair_lms_s256                              pass    13 s (run)    ``make test-pair_lms_s256`` before the
+                                                                 move to the long tier
+=========================================  ======  ============  =========================================
+
+Not run on the final design: LONGRUN_NOT_RUN.
+
 Simulation speed
 ----------------
 
