@@ -1538,6 +1538,14 @@ branches and all 57 cover points. Without them the suite ends about 460 s earlie
 83 minutes, and the known failure adds about two minutes on one core. The moved runs, each with the
 test of the suite that covers it, are listed under `Tests`_.
 
+``.ci/run`` of the present fast tier was then run whole, again on a clean clone with an empty home folder
+and compiler cache, pinned to six cores (``taskset -c 2-7``, so ``JOBS`` was 6) on a host whose other
+work ran at nice 19. It passed in 2,440 s (40.7 minutes) and used 164 minutes of processor time: the
+checks and 11 proofs, 173 tests of the suite, 98.6 % of lines, 93.5 % of branches, 57 of 57 cover
+points, and ``servo_onset`` still failing as listed. At 164 minutes of processor time a two-core host
+needs at least 82 minutes. No run was made on eight cores. The half-hour aim on eight cores is not
+shown, because the builds of the suite alone took 27 minutes on six cores.
+
 Double-precision reference
 --------------------------
 

@@ -239,10 +239,11 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   scheduler proofs only the local switch and the sinc's always-ready task are unbounded; the others are
   bounded at the depths in `doc/formal.rst`.
 - The mutants no longer run in CI. With them, `.ci/run` on two cores (`taskset -c 0,1`, cold compiler
-  cache) would pass 100 minutes, because the suite with coverage alone ended at 5,454 s. They run with
-  `make mutants`, and the figure in the table above is from that target. Without them and with three
-  more runs moved to the long tier, the same measurement gives about 85 minutes (`doc/verification.rst`,
-  CI time); that figure is derived from the measured run less the moved runs, not measured whole.
+  cache) would pass 100 minutes, because the suite with coverage of a slightly larger fast tier alone
+  ended at 5,454 s there. They run with `make mutants`. The present `.ci/run` passed in 40.7 minutes on
+  six cores with 164 minutes of processor time, so a two-core host needs at least 82 minutes; it has not
+  been run whole on two cores. The half-hour aim of `make ci` on eight cores is not met: the builds of
+  the suite alone took 27 minutes on six cores (`doc/verification.rst`, CI time).
 - The long tier as a whole has not been run on the final design. The runs made and their results are
   in `doc/verification.rst`; the rest are listed there as not run.
 - Coverage meets its limits in total, but `btm_droop_csa.sv`, `btm_fir_csa_tree.sv` and
