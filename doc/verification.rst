@@ -1544,7 +1544,7 @@ work ran at nice 19. It passed in 2,440 s (40.7 minutes) and used 164 minutes of
 checks and 11 proofs, 173 tests of the suite, 98.6 % of lines, 93.5 % of branches, 57 of 57 cover
 points, and ``servo_onset`` still failing as listed. At 164 minutes of processor time a two-core host
 needs at least 82 minutes. No run was made on eight cores. The half-hour aim on eight cores is not
-shown, because the builds of the suite alone took 27 minutes on six cores.
+shown, because the builds of the suite took about 28 minutes on six cores, beside the proofs.
 
 Double-precision reference
 --------------------------

@@ -243,7 +243,7 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   ended at 5,454 s there. They run with `make mutants`. The present `.ci/run` passed in 40.7 minutes on
   six cores with 164 minutes of processor time, so a two-core host needs at least 82 minutes; it has not
   been run whole on two cores. The half-hour aim of `make ci` on eight cores is not met: the builds of
-  the suite alone took 27 minutes on six cores (`doc/verification.rst`, CI time).
+  the suite took about 28 minutes on six cores (`doc/verification.rst`, CI time).
 - The long tier as a whole has not been run on the final design. The runs made and their results are
   in `doc/verification.rst`; the rest are listed there as not run.
 - Coverage meets its limits in total, but `btm_droop_csa.sv`, `btm_fir_csa_tree.sv` and
