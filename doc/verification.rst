@@ -1529,10 +1529,13 @@ Step                                                   Time from the start
 lint, coefficient checks, elaboration, 11 proofs       about 12 minutes, beside the builds
 every build of the suite                               53 minutes
 suite with coverage, 176 tests passed                  5,454 s (90.9 minutes)
+known failure (``servo_onset``, fails as listed)       5,583 s
+mutants, 57 of 58 killed, row 20 waived                7,508 s (125 minutes)
 =====================================================  =============================================
 
 That run still had ``top_rate2``, ``top_lin256_c2`` and ``top_test_dac`` in the fast tier, 925 s of run
-on one core between them, and the mutants after the suite. Those three runs were then moved to the long
+on one core between them, and the mutants after the suite, built with the coverage flags. With the
+mutants it passed the 120 minutes that CI allows, so they now run outside it. Those three runs were then moved to the long
 tier, and the coverage check was run again on the same data without them: 98.6 % of lines, 93.5 % of
 branches and all 57 cover points. Without them the suite ends about 460 s earlier on two cores, about
 83 minutes, and the known failure adds about two minutes on one core. The moved runs, each with the

@@ -131,7 +131,7 @@ Each figure names the make target that measured it.
 | Worst slack at full size before the pair estimator, after detailed placement, ideal clock | 0 ps or more | -267 ps setup (SS), -59 ps hold (FF) (missed) | `make synth SYNTH_STAGES=place` |
 | Layout unit by unit: every net routed, no router DRC violation, setup and hold slack at WC and BC, extracted parasitics | all routed, 0, 0 ps or more | `btm_local_cfg` and `btm_framer` met (worst 21 and 26 ps, hold at BC), `btm_timebase` stopped in detailed routing, other units not run (see Layout) | `make pnr UNIT=btm_local_cfg`, `make pnr UNIT=btm_framer`, `make pnr UNIT=btm_timebase` |
 | Coverage of the RTL by `make test`, lines and branches (generated sine table left out), and the checkers' cover properties | 90 %, 90 %, every one | 98.6 %, 93.5 %, 57 of 57 | `make coverage` (in `.ci/run` on two cores; the figure is of the present fast tier, recomputed from that run's data less three runs moved since) |
-| Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | 57 of 58 killed, 1 waived as equivalent | `make mutants` |
+| Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | 57 of 58 killed, 1 waived as equivalent | `make mutants` (run after the suite in a `.ci/run` on two cores, about 32 minutes there) |
 | Test sine injected after the sinc, 250 Hz, 0.6 of full scale | A times the chain's gain, at the instant of its words | 1.0000001 of it, -0.23 ns | `make long-top_test_sine` |
 | Test DAC looped into a modulator input, 250 Hz, 0.5 of full scale | A times the final bank's gain | 1.0000095 of it, -0.01 ns, every bit as the model's | `make long-top_test_dac` |
 | Pair residual, B 300 ns late with 0.5 % gain mismatch, band-limited noise at -20 dBFS, r = 0 | 2 ns, 0.01 % | 0.023 ns and 0.00002 % worst over 32 readouts after convergence, 0.001 ns and 0.00000 % fitted on the records | `make long-top_pair_target_r0` |
