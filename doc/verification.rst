@@ -1464,6 +1464,12 @@ top_test_sine                              pass    758 s
 top_ppm_plus                               pass    1,592 s
 top_power7                                 pass    2,587 s
 top_power11                                pass    2,193 s
+top_holdover_under                         pass    536 s
+top_pair_short                             pass    669 s         ``make test-top_pair_short`` before the
+                                                                 move to the long tier
+top_pair_target_r4                         none    stopped       stopped at pair tick 302, past the switch
+                                                                 to the r = 4 settings (residual -0.77 ns,
+                                                                 gain 0.00000 %), before its checks
 top_rate2, top_lin256_c2, top_test_dac     pass    345, 270,     coverage, two cores
                                                    310 s
 top_alias_r0, top_rate4, top_ppm_minus,    pass    288, 458,     coverage, two cores
@@ -1473,7 +1479,16 @@ pair_lms_s256                              pass    13 s (run)    ``make test-pai
                                                                  move to the long tier
 =========================================  ======  ============  =========================================
 
-Not run on the final design: LONGRUN_NOT_RUN.
+Not run on the final design: ``local_cfg_random``, ``servo_noise``, ``servo_dropouts``, ``servo_khz``, ``timebase_servo_return``,
+``timebase_servo_missed``, ``top_alias_r4``, ``top_bank_shorten``, ``top_c4``, ``top_c5``, ``top_c16``,
+``top_c128``, ``top_crc``, ``top_holdover_late``, ``top_holdover_over``, ``top_m1_c3``,
+``top_pair_crossfade``, ``top_pair_disagree``, ``top_pair_rate4_short``, ``top_pair_unstable``,
+``top_rate3``, ``top_rate3_settled``, ``top_rate4_settled``, ``top_rate_epoch_two``,
+``top_rate_epoch_none``, ``top_reconfigure``, ``top_reset``, ``top_stop_protect``,
+``top_test_counters``, ``top_test_step``, ``top_timepulse``, ``top_timing_m50_r2_l64``,
+``top_timing_p50_r2_l256``, ``top_timing_m50_r2_l256``, ``top_timing_m50_r4_l64`` and
+``top_unstable``. Their figures elsewhere in this document, where they have any, are from earlier
+designs.
 
 Simulation speed
 ----------------
