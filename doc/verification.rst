@@ -1144,7 +1144,7 @@ over the runs of averaged records, with a' from a 41-tap Blackman-windowed diffe
 ramp, gives g and d.
 
 A step of gain or time in the tone tests shows as a departure of the record from A alone. It is
-expressed as the time step of the channel's tone that would cause it, |y - a| / (2 pi f x amplitude),
+expressed as the time step of the channel's tone that would cause it, ``|y - a| / (2 pi f x amplitude)``,
 and must stay below 1 ns through the crossfade and while A alone is the source, and below 2 ns on B
 alone after A is lost.
 
@@ -1449,13 +1449,13 @@ factor of three for the same cycle count. Runs marked "coverage" were made insid
 of an earlier fast tier, with the testbench before the timing, precision and pair additions of this
 release, which do not change those tests.
 
-=========================================  ======  ============  =========================================
-Run                                        Result  Wall time     Note
-=========================================  ======  ============  =========================================
-top_timing_* (11 runs)                     pass    605-3,404 s   `Timing target`_
-top_timing_p50_r4_l64                      fail    5,649 s       three blocks where four are needed
-top_capture_* (12 runs)                    pass    560-895 s     `Capture phase`_
-top_precision_* (4 runs)                   pass    1,594-5,931 s `Double-precision reference`_
+=========================================  ======  ==============  =========================================
+Run                                        Result  Wall time       Note
+=========================================  ======  ==============  =========================================
+top_timing_* (11 runs)                     pass    605-3,404 s     `Timing target`_
+top_timing_p50_r4_l64                      fail    5,649 s         three blocks where four are needed
+top_capture_* (12 runs)                    pass    560-895 s       `Capture phase`_
+top_precision_* (4 runs)                   pass    1,594-5,931 s   `Double-precision reference`_
 top_pair_c4                                pass    2,311 s
 top_pair_fallback_b                        pass    2,464 s
 top_pair_target_r0                         pass    2,773 s
@@ -1465,19 +1465,19 @@ top_ppm_plus                               pass    1,592 s
 top_power7                                 pass    2,587 s
 top_power11                                pass    2,193 s
 top_holdover_under                         pass    536 s
-top_pair_short                             pass    669 s         ``make test-top_pair_short`` before the
-                                                                 move to the long tier
-top_pair_target_r4                         none    stopped       stopped at pair tick 302, past the switch
-                                                                 to the r = 4 settings (residual -0.77 ns,
-                                                                 gain 0.00000 %), before its checks
-top_rate2, top_lin256_c2, top_test_dac     pass    345, 270,     coverage, two cores
+top_pair_short                             pass    669 s           ``make test-top_pair_short`` before the
+                                                                   move to the long tier
+top_pair_target_r4                         none    stopped         stopped at pair tick 302, past the switch
+                                                                   to the r = 4 settings (residual -0.77 ns,
+                                                                   gain 0.00000 %), before its checks
+top_rate2, top_lin256_c2, top_test_dac     pass    345, 270,       coverage, two cores
                                                    310 s
-top_alias_r0, top_rate4, top_ppm_minus,    pass    288, 458,     coverage, two cores
+top_alias_r0, top_rate4, top_ppm_minus,    pass    288, 458,       coverage, two cores
 top_pair_low_energy                                226, 167 s
-timebase_servo_glitch                      pass    200 s         coverage, two cores
-pair_lms_s256                              pass    13 s (run)    ``make test-pair_lms_s256`` before the
-                                                                 move to the long tier
-=========================================  ======  ============  =========================================
+timebase_servo_glitch                      pass    200 s           coverage, two cores
+pair_lms_s256                              pass    13 s (run)      ``make test-pair_lms_s256`` before the
+                                                                   move to the long tier
+=========================================  ======  ==============  =========================================
 
 Not run on the final design: ``local_cfg_random``, ``servo_noise``, ``servo_dropouts``, ``servo_khz``, ``timebase_servo_return``,
 ``timebase_servo_missed``, ``top_alias_r4``, ``top_bank_shorten``, ``top_c4``, ``top_c5``, ``top_c16``,
