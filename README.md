@@ -219,11 +219,11 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
 - The pair target at r = 4 has no top-level figure yet. `top_pair_target_r4` now brings the loop in
   with the quick steps and then writes the r = 4 settings of the interface document, about 360 M
   cycles instead of 3 G (about 90 minutes of processor time at the measured 67,000 cycles per second,
-  above the 60-minute aim). Its first run was started but had not finished when this was written,
-  because the host was loaded to between 15 and 70 and gave it a quarter to half of a core. The quick
-  steps overshoot at r = 4 as at r = 0 (the trim reached 311.5 ns for 300 ns), which makes the
-  quick phase longer than planned. The loop at r = 4 is measured in the estimator's bench
-  (`pair_lms_rate4`) and at the top level for four readouts (`top_pair_rate4_short`).
+  within two hours but above the 60-minute aim). Its one run was stopped at pair tick 302, after the
+  switch to the r = 4 settings (trim residual -0.77 ns, gain residual 0.00000 %) and before its checks.
+  The quick steps overshoot at r = 4 as at r = 0 (the trim reached 311.5 ns for 300 ns), which makes
+  the quick phase longer than planned. The loop at r = 4 is measured in the estimator's bench
+  (`pair_lms_rate4`).
 - After a disagreement fallback the estimator keeps updating on the stream that disagrees, because
   only a flagged pair holds it (in `top_pair_fallback_b` the trim of the channel moved by 60 ns and G
   by 0.076 %). The channel stays on B alone, and the loop has to converge again once A is repaired.
