@@ -93,8 +93,8 @@ $(eval $(call top_test,top_timing_p50_r1_l64,top_c1_m2,$(C1M2),$(TIMING) +offset
 $(eval $(call top_test,top_timing_m50_r1_l64,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=-50 +rate=1 +taps=64 +records=150 +seed=81,45000000))
 $(eval $(call top_test,top_timing_p50_r3_l64,top_c1_m2,$(C1M2),$(TIMING_SHORT) +offset_ppm=50 +rate=3 +taps=64 +records=64 +seed=82,90000000))
 $(eval $(call top_test,top_timing_m50_r3_l64,top_c1_m2,$(C1M2),$(TIMING_SHORT) +offset_ppm=-50 +rate=3 +taps=64 +records=64 +seed=83,90000000))
-$(eval $(call top_test,top_timing_p50_r4_l64,top_c1_m2,$(C1M2),$(TIMING_SHORT) +offset_ppm=50 +rate=4 +taps=64 +records=64 +seed=84,180000000))
-$(eval $(call top_test,top_timing_m50_r4_l64,top_c1_m2,$(C1M2),$(TIMING_SHORT) +offset_ppm=-50 +rate=4 +taps=64 +records=64 +seed=85,180000000))
+$(eval $(call top_test,top_timing_p50_r4_l64,top_c1_m2,$(C1M2),$(TIMING_SHORT) +offset_ppm=50 +rate=4 +taps=64 +records=80 +seed=84,240000000))
+$(eval $(call top_test,top_timing_m50_r4_l64,top_c1_m2,$(C1M2),$(TIMING_SHORT) +offset_ppm=-50 +rate=4 +taps=64 +records=80 +seed=85,240000000))
 $(eval $(call top_test,top_timing_p50_r0_m64,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=50 +rate=0 +taps=64 +minimum=1 +tone_delay +records=240 +seed=86,30000000))
 $(eval $(call top_test,top_timing_m50_r0_m64,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=-50 +rate=0 +taps=64 +minimum=1 +tone_delay +records=240 +seed=87,30000000))
 
