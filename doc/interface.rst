@@ -561,13 +561,13 @@ An engine read of the other generation in the pulse cycle of an apply       It r
 An engine read of the new generation from the first cycle after the pulse   It returns the applied value (the shadow copy at the apply edge).
 An engine read of the old generation from the first cycle after the pulse   It returns the value active before the apply, until the next accepted write of that channel.
 A GROUP_DELAY write and the end of a transition in one cycle                The transition is judged before the edge, so the write is refused.
-``local_run_i`` falling and an apply, a GROUP_DELAY or a protected write   Judged before the edge: the apply and the write are refused in that cycle.
+``local_run_i`` falling and an apply, a GROUP_DELAY or a protected write    Judged before the edge: the apply and the write are refused in that cycle.
 ``record_i`` or ``gap_i`` that ends a transition, and an apply pulse        The apply is judged with the transition still in progress and is refused. A ``framer_generation_i`` that already equals the active generation in the pulse cycle counts as caught up.
 ``step_i`` or ``lock_lost_i`` and a write one to clear of its bit           The bit stays set.
-A coefficient write and an engine read of that bank                         They never meet, see below.                       
+A coefficient write and an engine read of that bank                         They never meet, see below.
 A CYCLE_LO read and a carry into the upper half                             Both halves are taken at the same edge, so the pair is coherent.
 A TIMESTAMP_LO read and a pulse                                             The read returns the low half from before the pulse and latches the upper half from before it.
-A read and an event in its first access cycle                              The read returns the value before the event's edge.
+A read and an event in its first access cycle                               The read returns the value before the event's edge.
 ==========================================================================  =====================================================================================================================================================================================
 
 
