@@ -220,7 +220,7 @@ running.
      - C1 M2
      - r = 0, 64-tap linear bank loaded with CRC, apply at the first pulse, 40 records; also checks
        that ``mod_clk_a_o`` rises at phase 0 of the time base
-     - 6 M
+     - 9 M
      - 65 s
      - fast
    * - top_rate1
@@ -232,25 +232,25 @@ running.
    * - top_rate2
      - C1 M2
      - r = 2, 64-tap linear, 12 records (one per pulse)
-     - 8 M
+     - 16 M
      - 83 s
      - long
    * - top_rate3
      - C1 M2
      - r = 3 at 2 ms pulses, 64-tap linear, 8 records
-     - 10 M
+     - 27 M
      - 96 s
      - long
    * - top_rate4
      - C1 M2
      - r = 4 at 4 ms pulses, 64-tap minimum phase, 5 records
-     - 14 M
+     - 20 M
      - 118 s
      - long
    * - top_lin256_c2
      - C2 M2
      - 256-tap linear, tone at 0.55 of full scale so pre-added pairs exceed 24 bits, 40 records
-     - 8 M
+     - 14 M
      - 73 s
      - long
    * - top_min256_c2
@@ -262,7 +262,7 @@ running.
    * - top_c5
      - C5 M2
      - odd channel count (short last beat), 50 % ready, 30 records
-     - 8 M
+     - 9 M
      - 50 s
      - long
    * - top_m1_c3
@@ -275,14 +275,14 @@ running.
      - C1 M2
      - epochs: r 0 to 2 (phase 0), back to 0 with bank 1 (256-tap minimum phase, phase 399), r = 1,
        back to r = 0 and bank 0
-     - 24 M
+     - 48 M
      - 145 s
      - long
    * - top_backpressure
      - C2 M2
      - 30 % ready, then a stall of 38 records that overflows the FIFO, then a second overflow with
        an epoch and a bank switch inside it; gap flags, counts and GAP_COUNT
-     - 24 M
+     - 28 M
      - 164 s
      - fast
    * - top_crc
@@ -291,20 +291,20 @@ running.
        interrupt), an apply of r = 3 at 1 ms pulses (half a record per pulse) refused, writes to the
        active bank refused, reload and a working switch, PSLVERR on an unmapped address and a
        read-only register
-     - 14 M
+     - 20 M
      - 92 s
      - long
    * - top_unstable
      - C2 M2
      - automatic reset on, A of channel 0 stuck, then B of channel 0 oscillating; detection,
        reset pulse width, combiner fallback and restart, unstable status, counters
-     - 24 M
+     - 27 M
      - 135 s
      - long
    * - top_reset
      - C1 M2
      - reset in the middle of a record on the stream, then a full restart
-     - 12 M
+     - 16 M
      - 29 s
      - long
    * - top_timepulse
@@ -312,19 +312,19 @@ running.
      - four glitches 100 us after true pulses and one dropout, then four dropouts in a row
        (holdover at the third stand-in, return confirmed by spacing); records stay contiguous,
        GLITCH_COUNT, MISSED_COUNT, TIME_STATUS and LAST_LABEL against the time base model
-     - 24 M
+     - 27 M
      - 146 s
      - long
    * - top_ppm_plus
      - C1 M2
      - oscillator at +50 ppm with 0.01 ppm/s drift, 15 ns rms jitter, 60 records
-     - 12 M
+     - 15 M
      - 94 s
      - long
    * - top_ppm_minus
      - C1 M2
      - oscillator at -50 ppm, 15 ns rms jitter, 60 records
-     - 12 M
+     - 15 M
      - 90 s
      - long
    * - top_power5
@@ -350,7 +350,7 @@ running.
      - C1 M2
      - RUN cleared at an epoch: while STATUS bit 7 stays set, selecting the prototype and writing
        BANK0_DELAY are refused; then the prototype and bank are reloaded and the path restarted
-     - 12 M
+     - 30 M
      - 131 s
      - long
    * - top_test_pulse
@@ -393,31 +393,31 @@ running.
    * - top_c4
      - C4 M2
      - 256-tap linear at r = 0, 170 records, past settling with the tone checks
-     - 30 M
+     - 38 M
      - 321 s
      - long
    * - top_c16
      - C16 M2
      - 256-tap linear at r = 0, 170 records, past settling with the tone checks
-     - 30 M
+     - 38 M
      - 355 s
      - long
    * - top_c128
      - C128 M2
      - full channel count, 256-tap minimum phase, 20 records
-     - 8 M
+     - 9 M
      - 116 s
      - long
    * - top_rate3_settled
      - C1 M2
      - r = 3 with a 256-tap bank past settling (150 records)
-     - 130 M
+     - 180 M
      - 2,082 s
      - long
    * - top_rate4_settled
      - C1 M2
      - r = 4 with a 64-tap bank, 60 records, tone checks once the chain has refilled
-     - 105 M
+     - 112 M
      - 1,869 s
      - long
    * - top_precision_r0_lin, top_precision_r0_min
@@ -704,7 +704,7 @@ timebase_servo_return,   ``servo_return`` and ``servo_late_return`` (stepped, sl
 timebase_servo_glitch,   ``timebase_glitch``, ``timebase_missing`` and ``timebase_return`` (the front end
 timebase_servo_missed    with the same events)
 local_cfg_random         ``local_cfg_switch`` and the unbounded local switch proof
-pair_lms_s256            ``pair_lms_c8`` and ``pair_lms_c3`` (several channels), ``top_c128_short`` (the
+pair_lms_s256            ``pair_lms_c8`` and ``pair_lms_restart`` (several channels), ``top_c128_short`` (the
                          estimator at 128 channels in the design)
 =======================  ===============================================================================
 
@@ -761,20 +761,6 @@ needed no change.
 The testbench now truncates after adding the half. LOCK_COUNT holds lock back for 16 pulses after the
 switch to tracking, so the 64-tap runs at r = 0 take 240 records to measure at least four blocks.
 
-Test                       Stimulus                                     Blocks  Mean     Rms     Peak    Traced grid
-=========================  ===========================================  ======  =======  ======  ======  ============
-top_timing_p50_r0_l64      +50 ppm, 0.01 ppm/s, 15 ns jitter, 64 taps   8       2.11     2.60    4.75    2.12
-top_timing_m50_r0_l64      -50 ppm, 0.01 ppm/s, 15 ns jitter, 64 taps   6       -0.86    1.66    2.59    -0.83
-top_timing_p50_r0_l256     +50 ppm, 256 taps                            7       2.38     3.77    5.86    2.76
-top_timing_m50_r0_l256     -50 ppm, 256 taps                            7       5.25     5.31    6.06    5.22
-top_timing_p50_r2_l64      +50 ppm, r = 2, 64 taps                      7       -3.66    5.46    10.62   -3.55
-top_timing_m50_r2_l64      -50 ppm, r = 2, 64 taps                      6       -4.63    4.83    6.26    -4.14
-top_holdover_late, after   +20 ppm, 15 ns jitter, late return           5       1.89     2.73    4.77    2.04
-top_holdover_under, before +20 ppm, no jitter, converged                2       1.11     1.13    1.33
-top_holdover_under, after  slewed return, 237.5 ns hit                  7       -0.55    0.56    0.73
-top_holdover_over, after   stepped return, 262.5 ns hit                 7       -0.62    0.62    0.74
-=========================  ===========================================  ======  =======  ======  ======  ============
-=======
 The runs below use the prototype whose phases keep their time error within 5e-7 input periods. Each
 figure pair is the mean and the peak over the traced blocks of the run, in ns, with the grid's part,
 the chain's part (record less grid) and the record's tone-fit error. The records column counts the
