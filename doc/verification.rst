@@ -1513,10 +1513,10 @@ make starts whichever run is ready and leaves the longest for the end. The known
 the suite's own binaries. Both streams use ``JOBS`` jobs, the number of cores unless given. The mutants
 run outside CI (``make mutants``), because with them CI does not fit a two-core host.
 
-A cold run is set by its builds and by the top-level runs. The fast tier has 176 tests on 53 builds, and
-the compiler cache (``build/ccache``) starts empty. The tasks of the top-level testbench are methods of
-the class ``btm_top_tests``, since Verilator inlines module tasks into their callers. Before that change
-the whole testbench was one coroutine of about 7 MB of C++, which took one core about 25 minutes to
+A cold run is set by its builds and by the top-level runs. The fast tier has 173 tests and the known
+failure on 53 builds, and the compiler cache (``build/ccache``) starts empty. The tasks of the top-level
+testbench are methods of the class ``btm_top_tests``, since Verilator inlines module tasks into their
+callers. Before that change the whole testbench was one coroutine of about 7 MB of C++, which took one core about 25 minutes to
 compile for each top-level build. Each top-level build now takes about 4 minutes of processor time.
 With line and branch coverage the top-level runs take about 1.2 to 2.2 times their plain wall time.
 
@@ -1691,22 +1691,24 @@ Checker                Cover properties                           Tests expected
                        saturation (65,535)
 =====================  =========================================  ==========================================
 
+``top_timepulse``, ``timebase_servo_return`` and ``top_pair_short`` are now in the long tier and do not
+run in ``make coverage``, so the suite hits those properties through the other tests named.
+
 =====================  ==========================  =============
 Figure                 Result                      Limit
 =====================  ==========================  =============
-lines                  98.6 % (4,528 of 4,591)     90 %
-branches               93.8 % (32,120 of 34,237)   90 %
-cover properties       54 of 57 hit                every one, or listed
+lines                  98.6 %                      90 %
+branches               93.5 %                      90 %
+cover properties       57 of 57 hit                every one, or listed
 =====================  ==========================  =============
 
-These figures are from the ``.ci/run`` of the final design (CI time, above). The three cover properties
-that no test hits are listed in ``COVERAGE_KNOWN_POINTS`` and in the README's known issues: the droop's
-``cover_sched_full`` (a full queue under an output stall, which the droop benches never build up),
-``cover_sched_tick_clean`` of the final filter and ``cover_read_at_publish`` of the pair estimator.
-``pair_lms_read_at_publish`` was added since that run and hits ``cover_read_at_publish`` 16 times in a
-coverage build of its own (``make COVERAGE=1 test-pair_lms_read_at_publish``), so the point can leave
-``COVERAGE_KNOWN_POINTS``. The suite with coverage has not been run again since. Three
-files stay well below the limit: ``btm_fir_csa_tree.sv`` (5.9 % of 17 lines), ``btm_droop_csa.sv``
+These figures are from the ``.ci/run`` of the present fast tier on six cores (CI time, above). Every
+cover property was hit, and ``COVERAGE_KNOWN_POINTS`` is empty. An earlier run gave 98.6 % of lines
+(4,528 of 4,591), 93.8 % of branches (32,120 of 34,237) and 54 of 57 cover properties. The three it
+missed were the droop's ``cover_sched_full`` (a full queue under an output stall),
+``cover_sched_tick_clean`` of the final filter and ``cover_read_at_publish`` of the pair estimator,
+which ``pair_lms_read_at_publish`` now hits.
+Three files stay well below the limit: ``btm_fir_csa_tree.sv`` (5.9 % of 17 lines), ``btm_droop_csa.sv``
 (14.3 % of 7) and ``btm_regs_crc.sv`` (16.7 % of 12). Their uncovered lines are the bodies of constant
 functions (compressor levels, the CRC matrix) that are evaluated at elaboration and never run in
 simulation. The address decode of the registers used to count as unreached: Verilator 5.052 gives a
