@@ -78,15 +78,16 @@ would hang, and Medium where a target or a budget would be missed.
      - Input buffer of one sample per channel, and a stated ready-low bound for every engine, each
        checked by an assertion in the unit's checker.
      - ``final_fir_budget_c128`` and ``final_fir_stress_c128`` (C = 128, 256 taps),
-       ``halfband_s256_bound_stall``, ``modif_backpressure_c128`` and ``modif_overrun_c128``. The
-       top-level run at C = 128, M = 2 is in the long tier (verification.rst).
+       ``halfband_s256_bound_stall``, ``modif_backpressure_c128`` and ``modif_overrun_c128``. At the
+       top level ``top_c128_short`` runs C = 128, M = 2 for 4 records, and ``top_c128`` runs 20 records
+       in the long tier (verification.rst).
    * - 8
      - The combiner averages A and gB before the pair loop has converged.
      - High
      - Channels start with A alone and the pair-settling bit, and enter the average through a crossfade
        once converged.
      - ``pair_c1`` and ``pair_c5`` (start on A, fallback to B, crossfade arithmetic, disagreement),
-       ``pair_lms_unstable``, ``top_unstable``, and in the long tier ``top_pair_unstable`` (B flagged
+       ``pair_lms_unstable``, and in the long tier ``top_unstable``, ``top_pair_unstable`` (B flagged
        while the trim converges, trim frozen, restart, A lost, no step in tone phase or gain),
        ``top_pair_crossfade`` (at most 0.15 ns, one LSB, from A alone) and ``top_pair_low_energy``
        (signal below the energy threshold at start-up, no update).
