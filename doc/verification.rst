@@ -1498,10 +1498,13 @@ second at a load of about 12 (24 M cycles in 248 s). Every output instant costs 
 The first record of a generation waits for the lead (D0 = 12 + L - 1 ticks, 7 M cycles with 256 taps
 at r = 0 and 27 M cycles at r = 2), SETTLING then holds for at least L / 2 + 7 records, and the servo
 needs about 20 to 60 pulses to lock, so a timing run at r = 0 with 64 taps takes 24 M cycles and one
-at r = 2 with 256 taps about 100 M cycles. The record watchdog allows 4 M cycles plus 300 ticks. The fast tier therefore
-checks r = 1 to 4 bit-exactly on records that are still settling, keeps C = 128 and the runs past
-settling at slow rates in the long tier, and checks the settling count at r = 0 (``top_c4``,
-``top_c16``) and r = 3. The long tier's longest test took 35 minutes at a load of about 25.
+at r = 2 with 256 taps about 100 M cycles. The record watchdog allows 4 M cycles plus 300 ticks. The
+fast tier therefore checks r = 0 and 1 bit-exactly at the top level on records that are still settling,
+and C = 128 for four records (``top_c128_short``). The long tier holds r = 2 to 4 (``top_rate2`` to
+``top_rate4``), C = 128 over 20 records, the runs past settling at slow rates, and the settling count at
+r = 0 (``top_c4``, ``top_c16``) and r = 3 (``top_rate3_settled``). Its longest finished runs on the
+final design took 94 and 99 minutes on a shared host (``top_timing_p50_r4_l64`` and
+``top_precision_r4_min``), and ``top_pair_target_r4`` was stopped after 2 h 17 min.
 
 CI time
 -------
