@@ -132,8 +132,10 @@ FORMAL_SIM_TESTS += final_fir_lin64_c3 final_fir_stall_c3 final_fir_t64_c1
 FORMAL_SIM_TESTS += droop_full_s1 droop_full_s5 final_fir_clean_c3
 FORMAL_SIM_TESTS += pair_lms_restart pair_lms_c1 pair_lms_lead pair_lms_converge
 
+# tests moved to the long tier run through long-NAME
 formal-sim:
-	@$(MAKE) --no-print-directory -k $(addprefix test-,$(FORMAL_SIM_TESTS))
+	@$(MAKE) --no-print-directory -k $(addprefix test-,$(filter $(TESTS),$(FORMAL_SIM_TESTS))) \
+		$(addprefix long-,$(filter-out $(TESTS),$(FORMAL_SIM_TESTS)))
 
 # resampler and grid token generator, bounded proofs; their properties run in the units' own checkers
 FORMAL_PROOFS += resampler token
