@@ -36,8 +36,8 @@ Running
    10 passed, 0 failed
 
 These times are from one run of ``.ci/run`` on an 8-core host, with the ten proofs in parallel beside the
-coverage builds. The limit is generous because ``make ci`` runs the proofs beside the coverage and mutant
-builds, and a proof that reaches it counts as failed. The pair trim proof joined the list after that run.
+coverage builds. The limit is generous because ``make ci`` runs the proofs beside the coverage builds, and a
+proof that reaches it counts as failed. The pair trim proof joined the list after that run.
 A later run of ``make formal`` with all eleven proofs passed them in 1,380 s of wall time on a host whose
 load average stayed between 30 and 60 on 8 cores, where the registers took 1,364 s, close to the limit,
 and the pair trim 1,064 s (108 s of CPU time).

@@ -69,9 +69,10 @@ the fault and runs the row's tests one after the other, ending the row at the fi
 the fault. Each test is built before it is run, under a limit of its own: every process of the build
 may use 3,600 s of processor time. A build that fails or reaches the limit is reported as a build error
 or a build time-out and counts as no kill. Only the run is timed against the test: every process of it
-may use 900 s of processor time. The limits are in processor time because ``make ci`` runs the mutants
-beside the rest of CI at a lower priority, where wall time says little, and a build or run that is
-still going after four hours of wall time is ended as well. A run that reaches a limit is a time-out,
+may use 900 s of processor time. The limits are in processor time because the mutants were set up to
+run beside the rest of CI at a lower priority, where wall time says little, and a build or run that is
+still going after four hours of wall time is ended as well. They now run outside CI (verification.rst,
+CI time). A run that reaches a limit is a time-out,
 which is no kill.
 
 Each row names the fastest test that kills it, a unit bench in every row. The candidates of each row
@@ -84,8 +85,9 @@ first that kills. Row 20 survives every candidate, as its waiver states. ``scrip
 A test that reports its fault only through the cycle watchdog of a long run can exceed the limit, so
 the testbench checks the faulted behaviour directly where it can. In ``top_test_dac`` every looped DAC
 bit is compared with the model's as it is taken, and the run ends at the first bit that differs or
-after 512 periods of a running DAC without a change of level. Row 44 now ends ``top_test_dac`` after
-9 s of run time, where it used to reach the runner's limit.
+after 512 periods of a running DAC without a change of level. With this check row 44 ended
+``top_test_dac`` after 9 s of run time, where it used to reach the runner's limit, before the row moved
+to ``test_reset``.
 
 Moved lines
 -----------
