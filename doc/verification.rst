@@ -220,7 +220,7 @@ running.
      - C1 M2
      - r = 0, 64-tap linear bank loaded with CRC, apply at the first pulse, 40 records; also checks
        that ``mod_clk_a_o`` rises at phase 0 of the time base
-     - 6 M
+     - 9 M
      - 65 s
      - fast
    * - top_rate1
@@ -232,25 +232,25 @@ running.
    * - top_rate2
      - C1 M2
      - r = 2, 64-tap linear, 12 records (one per pulse)
-     - 8 M
+     - 16 M
      - 83 s
      - long
    * - top_rate3
      - C1 M2
      - r = 3 at 2 ms pulses, 64-tap linear, 8 records
-     - 10 M
+     - 27 M
      - 96 s
      - long
    * - top_rate4
      - C1 M2
      - r = 4 at 4 ms pulses, 64-tap minimum phase, 5 records
-     - 14 M
+     - 20 M
      - 118 s
      - long
    * - top_lin256_c2
      - C2 M2
      - 256-tap linear, tone at 0.55 of full scale so pre-added pairs exceed 24 bits, 40 records
-     - 8 M
+     - 14 M
      - 73 s
      - long
    * - top_min256_c2
@@ -262,7 +262,7 @@ running.
    * - top_c5
      - C5 M2
      - odd channel count (short last beat), 50 % ready, 30 records
-     - 8 M
+     - 9 M
      - 50 s
      - long
    * - top_m1_c3
@@ -275,14 +275,14 @@ running.
      - C1 M2
      - epochs: r 0 to 2 (phase 0), back to 0 with bank 1 (256-tap minimum phase, phase 399), r = 1,
        back to r = 0 and bank 0
-     - 24 M
+     - 48 M
      - 145 s
      - long
    * - top_backpressure
      - C2 M2
      - 30 % ready, then a stall of 38 records that overflows the FIFO, then a second overflow with
        an epoch and a bank switch inside it; gap flags, counts and GAP_COUNT
-     - 24 M
+     - 28 M
      - 164 s
      - fast
    * - top_crc
@@ -291,20 +291,20 @@ running.
        interrupt), an apply of r = 3 at 1 ms pulses (half a record per pulse) refused, writes to the
        active bank refused, reload and a working switch, PSLVERR on an unmapped address and a
        read-only register
-     - 14 M
+     - 20 M
      - 92 s
      - long
    * - top_unstable
      - C2 M2
      - automatic reset on, A of channel 0 stuck, then B of channel 0 oscillating; detection,
        reset pulse width, combiner fallback and restart, unstable status, counters
-     - 24 M
+     - 27 M
      - 135 s
      - long
    * - top_reset
      - C1 M2
      - reset in the middle of a record on the stream, then a full restart
-     - 12 M
+     - 16 M
      - 29 s
      - long
    * - top_timepulse
@@ -312,19 +312,19 @@ running.
      - four glitches 100 us after true pulses and one dropout, then four dropouts in a row
        (holdover at the third stand-in, return confirmed by spacing); records stay contiguous,
        GLITCH_COUNT, MISSED_COUNT, TIME_STATUS and LAST_LABEL against the time base model
-     - 24 M
+     - 27 M
      - 146 s
      - long
    * - top_ppm_plus
      - C1 M2
      - oscillator at +50 ppm with 0.01 ppm/s drift, 15 ns rms jitter, 60 records
-     - 12 M
+     - 15 M
      - 94 s
      - long
    * - top_ppm_minus
      - C1 M2
      - oscillator at -50 ppm, 15 ns rms jitter, 60 records
-     - 12 M
+     - 15 M
      - 90 s
      - long
    * - top_power5
@@ -350,7 +350,7 @@ running.
      - C1 M2
      - RUN cleared at an epoch: while STATUS bit 7 stays set, selecting the prototype and writing
        BANK0_DELAY are refused; then the prototype and bank are reloaded and the path restarted
-     - 12 M
+     - 30 M
      - 131 s
      - long
    * - top_test_pulse
@@ -393,31 +393,31 @@ running.
    * - top_c4
      - C4 M2
      - 256-tap linear at r = 0, 170 records, past settling with the tone checks
-     - 30 M
+     - 38 M
      - 321 s
      - long
    * - top_c16
      - C16 M2
      - 256-tap linear at r = 0, 170 records, past settling with the tone checks
-     - 30 M
+     - 38 M
      - 355 s
      - long
    * - top_c128
      - C128 M2
      - full channel count, 256-tap minimum phase, 20 records
-     - 8 M
+     - 9 M
      - 116 s
      - long
    * - top_rate3_settled
      - C1 M2
      - r = 3 with a 256-tap bank past settling (150 records)
-     - 130 M
+     - 180 M
      - 2,082 s
      - long
    * - top_rate4_settled
      - C1 M2
      - r = 4 with a 64-tap bank, 60 records, tone checks once the chain has refilled
-     - 105 M
+     - 112 M
      - 1,869 s
      - long
    * - top_precision_r0_lin, top_precision_r0_min
@@ -704,7 +704,7 @@ timebase_servo_return,   ``servo_return`` and ``servo_late_return`` (stepped, sl
 timebase_servo_glitch,   ``timebase_glitch``, ``timebase_missing`` and ``timebase_return`` (the front end
 timebase_servo_missed    with the same events)
 local_cfg_random         ``local_cfg_switch`` and the unbounded local switch proof
-pair_lms_s256            ``pair_lms_c8`` and ``pair_lms_c3`` (several channels), ``top_c128_short`` (the
+pair_lms_s256            ``pair_lms_c8`` and ``pair_lms_restart`` (several channels), ``top_c128_short`` (the
                          estimator at 128 channels in the design)
 =======================  ===============================================================================
 
@@ -761,20 +761,6 @@ needed no change.
 The testbench now truncates after adding the half. LOCK_COUNT holds lock back for 16 pulses after the
 switch to tracking, so the 64-tap runs at r = 0 take 240 records to measure at least four blocks.
 
-Test                       Stimulus                                     Blocks  Mean     Rms     Peak    Traced grid
-=========================  ===========================================  ======  =======  ======  ======  ============
-top_timing_p50_r0_l64      +50 ppm, 0.01 ppm/s, 15 ns jitter, 64 taps   8       2.11     2.60    4.75    2.12
-top_timing_m50_r0_l64      -50 ppm, 0.01 ppm/s, 15 ns jitter, 64 taps   6       -0.86    1.66    2.59    -0.83
-top_timing_p50_r0_l256     +50 ppm, 256 taps                            7       2.38     3.77    5.86    2.76
-top_timing_m50_r0_l256     -50 ppm, 256 taps                            7       5.25     5.31    6.06    5.22
-top_timing_p50_r2_l64      +50 ppm, r = 2, 64 taps                      7       -3.66    5.46    10.62   -3.55
-top_timing_m50_r2_l64      -50 ppm, r = 2, 64 taps                      6       -4.63    4.83    6.26    -4.14
-top_holdover_late, after   +20 ppm, 15 ns jitter, late return           5       1.89     2.73    4.77    2.04
-top_holdover_under, before +20 ppm, no jitter, converged                2       1.11     1.13    1.33
-top_holdover_under, after  slewed return, 237.5 ns hit                  7       -0.55    0.56    0.73
-top_holdover_over, after   stepped return, 262.5 ns hit                 7       -0.62    0.62    0.74
-=========================  ===========================================  ======  =======  ======  ======  ============
-=======
 The runs below use the prototype whose phases keep their time error within 5e-7 input periods. Each
 figure pair is the mean and the peak over the traced blocks of the run, in ns, with the grid's part,
 the chain's part (record less grid) and the record's tone-fit error. The records column counts the
@@ -1512,10 +1498,13 @@ second at a load of about 12 (24 M cycles in 248 s). Every output instant costs 
 The first record of a generation waits for the lead (D0 = 12 + L - 1 ticks, 7 M cycles with 256 taps
 at r = 0 and 27 M cycles at r = 2), SETTLING then holds for at least L / 2 + 7 records, and the servo
 needs about 20 to 60 pulses to lock, so a timing run at r = 0 with 64 taps takes 24 M cycles and one
-at r = 2 with 256 taps about 100 M cycles. The record watchdog allows 4 M cycles plus 300 ticks. The fast tier therefore
-checks r = 1 to 4 bit-exactly on records that are still settling, keeps C = 128 and the runs past
-settling at slow rates in the long tier, and checks the settling count at r = 0 (``top_c4``,
-``top_c16``) and r = 3. The long tier's longest test took 35 minutes at a load of about 25.
+at r = 2 with 256 taps about 100 M cycles. The record watchdog allows 4 M cycles plus 300 ticks. The
+fast tier therefore checks r = 0 and 1 bit-exactly at the top level on records that are still settling,
+and C = 128 for four records (``top_c128_short``). The long tier holds r = 2 to 4 (``top_rate2`` to
+``top_rate4``), C = 128 over 20 records, the runs past settling at slow rates, and the settling count at
+r = 0 (``top_c4``, ``top_c16``) and r = 3 (``top_rate3_settled``). Its longest finished runs on the
+final design took 94 and 99 minutes on a shared host (``top_timing_p50_r4_l64`` and
+``top_precision_r4_min``), and ``top_pair_target_r4`` was stopped after 2 h 17 min.
 
 CI time
 -------
@@ -1527,10 +1516,10 @@ make starts whichever run is ready and leaves the longest for the end. The known
 the suite's own binaries. Both streams use ``JOBS`` jobs, the number of cores unless given. The mutants
 run outside CI (``make mutants``), because with them CI does not fit a two-core host.
 
-A cold run is set by its builds and by the top-level runs. The fast tier has 176 tests on 53 builds, and
-the compiler cache (``build/ccache``) starts empty. The tasks of the top-level testbench are methods of
-the class ``btm_top_tests``, since Verilator inlines module tasks into their callers. Before that change
-the whole testbench was one coroutine of about 7 MB of C++, which took one core about 25 minutes to
+A cold run is set by its builds and by the top-level runs. The fast tier has 173 tests and the known
+failure on 53 builds, and the compiler cache (``build/ccache``) starts empty. The tasks of the top-level
+testbench are methods of the class ``btm_top_tests``, since Verilator inlines module tasks into their
+callers. Before that change the whole testbench was one coroutine of about 7 MB of C++, which took one core about 25 minutes to
 compile for each top-level build. Each top-level build now takes about 4 minutes of processor time.
 With line and branch coverage the top-level runs take about 1.2 to 2.2 times their plain wall time.
 
@@ -1550,7 +1539,7 @@ mutants, 57 of 58 killed, row 20 waived                7,508 s (125 minutes)
 
 That run still had ``top_rate2``, ``top_lin256_c2`` and ``top_test_dac`` in the fast tier, 925 s of run
 on one core between them, and the mutants after the suite, built with the coverage flags. With the
-mutants it passed the 120 minutes that CI allows, so they now run outside it. Those three runs were then moved to the long
+mutants it passed the 100 minutes that CI allows, so they now run outside it. Those three runs were then moved to the long
 tier, and the coverage check was run again on the same data without them: 98.6 % of lines, 93.5 % of
 branches and all 57 cover points. Without them the suite ends about 460 s earlier on two cores, about
 83 minutes, and the known failure adds about two minutes on one core. The moved runs, each with the
@@ -1705,22 +1694,24 @@ Checker                Cover properties                           Tests expected
                        saturation (65,535)
 =====================  =========================================  ==========================================
 
+``top_timepulse``, ``timebase_servo_return`` and ``top_pair_short`` are now in the long tier and do not
+run in ``make coverage``, so the suite hits those properties through the other tests named.
+
 =====================  ==========================  =============
 Figure                 Result                      Limit
 =====================  ==========================  =============
-lines                  98.6 % (4,528 of 4,591)     90 %
-branches               93.8 % (32,120 of 34,237)   90 %
-cover properties       54 of 57 hit                every one, or listed
+lines                  98.6 %                      90 %
+branches               93.5 %                      90 %
+cover properties       57 of 57 hit                every one, or listed
 =====================  ==========================  =============
 
-These figures are from the ``.ci/run`` of the final design (CI time, above). The three cover properties
-that no test hits are listed in ``COVERAGE_KNOWN_POINTS`` and in the README's known issues: the droop's
-``cover_sched_full`` (a full queue under an output stall, which the droop benches never build up),
-``cover_sched_tick_clean`` of the final filter and ``cover_read_at_publish`` of the pair estimator.
-``pair_lms_read_at_publish`` was added since that run and hits ``cover_read_at_publish`` 16 times in a
-coverage build of its own (``make COVERAGE=1 test-pair_lms_read_at_publish``), so the point can leave
-``COVERAGE_KNOWN_POINTS``. The suite with coverage has not been run again since. Three
-files stay well below the limit: ``btm_fir_csa_tree.sv`` (5.9 % of 17 lines), ``btm_droop_csa.sv``
+These figures are from the ``.ci/run`` of the present fast tier on six cores (CI time, above). Every
+cover property was hit, and ``COVERAGE_KNOWN_POINTS`` is empty. An earlier run gave 98.6 % of lines
+(4,528 of 4,591), 93.8 % of branches (32,120 of 34,237) and 54 of 57 cover properties. The three it
+missed were the droop's ``cover_sched_full`` (a full queue under an output stall),
+``cover_sched_tick_clean`` of the final filter and ``cover_read_at_publish`` of the pair estimator,
+which ``pair_lms_read_at_publish`` now hits.
+Three files stay well below the limit: ``btm_fir_csa_tree.sv`` (5.9 % of 17 lines), ``btm_droop_csa.sv``
 (14.3 % of 7) and ``btm_regs_crc.sv`` (16.7 % of 12). Their uncovered lines are the bodies of constant
 functions (compressor levels, the CRC matrix) that are evaluated at elaboration and never run in
 simulation. The address decode of the registers used to count as unreached: Verilator 5.052 gives a
