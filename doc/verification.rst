@@ -1539,7 +1539,7 @@ mutants, 57 of 58 killed, row 20 waived                7,508 s (125 minutes)
 
 That run still had ``top_rate2``, ``top_lin256_c2`` and ``top_test_dac`` in the fast tier, 925 s of run
 on one core between them, and the mutants after the suite, built with the coverage flags. With the
-mutants it passed the 100 minutes that CI allows, so they now run outside it. Those three runs were then moved to the long
+mutants it passed the 120 minutes that CI allows, so they now run outside it. Those three runs were then moved to the long
 tier, and the coverage check was run again on the same data without them: 98.6 % of lines, 93.5 % of
 branches and all 57 cover points. Without them the suite ends about 460 s earlier on two cores, about
 83 minutes, and the known failure adds about two minutes on one core. The moved runs, each with the
