@@ -24,96 +24,190 @@
  *   Read CYCLE_LO before CYCLE_HI and TIMESTAMP_LO before TIMESTAMP_HI. The LO read latches the
  *   upper half, so the pair is one value.
  *
+ * Pair readout
+ *   Write the channel and select to PAIR_READ with byte lanes 0 and 1 strobed. Leave at least one
+ *   idle bus cycle before the setup of the PAIR_READ_DATA read, which then returns the new value.
+ *
+ * Test counts
+ *   A COUNT_SELECT write takes a snapshot of the stream's two counts, so COUNT_CLIP and
+ *   COUNT_INSTABILITY read afterwards are one coherent pair.
+ *
  * Bus timing
  *   Reads have one wait state (GROUP_DELAY reads two, or more while the engine uses the RAM),
- *   writes none, and the test window at 0x200 one for both.
+ *   writes none, and the test window at 0x200 one for both. Every GROUP_DELAY access also waits
+ *   while the table is cleared after reset, NumChannels cycles with BTM_STATUS_GROUP_DELAY_INIT
+ *   set. COEF_DATA needs all four byte strobes and GROUP_DELAY strobes 2:0. An unmapped
+ *   address, a write to a read-only register and a refused write end with PSLVERR and change
+ *   nothing.
  */
 
-/* register offsets */
-#define BTM_REG_ID                   0x000u
-#define BTM_REG_BUILD                0x004u
-#define BTM_REG_CTRL                 0x008u
-#define BTM_REG_APPLY_LABEL          0x00Cu
-#define BTM_REG_SH_RUN               0x010u
-#define BTM_REG_SH_RATE              0x014u
-#define BTM_REG_SH_BANK              0x018u
-#define BTM_REG_SH_PHASE             0x01Cu
-#define BTM_REG_SH_PULSE_PERIOD      0x020u
-#define BTM_REG_ACTIVE0              0x024u
-#define BTM_REG_ACTIVE1              0x028u
-#define BTM_REG_STATUS               0x030u
-#define BTM_REG_IRQ_STATUS           0x034u
-#define BTM_REG_IRQ_ENABLE           0x038u
-#define BTM_REG_ERROR_INFO           0x03Cu
-#define BTM_REG_CYCLE_LO             0x040u
-#define BTM_REG_CYCLE_HI             0x044u
-#define BTM_REG_TIMESTAMP_LO         0x048u
-#define BTM_REG_TIMESTAMP_HI         0x04Cu
-#define BTM_REG_LAST_LABEL           0x050u
-#define BTM_REG_NEXT_LABEL           0x054u
-#define BTM_REG_WINDOW               0x058u
-#define BTM_REG_MISS_LIMIT           0x05Cu
-#define BTM_REG_GLITCH_COUNT         0x060u
-#define BTM_REG_MISSED_COUNT         0x064u
-#define BTM_REG_TIME_STATUS          0x068u
-#define BTM_REG_LOCAL_START          0x06Cu
-#define BTM_REG_PHASE_ERROR          0x070u
-#define BTM_REG_FREQ_ERROR           0x074u
-#define BTM_REG_DRIFT                0x078u
-#define BTM_REG_SLEW_REMAINING       0x07Cu
-#define BTM_REG_CAPTURE              0x080u
-#define BTM_REG_INST_RUN_LIMIT       0x084u
-#define BTM_REG_INST_DENSITY_WINDOW  0x088u
-#define BTM_REG_INST_DENSITY_LIMITS  0x08Cu
-#define BTM_REG_RESET_WIDTH          0x090u
-#define BTM_REG_BLANKING             0x094u
-#define BTM_REG_RESET_CTRL           0x098u
-#define BTM_REG_RESET_PULSE          0x09Cu
-#define BTM_REG_INSTABILITY_COUNT    0x0A0u
-#define BTM_REG_INSTABILITY_LAST     0x0A4u
-#define BTM_REG_PAIR_CROSSFADE       0x0B0u
-#define BTM_REG_PAIR_DISAGREE_LIMIT  0x0B4u
-#define BTM_REG_PAIR_DISAGREE_TIME   0x0B8u
-#define BTM_REG_PAIR_LMS_STEP        0x0BCu
-#define BTM_REG_PAIR_LMS_ENERGY      0x0C0u
-#define BTM_REG_PAIR_LMS_SLOPE       0x0C4u
-#define BTM_REG_PAIR_LMS_UPD_LIMIT   0x0C8u
-#define BTM_REG_PAIR_LMS_RES_LIMIT   0x0CCu
-#define BTM_REG_PAIR_LMS_COUNT       0x0D0u
-#define BTM_REG_PAIR_READ            0x0D4u
-#define BTM_REG_PAIR_READ_DATA       0x0D8u
-#define BTM_REG_BANK0_CFG            0x100u
-#define BTM_REG_BANK0_DELAY          0x104u
-#define BTM_REG_BANK1_CFG            0x108u
-#define BTM_REG_BANK1_DELAY          0x10Cu
+/* register offsets and access (SH is shadowed, applied at an epoch) */
+#define BTM_REG_ID                   0x000u  /* RO */
+#define BTM_REG_BUILD                0x004u  /* RO */
+#define BTM_REG_CTRL                 0x008u  /* RW */
+#define BTM_REG_APPLY_LABEL          0x00Cu  /* RW */
+#define BTM_REG_SH_RUN               0x010u  /* SH */
+#define BTM_REG_SH_RATE              0x014u  /* SH */
+#define BTM_REG_SH_BANK              0x018u  /* SH */
+#define BTM_REG_SH_PHASE             0x01Cu  /* SH */
+#define BTM_REG_SH_PULSE_PERIOD      0x020u  /* SH */
+#define BTM_REG_ACTIVE0              0x024u  /* RO */
+#define BTM_REG_ACTIVE1              0x028u  /* RO */
+#define BTM_REG_STATUS               0x030u  /* RO */
+#define BTM_REG_IRQ_STATUS           0x034u  /* W1C */
+#define BTM_REG_IRQ_ENABLE           0x038u  /* RW */
+#define BTM_REG_ERROR_INFO           0x03Cu  /* W1C */
+#define BTM_REG_CYCLE_LO             0x040u  /* RO */
+#define BTM_REG_CYCLE_HI             0x044u  /* RO */
+#define BTM_REG_TIMESTAMP_LO         0x048u  /* RO */
+#define BTM_REG_TIMESTAMP_HI         0x04Cu  /* RO */
+#define BTM_REG_LAST_LABEL           0x050u  /* RO */
+#define BTM_REG_NEXT_LABEL           0x054u  /* RW */
+#define BTM_REG_WINDOW               0x058u  /* RW */
+#define BTM_REG_MISS_LIMIT           0x05Cu  /* RW */
+#define BTM_REG_GLITCH_COUNT         0x060u  /* RO */
+#define BTM_REG_MISSED_COUNT         0x064u  /* RO */
+#define BTM_REG_TIME_STATUS          0x068u  /* RO */
+#define BTM_REG_LOCAL_START          0x06Cu  /* RO */
+#define BTM_REG_PHASE_ERROR          0x070u  /* RO */
+#define BTM_REG_FREQ_ERROR           0x074u  /* RO */
+#define BTM_REG_DRIFT                0x078u  /* RO */
+#define BTM_REG_SLEW_REMAINING       0x07Cu  /* RO */
+#define BTM_REG_CAPTURE              0x080u  /* RW */
+#define BTM_REG_INST_RUN_LIMIT       0x084u  /* RW */
+#define BTM_REG_INST_DENSITY_WINDOW  0x088u  /* RW */
+#define BTM_REG_INST_DENSITY_LIMITS  0x08Cu  /* RW */
+#define BTM_REG_RESET_WIDTH          0x090u  /* RW */
+#define BTM_REG_BLANKING             0x094u  /* RW */
+#define BTM_REG_RESET_CTRL           0x098u  /* RW */
+#define BTM_REG_RESET_PULSE          0x09Cu  /* WO */
+#define BTM_REG_INSTABILITY_COUNT    0x0A0u  /* RO */
+#define BTM_REG_INSTABILITY_LAST     0x0A4u  /* RO */
+#define BTM_REG_PAIR_CROSSFADE       0x0B0u  /* RW */
+#define BTM_REG_PAIR_DISAGREE_LIMIT  0x0B4u  /* RW */
+#define BTM_REG_PAIR_DISAGREE_TIME   0x0B8u  /* RW */
+#define BTM_REG_PAIR_LMS_STEP        0x0BCu  /* RW */
+#define BTM_REG_PAIR_LMS_ENERGY      0x0C0u  /* RW */
+#define BTM_REG_PAIR_LMS_SLOPE       0x0C4u  /* RW */
+#define BTM_REG_PAIR_LMS_UPD_LIMIT   0x0C8u  /* RW */
+#define BTM_REG_PAIR_LMS_RES_LIMIT   0x0CCu  /* RW */
+#define BTM_REG_PAIR_LMS_COUNT       0x0D0u  /* RW */
+#define BTM_REG_PAIR_READ            0x0D4u  /* RW */
+#define BTM_REG_PAIR_READ_DATA       0x0D8u  /* RO */
+#define BTM_REG_BANK0_CFG            0x100u  /* RW */
+#define BTM_REG_BANK0_DELAY          0x104u  /* RW */
+#define BTM_REG_BANK1_CFG            0x108u  /* RW */
+#define BTM_REG_BANK1_DELAY          0x10Cu  /* RW */
 #define BTM_REG_BANK_CFG(n)          (0x100u + 8u * (n))
 #define BTM_REG_BANK_DELAY(n)        (0x104u + 8u * (n))
-#define BTM_REG_COEF_SELECT          0x110u
-#define BTM_REG_COEF_DATA            0x114u
-#define BTM_REG_COEF_ADDR            0x118u
-#define BTM_REG_COEF_CRC             0x11Cu
-#define BTM_REG_COEF_CHECK           0x120u
-#define BTM_REG_COEF_CRC_ACTUAL      0x124u
-#define BTM_REG_GAP_COUNT            0x140u
-#define BTM_REG_CONFIG_ERROR_COUNT   0x144u
-#define BTM_REG_RECORD_COUNT         0x148u
-#define BTM_REG_COUNTER_CLEAR        0x14Cu
-#define BTM_REG_GAIN_TRACK_PHASE     0x180u
-#define BTM_REG_GAIN_TRACK_FREQ      0x184u
-#define BTM_REG_GAIN_TRACK_DRIFT     0x188u
-#define BTM_REG_GAIN_ACQ_PHASE       0x18Cu
-#define BTM_REG_GAIN_ACQ_FREQ        0x190u
-#define BTM_REG_GAIN_ACQ_DRIFT       0x194u
-#define BTM_REG_SETTLE_LIMIT         0x198u
-#define BTM_REG_SETTLE_COUNT         0x19Cu
-#define BTM_REG_STEP_THRESHOLD       0x1A0u
-#define BTM_REG_SLEW_RATE            0x1A4u
-#define BTM_REG_SLEW_LIMIT           0x1A8u
-#define BTM_REG_BIAS_LIMIT           0x1ACu
-#define BTM_REG_LOCK_COUNT           0x1B0u
-#define BTM_REG_GROUP_DELAY(c)       (0x400u + 4u * (c))
+#define BTM_REG_COEF_SELECT          0x110u  /* RW */
+#define BTM_REG_COEF_DATA            0x114u  /* WO */
+#define BTM_REG_COEF_ADDR            0x118u  /* RO */
+#define BTM_REG_COEF_CRC             0x11Cu  /* RW */
+#define BTM_REG_COEF_CHECK           0x120u  /* WO */
+#define BTM_REG_COEF_CRC_ACTUAL      0x124u  /* RO */
+#define BTM_REG_GAP_COUNT            0x140u  /* RO */
+#define BTM_REG_CONFIG_ERROR_COUNT   0x144u  /* RO */
+#define BTM_REG_RECORD_COUNT         0x148u  /* RO */
+#define BTM_REG_COUNTER_CLEAR        0x14Cu  /* WO */
+#define BTM_REG_GAIN_TRACK_PHASE     0x180u  /* RW */
+#define BTM_REG_GAIN_TRACK_FREQ      0x184u  /* RW */
+#define BTM_REG_GAIN_TRACK_DRIFT     0x188u  /* RW */
+#define BTM_REG_GAIN_ACQ_PHASE       0x18Cu  /* RW */
+#define BTM_REG_GAIN_ACQ_FREQ        0x190u  /* RW */
+#define BTM_REG_GAIN_ACQ_DRIFT       0x194u  /* RW */
+#define BTM_REG_SETTLE_LIMIT         0x198u  /* RW */
+#define BTM_REG_SETTLE_COUNT         0x19Cu  /* RW */
+#define BTM_REG_STEP_THRESHOLD       0x1A0u  /* RW */
+#define BTM_REG_SLEW_RATE            0x1A4u  /* RW */
+#define BTM_REG_SLEW_LIMIT           0x1A8u  /* RW */
+#define BTM_REG_BIAS_LIMIT           0x1ACu  /* RW */
+#define BTM_REG_LOCK_COUNT           0x1B0u  /* RW */
+#define BTM_REG_TEST_CTRL            0x200u  /* RW */
+#define BTM_REG_TEST_AMPLITUDE       0x204u  /* RW */
+#define BTM_REG_TEST_PERIOD          0x208u  /* RW */
+#define BTM_REG_TEST_FREQ            0x20Cu  /* RW */
+#define BTM_REG_TEST_START           0x210u  /* RO */
+#define BTM_REG_TEST_STATUS          0x214u  /* RO */
+#define BTM_REG_TEST_MASK(m)         (0x220u + 4u * (m))  /* RW */
+#define BTM_REG_DAC_CTRL             0x240u  /* RW */
+#define BTM_REG_COUNT_SELECT         0x250u  /* RW */
+#define BTM_REG_COUNT_CLIP           0x254u  /* RO */
+#define BTM_REG_COUNT_INSTABILITY    0x258u  /* RO */
+#define BTM_REG_COUNT_CLEAR          0x25Cu  /* WO */
+#define BTM_REG_COUNT_STATUS         0x260u  /* RO */
+#define BTM_REG_GROUP_DELAY(c)       (0x400u + 4u * (c))  /* SH, RAM */
 
 #define BTM_ID_VALUE                 0x42544D01u
+
+/* reset values; BUILD, CYCLE_LO and the servo readouts follow their inputs */
+#define BTM_DEFAULT_ID               BTM_ID_VALUE
+#define BTM_DEFAULT_CTRL             0u
+#define BTM_DEFAULT_APPLY_LABEL      0u
+#define BTM_DEFAULT_SH_RUN           0u
+#define BTM_DEFAULT_SH_RATE          0u
+#define BTM_DEFAULT_SH_BANK          0u
+#define BTM_DEFAULT_SH_PHASE         200u
+#define BTM_DEFAULT_SH_PULSE_PERIOD  1000u
+#define BTM_DEFAULT_ACTIVE0          0x03E80000u
+#define BTM_DEFAULT_ACTIVE1          200u
+#define BTM_DEFAULT_STATUS           0u
+#define BTM_DEFAULT_IRQ_STATUS       0u
+#define BTM_DEFAULT_IRQ_ENABLE       0u
+#define BTM_DEFAULT_ERROR_INFO       0u
+#define BTM_DEFAULT_CYCLE_HI         0u
+#define BTM_DEFAULT_TIMESTAMP_LO     0u
+#define BTM_DEFAULT_TIMESTAMP_HI     0u
+#define BTM_DEFAULT_LAST_LABEL       0u
+#define BTM_DEFAULT_NEXT_LABEL       0u
+#define BTM_DEFAULT_WINDOW           40960u  /* 100 us */
+#define BTM_DEFAULT_MISS_LIMIT       3u
+#define BTM_DEFAULT_GLITCH_COUNT     0u
+#define BTM_DEFAULT_MISSED_COUNT     0u
+#define BTM_DEFAULT_TIME_STATUS      0u
+#define BTM_DEFAULT_CAPTURE          0x00640064u  /* A 100, B 100 */
+#define BTM_DEFAULT_INST_RUN_LIMIT   64u
+#define BTM_DEFAULT_INST_DENSITY_WINDOW 16u
+#define BTM_DEFAULT_INST_DENSITY_LIMITS 0x00F4000Cu  /* 12 to 244 */
+#define BTM_DEFAULT_RESET_WIDTH      100u
+#define BTM_DEFAULT_BLANKING         64u
+#define BTM_DEFAULT_RESET_CTRL       0u
+#define BTM_DEFAULT_RESET_PULSE      0u
+#define BTM_DEFAULT_INSTABILITY_COUNT 0u
+#define BTM_DEFAULT_INSTABILITY_LAST 0u
+#define BTM_DEFAULT_PAIR_CROSSFADE   64u
+#define BTM_DEFAULT_PAIR_DISAGREE_LIMIT 0x00080000u
+#define BTM_DEFAULT_PAIR_DISAGREE_TIME 256u
+#define BTM_DEFAULT_PAIR_READ        0u
+#define BTM_DEFAULT_PAIR_READ_DATA   0u
+#define BTM_DEFAULT_BANK0_CFG        64u  /* linear */
+#define BTM_DEFAULT_BANK0_DELAY      0u
+#define BTM_DEFAULT_BANK1_CFG        64u  /* linear */
+#define BTM_DEFAULT_BANK1_DELAY      0u
+#define BTM_DEFAULT_COEF_SELECT      BTM_COEF_TARGET_NONE
+#define BTM_DEFAULT_COEF_DATA        0u
+#define BTM_DEFAULT_COEF_ADDR        0u
+#define BTM_DEFAULT_COEF_CRC         0u
+#define BTM_DEFAULT_COEF_CHECK       0u
+#define BTM_DEFAULT_COEF_CRC_ACTUAL  0u
+#define BTM_DEFAULT_GAP_COUNT        0u
+#define BTM_DEFAULT_CONFIG_ERROR_COUNT 0u
+#define BTM_DEFAULT_RECORD_COUNT     0u
+#define BTM_DEFAULT_COUNTER_CLEAR    0u
+#define BTM_DEFAULT_TEST_CTRL        0u
+#define BTM_DEFAULT_TEST_AMPLITUDE   0u
+#define BTM_DEFAULT_TEST_PERIOD      64u
+#define BTM_DEFAULT_TEST_FREQ        0x04000000u  /* 1 kHz */
+#define BTM_DEFAULT_TEST_START       0u
+#define BTM_DEFAULT_TEST_STATUS      0u
+#define BTM_DEFAULT_TEST_MASK        0u
+#define BTM_DEFAULT_DAC_CTRL         0u
+#define BTM_DEFAULT_COUNT_SELECT     0u
+#define BTM_DEFAULT_COUNT_CLIP       0u
+#define BTM_DEFAULT_COUNT_INSTABILITY 0u
+#define BTM_DEFAULT_COUNT_CLEAR      0u
+#define BTM_DEFAULT_COUNT_STATUS     0u
+#define BTM_DEFAULT_GROUP_DELAY      0u
 
 /* BUILD */
 #define BTM_BUILD_CHANNELS_SHIFT     0
@@ -195,6 +289,9 @@
 
 /* WINDOW, cycles, refused above this */
 #define BTM_WINDOW_MAX               131071u
+
+/* MISS_LIMIT */
+#define BTM_MISS_LIMIT_MASK          0x000000FFu
 
 /* TIME_STATUS */
 #define BTM_TIME_TRACKING            (1u << 0)
@@ -314,6 +411,7 @@
 #define BTM_BANK_DELAY_FRACTION_BITS 16
 
 /* coefficient port */
+#define BTM_COEF_SELECT_MASK         0x00000003u
 #define BTM_COEF_TARGET_BANK0        0u
 #define BTM_COEF_TARGET_BANK1        1u
 #define BTM_COEF_TARGET_PROTOTYPE    2u
@@ -326,6 +424,39 @@
 
 /* COUNTER_CLEAR */
 #define BTM_COUNTER_CLEAR_ALL        (1u << 0)
+
+/* TEST_CTRL, a write restarts the sequence */
+#define BTM_TEST_CTRL_MODE_SHIFT     0
+#define BTM_TEST_CTRL_MODE_MASK      0x00000003u
+#define BTM_TEST_CTRL_ENABLE         (1u << 4)
+#define BTM_TEST_MODE_PULSE          0u
+#define BTM_TEST_MODE_STEP           1u
+#define BTM_TEST_MODE_SINE           2u
+
+/* test signal */
+#define BTM_TEST_AMPLITUDE_MASK      0x007FFFFFu
+#define BTM_TEST_PERIOD_MASK         0x00FFFFFFu  /* words, 0 is refused */
+#define BTM_TEST_START_MASK          0x0FFFFFFFu
+#define BTM_TEST_WORD_RATE_HZ        64000u  /* f = TEST_FREQ x 64,000 / 2^32 Hz */
+#define BTM_TEST_MASK_WORDS          8u
+
+/* TEST_STATUS */
+#define BTM_TEST_STATUS_RESTART_PENDING     (1u << 0)
+#define BTM_TEST_STATUS_DAC_RESTART_PENDING (1u << 1)
+#define BTM_TEST_STATUS_INJECTING           (1u << 2)
+#define BTM_TEST_STATUS_DAC_RUNNING         (1u << 3)
+
+/* DAC_CTRL, a write restarts the DAC */
+#define BTM_DAC_CTRL_ENABLE          (1u << 0)
+
+/* per-stream counts */
+#define BTM_COUNT_SELECT_MASK        0x000000FFu
+#define BTM_COUNT_CLIP_MASK          0x0000FFFFu
+#define BTM_COUNT_INSTABILITY_MASK   0x0000FFFFu
+#define BTM_COUNT_CLEAR_STREAM       (1u << 0)
+#define BTM_COUNT_CLEAR_ALL          (1u << 1)
+#define BTM_COUNT_STATUS_CLEARING    (1u << 0)
+#define BTM_COUNT_STATUS_LOST        (1u << 1)
 
 /* GROUP_DELAY[c] */
 #define BTM_GROUP_DELAY_MASK         0x00FFFFFFu
