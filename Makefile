@@ -47,7 +47,7 @@ CI_MOVED := servo_noise servo_dropouts servo_khz timebase_servo_return timebase_
 TESTS := $(filter-out $(CI_MOVED),$(TESTS))
 LONG_TESTS += $(CI_MOVED)
 
-.PHONY: all ci lint coef-check elab test coverage known-issues mutants synth pnr clean help list-tests
+.PHONY: all ci lint coef-check header-check elab test coverage known-issues mutants synth pnr clean help list-tests
 all: lint elab test
 
 # name, build and expected wall time of every test, for scripts
@@ -218,12 +218,16 @@ coef-check: test-sine-table | $(BUILD)
 	diff -q dv/tests/cases/btm_prototype.hex $(BUILD)/btm_prototype.hex
 	@echo "resampler prototype matches its generator"
 
+# the register header must carry every register of doc/interface.rst and doc/test.rst and compile as C99
+header-check: | $(BUILD)
+	$(PYTHON) scripts/btm_regs_check.py --build $(BUILD)/header
+
 # everything CI runs, in one command; coverage runs the whole suite, so test is not repeated. The
 # checks and proofs run beside the suite, and the known failures then reuse the suite's binaries.
 # The mutants run outside CI (make mutants), since with them CI would not fit a two-core host.
 ci: | $(BUILD)
 	@mkdir -p $(BUILD)/log; rm -f $(BUILD)/log/ci_*.rc; start=$$(date +%s); \
-	( $(MAKE) --no-print-directory -k lint coef-check elab formal > $(BUILD)/log/ci_checks.log 2>&1; \
+	( $(MAKE) --no-print-directory -k lint coef-check header-check elab formal > $(BUILD)/log/ci_checks.log 2>&1; \
 	  echo $$? > $(BUILD)/log/ci_checks.rc ) & \
 	nice -n 10 $(MAKE) --no-print-directory coverage; echo $$? > $(BUILD)/log/ci_coverage.rc; \
 	$(MAKE) --no-print-directory COVERAGE=1 BUILD=$(BUILD)/coverage known-issues; \
