@@ -84,7 +84,9 @@ make ci
 ```
 
 It runs `lint` (Verilator -Wall and slang on three builds, Verible format check), `coef-check` (the
-committed coefficient package, sine table and resampler prototype against their generators), `elab`
+committed coefficient package, sine table and resampler prototype against their generators),
+`header-check` (every register, offset, access type, field and reset value of `sw/btm_regs.h` against the
+register tables of `doc/interface.rst` and `doc/test.rst`, and the header compiled by gcc as strict C99), `elab`
 (Yosys reads the whole design and finds no latch, loop, undriven or multiply driven net), `formal`
 (SymbiYosys proofs at small sizes, see `doc/formal.rst`), `coverage` (the unit and fast top-level tests,
 fixed seeds, assertions on, random RAM and flop contents at time zero, built with line, branch and
@@ -94,7 +96,7 @@ without coverage. Single tests run as `make test-NAME` in the fast tier and `mak
 long tier, and `make test-long` runs the whole long tier. The mutants (`make mutants`, deliberate test
 bugs applied to copies of the RTL) run outside CI, because CI must fit a two-core host (see
 `doc/verification.rst`, CI time).
-Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Yices, Verible, lcov, ccache
+Tools: Verilator 5.052, gcc, slang, Yosys with read_slang, SymbiYosys with Yices, Verible, lcov, ccache
 (optional) and Python 3 with NumPy and SciPy. The OpenROAD flow targets `synth` and `pnr` need
 `FLOW_HOME` and run outside CI.
 
