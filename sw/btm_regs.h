@@ -140,7 +140,7 @@
 
 #define BTM_ID_VALUE                 0x42544D01u
 
-/* reset values; BUILD, CYCLE_LO and the servo readouts follow their inputs */
+/* reset values, none for BUILD, CYCLE_LO and the inputs LOCAL_START to SLEW_REMAINING */
 #define BTM_DEFAULT_ID               BTM_ID_VALUE
 #define BTM_DEFAULT_CTRL             0u
 #define BTM_DEFAULT_APPLY_LABEL      0u
