@@ -124,6 +124,8 @@ Register map
 
 Access types: RW read and write, RO read only, W1C write one to clear, WO write only (reads zero),
 SH shadowed (written to a shadow copy and applied at an epoch; reads return the shadow copy).
+The test unit's registers at 0x200 to 0x260 are part of the map and are given in the test unit's
+document (test.rst).
 
 
 ========  ===================  =======  ==========  ============================================================================================
