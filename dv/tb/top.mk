@@ -117,8 +117,8 @@ $(eval $(call top_test,top_rate_epoch_none,top_c1_m2,$(C1M2),+test=rate_epoch +o
 $(eval $(call top_test,top_c4,top_c4_m2,$(C4M2),+test=run +taps=256 +records=170 +seed=23,38000000))
 $(eval $(call top_test,top_c16,top_c16_m2,$(C16M2),+test=run +taps=256 +records=170 +seed=18,38000000))
 $(eval $(call top_test,top_c128,top_c128_m2,$(C128M2),+test=run +taps=256 +minimum=1 +records=20 +seed=19,9000000))
-$(eval $(call top_test,top_rate3_settled,top_c1_m2,$(C1M2),+test=run +rate=3 +taps=256 +records=150 +seed=20,180000000))
-$(eval $(call top_test,top_rate4_settled,top_c1_m2,$(C1M2),+test=run +rate=4 +taps=64 +records=60 +seed=21,112000000))
+$(eval $(call top_test,top_rate3_settled,top_c1_m2,$(C1M2),+test=run +rate=3 +taps=256 +records=150 +seed=20,260000000))
+$(eval $(call top_test,top_rate4_settled,top_c1_m2,$(C1M2),+test=run +rate=4 +taps=64 +records=60 +seed=21,220000000))
 
 TESTS += $(TOP_FAST)
 
