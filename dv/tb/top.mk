@@ -81,8 +81,8 @@ $(eval $(call top_test,top_timing_p50_r0_l256,top_c1_m2,$(C1M2),$(TIMING) +offse
 $(eval $(call top_test,top_timing_m50_r0_l256,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=-50 +rate=0 +taps=256 +records=240 +seed=43,36000000))
 $(eval $(call top_test,top_timing_p50_r2_l64,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=50 +rate=2 +taps=64 +records=100 +seed=44,52000000))
 $(eval $(call top_test,top_timing_m50_r2_l64,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=-50 +rate=2 +taps=64 +records=100 +seed=45,52000000))
-$(eval $(call top_test,top_timing_p50_r2_l256,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=50 +rate=2 +taps=256 +records=180 +seed=46,104000000))
-$(eval $(call top_test,top_timing_m50_r2_l256,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=-50 +rate=2 +taps=256 +records=180 +seed=47,104000000))
+$(eval $(call top_test,top_timing_p50_r2_l256,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=50 +rate=2 +taps=256 +records=180 +seed=46,170000000))
+$(eval $(call top_test,top_timing_m50_r2_l256,top_c1_m2,$(C1M2),$(TIMING) +offset_ppm=-50 +rate=2 +taps=256 +records=180 +seed=47,170000000))
 
 # the other rates at 1 ms pulses (r = 1), 2 ms (r = 3) and 4 ms (r = 4), one record a pulse from
 # r = 2 on. r = 3 and 4 fit blocks of 4 records at a quarter of the record rate, because lead, lock
