@@ -109,7 +109,7 @@ $(eval $(call top_test,top_holdover_over,top_c1_m2,$(C1M2),$(HOLDOVER) +step_ove
 LATE := +test=holdover_late +grid_trace +offset_ppm=20 +jitter_ns=15 +step_threshold=33554 +slew_rate=2147483648
 $(eval $(call top_test,top_holdover_late,top_c1_m2,$(C1M2),$(LATE) +window=64 +hit_ns=250 +seed=56,48000000))
 
-$(eval $(call top_test,top_bank_shorten,top_c2_m2,$(C2M2),+test=bank_shorten +offset_ppm=-30 +jitter_ns=15 +seed=52,44000000))
+$(eval $(call top_test,top_bank_shorten,top_c2_m2,$(C2M2),+test=bank_shorten +offset_ppm=-30 +jitter_ns=15 +records=80 +seed=52,64000000))
 $(eval $(call top_test,top_stop_protect,top_c1_m2,$(C1M2),+test=stop_protect +seed=53,30000000))
 $(eval $(call top_test,top_rate_epoch_two,top_c1_m2,$(C1M2),+test=rate_epoch +offset_ppm=50 +rate_new=2 +seed=54,48000000))
 $(eval $(call top_test,top_rate_epoch_none,top_c1_m2,$(C1M2),+test=rate_epoch +offset_ppm=-50 +rate_new=2 +seed=55,48000000))
