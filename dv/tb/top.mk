@@ -225,7 +225,7 @@ TESTS += top_pair_start
 CHECK_FAST := top_alias_r0 top_c128_short
 CHECK_LONG := top_alias_r4
 $(eval $(call top_test,top_alias_r0,top_c1_m2,$(C1M2),+test=alias +rate=0 +records=48 +seed=70,16000000))
-$(eval $(call top_test,top_alias_r4,top_c2_m2,$(C2M2),+test=alias +rate=4 +records=28 +seed=71,200000000))
+$(eval $(call top_test,top_alias_r4,top_c2_m2,$(C2M2),+test=alias +rate=4 +records=64 +seed=71,240000000))
 $(eval $(call top_test,top_c128_short,top_c128_m2,$(C128M2),+test=run +taps=256 +minimum=1 +records=4 +seed=72,3000000))
 TOP_FAST += $(CHECK_FAST)
 TESTS += $(CHECK_FAST)
