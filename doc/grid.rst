@@ -370,27 +370,33 @@ up to +/-50 ppm, 0.01 ppm/s of drift and 15 ns rms of timepulse jitter. The budg
 bounds of 3.75 ns (prediction within an interval from the interval-mean tick length 1.25 ns at 1 s
 pulses, drift tracking after a jerk-limited onset 1 ns, resampler interpolation 0.5 ns, pair residual
 on the combined instant 1 ns) plus 3.5 sigma of loop noise (15.4 ns), which left the servo 18.5 ns. The
-servo's measured peak exceeds that share, so the 20 ns is split by the measured bounds below. The grid
-is everything up to the token positions (servo, contexts, token generator), the chain everything after
-them (resampler, ChainOffset, H6, final filter, bank delay register, record alignment), and the chain
-does not depend on the pulse period.
+servo's measured peak exceeds that share, so the parts are given below by their measured bounds. The
+grid is everything up to the token positions (servo, contexts, token generator), the chain everything
+after them (resampler, ChainOffset, H6, final filter, bank delay register, record alignment), and the
+chain does not depend on the pulse period.
 
 ========================  =========  ==============================================================
 Part                      Bound      Measured by
 ========================  =========  ==============================================================
 grid at 1 s pulses        18.98 ns   ``make test-servo_onset`` (18.01 ns in ``make long-servo_noise``,
                                      16.98 ns in ``make long-servo_dropouts``)
-chain                     0.61 ns    ``make long-top_timing_p50_r2_l64``, the largest of the timing
+chain                     0.90 ns    ``make long-top_timing_m50_r2_l64``, the largest of the timing
                                      runs in verification.rst
-pair residual (combined)  0.41 ns    what is left; 0.02 ns in ``make long-top_pair_target_r0``, but
-                                     0.43 ns (half of B's 0.85 ns) in ``make test-pair_lms_rate4``
-total                     20.00 ns
+pair residual (combined)  0.20 ns    half of B's 0.39 ns at r = 4 in ``make test-pair_lms_rate4``
+                                     (0.02 ns in ``make long-top_pair_target_r0``)
+total                     20.08 ns   over the 20 ns by 0.08 ns
 ========================  =========  ==============================================================
 
 The chain's bound is the largest difference between the tone fit of a block of records and the traced
 grid error of the same records (verification.rst) over r = 0 to 4, linear banks of 64 and 256 taps, a
-minimum-phase bank and both offsets, at 1 ms to 4 ms pulses. The grid and the chain together take
-19.59 ns. The pair's residual at r = 4 in its own bench exceeds what is left by 0.02 ns.
+minimum-phase bank and both offsets, at 1 ms to 4 ms pulses. The largest is at r = 2 and -50 ppm, the
+next 0.83 ns at r = 4 and -50 ppm, and every other run stays within 0.63 ns. The pair's
+share at r = 4 comes from the settings of the interface document (mu_delay 14), which were chosen to
+bring it from 0.43 ns to 0.20 ns. Over longer runs of the estimator's bench the worst 2,000-tick window
+of B reaches 0.45 to 0.68 ns (pair.rst), which would make the pair's share 0.34 ns and the total 20.22
+ns. The grid alone takes 18.98 ns of the 20 ns, so closing the budget needs a change to the servo's
+loop at 1 s pulses (its tracking after a drift onset, timebase.rst). Two tunings of its gains did not
+bring servo_onset below 18.5 ns.
 
 Records and settling
 --------------------
