@@ -50,6 +50,8 @@ module tb_btm_pair_lms;
   int                                   mu_delay = -1;
   int                                   settle_ticks = 3000;
   int                                   restart_ticks = 3000;
+  int                                   measure_ticks = 2000;
+  int                                   trace_every = 0;
   int                                   update_limit = -1;
   int                                   metric_shift = -1;
   int                                   converge_count = 256;
@@ -389,6 +391,10 @@ module tb_btm_pair_lms;
       while (!in_ready) @(negedge clk);
       check_readouts();
     end
+    if (trace_every > 0 && tick % trace_every == 0)
+      for (int c = 0; c < NumChannels; c++)
+        $display("trace tick %0d channel %0d delay %0.4f ns update %0d count %0d", tick, c,
+                 delay_residual_ns(c), model.state[c].update, model.state[c].count);
   endtask
 
   function automatic real magnitude(input real value);
@@ -576,7 +582,7 @@ module tb_btm_pair_lms;
         errors++;
       end
     end
-    run_measured(2000, 2000, worst_delay, worst_gain);
+    run_measured(measure_ticks, measure_ticks, worst_delay, worst_gain);
     check_target("converge", worst_delay, worst_gain);
   endtask
 
@@ -928,6 +934,8 @@ module tb_btm_pair_lms;
     void'($value$plusargs("mu_delay=%d", mu_delay));
     void'($value$plusargs("settle_ticks=%d", settle_ticks));
     void'($value$plusargs("restart_ticks=%d", restart_ticks));
+    void'($value$plusargs("measure_ticks=%d", measure_ticks));
+    void'($value$plusargs("trace_every=%d", trace_every));
     void'($value$plusargs("update_limit=%d", update_limit));
     void'($value$plusargs("metric_shift=%d", metric_shift));
     void'($value$plusargs("converge_count=%d", converge_count));
