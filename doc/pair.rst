@@ -257,8 +257,8 @@ the loop saw them, so the trim overshot (368 ns for a skew of 300 ns in ``make t
 and 734 ns with the larger steps of ``top_pair_short``). A restart after a flagged pair keeps the trim
 and holds its updates in the same way. The hold delays convergence by 2^energy_shift ticks (64 at the
 defaults). With the rule the trim peaks at 300.3 and -300.2 ns for skews of +300 and -300 ns in
-``make test-pair_lms_startup`` (-529 ns without it), and at 300.9 and -301.2 ns at r = 4 in
-``make test-pair_lms_startup_rate4``, where a restart moves it by at most 0.9 ns. Larger steps make the
+``make test-pair_lms_startup`` (-529 ns without it), and at 300.3 and -300.1 ns at r = 4 in
+``make test-pair_lms_startup_rate4``, where a restart moves it by at most 0.4 ns. Larger steps make the
 loop itself overshoot, because G x L then exceeds the bound above. The binary of
 ``make test-pair_lms_startup``, run by hand with +mu_delay=7 +metric_shift=4 +update_limit=16384 (the
 steps of ``top_pair_short`` apart from mu_gain), peaks at 371 and -309 ns, against 556 and -889 ns
@@ -266,8 +266,28 @@ without the rule.
 
 The trim noise from the modulators' own noise, in periods, grows with the length of a sample, so at
 slow rates the step must be smaller. Every halving of mu gives about 1.4 times less noise. The
-values tested are mu_delay = 8 at r = 0 and mu_delay = 12 at r = 4, where the loop then needs about
-12,000 ticks (24 s) to converge from 300 ns.
+values tested are mu_delay = 8 at r = 0 and mu_delay = 14 at r = 4, where the loop then needs about
+60,000 to 66,000 ticks (2 minutes) to converge from 300 ns.
+
+At r = 4 the residual is loop noise with a correlation time of about 1 / G ticks (1,300 to 2,200
+ticks at mu_delay 12, 3,200 to 8,300 at mu_delay 14), so the mean over a window of 2,000 ticks is
+not a bias. Over 150,000 to 200,000 ticks after settling, in the binary of
+``make test-pair_lms_rate4`` run by hand with +measure_ticks and seeds 12 and 31, the long-run mean
+stays within 0.12 ns of zero at every step, while the worst residual of a 2,000-tick window varies
+as follows:
+
+==========  ==================  ====================  ====================
+mu_delay    Standard deviation  Median window worst   Largest window worst
+==========  ==================  ====================  ====================
+12          0.36 to 0.41 ns     0.57 to 0.61 ns       1.19 to 1.48 ns
+13          0.24 to 0.28 ns     0.35 to 0.39 ns       0.80 to 1.04 ns
+14          0.14 to 0.21 ns     0.19 to 0.24 ns       0.45 to 0.68 ns
+15          0.09 to 0.15 ns     0.10 to 0.17 ns       0.25 to 0.43 ns
+==========  ==================  ====================  ====================
+
+With mu_delay 15, update_limit 256 and converge_count 32,768, channel 0 reported convergence at
+tick 78,339 with -2.3 ns and at tick 77,074 with -2.9 ns (seeds 12 and 31), outside the pair target.
+A longer count would come close to the count's limit of 65,535, so r = 4 uses mu_delay 14.
 
 At slow rates the host therefore brings the loop in with larger steps and writes the rate's own
 settings once the channel has converged. The largest steps that keep G x L within the stability bound
@@ -276,8 +296,8 @@ update_limit 16,384 and converge_count 32 the trim comes within 1.5 ns of a 300 
 ticks at any rate, after an overshoot of a few percent (311.5 ns at tick 136 at r = 4 in
 ``make long-top_pair_target_r4``), because these steps exceed the bound for a monotonic approach. The
 channel then converges, and a crossfade of 16 samples takes it into the average. The host then writes the
-settings that the interface document gives for the rate (at r = 4 mu_gain 6, mu_delay 12,
-energy_shift 6, metric_shift 8, update_limit 512 and converge_count 2,048). g, the trim and the
+settings that the interface document gives for the rate (at r = 4 mu_gain 6, mu_delay 14,
+energy_shift 6, metric_shift 8, update_limit 384 and converge_count 32,768). g, the trim and the
 history are kept, and the updates made with the larger steps reach the resampler within 32 ticks. Note
 that a converge_count above the channel's count clears the converged bit at the next pair until the
 count has run out again. The combiner keeps the average meanwhile, because ``conv`` only decides the
@@ -289,12 +309,21 @@ Convergence
 V is the running mean of the signed trim steps. While the loop still moves the trim, V is about G x
 (remaining error), while its noise averages out, so update_limit sets the remaining error at which
 counting starts: update_limit = G x E with E the acceptable remaining error in 2^-28 periods. The
-default 8,192 corresponds to about 6 ns at mu_delay = 8. With a smaller mu the limit must shrink by
-the same factor. R is the error power relative to the signal power, in units of about 2^-40. It rejects
-a gain mismatch and a gross delay error, and it keeps a channel whose gain is held at a limit from ever
-converging. The count then has to outlast the loop's settling, so converge_count should be several
-times 1 / G (1,024 by default, 2,048 at mu_delay = 12). Once converged, a channel keeps counting while
-V and R stay within twice their limits, so noise near a limit does not toggle the flag.
+default 8,192 corresponds to about 6 ns at mu_delay = 8. With a smaller mu the limit shrinks by the
+same factor, but never to the bias of V. The floor in its update leaves V about (2^metric_shift - 1) /
+2 below the mean step, whatever the step size. With metric_shift 8 and mu_delay 14, V settles at -126
+to -130 with a standard deviation of 37 to 39 (``make test-pair_lms_startup_rate4`` run by hand with
++trace_every, seeds 25 and 32). The scaled limit of 128 then equals the bias, and with it (and a count
+of 8,192) no channel of ``make test-pair_lms_rate4`` was converged after 300,000 ticks with seeds 12
+and 31 (one converged at tick 41,588 and lost the flag again). A limit of 256 converged, but V passed
+-256 about 9,700 ticks after the restart in ``make test-pair_lms_startup_rate4`` (seed 25, a count of
+16,384) and cleared the count. The limit at r = 4 is therefore 384, so counting starts once G x E lies
+between -256 and +512. R is the error power relative to the signal power, in units of about 2^-40. It
+rejects a gain mismatch and a gross delay error, and it keeps a channel whose gain is held at a limit
+from ever converging. The count then has to outlast the loop's settling, so converge_count should be
+several times 1 / G (1,024 by default, 32,768 at mu_delay = 14, where the count runs for about four
+time constants). Once converged, a channel keeps counting while V and R stay within twice their limits,
+so noise near a limit does not toggle the flag.
 
 Instability and restart
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -593,7 +622,7 @@ pair_c5_stream              C = 5, M = 2  combiner, back-to-back input, sink alw
 pair_m1_c5                  C = 5, M = 1  pass-through, 448 outputs                                        pass
 pair_lms_converge           C = 2         skews +300 and -300 ns, gains +0.5 and -0.5 %, 5,000 ticks       pass
 pair_lms_latency            C = 2         as converge with H6 stood in by 16 ticks                         pass
-pair_lms_rate4              C = 2         as converge at r = 4, mu_delay 12, 42,000 ticks                  pass
+pair_lms_rate4              C = 2         as converge at r = 4, mu_delay 14, 102,000 ticks                 pass
 pair_lms_low_energy         C = 2         600 ticks at -75 dBFS (no update), then -20 dBFS                 pass
 pair_lms_unstable           C = 2         B of channel 0 and A of channel 1 unstable while converging,     pass
                                           restart, B lost again after convergence, restart
@@ -610,7 +639,7 @@ pair_lms_generation         C = 2         generation and rate changes (r = 0, 1,
 pair_lms_startup            C = 2         skews +300 and -300 ns, peak trim read from the unit within      pass
                                           1.1 times the skew, restart after 50 unstable ticks within
                                           a tenth of the skew, 3,050 ticks and the target
-pair_lms_startup_rate4      C = 2         as startup at r = 4, mu_delay 12, 35,050 ticks                   pass
+pair_lms_startup_rate4      C = 2         as startup at r = 4, mu_delay 14, 141,050 ticks                  pass
 pair_lms_read_at_publish    C = 2         trim reads of channel 1 in the cycle that writes back its last   pass
                                           pair of a block, 16 block ends: lead 0 (the block's own last
                                           tick) and the first tick of the next block
@@ -618,7 +647,7 @@ pair_lms_s256               C = 128       as converge at 256 streams, readouts e
 ==========================  ============  ===============================================================  ========
 
 Measured residuals, worst over the measuring window (2,000 ticks after 3,000 ticks of settling, 2,000
-after 40,000 at r = 4, and 1,000 to 1,500 ticks in the later tests), with the delay residual at the tick
+after 100,000 at r = 4, and 1,000 to 1,500 ticks in the later tests), with the delay residual at the tick
 where the channel first reported convergence:
 
 ======================  =======  ============  ==============  ===============  ============  ==========
@@ -628,8 +657,8 @@ pair_lms_converge       0        tick 1,072    0.02 ns         0.33 ns          
 pair_lms_converge       1        tick 1,071    0.16 ns         0.40 ns          -0.054 ns     0.0004 %
 pair_lms_latency        0        tick 1,072    0.15 ns         0.33 ns          0.046 ns      0.0003 %
 pair_lms_latency        1        tick 1,071    -0.07 ns        0.32 ns          -0.003 ns     0.0003 %
-pair_lms_rate4          0        tick 11,208   -1.42 ns        0.54 ns          -0.212 ns     0.0003 %
-pair_lms_rate4          1        tick 14,200   0.16 ns         0.85 ns          -0.453 ns     0.0003 %
+pair_lms_rate4          0        tick 59,520   -0.06 ns        0.22 ns          -0.143 ns     0.0004 %
+pair_lms_rate4          1        tick 65,276   0.15 ns         0.39 ns          0.242 ns      0.0004 %
 pair_lms_back_to_back   0 to 2   tick 1,072    -0.08 to 0.04   0.30 to 0.41 ns  below 0.09    0.0004 %
 pair_lms_backpressure   0 to 2   tick 1,072    -0.22 to 0.04   0.29 to 0.37 ns  below 0.07    0.0004 %
 pair_lms_c1             0        tick 1,072    0.11 ns         0.31 ns          0.015 ns      0.0003 %
@@ -639,18 +668,22 @@ pair_lms_restart        0 to 2   yes                           0.20 to 0.32 ns  
 pair_lms_lead           0 to 2   tick 1,072    -0.10 to 0.10   0.25 to 0.32 ns  below 0.02    0.0003 %
 pair_lms_generation     0 and 1  yes                           0.24, 0.36 ns    0.00, 0.09    0.0004 %
 pair_lms_startup        0 and 1  yes                           0.17, 0.20 ns    0.02, 0.02    0.0003 %
-pair_lms_startup_rate4  0 and 1  yes                           0.36, 0.43 ns    0.14, 0.06    0.0003 %
+pair_lms_startup_rate4  0 and 1  yes                           0.12, 0.14 ns    0.06, -0.07   0.0003 %
 pair_lms_s256           all 128  ticks 1,071   -0.30 to 0.28   0.17 to 0.49 ns  -0.064 to     0.0005 %
                                  to 1,075                                       0.089
 ======================  =======  ============  ==============  ===============  ============  ==========
 
-The pair target (under 2 ns and 0.01 %) is met in every test. In pair_lms_unstable, leaving the average
-for A alone when B is lost after convergence changes the output by -123 dB of the signal, so the
-fallback makes no step. In pair_lms_limits the channel with B's gain at 0.7 holds g at its limit and
-never converges, and the channel with a skew of -2.5 periods converges to it. In pair_lms_low_energy
-no update is made below the threshold, and the energy bit of the status stays clear. Every test reads
-the trim port at leads up to 15 ticks, and every read returns the value published at the end of block
-b - 2.
+The pair target (under 2 ns and 0.01 %) is met in every test. The binaries of the two r = 4 tests, run
+by hand with a second seed, give the same picture. pair_lms_rate4 with seed 31 converges at ticks
+58,623 and 66,143 (residuals -0.32 and -0.15 ns then), with worst delays of 0.24 and 0.30 ns and means
+of 0.040 and -0.162 ns. pair_lms_startup_rate4 with seed 32 peaks at 300.3 and -300.1 ns, stays within
+0.40 and 0.38 ns of the skew after the restart and ends with worst delays of 0.10 and 0.28 ns. In
+pair_lms_unstable, leaving the average for A alone when B is lost after convergence changes the output
+by -123 dB of the signal, so the fallback makes no step. In pair_lms_limits the channel with B's gain
+at 0.7 holds g at its limit and never converges, and the channel with a skew of -2.5 periods converges
+to it. In pair_lms_low_energy no update is made below the threshold, and the energy bit of the status
+stays clear. Every test reads the trim port at leads up to 15 ticks, and every read returns the value
+published at the end of block b - 2.
 
 pair_lms_read_at_publish finds the cycle of the tick's last write-back from the live trim readout.
 The readout first shows the new trim for a read taken at the 22nd rising edge after the edge that
