@@ -580,8 +580,8 @@ running.
      - C1 M2
      - pair target at r = 4 with a 64-tap minimum-phase bank: quick settings with energy_shift 4,
        metric_shift 3, converge_count 32 and a crossfade of 16 until converged (status read every
-       4 pair ticks), then the r = 4 settings of the interface document (mu_gain 6, mu_delay 12,
-       energy_shift 6, metric_shift 8, update_limit 512, converge_count 2,048); after 32 pair ticks
+       4 pair ticks), then the r = 4 settings of the interface document (mu_gain 6, mu_delay 14,
+       energy_shift 6, metric_shift 8, update_limit 384, converge_count 32,768); after 32 pair ticks
        the channel must still average, then 16 readout checks 8 pair ticks apart and the record fit
      - 420 M
      - unfinished after 2 h 17 min (71 min of CPU, pair tick 302 of about 430)
