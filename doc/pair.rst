@@ -703,8 +703,12 @@ estimator's pipeline and do not grow with C.
 At the top level the pair tests of the verification document run the unit in the whole chain, with
 every record and readout compared with the model. The pair target is met there at r = 0 and r = 1
 (``make long-top_pair_target_r0``, ``make long-top_pair_target_r1``) and with four channels of their
-own skew and gain (``make long-top_pair_c4``).
+own skew and gain (``make long-top_pair_c4``). At r = 4 ``make long-top_pair_target_r4`` converges
+with the quick steps at pair tick 267 and runs at the r = 4 settings from tick 269. Over its 16 checks
+from tick 302 the trim residual is -0.55 ns at worst (mean -0.546 ns) and the gain residual 0.00002 %,
+and the record fit gives 0.69 ns and -0.00002 %. That residual is what the quick steps left, because
+the loop at mu_delay 14 moves it with a time constant of thousands of ticks, so it is not the r = 4
+loop noise of the bench.
 
-Not run: the estimator's bench at rates 1 to 3 (rate 1 only inside pair_lms_generation), a finished
-top-level run at r = 4, the stability bound above by a test that makes the loop ring, and layout in the
-ASAP7 flow.
+Not run: the estimator's bench at rates 1 to 3 (rate 1 only inside pair_lms_generation), the stability
+bound above by a test that makes the loop ring, and layout in the ASAP7 flow.

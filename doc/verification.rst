@@ -584,7 +584,7 @@ running.
        energy_shift 6, metric_shift 8, update_limit 384, converge_count 32,768); after 32 pair ticks
        the channel must still average, then 16 readout checks 8 pair ticks apart and the record fit
      - 420 M
-     - unfinished after 2 h 17 min (71 min of CPU, pair tick 302 of about 430)
+     - 5,723 s (87 min of CPU, 364 M cycles)
      - long
    * - top_pair_c4
      - C4 M2
@@ -1467,9 +1467,8 @@ top_power11                                pass    2,193 s
 top_holdover_under                         pass    536 s
 top_pair_short                             pass    669 s           ``make test-top_pair_short`` before the
                                                                    move to the long tier
-top_pair_target_r4                         none    stopped         stopped at pair tick 302, past the switch
-                                                                   to the r = 4 settings (residual -0.77 ns,
-                                                                   gain 0.00000 %), before its checks
+top_pair_target_r4                         pass    5,723 s         364 M cycles; trim residual -0.55 ns,
+                                                                   record fit 0.69 ns, gain 0.00002 %
 top_rate2, top_lin256_c2, top_test_dac     pass    345, 270,       coverage, two cores
                                                    310 s
 top_alias_r0, top_rate4, top_ppm_minus,    pass    288, 458,       coverage, two cores
