@@ -396,8 +396,8 @@ bring it from 0.43 ns to 0.20 ns. Over longer runs of the estimator's bench the 
 of B reaches 0.45 to 0.68 ns (pair.rst), and at the top level B is 0.69 ns off on the records of
 ``make long-top_pair_target_r4`` shortly after the quick steps hand over to the r = 4 settings. Either
 makes the pair's share 0.34 ns and the total 20.22 ns. The grid alone takes 18.98 ns of the 20 ns, so
-closing the budget needs a change to the servo's loop at 1 s pulses (its tracking after a drift onset, timebase.rst). Two tunings of its gains did not
-bring servo_onset below 18.5 ns.
+closing the budget needs a change to the servo's loop at 1 s pulses (its tracking after a drift onset,
+timebase.rst). Two tunings of its gains did not bring servo_onset below 18.5 ns.
 
 Records and settling
 --------------------
