@@ -761,20 +761,6 @@ needed no change.
 The testbench now truncates after adding the half. LOCK_COUNT holds lock back for 16 pulses after the
 switch to tracking, so the 64-tap runs at r = 0 take 240 records to measure at least four blocks.
 
-Test                       Stimulus                                     Blocks  Mean     Rms     Peak    Traced grid
-=========================  ===========================================  ======  =======  ======  ======  ============
-top_timing_p50_r0_l64      +50 ppm, 0.01 ppm/s, 15 ns jitter, 64 taps   8       2.11     2.60    4.75    2.12
-top_timing_m50_r0_l64      -50 ppm, 0.01 ppm/s, 15 ns jitter, 64 taps   6       -0.86    1.66    2.59    -0.83
-top_timing_p50_r0_l256     +50 ppm, 256 taps                            7       2.38     3.77    5.86    2.76
-top_timing_m50_r0_l256     -50 ppm, 256 taps                            7       5.25     5.31    6.06    5.22
-top_timing_p50_r2_l64      +50 ppm, r = 2, 64 taps                      7       -3.66    5.46    10.62   -3.55
-top_timing_m50_r2_l64      -50 ppm, r = 2, 64 taps                      6       -4.63    4.83    6.26    -4.14
-top_holdover_late, after   +20 ppm, 15 ns jitter, late return           5       1.89     2.73    4.77    2.04
-top_holdover_under, before +20 ppm, no jitter, converged                2       1.11     1.13    1.33
-top_holdover_under, after  slewed return, 237.5 ns hit                  7       -0.55    0.56    0.73
-top_holdover_over, after   stepped return, 262.5 ns hit                 7       -0.62    0.62    0.74
-=========================  ===========================================  ======  =======  ======  ======  ============
-=======
 The runs below use the prototype whose phases keep their time error within 5e-7 input periods. Each
 figure pair is the mean and the peak over the traced blocks of the run, in ns, with the grid's part,
 the chain's part (record less grid) and the record's tone-fit error. The records column counts the
