@@ -1429,17 +1429,81 @@ three runs at a time at a load of 25 to 60.
 Long tier on the final design
 -----------------------------
 
-The long tier has not been run as a whole on the final design. The runs below were made on it, each
-with ``make long-NAME`` unless stated, on a host shared with other work, so wall times vary by up to a
-factor of three for the same cycle count. Runs marked "coverage" were made inside a ``make coverage``
-of an earlier fast tier, with the testbench before the timing, precision and pair additions of this
-release, which do not change those tests.
+The long tier was run on the final design in two parts, both with the same RTL. The 37 runs of the
+first table were started together in one ``make -k -j5`` over their ``test-NAME`` targets,
+which is the first step of ``make test-long`` with ``JOBS=5``. The host was shared with other work
+(about 8 jobs on its 8 cores), so the wall times are those of a loaded host, and the processor time of
+each run is given beside it. Figures are those the run prints. Where a test has a section of its own
+the figures are given there in full.
+
+========================  ======  ================  ==========  ========  ================================================
+Run                       Result  Wall time         Processor   Cycles    Figures
+========================  ======  ================  ==========  ========  ================================================
+top_timing_m50_r2_l64     none    not started
+top_timing_p50_r2_l256    none    not started
+top_timing_m50_r2_l256    none    not started
+top_timing_p50_r4_l64     none    running, 9 min
+top_timing_m50_r4_l64     none    running, 10 min
+top_holdover_late         none    not started
+top_holdover_over         none    not started
+top_bank_shorten          none    not started
+top_rate_epoch_two        none    not started
+top_rate_epoch_none       none    not started
+top_alias_r4              none    running, 9 min
+top_pair_crossfade        none    not started
+top_pair_unstable         none    not started
+top_pair_disagree         none    not started
+top_pair_rate4_short      pass    361 s             355 s       21.7 M    trim 61.0 ns at pair tick 12, 4 readouts as the
+                                                                          model
+top_rate3                 pass    443 s             438 s       25.4 M    8 records
+top_rate3_settled         none    running, 9 min
+top_rate4_settled         none    not started
+top_c4                    none    not started
+top_c5                    none    not started
+top_c16                   none    not started
+top_c128                  pass    92 s              91 s        3.1 M     20 records
+top_m1_c3                 none    not started
+top_reconfigure           none    not started
+top_crc                   pass    153 s             150 s       8.4 M     57 records, refusals, reload and switch as
+                                                                          specified
+top_unstable              pass    201 s             199 s       12.0 M    92 records, 2 detections
+top_reset                 pass    109 s             106 s       5.7 M     20 records over 2 epochs, reset in a record
+top_timepulse             pass    230 s             228 s       13.4 M    105 records, 64 tone checks (worst residual
+                                                                          1.1e-6)
+top_stop_protect          pass    206 s             205 s       12.0 M    prototype protected for 641 polls
+top_test_step             pass    264 s             261 s       16.1 M    plateaus within 1.05 LSB, edge centroid 0.000
+                                                                          periods
+top_test_counters         pass    153 s             152 s       10.4 M    clip 45, 42, 45 and instability 2, 2 as the
+                                                                          model
+servo_noise               pass    240 s             238 s       62.3 M    loop noise 4.03 ns rms, peak 18.01 ns
+servo_dropouts            pass    216 s             215 s       62.3 M    loop noise 4.04 ns rms, peak 16.98 ns, 72
+                                                                          holdovers, 72 returns, none late
+servo_khz                 none    running, 0 min
+timebase_servo_return     none    not started
+timebase_servo_missed     none    not started
+local_cfg_random          none    not started
+========================  ======  ================  ==========  ========  ================================================
+
+Runs not finished when this was written: ``top_timing_m50_r2_l64``, ``top_timing_p50_r2_l256``,
+``top_timing_m50_r2_l256``, ``top_timing_p50_r4_l64``, ``top_timing_m50_r4_l64``, ``top_holdover_late``,
+``top_holdover_over``, ``top_bank_shorten``, ``top_rate_epoch_two``, ``top_rate_epoch_none``,
+``top_alias_r4``, ``top_pair_crossfade``, ``top_pair_unstable``, ``top_pair_disagree``,
+``top_rate3_settled``, ``top_rate4_settled``, ``top_c4``, ``top_c5``, ``top_c16``, ``top_m1_c3``,
+``top_reconfigure``, ``servo_khz``, ``timebase_servo_return``, ``timebase_servo_missed`` and
+``local_cfg_random``. Their figures elsewhere in this document, where they have any, are from earlier
+designs.
+
+The runs below were made earlier on the same RTL, each with ``make long-NAME`` unless stated, on the
+same shared host, so their wall times vary by up to a factor of three for the same cycle count. Runs
+marked "coverage" were made inside a ``make coverage`` of an earlier fast tier, with the testbench
+before the timing, precision and pair additions of this release, which do not change those tests.
 
 =========================================  ======  ==============  =========================================
 Run                                        Result  Wall time       Note
 =========================================  ======  ==============  =========================================
 top_timing_* (11 runs)                     pass    605-3,404 s     `Timing target`_
-top_timing_p50_r4_l64                      fail    5,649 s         three blocks where four are needed
+top_timing_p50_r4_l64, 64 records          fail    5,649 s         three blocks where four are needed; the
+                                                                   test now runs 80 records (above)
 top_capture_* (12 runs)                    pass    560-895 s       `Capture phase`_
 top_precision_* (4 runs)                   pass    1,594-5,931 s   `Double-precision reference`_
 top_pair_c4                                pass    2,311 s
@@ -1464,17 +1528,6 @@ timebase_servo_glitch                      pass    200 s           coverage, two
 pair_lms_s256                              pass    13 s (run)      ``make test-pair_lms_s256`` before the
                                                                    move to the long tier
 =========================================  ======  ==============  =========================================
-
-Not run on the final design: ``local_cfg_random``, ``servo_noise``, ``servo_dropouts``, ``servo_khz``, ``timebase_servo_return``,
-``timebase_servo_missed``, ``top_alias_r4``, ``top_bank_shorten``, ``top_c4``, ``top_c5``, ``top_c16``,
-``top_c128``, ``top_crc``, ``top_holdover_late``, ``top_holdover_over``, ``top_m1_c3``,
-``top_pair_crossfade``, ``top_pair_disagree``, ``top_pair_rate4_short``, ``top_pair_unstable``,
-``top_rate3``, ``top_rate3_settled``, ``top_rate4_settled``, ``top_rate_epoch_two``,
-``top_rate_epoch_none``, ``top_reconfigure``, ``top_reset``, ``top_stop_protect``,
-``top_test_counters``, ``top_test_step``, ``top_timepulse``, ``top_timing_m50_r2_l64``,
-``top_timing_p50_r2_l256``, ``top_timing_m50_r2_l256``, ``top_timing_m50_r4_l64`` and
-``top_unstable``. Their figures elsewhere in this document, where they have any, are from earlier
-designs.
 
 Simulation speed
 ----------------
