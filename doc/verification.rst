@@ -197,7 +197,8 @@ cycles a second), so their builds start first as well. Every test applies its fi
 configuration at the first pulse after reset, so the data path starts from the clearing sweeps. Tones
 are at 37 Hz x (1 + 0.37 c) / 2^r for channel c, 0.25 of full scale unless stated, and pulses are at
 1 ms (2 ms at r = 3 and 4 ms at r = 4). Wall times were measured on an 8-core host with other jobs
-running.
+running. For the runs of the long tier's pass on the final design they are those of `Long tier on the
+final design`_, taken with about 8 jobs on the 8 cores.
 
 .. list-table::
    :header-rows: 1
@@ -238,8 +239,8 @@ running.
    * - top_rate3
      - C1 M2
      - r = 3 at 2 ms pulses, 64-tap linear, 8 records
-     - 10 M
-     - 96 s
+     - 27 M
+     - 443 s (438 s of CPU)
      - long
    * - top_rate4
      - C1 M2
@@ -291,29 +292,29 @@ running.
        interrupt), an apply of r = 3 at 1 ms pulses (half a record per pulse) refused, writes to the
        active bank refused, reload and a working switch, PSLVERR on an unmapped address and a
        read-only register
-     - 14 M
-     - 92 s
+     - 20 M
+     - 153 s (150 s of CPU)
      - long
    * - top_unstable
      - C2 M2
      - automatic reset on, A of channel 0 stuck, then B of channel 0 oscillating; detection,
        reset pulse width, combiner fallback and restart, unstable status, counters
-     - 24 M
-     - 135 s
+     - 27 M
+     - 201 s (199 s of CPU)
      - long
    * - top_reset
      - C1 M2
      - reset in the middle of a record on the stream, then a full restart
-     - 12 M
-     - 29 s
+     - 16 M
+     - 109 s (106 s of CPU)
      - long
    * - top_timepulse
      - C1 M2
      - four glitches 100 us after true pulses and one dropout, then four dropouts in a row
        (holdover at the third stand-in, return confirmed by spacing); records stay contiguous,
        GLITCH_COUNT, MISSED_COUNT, TIME_STATUS and LAST_LABEL against the time base model
-     - 24 M
-     - 146 s
+     - 27 M
+     - 230 s (228 s of CPU)
      - long
    * - top_ppm_plus
      - C1 M2
@@ -350,8 +351,8 @@ running.
      - C1 M2
      - RUN cleared at an epoch: while STATUS bit 7 stays set, selecting the prototype and writing
        BANK0_DELAY are refused; then the prototype and bank are reloaded and the path restarted
-     - 12 M
-     - 131 s
+     - 30 M
+     - 206 s (205 s of CPU)
      - long
    * - top_test_pulse
      - C2 M2
@@ -366,7 +367,7 @@ running.
      - a step of 4,000,000 for 1,536 words, then -4,000,000; both plateaus and the position of the
        edge
      - 18 M
-     - 270 s (179 s of CPU)
+     - 264 s (261 s of CPU)
      - long
    * - top_test_sine
      - C2 M2
@@ -388,7 +389,7 @@ running.
        square wave under a run limit of 200; COUNT_CLIP and COUNT_INSTABILITY of every stream after
        each burst, a clear of one stream, a clear of every stream, a refused COUNT_SELECT
      - 12 M
-     - 86 s (77 s of CPU)
+     - 153 s (152 s of CPU)
      - long
    * - top_c4
      - C4 M2
@@ -405,8 +406,8 @@ running.
    * - top_c128
      - C128 M2
      - full channel count, 256-tap minimum phase, 20 records
-     - 8 M
-     - 116 s
+     - 9 M
+     - 92 s (91 s of CPU)
      - long
    * - top_rate3_settled
      - C1 M2
@@ -574,7 +575,7 @@ running.
        dBFS, 300 ns and 1.005, quick settings with energy_shift 2 (a hold of 4 pair ticks); readouts
        against the model every 2 pair ticks for 8 ticks, and the trim must move
      - 26 M
-     - 839 s
+     - 361 s (355 s of CPU)
      - long
    * - top_pair_target_r4
      - C1 M2
