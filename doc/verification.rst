@@ -1443,22 +1443,22 @@ Run                       Result  Wall time         Processor   Cycles    Figure
 top_timing_m50_r2_l64     none    not started
 top_timing_p50_r2_l256    none    not started
 top_timing_m50_r2_l256    none    not started
-top_timing_p50_r4_l64     none    running, 9 min
-top_timing_m50_r4_l64     none    running, 10 min
+top_timing_p50_r4_l64     none    running, 20 min
+top_timing_m50_r4_l64     none    running, 20 min
 top_holdover_late         none    not started
 top_holdover_over         none    not started
 top_bank_shorten          none    not started
 top_rate_epoch_two        none    not started
 top_rate_epoch_none       none    not started
-top_alias_r4              none    running, 9 min
+top_alias_r4              none    running, 20 min
 top_pair_crossfade        none    not started
 top_pair_unstable         none    not started
 top_pair_disagree         none    not started
 top_pair_rate4_short      pass    361 s             355 s       21.7 M    trim 61.0 ns at pair tick 12, 4 readouts as the
                                                                           model
 top_rate3                 pass    443 s             438 s       25.4 M    8 records
-top_rate3_settled         none    running, 9 min
-top_rate4_settled         none    not started
+top_rate3_settled         none    running, 20 min
+top_rate4_settled         none    running, 9 min
 top_c4                    none    not started
 top_c5                    none    not started
 top_c16                   none    not started
@@ -1479,7 +1479,8 @@ top_test_counters         pass    153 s             152 s       10.4 M    clip 4
 servo_noise               pass    240 s             238 s       62.3 M    loop noise 4.03 ns rms, peak 18.01 ns
 servo_dropouts            pass    216 s             215 s       62.3 M    loop noise 4.04 ns rms, peak 16.98 ns, 72
                                                                           holdovers, 72 returns, none late
-servo_khz                 none    running, 0 min
+servo_khz                 pass    96 s              95 s        27.9 M    lock after 56.9 pulses on average, 65 at most,
+                                                                          loop noise 3.85 ns rms, peak 15.91 ns
 timebase_servo_return     none    not started
 timebase_servo_missed     none    not started
 local_cfg_random          none    not started
@@ -1490,9 +1491,8 @@ Runs not finished when this was written: ``top_timing_m50_r2_l64``, ``top_timing
 ``top_holdover_over``, ``top_bank_shorten``, ``top_rate_epoch_two``, ``top_rate_epoch_none``,
 ``top_alias_r4``, ``top_pair_crossfade``, ``top_pair_unstable``, ``top_pair_disagree``,
 ``top_rate3_settled``, ``top_rate4_settled``, ``top_c4``, ``top_c5``, ``top_c16``, ``top_m1_c3``,
-``top_reconfigure``, ``servo_khz``, ``timebase_servo_return``, ``timebase_servo_missed`` and
-``local_cfg_random``. Their figures elsewhere in this document, where they have any, are from earlier
-designs.
+``top_reconfigure``, ``timebase_servo_return``, ``timebase_servo_missed`` and ``local_cfg_random``. Their
+figures elsewhere in this document, where they have any, are from earlier designs.
 
 The runs below were made earlier on the same RTL, each with ``make long-NAME`` unless stated, on the
 same shared host, so their wall times vary by up to a factor of three for the same cycle count. Runs
