@@ -418,8 +418,8 @@ final design`_, taken with about 8 jobs on the 8 cores.
    * - top_rate4_settled
      - C1 M2
      - r = 4 with a 64-tap bank, 60 records, tone checks once the chain has refilled
-     - 105 M
-     - 1,869 s
+     - 112 M
+     - 1,728 s (fails)
      - long
    * - top_precision_r0_lin, top_precision_r0_min
      - C1 M2
@@ -626,7 +626,7 @@ final design`_, taken with about 8 jobs on the 8 cores.
      - as top_alias_r0 at r = 4 (4 ms pulses), eight stages (sinc to H5 and H6) dealt to two
        channels, four tones of 0.15 of full scale each, 28 settled records
      - 140 M
-     - not run
+     - 2,165 s (fails)
      - long
    * - top_c128_short
      - C128 M2
@@ -1441,24 +1441,28 @@ the figures are given there in full.
 Run                       Result  Wall time         Processor   Cycles    Figures
 ========================  ======  ================  ==========  ========  ================================================
 top_timing_m50_r2_l64     none    not started
-top_timing_p50_r2_l256    none    not started
+top_timing_p50_r2_l256    none    running, 1 min
 top_timing_m50_r2_l256    none    not started
-top_timing_p50_r4_l64     none    running, 20 min
-top_timing_m50_r4_l64     none    running, 20 min
+top_timing_p50_r4_l64     none    running, 40 min
+top_timing_m50_r4_l64     none    running, 40 min
 top_holdover_late         none    not started
 top_holdover_over         none    not started
 top_bank_shorten          none    not started
 top_rate_epoch_two        none    not started
 top_rate_epoch_none       none    not started
-top_alias_r4              none    running, 20 min
+top_alias_r4              fail    2,165 s                       140.0 M   cycle watchdog at the 140 M budget, before the
+                                                                          fit of the 28 settled records (about 147 M
+                                                                          needed, see Known failures)
 top_pair_crossfade        none    not started
-top_pair_unstable         none    not started
+top_pair_unstable         none    running, 4 min
 top_pair_disagree         none    not started
 top_pair_rate4_short      pass    361 s             355 s       21.7 M    trim 61.0 ns at pair tick 12, 4 readouts as the
                                                                           model
 top_rate3                 pass    443 s             438 s       25.4 M    8 records
-top_rate3_settled         none    running, 20 min
-top_rate4_settled         none    running, 9 min
+top_rate3_settled         none    running, 40 min
+top_rate4_settled         fail    1,728 s                       112.0 M   cycle watchdog at the 112 M budget, before the
+                                                                          60 records (about 136 M needed, see Known
+                                                                          failures)
 top_c4                    none    not started
 top_c5                    none    not started
 top_c16                   none    not started
@@ -1489,10 +1493,10 @@ local_cfg_random          none    not started
 Runs not finished when this was written: ``top_timing_m50_r2_l64``, ``top_timing_p50_r2_l256``,
 ``top_timing_m50_r2_l256``, ``top_timing_p50_r4_l64``, ``top_timing_m50_r4_l64``, ``top_holdover_late``,
 ``top_holdover_over``, ``top_bank_shorten``, ``top_rate_epoch_two``, ``top_rate_epoch_none``,
-``top_alias_r4``, ``top_pair_crossfade``, ``top_pair_unstable``, ``top_pair_disagree``,
-``top_rate3_settled``, ``top_rate4_settled``, ``top_c4``, ``top_c5``, ``top_c16``, ``top_m1_c3``,
-``top_reconfigure``, ``timebase_servo_return``, ``timebase_servo_missed`` and ``local_cfg_random``. Their
-figures elsewhere in this document, where they have any, are from earlier designs.
+``top_pair_crossfade``, ``top_pair_unstable``, ``top_pair_disagree``, ``top_rate3_settled``, ``top_c4``,
+``top_c5``, ``top_c16``, ``top_m1_c3``, ``top_reconfigure``, ``timebase_servo_return``,
+``timebase_servo_missed`` and ``local_cfg_random``. Their figures elsewhere in this document, where they
+have any, are from earlier designs.
 
 The runs below were made earlier on the same RTL, each with ``make long-NAME`` unless stated, on the
 same shared host, so their wall times vary by up to a factor of three for the same cycle count. Runs
@@ -1817,6 +1821,17 @@ pass, with 140 records after the return so that four blocks are measured once lo
 ``top_timing_p50_r4_l64`` (long tier) fails its minimum of four timing blocks. Its 64 records hold 14
 measured ones, since the first locked context reaches the records only after the lead of 23 intervals,
 and three blocks within 1.82 ns were fitted. About 72 records would give four.
+
+``top_rate4_settled`` and ``top_alias_r4`` (long tier) stop at the cycle watchdog of their budgets,
+112 M and 140 M cycles, on the final design. Neither log shows a failed check before the stop, but the
+testbench prints no record count at a watchdog stop, and at r = 4 the record watchdog allows 127 M
+cycles, so a stalled stream is not told apart by the log alone. Both tests run r = 4 with a 64-tap
+linear bank, and the other runs of that kind on the same design take about 37 M cycles before the
+first record and 1.64 M per record (160.2 M for the 75 records of ``top_precision_r4_lin``, 142.1 M
+for the 64 of the first ``top_timing_p50_r4_l64``). ``top_rate4_settled`` asks for 60 records, about
+136 M cycles, and ``top_alias_r4`` for 28 settled records after about 39 settling ones, about 147 M,
+so both budgets are short and the failures lie in the test definitions. Budgets of 150 M and 165 M
+would cover them. Neither test has been run again.
 
 ``servo_onset`` is the one listed failure (``make known-issues``). Through a 24 h drift onset up to
 0.01 ppm/s the servo's error peaks at 18.98 ns in steady tracking, against its 18.5 ns share of the
