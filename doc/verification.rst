@@ -400,8 +400,8 @@ final design`_, taken with about 8 jobs on the 8 cores.
    * - top_c16
      - C16 M2
      - 256-tap linear at r = 0, 170 records, past settling with the tone checks
-     - 30 M
-     - 355 s
+     - 38 M
+     - 544 s (425 s of CPU)
      - long
    * - top_c128
      - C128 M2
@@ -412,8 +412,8 @@ final design`_, taken with about 8 jobs on the 8 cores.
    * - top_rate3_settled
      - C1 M2
      - r = 3 with a 256-tap bank past settling (150 records)
-     - 130 M
-     - 2,082 s
+     - 180 M
+     - 2,873 s (fails)
      - long
    * - top_rate4_settled
      - C1 M2
@@ -476,9 +476,9 @@ final design`_, taken with about 8 jobs on the 8 cores.
    * - top_timing_p50_r4_l64, top_timing_m50_r4_l64
      - C1 M2
      - timing target at r = 4 with 4 ms pulses, 64 taps, 62.5 Hz tone fitted in blocks of 4
-       records, 64 records
-     - 180 M
-     - 5,649 s (fails), not run
+       records, 80 records
+     - 240 M
+     - 2,613 s, 2,574 s (2,548 s and 2,515 s of CPU)
      - long
    * - top_timing_p50_r0_m64, top_timing_m50_r0_m64
      - C1 M2
@@ -560,7 +560,7 @@ final design`_, taken with about 8 jobs on the 8 cores.
        frozen, restart); then A of channel 1 is stuck once averaged, with a blanking of 2,000 words,
        so B alone is measured for 40 records; then A returns
      - 110 M
-     - 610 s
+     - 896 s (748 s of CPU)
      - long
    * - top_pair_disagree
      - C2 M2
@@ -719,8 +719,13 @@ instant d later than its tag shows the tone delayed by d. The timing meter takes
 settled records without INVALID, STEP or SLEWING (4 records at r = 3 and 4), fits a sin(wt) + b cos(wt)
 at the known tone frequency and phase by least squares against their true instants, and turns the
 phase of (a, b) into the block's time error. A block spans one period of the tone (an eighth of the
-record rate, 500 Hz at r = 0, and a quarter of it at r = 3 and 4), so the fit is well conditioned, and
-the rounding of the samples contributes well under 0.1 ns. A test fails when any block lies outside
+record rate, 500 Hz at r = 0, and a quarter of it at r = 3 and 4), so the fit is well conditioned. At
+r = 0 the rounding of the samples contributes well under 0.1 ns. At r = 3 and 4 the four records of
+every block fall at the same four phases of the tone, a quarter period apart, so only the two samples
+near the zero crossings carry the time error, each rounded to one LSB. One LSB of the tone at 0.25 of
+full scale stands for 1/(2 pi f 2^21), 0.607 ns at 125 Hz and 1.214 ns at 62.5 Hz, so the fitted error
+moves in steps of half that: every record error of the r = 4 runs is a whole multiple of 0.607 ns. A
+test fails when any block lies outside
 +/-20 ns or fewer than 4 blocks were measured (2 per phase in ``top_bank_shorten``). ``make
 test-top_timing_p50_r0_l64`` runs the fast-tier case, and ``make test-long`` the rest.
 
@@ -927,43 +932,49 @@ same cycle count.
      - 4
      - 64 linear
      - +50
-     - 12 (3)
-     - -1.17, 2.01
-     - 0.16, 0.27
-     - -1.01, 1.82
+     - 28 (7)
+     - -2.40, 4.44
+     - 0.15, 0.63
+     - -2.25, 4.25
      - ``make long-top_timing_p50_r4_l64``
-     - 5,649 s (failed), 142.1 M
+     - 2,613 s, 168.3 M
    * - top_timing_m50_r4_l64
      - 4
      - 64 linear
      - -50
-     - not run
-     -
-     -
-     -
+     - 28 (7)
+     - -1.04, 4.95
+     - 0.09, 0.83
+     - -0.95, 4.25
      - ``make long-top_timing_m50_r4_l64``
-     - not run
+     - 2,574 s, 168.3 M
 
-Every run that finished passed the +/-20 ns target. ``top_timing_p50_r4_l64`` fails its minimum of
-four blocks: 64 records hold only 14 measured ones at r = 4, because the first locked context (pulse
-50) reaches the records only after the lead of 23 intervals, so three blocks were fitted. About 72
-records would give four. ``top_timing_m50_r2_l64``, ``top_timing_p50_r2_l256``,
-``top_timing_m50_r2_l256`` and ``top_timing_m50_r4_l64`` were not run with this prototype for want of
-machine time, with at most three runs at a time at a quarter to a half of a core each.
+Every run that finished passed the +/-20 ns target. The r = 4 runs now take 80 records, which give
+seven blocks at both offsets. They had 64 records before, and the first run of
+``top_timing_p50_r4_l64`` with 64 records (5,649 s, 142.1 M cycles) failed its minimum of four blocks:
+at r = 4 the first locked context (pulse 50) reaches the records only after the lead of 23 intervals,
+so 64 records held 14 measured ones, and three blocks were fitted (grid -1.17 and 2.01 ns, chain 0.16
+and 0.27 ns, record -1.01 and 1.82 ns). ``top_timing_m50_r2_l64`` had not finished when this was
+written. ``top_timing_p50_r2_l256`` and ``top_timing_m50_r2_l256`` were started in the long-tier pass but
+stopped after about 11 and 8 minutes, before any result, so neither has a figure.
 
 The chain's part carries no delay. Its mean lies within +/-0.16 ns in every run, once the 0.24 ns of
-the minimum-phase bank's register rounding is taken off, and its peak is 0.61 ns. An uncompensated delay
+the minimum-phase bank's register rounding is taken off, and its peak is 0.83 ns (r = 4, -50 ppm). An
+uncompensated delay
 would show as a common mean with a pattern: alike at every rate for a fixed delay in local periods,
 16 times larger at r = 4 than at r = 0 for a delay in input periods of a stage, 4 times larger with
 256 taps than with 64 for a bank delay, and of the offset's sign, growing with the lead, for a grid
 delay converted at the nominal tick length (0.23 ns at r = 0 with 64 taps, 1.9 ns at r = 3). The means
 instead change sign between the two offsets at one rate (-0.06 and +0.06 ns at r = 1, -0.12 and +0.11
 ns at r = 3), stay within the prototype's own bound for the phases a run visits (5e-7 input periods,
-0.03 ns at r = 0, 0.25 ns at r = 3 and 0.5 ns at r = 4, where the mean was +0.16 ns), and show no growth with the taps (-0.04 ns with 256 taps). The
-per-block spread of the chain's part (peak 0.61 ns, at r = 2) includes the fit's own weighting: the tone fit
-weights each record of a block by the square of the cosine of the tone's phase, while the grid's part
-is the plain mean of its records, so a grid error that moves by a few ns within a block (one pulse per
-record from r = 2 on) leaves a few tenths of a ns in the difference.
+0.03 ns at r = 0, 0.25 ns at r = 3 and 0.5 ns at r = 4, where the means were +0.15 and +0.09 ns), and
+show no growth with the taps (-0.04 ns with 256 taps). The per-block spread of the chain's part (0.61
+ns at r = 2, 0.63 and 0.83 ns at r = 4) includes the fit's own weighting: the tone fit weights each
+record of a block by the square of the cosine of the tone's phase, while the grid's part is the plain
+mean of its records, so a grid error that moves by a few ns within a block (one pulse per record from
+r = 2 on) leaves a few tenths of a ns in the difference. At r = 4 it also includes the fit's steps of
+0.607 ns, since the record error is rounded to them and the grid's part is not, so a block's chain
+error there is known only to within +/-0.30 ns.
 
 The mean errors of 2 to 11 ns come from the grid, which follows the tone fit block by block within the
 chain's peak, and they come from the servo's lock, not from a delay. The runs measure the first 20 to
@@ -979,11 +990,13 @@ At 1 s pulses the record error is bounded by the grid's peak from the servo benc
 from the runs above, because the chain's arithmetic does not depend on the pulse period. The servo's
 worst peak is 18.98 ns through the 24 h drift onset (``make test-servo_onset``, a listed failure against
 its 18.5 ns share), with 18.01 ns in noise (``make long-servo_noise``) and 16.98 ns with dropouts
-(``make long-servo_dropouts``). With the chain's 0.61 ns the sum is 19.59 ns, within the +/-20 ns target,
-and 0.41 ns are left for the pair. The pair residual moves the combined instant by half of B's residual
-delay. That is 0.02 ns at the top level (``make long-top_pair_target_r0``), but 0.43 ns from the 0.85 ns of
-``make test-pair_lms_rate4`` in the estimator's bench, which would bring the sum to 20.02 ns, 0.02 ns
-over the target. The timing runs do not measure the pair's share themselves. grid.rst states the split.
+(``make long-servo_dropouts``). With the chain's 0.83 ns (``make long-top_timing_m50_r4_l64``) the sum
+is 19.81 ns, within the +/-20 ns target, and 0.19 ns are left for the pair. The pair residual moves the
+combined instant by half of B's residual delay. That is 0.02 ns at the top level (``make
+long-top_pair_target_r0``), but 0.43 ns from the 0.85 ns of ``make test-pair_lms_rate4`` in the
+estimator's bench, which would bring the sum to 20.24 ns, 0.24 ns over the target. The chain's peak is
+itself known only to within the 0.30 ns of the fit's steps at r = 4, and without the r = 4 runs it is
+0.61 ns (sums of 19.59 and 20.02 ns). The timing runs do not measure the pair's share themselves. grid.rst states the split.
 
 Earlier runs, made with the earlier prototype (time error up to 3.57e-6 input periods) and without the
 split, are kept for the runs not repeated:
@@ -1151,7 +1164,7 @@ Test                   Channel  Converged  Readout residual       Record fit    
 top_pair_target_r0     0        tick 994   0.023 ns, 0.00002 %    0.001 ns, 0.00000 %
 top_pair_target_r1     0        tick 962   0.043 ns, 0.00002 %    -0.031 ns, 0.00000 %
 top_pair_crossfade     0, 1     tick 496   0.022, 0.052 ns                               0.151, 0.137 ns
-top_pair_unstable      0, 1     tick 597   0.003, 0.033 ns                               0.151, 0.137 ns
+top_pair_unstable      0, 1     tick 549   0.045, 0.040 ns                               0.151, 0.275 ns
 =====================  =======  =========  =====================  =====================  ===============
 
 The pair target (2 ns and 0.01 %) is met at r = 0 and r = 1 with a wide margin, both in the readouts
@@ -1166,12 +1179,15 @@ Hz), which is the rounding of the average and of the final filter, so the crossf
 ``top_pair_disagree`` the fallback came with PAIR_FALLBACK, channel 0 stayed on A alone with its gain
 held away from convergence (G 1.11 against the gain limit of 1.25), and channel 1 stayed averaged.
 
-In ``top_pair_unstable`` the trim of channel 0 held at 532.8 ns while B's pairs were flagged, and the
-channel restarted on A alone and converged again with the other channel at tick 597. Once A of channel 1
-was lost after convergence, B alone carried the channel for 40 watched records with the same departure
-as the average (0.137 ns), and when A returned the channel went back to A alone with the settling bit.
-Every departure is the one-LSB floor, so neither fallback makes a step. The tone recurrence held on
-every record outside the stuck words (worst residual 1.2e-6 of the amplitude).
+In ``top_pair_unstable`` (``make long-top_pair_unstable``, 53.4 M cycles, 495 records) the trim of
+channel 0 held at 32.2 ns while B's pairs were flagged (from pair tick 84), and the channel restarted on
+A alone at tick 133 and converged again with the other channel at tick 549. Its readout residual is the
+worst of the three checks after convergence (ticks 709, 959 and 991). Once A of channel 1 was lost
+after convergence (tick 709), B alone carried the channel with a departure of 0.275 ns, two LSB of the
+tone, against the 2 ns allowed on B alone, and when A returned (tick 959) the channel went back to A
+alone without a departure. Channel 0 stayed at the one-LSB floor (0.151 ns) throughout, so neither
+fallback makes a step beyond two LSB. The tone recurrence held on every record outside the stuck words
+(worst residual 1.2e-6 of the amplitude).
 
 In ``top_pair_fallback_b`` (``make long-top_pair_fallback_b``, 47.0 M cycles) both channels
 converged at pair tick 384, A of channel 0 was detected four times and its figure reached 15, and the
@@ -1440,32 +1456,38 @@ the figures are given there in full.
 ========================  ======  ================  ==========  ========  ================================================
 Run                       Result  Wall time         Processor   Cycles    Figures
 ========================  ======  ================  ==========  ========  ================================================
-top_timing_m50_r2_l64     none    not started
-top_timing_p50_r2_l256    none    running, 1 min
-top_timing_m50_r2_l256    none    not started
-top_timing_p50_r4_l64     none    running, 40 min
-top_timing_m50_r4_l64     none    running, 40 min
-top_holdover_late         none    not started
-top_holdover_over         none    not started
+top_timing_m50_r2_l64     none    running, 1 min
+top_timing_p50_r2_l256    none    stopped, 11 min                         stopped before any result, see Timing target
+top_timing_m50_r2_l256    none    stopped, 8 min                          stopped before any result, see Timing target
+top_timing_p50_r4_l64     pass    2,613 s           2,548 s     168.3 M   7 blocks; grid -2.40 and 4.44 ns, chain 0.15 and
+                                                                          0.63 ns, record -2.25 and 4.25 ns (mean and
+                                                                          peak)
+top_timing_m50_r4_l64     pass    2,574 s           2,515 s     168.3 M   7 blocks; grid -1.04 and 4.95 ns, chain 0.09 and
+                                                                          0.83 ns, record -0.95 and 4.25 ns
+top_holdover_late         none    running, 1 min
+top_holdover_over         none    running, 0 min
 top_bank_shorten          none    not started
 top_rate_epoch_two        none    not started
 top_rate_epoch_none       none    not started
 top_alias_r4              fail    2,165 s                       140.0 M   cycle watchdog at the 140 M budget, before the
                                                                           fit of the 28 settled records (about 147 M
                                                                           needed, see Known failures)
-top_pair_crossfade        none    not started
-top_pair_unstable         none    running, 4 min
-top_pair_disagree         none    not started
+top_pair_crossfade        none    running, 1 min
+top_pair_unstable         pass    896 s             748 s       53.4 M    converged at pair tick 549, readout residual
+                                                                          within 0.045 ns, departure 0.151 and 0.275 ns
+top_pair_disagree         none    running, 4 min
 top_pair_rate4_short      pass    361 s             355 s       21.7 M    trim 61.0 ns at pair tick 12, 4 readouts as the
                                                                           model
 top_rate3                 pass    443 s             438 s       25.4 M    8 records
-top_rate3_settled         none    running, 40 min
+top_rate3_settled         fail    2,873 s                       180.0 M   cycle watchdog at the 180 M budget, before the
+                                                                          150 records (about 181 M needed, see Known
+                                                                          failures)
 top_rate4_settled         fail    1,728 s                       112.0 M   cycle watchdog at the 112 M budget, before the
                                                                           60 records (about 136 M needed, see Known
                                                                           failures)
 top_c4                    none    not started
 top_c5                    none    not started
-top_c16                   none    not started
+top_c16                   pass    544 s             425 s       24.9 M
 top_c128                  pass    92 s              91 s        3.1 M     20 records
 top_m1_c3                 none    not started
 top_reconfigure           none    not started
@@ -1491,10 +1513,9 @@ local_cfg_random          none    not started
 ========================  ======  ================  ==========  ========  ================================================
 
 Runs not finished when this was written: ``top_timing_m50_r2_l64``, ``top_timing_p50_r2_l256``,
-``top_timing_m50_r2_l256``, ``top_timing_p50_r4_l64``, ``top_timing_m50_r4_l64``, ``top_holdover_late``,
-``top_holdover_over``, ``top_bank_shorten``, ``top_rate_epoch_two``, ``top_rate_epoch_none``,
-``top_pair_crossfade``, ``top_pair_unstable``, ``top_pair_disagree``, ``top_rate3_settled``, ``top_c4``,
-``top_c5``, ``top_c16``, ``top_m1_c3``, ``top_reconfigure``, ``timebase_servo_return``,
+``top_timing_m50_r2_l256``, ``top_holdover_late``, ``top_holdover_over``, ``top_bank_shorten``,
+``top_rate_epoch_two``, ``top_rate_epoch_none``, ``top_pair_crossfade``, ``top_pair_disagree``,
+``top_c4``, ``top_c5``, ``top_m1_c3``, ``top_reconfigure``, ``timebase_servo_return``,
 ``timebase_servo_missed`` and ``local_cfg_random``. Their figures elsewhere in this document, where they
 have any, are from earlier designs.
 
@@ -1818,20 +1839,25 @@ pass and run in the fast tier.
 halved servo gains described under `Timing target`_. With the documented gains and the lock count both
 pass, with 140 records after the return so that four blocks are measured once lock returns.
 
-``top_timing_p50_r4_l64`` (long tier) fails its minimum of four timing blocks. Its 64 records hold 14
-measured ones, since the first locked context reaches the records only after the lead of 23 intervals,
-and three blocks within 1.82 ns were fitted. About 72 records would give four.
+``top_timing_p50_r4_l64`` (long tier) failed its minimum of four timing blocks when it had 64 records.
+They held 14 measured ones, since the first locked context reaches the records only after the lead of
+23 intervals, and three blocks within 1.82 ns were fitted. ``top_timing_p50_r4_l64`` and
+``top_timing_m50_r4_l64`` now take 80 records, and both pass on the final design with seven blocks
+each (`Timing target`_).
 
-``top_rate4_settled`` and ``top_alias_r4`` (long tier) stop at the cycle watchdog of their budgets,
-112 M and 140 M cycles, on the final design. Neither log shows a failed check before the stop, but the
-testbench prints no record count at a watchdog stop, and at r = 4 the record watchdog allows 127 M
-cycles, so a stalled stream is not told apart by the log alone. Both tests run r = 4 with a 64-tap
-linear bank, and the other runs of that kind on the same design take about 37 M cycles before the
-first record and 1.64 M per record (160.2 M for the 75 records of ``top_precision_r4_lin``, 142.1 M
-for the 64 of the first ``top_timing_p50_r4_l64``). ``top_rate4_settled`` asks for 60 records, about
-136 M cycles, and ``top_alias_r4`` for 28 settled records after about 39 settling ones, about 147 M,
-so both budgets are short and the failures lie in the test definitions. Budgets of 150 M and 165 M
-would cover them. Neither test has been run again.
+``top_rate4_settled``, ``top_alias_r4`` and ``top_rate3_settled`` (long tier) stopped at the cycle
+watchdog of the budgets they had in the long-tier pass, 112 M, 140 M and 180 M cycles, on the final
+design. No log shows a failed check before the stop, but the testbench prints no record count at a
+watchdog stop, and the record watchdog allows 4 M + 7.68 M x 2^r cycles (127 M at r = 4), so a
+stalled stream cannot be told apart by the log alone. The cycles that the tests need follow from the
+other runs on the same design. A linear bank of L taps holds the first record back by its lead of
+11 + L ticks of 25,600 x 2^r cycles, the records follow at 102,400 x 2^r cycles, and the start-up
+before the first tick takes about four pulses. The r = 4 timing runs (168.3 M cycles for 80 records)
+and ``top_precision_r4_lin`` (160.2 M for 75) fit this within 0.1 M. ``top_rate4_settled`` (r = 4, 64
+taps, 60 records) then needs about 136 M cycles, ``top_alias_r4`` (r = 4, 64 taps, 39 settling and 28
+fitted records) about 147 M, and ``top_rate3_settled`` (r = 3 at 2 ms pulses, 256 taps, 150 records)
+about 181 M, so each budget is short and the failures lie in the test definitions. None of the three
+had been run again with a larger budget when this was written.
 
 ``servo_onset`` is the one listed failure (``make known-issues``). Through a 24 h drift onset up to
 0.01 ppm/s the servo's error peaks at 18.98 ns in steady tracking, against its 18.5 ns share of the
