@@ -457,7 +457,7 @@ final design`_, taken with about 8 jobs on the 8 cores.
      - C1 M2
      - timing target at r = 2 with 256 taps (lead of 71 intervals, 135 settling records), 180 records
      - 104 M
-     - not run
+     - stopped before a result
      - long
    * - top_timing_p50_r1_l64, top_timing_m50_r1_l64
      - C1 M2
