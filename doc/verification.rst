@@ -1456,7 +1456,7 @@ the figures are given there in full.
 ========================  ======  ================  ==========  ========  ================================================
 Run                       Result  Wall time         Processor   Cycles    Figures
 ========================  ======  ================  ==========  ========  ================================================
-top_timing_m50_r2_l64     none    running, 1 min
+top_timing_m50_r2_l64     none    running, 10 min
 top_timing_p50_r2_l256    none    stopped, 11 min                         stopped before any result, see Timing target
 top_timing_m50_r2_l256    none    stopped, 8 min                          stopped before any result, see Timing target
 top_timing_p50_r4_l64     pass    2,613 s           2,548 s     168.3 M   7 blocks; grid -2.40 and 4.44 ns, chain 0.15 and
@@ -1464,18 +1464,18 @@ top_timing_p50_r4_l64     pass    2,613 s           2,548 s     168.3 M   7 bloc
                                                                           peak)
 top_timing_m50_r4_l64     pass    2,574 s           2,515 s     168.3 M   7 blocks; grid -1.04 and 4.95 ns, chain 0.09 and
                                                                           0.83 ns, record -0.95 and 4.25 ns
-top_holdover_late         none    running, 1 min
-top_holdover_over         none    running, 0 min
+top_holdover_late         none    running, 10 min
+top_holdover_over         none    running, 9 min
 top_bank_shorten          none    not started
 top_rate_epoch_two        none    not started
 top_rate_epoch_none       none    not started
 top_alias_r4              fail    2,165 s                       140.0 M   cycle watchdog at the 140 M budget, before the
                                                                           fit of the 28 settled records (about 147 M
                                                                           needed, see Known failures)
-top_pair_crossfade        none    running, 1 min
+top_pair_crossfade        none    running, 10 min
 top_pair_unstable         pass    896 s             748 s       53.4 M    converged at pair tick 549, readout residual
                                                                           within 0.045 ns, departure 0.151 and 0.275 ns
-top_pair_disagree         none    running, 4 min
+top_pair_disagree         none    running, 13 min
 top_pair_rate4_short      pass    361 s             355 s       21.7 M    trim 61.0 ns at pair tick 12, 4 readouts as the
                                                                           model
 top_rate3                 pass    443 s             438 s       25.4 M    8 records
@@ -1487,7 +1487,8 @@ top_rate4_settled         fail    1,728 s                       112.0 M   cycle 
                                                                           failures)
 top_c4                    none    not started
 top_c5                    none    not started
-top_c16                   pass    544 s             425 s       24.9 M
+top_c16                   pass    544 s             425 s       24.9 M    170 records, 135 settling, 528 tone checks
+                                                                          (worst residual 1.6e-6)
 top_c128                  pass    92 s              91 s        3.1 M     20 records
 top_m1_c3                 none    not started
 top_reconfigure           none    not started
