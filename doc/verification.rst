@@ -495,7 +495,7 @@ final design`_, taken with about 8 jobs on the 8 cores.
        140 records. Checked: HOLDOVER and STEP interrupts, SLEWING or STEP records, the model's flags
        on every record, timing within 20 ns before and after
      - 48 M
-     - 465 s
+     - 536 s, 989 s (532 s of CPU)
      - long
    * - top_holdover_late
      - C1 M2
@@ -506,7 +506,7 @@ final design`_, taken with about 8 jobs on the 8 cores.
        interrupt, TIME_STATUS back to tracking, every record against the model through the return,
        SLEWING records and none with STEP, then 120 records with timing within 20 ns once locked
      - 48 M
-     - 413 s
+     - 873 s (490 s of CPU)
      - long
    * - top_bank_shorten
      - C2 M2
@@ -552,7 +552,7 @@ final design`_, taken with about 8 jobs on the 8 cores.
      - tone at -12 dBFS, 300 ns and 1.005, quick settings: convergence and the crossfade into the
        average, the output never departs from A alone by more than 1 ns of the tone
      - 60 M
-     - 322 s
+     - 807 s (454 s of CPU)
      - long
    * - top_pair_unstable
      - C2 M2
@@ -567,7 +567,7 @@ final design`_, taken with about 8 jobs on the 8 cores.
      - as crossfade: once averaged, B of channel 0 drops to a fifth of its gain, and the combiner
        falls back to A with PAIR_FALLBACK and stays there
      - 70 M
-     - 709 s
+     - 1,012 s (606 s of CPU)
      - long
    * - top_pair_rate4_short
      - C1 M2
@@ -998,6 +998,17 @@ estimator's bench, which would bring the sum to 20.24 ns, 0.24 ns over the targe
 itself known only to within the 0.30 ns of the fit's steps at r = 4, and without the r = 4 runs it is
 0.61 ns (sums of 19.59 and 20.02 ns). The timing runs do not measure the pair's share themselves. grid.rst states the split.
 
+The holdover runs measure the records before the hit and once lock has returned after it. Those of
+the long-tier pass on the final design (`Long tier on the final design`_) gave:
+
+==========================  ===========================================  ======  =======  ======  ======  ============  ===========
+Test                        Stimulus                                     Blocks  Mean     Rms     Peak    Traced grid   Chain
+==========================  ===========================================  ======  =======  ======  ======  ============  ===========
+top_holdover_late, after    +20 ppm, 15 ns jitter, late return           5       1.94     2.75    4.81    2.01, 4.76    -0.06, 0.12
+top_holdover_over, before   +20 ppm, no jitter, converged                2       1.20     1.22    1.42
+top_holdover_over, after    stepped return, 262.5 ns hit                 7       -0.64    0.64    0.72
+==========================  ===========================================  ======  =======  ======  ======  ============  ===========
+
 Earlier runs, made with the earlier prototype (time error up to 3.57e-6 input periods) and without the
 split, are kept for the runs not repeated:
 
@@ -1005,21 +1016,20 @@ split, are kept for the runs not repeated:
 Test                        Stimulus                                     Blocks  Mean     Rms     Peak    Traced grid
 ==========================  ===========================================  ======  =======  ======  ======  ============
 top_timing_m50_r2_l64       -50 ppm, r = 2, 64 taps                      6       -4.63    4.83    6.26    -4.14
-top_holdover_late, after    +20 ppm, 15 ns jitter, late return           5       1.89     2.73    4.77    2.04
 top_holdover_under, before  +20 ppm, no jitter, converged                2       1.11     1.13    1.33
 top_holdover_under, after   slewed return, 237.5 ns hit                  7       -0.55    0.56    0.73
-top_holdover_over, after    stepped return, 262.5 ns hit                 7       -0.62    0.62    0.74
 ==========================  ===========================================  ======  =======  ======  ======  ============
 
-Figures are in ns, and the last column is the mean of the traced grid error over the measured records
-(the holdover threshold tests run without the trace).
+Figures are in ns. The traced grid is the mean of the traced grid error over the measured records (with
+its peak over the blocks in the first table), and the chain is the mean and peak of the record less the
+grid. The holdover threshold tests run without the trace.
 
-In ``top_holdover_late`` the time base model saw one late return, the confirming pulse lying 259 ns
-after its stand-in against a window of 64 cycles (156 ns). No STEP interrupt was raised, 38 records
+In ``top_holdover_late`` (``make long-top_holdover_late``, 32.2 M cycles) the time base model saw
+exactly one late return behind a window of 64 cycles (156 ns). No STEP interrupt was raised, 38 records
 carried SLEWING and none STEP, every interval kept its N records, and all 289 records agreed with the
 model through the return, so the design hands the next context the slew decayed to the end of the
 stand-in's interval as specified. The records measured once lock returned (LOCK_COUNT of 16) lay
-within 4.8 ns.
+within 4.81 ns, 0.12 ns of it at most from the chain.
 
 ``top_bank_shorten`` (C = 2, -30 ppm, 15 ns jitter) measured -11.1 ns mean and 14.8 ns peak with the
 256-tap bank (4 blocks on each channel) and -5.8 ns mean and 7.3 ns peak after the change to 64 taps
@@ -1037,7 +1047,8 @@ records per interval held across both epochs, and the tone recurrence held on th
 consumes no input, and all 208 records agreed with the model across both epochs.
 
 ``top_holdover_under`` raised no STEP interrupt and flagged 31 records SLEWING and none STEP, and
-``top_holdover_over`` raised STEP and flagged 44 records STEP and none SLEWING. The model agreed on
+``top_holdover_over`` (``make long-top_holdover_over``, 35.5 M cycles, 321 records) raised STEP and
+flagged 44 records STEP and none SLEWING. The model agreed on
 every record and flag in both. With the halved gains the records of the first lock had lain 40 to 48 ns
 off and those after the step 25 to 29 ns off.
 
@@ -1163,7 +1174,7 @@ Test                   Channel  Converged  Readout residual       Record fit    
 =====================  =======  =========  =====================  =====================  ===============
 top_pair_target_r0     0        tick 994   0.023 ns, 0.00002 %    0.001 ns, 0.00000 %
 top_pair_target_r1     0        tick 962   0.043 ns, 0.00002 %    -0.031 ns, 0.00000 %
-top_pair_crossfade     0, 1     tick 496   0.022, 0.052 ns                               0.151, 0.137 ns
+top_pair_crossfade     0, 1     tick 480   0.018, 0.013 ns                               0.151, 0.137 ns
 top_pair_unstable      0, 1     tick 549   0.045, 0.040 ns                               0.151, 0.275 ns
 =====================  =======  =========  =====================  =====================  ===============
 
@@ -1175,9 +1186,11 @@ and 0.017 ns) and in the records. These runs are on the design with the start-up
 quick steps had taken the trim past the skew to 358 ns by pair tick 161. Before the rule the two runs
 converged at pair ticks 1,026 and 1,010 with readout residuals of 0.046 and 0.039 ns.
 The departure from A alone through the crossfade is one LSB of the -12 dBFS tone (0.15 ns at 500
-Hz), which is the rounding of the average and of the final filter, so the crossfade makes no step. In
-``top_pair_disagree`` the fallback came with PAIR_FALLBACK, channel 0 stayed on A alone with its gain
-held away from convergence (G 1.11 against the gain limit of 1.25), and channel 1 stayed averaged.
+Hz), which is the rounding of the average and of the final filter, so the crossfade makes no step
+(``make long-top_pair_crossfade``, 31.4 M cycles, 280 records). In ``top_pair_disagree`` (``make
+long-top_pair_disagree``, 41.6 M cycles, 381 records) both channels converged at pair tick 480, the
+fallback came with PAIR_FALLBACK, channel 0 stayed on A alone with its gain held away from convergence
+(G 1.114 against the gain limit of 1.25), and channel 1 stayed averaged (trim residual -0.008 ns).
 
 In ``top_pair_unstable`` (``make long-top_pair_unstable``, 53.4 M cycles, 495 records) the trim of
 channel 0 held at 32.2 ns while B's pairs were flagged (from pair tick 84), and the channel restarted on
@@ -1456,7 +1469,7 @@ the figures are given there in full.
 ========================  ======  ================  ==========  ========  ================================================
 Run                       Result  Wall time         Processor   Cycles    Figures
 ========================  ======  ================  ==========  ========  ================================================
-top_timing_m50_r2_l64     none    running, 10 min
+top_timing_m50_r2_l64     none    running, 21 min
 top_timing_p50_r2_l256    none    stopped, 11 min                         stopped before any result, see Timing target
 top_timing_m50_r2_l256    none    stopped, 8 min                          stopped before any result, see Timing target
 top_timing_p50_r4_l64     pass    2,613 s           2,548 s     168.3 M   7 blocks; grid -2.40 and 4.44 ns, chain 0.15 and
@@ -1464,18 +1477,24 @@ top_timing_p50_r4_l64     pass    2,613 s           2,548 s     168.3 M   7 bloc
                                                                           peak)
 top_timing_m50_r4_l64     pass    2,574 s           2,515 s     168.3 M   7 blocks; grid -1.04 and 4.95 ns, chain 0.09 and
                                                                           0.83 ns, record -0.95 and 4.25 ns
-top_holdover_late         none    running, 10 min
-top_holdover_over         none    running, 9 min
-top_bank_shorten          none    not started
-top_rate_epoch_two        none    not started
-top_rate_epoch_none       none    not started
+top_holdover_late         pass    873 s             490 s       32.2 M    one late return, 38 SLEWING and no STEP records;
+                                                                          5 blocks after the return, record 1.94 and 4.81
+                                                                          ns, chain -0.06 and 0.12 ns
+top_holdover_over         pass    989 s             532 s       35.5 M    STEP on 44 records; 2 blocks before (1.20, 1.42
+                                                                          ns) and 7 after (-0.64, 0.72 ns), mean and peak
+top_bank_shorten          none    running, 3 min
+top_rate_epoch_two        none    running, 8 min
+top_rate_epoch_none       none    running, 7 min
 top_alias_r4              fail    2,165 s                       140.0 M   cycle watchdog at the 140 M budget, before the
                                                                           fit of the 28 settled records (about 147 M
                                                                           needed, see Known failures)
-top_pair_crossfade        none    running, 10 min
+top_pair_crossfade        pass    807 s             454 s       31.4 M    converged at pair tick 480, readout residual
+                                                                          0.018 and 0.013 ns, departure 0.151 and 0.137 ns
 top_pair_unstable         pass    896 s             748 s       53.4 M    converged at pair tick 549, readout residual
                                                                           within 0.045 ns, departure 0.151 and 0.275 ns
-top_pair_disagree         none    running, 13 min
+top_pair_disagree         pass    1,012 s           606 s       41.6 M    converged at pair tick 480, fallback with
+                                                                          PAIR_FALLBACK, G of channel 0 at 1.114, channel
+                                                                          1 averaged
 top_pair_rate4_short      pass    361 s             355 s       21.7 M    trim 61.0 ns at pair tick 12, 4 readouts as the
                                                                           model
 top_rate3                 pass    443 s             438 s       25.4 M    8 records
@@ -1491,7 +1510,7 @@ top_c16                   pass    544 s             425 s       24.9 M    170 re
                                                                           (worst residual 1.6e-6)
 top_c128                  pass    92 s              91 s        3.1 M     20 records
 top_m1_c3                 none    not started
-top_reconfigure           none    not started
+top_reconfigure           none    running, 6 min
 top_crc                   pass    153 s             150 s       8.4 M     57 records, refusals, reload and switch as
                                                                           specified
 top_unstable              pass    201 s             199 s       12.0 M    92 records, 2 detections
@@ -1514,8 +1533,7 @@ local_cfg_random          none    not started
 ========================  ======  ================  ==========  ========  ================================================
 
 Runs not finished when this was written: ``top_timing_m50_r2_l64``, ``top_timing_p50_r2_l256``,
-``top_timing_m50_r2_l256``, ``top_holdover_late``, ``top_holdover_over``, ``top_bank_shorten``,
-``top_rate_epoch_two``, ``top_rate_epoch_none``, ``top_pair_crossfade``, ``top_pair_disagree``,
+``top_timing_m50_r2_l256``, ``top_bank_shorten``, ``top_rate_epoch_two``, ``top_rate_epoch_none``,
 ``top_c4``, ``top_c5``, ``top_m1_c3``, ``top_reconfigure``, ``timebase_servo_return``,
 ``timebase_servo_missed`` and ``local_cfg_random``. Their figures elsewhere in this document, where they
 have any, are from earlier designs.
