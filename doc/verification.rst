@@ -1827,7 +1827,8 @@ run of ``top_pair_target_r4`` had not finished when this was written. The pair s
 the test unit use one build (C = 2) at r = 0 and fit tones at 250 Hz only. They do not reach the
 saturation of the counts or COUNT_STATUS.LOST, and the sinc stall that would move an injected value is
 tested in the test unit's bench (``test_stall_s256``). The timing target is measured at C = 1 only, with the shortest pulse period of
-each rate, 3 to 8 blocks a run, at r = 4 at +50 ppm only, and not at r = 2 with 256 taps. A late holdover return is made only
+each rate, 4 to 8 blocks a run, and not at r = 2 with 256 taps, whose runs were stopped before a
+result. A late holdover return is made only
 by ``top_holdover_late``, behind a narrow window and with a slewed error, so a late return that steps
 has no top-level test. MISS_LIMIT, WINDOW (apart from that test) and GROUP_DELAY keep their reset values
 in every test, and the step threshold and slew rate are set to 250 ns (500 ns in
