@@ -451,7 +451,7 @@ final design`_, taken with about 8 jobs on the 8 cores.
      - C1 M2
      - timing target at +50 and -50 ppm, r = 2 (one record a pulse), 64 taps, 125 Hz tone, 100 records
      - 52 M
-     - 1,315 s, 549 s (earlier prototype)
+     - 1,315 s, 1,490 s (793 s of CPU)
      - long
    * - top_timing_p50_r2_l256, top_timing_m50_r2_l256
      - C1 M2
@@ -772,7 +772,8 @@ figure pair is the mean and the peak over the traced blocks of the run, in ns, w
 the chain's part (record less grid) and the record's tone-fit error. The records column counts the
 measured records, with the blocks in brackets. Wall times were taken with up to three runs side by
 side on a host whose load average lay between 14 and 70, so they vary by a factor of two for the
-same cycle count.
+same cycle count. ``top_timing_m50_r2_l64`` and the r = 4 runs were made in the long-tier pass on the
+final design, with about 8 jobs on the 8 cores.
 
 .. list-table::
    :header-rows: 1
@@ -882,12 +883,12 @@ same cycle count.
      - 2
      - 64 linear
      - -50
-     - not run
-     -
-     -
-     -
+     - 48 (6)
+     - -4.55, 6.59
+     - 0.05, 0.90
+     - -4.50, 6.36
      - ``make long-top_timing_m50_r2_l64``
-     - not run
+     - 1,490 s, 50.5 M
    * - top_timing_p50_r2_l256
      - 2
      - 256 linear
@@ -954,12 +955,12 @@ seven blocks at both offsets. They had 64 records before, and the first run of
 ``top_timing_p50_r4_l64`` with 64 records (5,649 s, 142.1 M cycles) failed its minimum of four blocks:
 at r = 4 the first locked context (pulse 50) reaches the records only after the lead of 23 intervals,
 so 64 records held 14 measured ones, and three blocks were fitted (grid -1.17 and 2.01 ns, chain 0.16
-and 0.27 ns, record -1.01 and 1.82 ns). ``top_timing_m50_r2_l64`` had not finished when this was
-written. ``top_timing_p50_r2_l256`` and ``top_timing_m50_r2_l256`` were started in the long-tier pass but
-stopped after about 11 and 8 minutes, before any result, so neither has a figure.
+and 0.27 ns, record -1.01 and 1.82 ns). ``top_timing_p50_r2_l256`` and ``top_timing_m50_r2_l256``
+were started in the long-tier pass but stopped after about 11 and 8 minutes, before any result, so
+neither has a figure.
 
 The chain's part carries no delay. Its mean lies within +/-0.16 ns in every run, once the 0.24 ns of
-the minimum-phase bank's register rounding is taken off, and its peak is 0.83 ns (r = 4, -50 ppm). An
+the minimum-phase bank's register rounding is taken off, and its peak is 0.90 ns (r = 2, -50 ppm). An
 uncompensated delay
 would show as a common mean with a pattern: alike at every rate for a fixed delay in local periods,
 16 times larger at r = 4 than at r = 0 for a delay in input periods of a stage, 4 times larger with
@@ -969,7 +970,7 @@ instead change sign between the two offsets at one rate (-0.06 and +0.06 ns at r
 ns at r = 3), stay within the prototype's own bound for the phases a run visits (5e-7 input periods,
 0.03 ns at r = 0, 0.25 ns at r = 3 and 0.5 ns at r = 4, where the means were +0.15 and +0.09 ns), and
 show no growth with the taps (-0.04 ns with 256 taps). The per-block spread of the chain's part (0.61
-ns at r = 2, 0.63 and 0.83 ns at r = 4) includes the fit's own weighting: the tone fit weights each
+and 0.90 ns at r = 2, 0.63 and 0.83 ns at r = 4) includes the fit's own weighting: the tone fit weights each
 record of a block by the square of the cosine of the tone's phase, while the grid's part is the plain
 mean of its records, so a grid error that moves by a few ns within a block (one pulse per record from
 r = 2 on) leaves a few tenths of a ns in the difference. At r = 4 it also includes the fit's steps of
@@ -990,13 +991,13 @@ At 1 s pulses the record error is bounded by the grid's peak from the servo benc
 from the runs above, because the chain's arithmetic does not depend on the pulse period. The servo's
 worst peak is 18.98 ns through the 24 h drift onset (``make test-servo_onset``, a listed failure against
 its 18.5 ns share), with 18.01 ns in noise (``make long-servo_noise``) and 16.98 ns with dropouts
-(``make long-servo_dropouts``). With the chain's 0.83 ns (``make long-top_timing_m50_r4_l64``) the sum
-is 19.81 ns, within the +/-20 ns target, and 0.19 ns are left for the pair. The pair residual moves the
+(``make long-servo_dropouts``). With the chain's 0.90 ns (``make long-top_timing_m50_r2_l64``) the sum
+is 19.88 ns, within the +/-20 ns target, and 0.12 ns are left for the pair. The pair residual moves the
 combined instant by half of B's residual delay. That is 0.02 ns at the top level (``make
 long-top_pair_target_r0``), but 0.43 ns from the 0.85 ns of ``make test-pair_lms_rate4`` in the
-estimator's bench, which would bring the sum to 20.24 ns, 0.24 ns over the target. The chain's peak is
-itself known only to within the 0.30 ns of the fit's steps at r = 4, and without the r = 4 runs it is
-0.61 ns (sums of 19.59 and 20.02 ns). The timing runs do not measure the pair's share themselves. grid.rst states the split.
+estimator's bench, which would bring the sum to 20.31 ns, 0.31 ns over the target. The chain's peak
+comes from the first block after lock in that run (grid -5.49 ns, record -4.59 ns). Before the
+long-tier pass it was 0.61 ns (sums of 19.59 and 20.02 ns). The timing runs do not measure the pair's share themselves. grid.rst states the split.
 
 The holdover runs measure the records before the hit and once lock has returned after it. Those of
 the long-tier pass on the final design (`Long tier on the final design`_) gave:
@@ -1015,7 +1016,6 @@ split, are kept for the runs not repeated:
 ==========================  ===========================================  ======  =======  ======  ======  ============
 Test                        Stimulus                                     Blocks  Mean     Rms     Peak    Traced grid
 ==========================  ===========================================  ======  =======  ======  ======  ============
-top_timing_m50_r2_l64       -50 ppm, r = 2, 64 taps                      6       -4.63    4.83    6.26    -4.14
 top_holdover_under, before  +20 ppm, no jitter, converged                2       1.11     1.13    1.33
 top_holdover_under, after   slewed return, 237.5 ns hit                  7       -0.55    0.56    0.73
 ==========================  ===========================================  ======  =======  ======  ======  ============
@@ -1469,7 +1469,8 @@ the figures are given there in full.
 ========================  ======  ================  ==========  ========  ================================================
 Run                       Result  Wall time         Processor   Cycles    Figures
 ========================  ======  ================  ==========  ========  ================================================
-top_timing_m50_r2_l64     none    running, 21 min
+top_timing_m50_r2_l64     pass    1,490 s           793 s       50.5 M    6 blocks; grid -4.55 and 6.59 ns, chain 0.05 and
+                                                                          0.90 ns, record -4.50 and 6.36 ns
 top_timing_p50_r2_l256    none    stopped, 11 min                         stopped before any result, see Timing target
 top_timing_m50_r2_l256    none    stopped, 8 min                          stopped before any result, see Timing target
 top_timing_p50_r4_l64     pass    2,613 s           2,548 s     168.3 M   7 blocks; grid -2.40 and 4.44 ns, chain 0.15 and
@@ -1482,9 +1483,9 @@ top_holdover_late         pass    873 s             490 s       32.2 M    one la
                                                                           ns, chain -0.06 and 0.12 ns
 top_holdover_over         pass    989 s             532 s       35.5 M    STEP on 44 records; 2 blocks before (1.20, 1.42
                                                                           ns) and 7 after (-0.64, 0.72 ns), mean and peak
-top_bank_shorten          none    running, 3 min
-top_rate_epoch_two        none    running, 8 min
-top_rate_epoch_none       none    running, 7 min
+top_bank_shorten          none    running, 13 min
+top_rate_epoch_two        none    running, 18 min
+top_rate_epoch_none       none    running, 17 min
 top_alias_r4              fail    2,165 s                       140.0 M   cycle watchdog at the 140 M budget, before the
                                                                           fit of the 28 settled records (about 147 M
                                                                           needed, see Known failures)
@@ -1504,13 +1505,13 @@ top_rate3_settled         fail    2,873 s                       180.0 M   cycle 
 top_rate4_settled         fail    1,728 s                       112.0 M   cycle watchdog at the 112 M budget, before the
                                                                           60 records (about 136 M needed, see Known
                                                                           failures)
-top_c4                    none    not started
+top_c4                    none    running, 7 min
 top_c5                    none    not started
 top_c16                   pass    544 s             425 s       24.9 M    170 records, 135 settling, 528 tone checks
                                                                           (worst residual 1.6e-6)
 top_c128                  pass    92 s              91 s        3.1 M     20 records
 top_m1_c3                 none    not started
-top_reconfigure           none    running, 6 min
+top_reconfigure           none    running, 16 min
 top_crc                   pass    153 s             150 s       8.4 M     57 records, refusals, reload and switch as
                                                                           specified
 top_unstable              pass    201 s             199 s       12.0 M    92 records, 2 detections
@@ -1532,11 +1533,11 @@ timebase_servo_missed     none    not started
 local_cfg_random          none    not started
 ========================  ======  ================  ==========  ========  ================================================
 
-Runs not finished when this was written: ``top_timing_m50_r2_l64``, ``top_timing_p50_r2_l256``,
-``top_timing_m50_r2_l256``, ``top_bank_shorten``, ``top_rate_epoch_two``, ``top_rate_epoch_none``,
-``top_c4``, ``top_c5``, ``top_m1_c3``, ``top_reconfigure``, ``timebase_servo_return``,
-``timebase_servo_missed`` and ``local_cfg_random``. Their figures elsewhere in this document, where they
-have any, are from earlier designs.
+Runs not finished when this was written: ``top_timing_p50_r2_l256``, ``top_timing_m50_r2_l256``,
+``top_bank_shorten``, ``top_rate_epoch_two``, ``top_rate_epoch_none``, ``top_c4``, ``top_c5``,
+``top_m1_c3``, ``top_reconfigure``, ``timebase_servo_return``, ``timebase_servo_missed`` and
+``local_cfg_random``. Their figures elsewhere in this document, where they have any, are from earlier
+designs.
 
 The runs below were made earlier on the same RTL, each with ``make long-NAME`` unless stated, on the
 same shared host, so their wall times vary by up to a factor of three for the same cycle count. Runs
