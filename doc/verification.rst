@@ -263,21 +263,21 @@ final design`_, taken with about 8 jobs on the 8 cores.
    * - top_c5
      - C5 M2
      - odd channel count (short last beat), 50 % ready, 30 records
-     - 8 M
-     - 50 s
+     - 9 M
+     - 189 s (93 s of CPU)
      - long
    * - top_m1_c3
      - C3 M1
      - one modulator per channel, 64-tap minimum phase, 30 records
      - 8 M
-     - 47 s
+     - 114 s (56 s of CPU)
      - long
    * - top_reconfigure
      - C1 M2
      - epochs: r 0 to 2 (phase 0), back to 0 with bank 1 (256-tap minimum phase, phase 399), r = 1,
        back to r = 0 and bank 0
-     - 24 M
-     - 145 s
+     - 48 M
+     - 1,119 s (556 s of CPU)
      - long
    * - top_backpressure
      - C2 M2
@@ -394,8 +394,8 @@ final design`_, taken with about 8 jobs on the 8 cores.
    * - top_c4
      - C4 M2
      - 256-tap linear at r = 0, 170 records, past settling with the tone checks
-     - 30 M
-     - 321 s
+     - 38 M
+     - 864 s (427 s of CPU)
      - long
    * - top_c16
      - C16 M2
@@ -1041,8 +1041,9 @@ restart.
 
 ``top_rate_epoch_two`` placed the first ticks of r = 2 at true input positions 238.999975 and
 240.000025, so tick 1 consumes two inputs (by the true instants, the servo's error of a few
-nanoseconds aside). Apart from the model's SETTLING rule, all 208 records agreed with the model, N
-records per interval held across both epochs, and the tone recurrence held on the settled records.
+nanoseconds aside). All 208 records agreed with the model (``make long-top_rate_epoch_two``, 45.8 M
+cycles), N records per interval held across both epochs, and the tone recurrence held on the settled
+records.
 ``top_rate_epoch_none`` placed the first two ticks of r = 2 at 238.000025 and 238.999975, so tick 1
 consumes no input, and all 208 records agreed with the model across both epochs.
 
@@ -1483,9 +1484,10 @@ top_holdover_late         pass    873 s             490 s       32.2 M    one la
                                                                           ns, chain -0.06 and 0.12 ns
 top_holdover_over         pass    989 s             532 s       35.5 M    STEP on 44 records; 2 blocks before (1.20, 1.42
                                                                           ns) and 7 after (-0.64, 0.72 ns), mean and peak
-top_bank_shorten          none    running, 13 min
-top_rate_epoch_two        none    running, 18 min
-top_rate_epoch_none       none    running, 17 min
+top_bank_shorten          none    running, 21 min
+top_rate_epoch_two        pass    1,579 s           782 s       45.8 M    ticks 0 and 1 of r = 2 at input positions
+                                                                          238.999975 and 240.000025, 208 records
+top_rate_epoch_none       pass    1,561 s           774 s       45.6 M
 top_alias_r4              fail    2,165 s                       140.0 M   cycle watchdog at the 140 M budget, before the
                                                                           fit of the 28 settled records (about 147 M
                                                                           needed, see Known failures)
@@ -1505,13 +1507,14 @@ top_rate3_settled         fail    2,873 s                       180.0 M   cycle 
 top_rate4_settled         fail    1,728 s                       112.0 M   cycle watchdog at the 112 M budget, before the
                                                                           60 records (about 136 M needed, see Known
                                                                           failures)
-top_c4                    none    running, 7 min
-top_c5                    none    not started
+top_c4                    pass    864 s             427 s       24.9 M    170 records, 135 settling, 132 tone checks
+                                                                          (worst residual 1.6e-6)
+top_c5                    pass    189 s             93 s        5.7 M     30 records at 50 % ready
 top_c16                   pass    544 s             425 s       24.9 M    170 records, 135 settling, 528 tone checks
                                                                           (worst residual 1.6e-6)
 top_c128                  pass    92 s              91 s        3.1 M     20 records
-top_m1_c3                 none    not started
-top_reconfigure           none    running, 16 min
+top_m1_c3                 pass    114 s             56 s        4.1 M     30 records
+top_reconfigure           pass    1,119 s           556 s       31.4 M    191 records over 5 epochs
 top_crc                   pass    153 s             150 s       8.4 M     57 records, refusals, reload and switch as
                                                                           specified
 top_unstable              pass    201 s             199 s       12.0 M    92 records, 2 detections
@@ -1528,16 +1531,15 @@ servo_dropouts            pass    216 s             215 s       62.3 M    loop n
                                                                           holdovers, 72 returns, none late
 servo_khz                 pass    96 s              95 s        27.9 M    lock after 56.9 pulses on average, 65 at most,
                                                                           loop noise 3.85 ns rms, peak 15.91 ns
-timebase_servo_return     none    not started
-timebase_servo_missed     none    not started
-local_cfg_random          none    not started
+timebase_servo_return     none    running, 1 min
+timebase_servo_missed     none    running, 0 min
+local_cfg_random          pass    14 s              7 s         11.9 M    20 switches, 14 while running, 8 waits for a
+                                                                          done strobe
 ========================  ======  ================  ==========  ========  ================================================
 
 Runs not finished when this was written: ``top_timing_p50_r2_l256``, ``top_timing_m50_r2_l256``,
-``top_bank_shorten``, ``top_rate_epoch_two``, ``top_rate_epoch_none``, ``top_c4``, ``top_c5``,
-``top_m1_c3``, ``top_reconfigure``, ``timebase_servo_return``, ``timebase_servo_missed`` and
-``local_cfg_random``. Their figures elsewhere in this document, where they have any, are from earlier
-designs.
+``top_bank_shorten``, ``timebase_servo_return`` and ``timebase_servo_missed``. Their figures elsewhere in
+this document, where they have any, are from earlier designs.
 
 The runs below were made earlier on the same RTL, each with ``make long-NAME`` unless stated, on the
 same shared host, so their wall times vary by up to a factor of three for the same cycle count. Runs
