@@ -522,7 +522,7 @@ final design`_, taken with about 8 jobs on the 8 cores.
        jitter; the station's phase is set before the first pulse so that the first ticks of the new
        rate cross an input boundary between ticks 0 and 1, and the model checks every record
      - 48 M
-     - 478 s, 406 s
+     - 1,579 s, 1,561 s (782 s and 774 s of CPU)
      - long
    * - top_pair_short
      - C1 M2
@@ -1045,7 +1045,8 @@ nanoseconds aside). All 208 records agreed with the model (``make long-top_rate_
 cycles), N records per interval held across both epochs, and the tone recurrence held on the settled
 records.
 ``top_rate_epoch_none`` placed the first two ticks of r = 2 at 238.000025 and 238.999975, so tick 1
-consumes no input, and all 208 records agreed with the model across both epochs.
+consumes no input, and all 208 records agreed with the model across both epochs (``make
+long-top_rate_epoch_none``, 45.6 M cycles).
 
 ``top_holdover_under`` raised no STEP interrupt and flagged 31 records SLEWING and none STEP, and
 ``top_holdover_over`` (``make long-top_holdover_over``, 35.5 M cycles, 321 records) raised STEP and
@@ -1484,10 +1485,11 @@ top_holdover_late         pass    873 s             490 s       32.2 M    one la
                                                                           ns, chain -0.06 and 0.12 ns
 top_holdover_over         pass    989 s             532 s       35.5 M    STEP on 44 records; 2 blocks before (1.20, 1.42
                                                                           ns) and 7 after (-0.64, 0.72 ns), mean and peak
-top_bank_shorten          none    running, 21 min
+top_bank_shorten          none    running, 22 min
 top_rate_epoch_two        pass    1,579 s           782 s       45.8 M    ticks 0 and 1 of r = 2 at input positions
                                                                           238.999975 and 240.000025, 208 records
-top_rate_epoch_none       pass    1,561 s           774 s       45.6 M
+top_rate_epoch_none       pass    1,561 s           774 s       45.6 M    ticks 0 and 1 of r = 2 at input positions
+                                                                          238.000025 and 238.999975, 208 records
 top_alias_r4              fail    2,165 s                       140.0 M   cycle watchdog at the 140 M budget, before the
                                                                           fit of the 28 settled records (about 147 M
                                                                           needed, see Known failures)
