@@ -319,8 +319,8 @@ final design`_, taken with about 8 jobs on the 8 cores.
    * - top_ppm_plus
      - C1 M2
      - oscillator at +50 ppm with 0.01 ppm/s drift, 15 ns rms jitter, 60 records
-     - 12 M
-     - 94 s
+     - 15 M
+     - 1,592 s
      - long
    * - top_ppm_minus
      - C1 M2
@@ -338,7 +338,7 @@ final design`_, taken with about 8 jobs on the 8 cores.
      - C1 M2, C2 M2
      - power-up seeds 7 and 11: r = 2 (4 records), 256 taps at C = 2 (8 records)
      - 20 M, 10 M
-     - not run
+     - 2,587 s, 2,193 s
      - long
    * - top_timing_p50_r0_l64
      - C1 M2
@@ -1821,9 +1821,11 @@ Not covered
 -----------
 
 The budgets of the tests that existed before the grid units were raised by the lead of their bank
-(D0 ticks before the first record), and apart from ``top_smoke`` and ``top_power5`` they were not run
-again on the integrated design, so their wall times in the table are those of the build without the
-servo and resampler. ``top_power5`` passed every check of the testbench and the scoreboard from
+(D0 ticks before the first record), but those of ``top_rate3_settled`` and ``top_rate4_settled`` not
+far enough (`Known failures`_). Of these tests ``top_rate1``, ``top_rate2``, ``top_rate4``,
+``top_lin256_c2``, ``top_min256_c2``, ``top_backpressure`` and ``top_ppm_minus`` keep in the table the
+wall times of the build without the servo and resampler. The others were timed on the integrated
+design, most of them in the long-tier pass. ``top_power5`` passed every check of the testbench and the scoreboard from
 power-up seed 5 (the model's SETTLING rule aside).
 
 The pair target is measured at r = 0 and r = 1 with one channel and at r = 0 with four channels
