@@ -514,7 +514,7 @@ final design`_, taken with about 8 jobs on the 8 cores.
        64-tap linear bank (shorter lead). The first record of the new generation is SETTLING, INVALID
        records follow, N records per interval throughout, timing within 20 ns before and after
      - 44 M
-     - 440 s
+     - 1,386 s (699 s of CPU) (fails)
      - long
    * - top_rate_epoch_two, top_rate_epoch_none
      - C1 M2
@@ -1031,11 +1031,14 @@ model through the return, so the design hands the next context the slew decayed 
 stand-in's interval as specified. The records measured once lock returned (LOCK_COUNT of 16) lay
 within 4.81 ns, 0.12 ns of it at most from the chain.
 
-``top_bank_shorten`` (C = 2, -30 ppm, 15 ns jitter) measured -11.1 ns mean and 14.8 ns peak with the
-256-tap bank (4 blocks on each channel) and -5.8 ns mean and 7.3 ns peak after the change to 64 taps
-(5 blocks). After the change, 97 records carried SETTLING and INVALID, every interval held its N
-records with contiguous indices, and the tone recurrence held on every settled record (worst residual
-2.0e-5 of the amplitude). ``top_stop_protect`` saw the prototype protected for 641 polls (about 2.6 M
+``top_bank_shorten`` (C = 2, -30 ppm, 15 ns jitter, ``make long-top_bank_shorten``, 43.0 M cycles)
+fails on the final design. With the 256-tap bank it measured one block on each channel (2.72 and 2.19
+ns) where two are needed, because only one block of its 40 records after settling was locked
+(`Known failures`_). After the change to 64 taps it measured five blocks on each channel, 2.89 and 2.93
+ns mean and 4.01 and 4.20 ns peak. After the change 97 records carried SETTLING and INVALID, every
+interval held its N records with contiguous indices, all 394 records agreed with the model, and the
+tone recurrence held on every settled record (worst residual 1.1e-5 of the amplitude). An earlier
+design measured four blocks on each channel with the 256-tap bank (-11.1 ns mean, 14.8 ns peak). ``top_stop_protect`` saw the prototype protected for 641 polls (about 2.6 M
 cycles) after the stop, with every probe of COEF_SELECT and BANK0_DELAY refused, and then a reload and
 restart.
 
@@ -1485,7 +1488,9 @@ top_holdover_late         pass    873 s             490 s       32.2 M    one la
                                                                           ns, chain -0.06 and 0.12 ns
 top_holdover_over         pass    989 s             532 s       35.5 M    STEP on 44 records; 2 blocks before (1.20, 1.42
                                                                           ns) and 7 after (-0.64, 0.72 ns), mean and peak
-top_bank_shorten          none    running, 22 min
+top_bank_shorten          fail    1,386 s           699 s       43.0 M    1 block per channel with 256 taps (2.72, 2.19
+                                                                          ns) where 2 are needed; 5 per channel after the
+                                                                          change (peaks 4.01, 4.20 ns); see Known failures
 top_rate_epoch_two        pass    1,579 s           782 s       45.8 M    ticks 0 and 1 of r = 2 at input positions
                                                                           238.999975 and 240.000025, 208 records
 top_rate_epoch_none       pass    1,561 s           774 s       45.6 M    ticks 0 and 1 of r = 2 at input positions
@@ -1533,15 +1538,14 @@ servo_dropouts            pass    216 s             215 s       62.3 M    loop n
                                                                           holdovers, 72 returns, none late
 servo_khz                 pass    96 s              95 s        27.9 M    lock after 56.9 pulses on average, 65 at most,
                                                                           loop noise 3.85 ns rms, peak 15.91 ns
-timebase_servo_return     none    running, 1 min
-timebase_servo_missed     none    running, 0 min
+timebase_servo_return     pass    191 s             120 s       64.7 M    0 errors
+timebase_servo_missed     pass    86 s              48 s        24.2 M    0 errors
 local_cfg_random          pass    14 s              7 s         11.9 M    20 switches, 14 while running, 8 waits for a
                                                                           done strobe
 ========================  ======  ================  ==========  ========  ================================================
 
-Runs not finished when this was written: ``top_timing_p50_r2_l256``, ``top_timing_m50_r2_l256``,
-``top_bank_shorten``, ``timebase_servo_return`` and ``timebase_servo_missed``. Their figures elsewhere in
-this document, where they have any, are from earlier designs.
+Runs not finished when this was written: ``top_timing_p50_r2_l256`` and ``top_timing_m50_r2_l256``. Their
+figures elsewhere in this document, where they have any, are from earlier designs.
 
 The runs below were made earlier on the same RTL, each with ``make long-NAME`` unless stated, on the
 same shared host, so their wall times vary by up to a factor of three for the same cycle count. Runs
@@ -1885,6 +1889,20 @@ taps, 60 records) then needs about 136 M cycles, ``top_alias_r4`` (r = 4, 64 tap
 fitted records) about 147 M, and ``top_rate3_settled`` (r = 3 at 2 ms pulses, 256 taps, 150 records)
 about 181 M, so each budget is short and the failures lie in the test definitions. None of the three
 had been run again with a larger budget when this was written.
+
+``top_bank_shorten`` (long tier) fails on the final design. It runs C = 2 at r = 0 at -30 ppm with 15
+ns rms jitter and tones of 500 and 685 Hz at 0.25 of full scale, first with a 256-tap linear bank
+until settled and then, after an epoch, with a 64-tap linear bank. It expects at least two timing
+blocks of 8 locked records within +/-20 ns on each channel in each phase. With the 256-tap bank it
+measured one block on each channel (2.72 and 2.19 ns), so each channel logged one error. Every other
+check passed: after the change five blocks per channel lay within 4.20 ns, 97 records carried SETTLING
+and INVALID, and all 394 records agreed with the model. The test measures 40 records after the end of
+settling in each phase. The 256-tap bank's lead of 267 ticks (16.7 ms) and its 135 settling records
+end near the servo's lock, which LOCK_COUNT holds back for 16 pulses after the switch to tracking, so
+at most 15 of those 40 records could be measured. The timing runs at r = 0 were lengthened to 240
+records for LOCK_COUNT and this test was not, so the failure most likely lies in its record count and
+not in the design. The run has no grid trace that would show the pulse of lock, and the test has not
+been run again with more records (``+records``).
 
 ``servo_onset`` is the one listed failure (``make known-issues``). Through a 24 h drift onset up to
 0.01 ppm/s the servo's error peaks at 18.98 ns in steady tracking, against its 18.5 ns share of the
