@@ -1469,7 +1469,9 @@ first table were started together in one ``make -k -j5`` over their ``test-NAME`
 which is the first step of ``make test-long`` with ``JOBS=5``. The host was shared with other work
 (about 8 jobs on its 8 cores), so the wall times are those of a loaded host, and the processor time of
 each run is given beside it. Figures are those the run prints. Where a test has a section of its own
-the figures are given there in full.
+the figures are given there in full. Of the 37 runs, 31 passed and 4 failed, and 2 were stopped before
+a result. Three of the failures stop at the cycle watchdog of a budget that is short for the test, and
+``top_bank_shorten`` measures too few locked records with its first bank (`Known failures`_).
 
 ========================  ======  ================  ==========  ========  ================================================
 Run                       Result  Wall time         Processor   Cycles    Figures
@@ -1544,8 +1546,9 @@ local_cfg_random          pass    14 s              7 s         11.9 M    20 swi
                                                                           done strobe
 ========================  ======  ================  ==========  ========  ================================================
 
-Runs not finished when this was written: ``top_timing_p50_r2_l256`` and ``top_timing_m50_r2_l256``. Their
-figures elsewhere in this document, where they have any, are from earlier designs.
+``top_timing_p50_r2_l256`` and ``top_timing_m50_r2_l256`` were stopped after about 11 and 8 minutes,
+before any result, so they have none on the final design. The processor time of a run that ended at the
+cycle watchdog is not printed.
 
 The runs below were made earlier on the same RTL, each with ``make long-NAME`` unless stated, on the
 same shared host, so their wall times vary by up to a factor of three for the same cycle count. Runs
