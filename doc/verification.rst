@@ -717,17 +717,17 @@ carries its label plus the index times the output interval. The modulator models
 GPS instants of their clock edges through the oscillator map, so a record whose sample represents an
 instant d later than its tag shows the tone delayed by d. The timing meter takes blocks of 8 locked,
 settled records without INVALID, STEP or SLEWING (4 records at r = 3 and 4), fits a sin(wt) + b cos(wt)
-at the known tone frequency and phase by least squares against their true instants, and turns the
-phase of (a, b) into the block's time error. A block spans one period of the tone (an eighth of the
-record rate, 500 Hz at r = 0, and a quarter of it at r = 3 and 4), so the fit is well conditioned. At
-r = 0 the rounding of the samples contributes well under 0.1 ns. At r = 3 and 4 the four records of
-every block fall at the same four phases of the tone, a quarter period apart, so only the two samples
-near the zero crossings carry the time error, each rounded to one LSB. One LSB of the tone at 0.25 of
-full scale stands for 1/(2 pi f 2^21), 0.607 ns at 125 Hz and 1.214 ns at 62.5 Hz, so the fitted error
-moves in steps of half that: every record error of the r = 4 runs is a whole multiple of 0.607 ns. A
-test fails when any block lies outside
-+/-20 ns or fewer than 4 blocks were measured (2 per phase in ``top_bank_shorten``). ``make
-test-top_timing_p50_r0_l64`` runs the fast-tier case, and ``make test-long`` the rest.
+at the known tone frequency and phase by least squares against their true instants, and turns the phase
+of (a, b) into the block's time error. A block spans one period of the tone (an eighth of the record
+rate, 500 Hz at r = 0, and a quarter of it at r = 3 and 4), so the fit is well conditioned. At r = 0 the
+rounding of the samples contributes well under 0.1 ns. At r = 3 and 4 the four records of every block
+fall at the same four phases of the tone, a quarter period apart, so only the two samples near the zero
+crossings carry the time error, each rounded to one LSB. One LSB of the tone at 0.25 of full scale
+stands for 1/(2 pi f 2^21), 0.607 ns at 125 Hz and 1.214 ns at 62.5 Hz, so the fitted error moves in
+steps of half that: every record error of the r = 4 runs is a whole multiple of 0.607 ns. A test fails
+when any block lies outside +/-20 ns or fewer than 4 blocks were measured (2 per phase in
+``top_bank_shorten``). ``make test-top_timing_p50_r0_l64`` runs the fast-tier case, and ``make
+test-long`` the rest.
 
 With ``+grid_trace`` the testbench also measures the grid itself. Each token's position is compared
 with the local instant of its projected grid instant through the oscillator map, and each measured
@@ -950,32 +950,30 @@ final design, with about 8 jobs on the 8 cores.
      - ``make long-top_timing_m50_r4_l64``
      - 2,574 s, 168.3 M
 
-Every run that finished passed the +/-20 ns target. The r = 4 runs now take 80 records, which give
-seven blocks at both offsets. They had 64 records before, and the first run of
-``top_timing_p50_r4_l64`` with 64 records (5,649 s, 142.1 M cycles) failed its minimum of four blocks:
-at r = 4 the first locked context (pulse 50) reaches the records only after the lead of 23 intervals,
-so 64 records held 14 measured ones, and three blocks were fitted (grid -1.17 and 2.01 ns, chain 0.16
-and 0.27 ns, record -1.01 and 1.82 ns). ``top_timing_p50_r2_l256`` and ``top_timing_m50_r2_l256``
-were started in the long-tier pass but stopped after about 11 and 8 minutes, before any result, so
-neither has a figure.
+Every run that finished passed the +/-20 ns target. The r = 4 runs now take 80 records, which give seven
+blocks at both offsets. They had 64 records before, and the first run of ``top_timing_p50_r4_l64`` with
+64 records (5,649 s, 142.1 M cycles) failed its minimum of four blocks: at r = 4 the first locked
+context (pulse 50) reaches the records only after the lead of 23 intervals, so 64 records held 14
+measured ones, and three blocks were fitted (grid -1.17 and 2.01 ns, chain 0.16 and 0.27 ns, record
+-1.01 and 1.82 ns). ``top_timing_p50_r2_l256`` and ``top_timing_m50_r2_l256`` were started in the
+long-tier pass but stopped after about 11 and 8 minutes, before any result, so neither has a figure.
 
-The chain's part carries no delay. Its mean lies within +/-0.16 ns in every run, once the 0.24 ns of
-the minimum-phase bank's register rounding is taken off, and its peak is 0.90 ns (r = 2, -50 ppm). An
-uncompensated delay
-would show as a common mean with a pattern: alike at every rate for a fixed delay in local periods,
-16 times larger at r = 4 than at r = 0 for a delay in input periods of a stage, 4 times larger with
-256 taps than with 64 for a bank delay, and of the offset's sign, growing with the lead, for a grid
-delay converted at the nominal tick length (0.23 ns at r = 0 with 64 taps, 1.9 ns at r = 3). The means
-instead change sign between the two offsets at one rate (-0.06 and +0.06 ns at r = 1, -0.12 and +0.11
-ns at r = 3), stay within the prototype's own bound for the phases a run visits (5e-7 input periods,
-0.03 ns at r = 0, 0.25 ns at r = 3 and 0.5 ns at r = 4, where the means were +0.15 and +0.09 ns), and
-show no growth with the taps (-0.04 ns with 256 taps). The per-block spread of the chain's part (0.61
-and 0.90 ns at r = 2, 0.63 and 0.83 ns at r = 4) includes the fit's own weighting: the tone fit weights each
-record of a block by the square of the cosine of the tone's phase, while the grid's part is the plain
-mean of its records, so a grid error that moves by a few ns within a block (one pulse per record from
-r = 2 on) leaves a few tenths of a ns in the difference. At r = 4 it also includes the fit's steps of
-0.607 ns, since the record error is rounded to them and the grid's part is not, so a block's chain
-error there is known only to within +/-0.30 ns.
+The chain's part carries no delay. Its mean lies within +/-0.16 ns in every run, once the 0.24 ns of the
+minimum-phase bank's register rounding is taken off, and its peak is 0.90 ns (r = 2, -50 ppm). An
+uncompensated delay would show as a common mean with a pattern: alike at every rate for a fixed delay in
+local periods, 16 times larger at r = 4 than at r = 0 for a delay in input periods of a stage, 4 times
+larger with 256 taps than with 64 for a bank delay, and of the offset's sign, growing with the lead, for
+a grid delay converted at the nominal tick length (0.23 ns at r = 0 with 64 taps, 1.9 ns at r = 3). The
+means instead change sign between the two offsets at one rate (-0.06 and +0.06 ns at r = 1, -0.12 and
++0.11 ns at r = 3), stay within the prototype's own bound for the phases a run visits (5e-7 input
+periods, 0.03 ns at r = 0, 0.25 ns at r = 3 and 0.5 ns at r = 4, where the means were +0.15 and +0.09
+ns), and show no growth with the taps (-0.04 ns with 256 taps). The per-block spread of the chain's part
+(0.61 and 0.90 ns at r = 2, 0.63 and 0.83 ns at r = 4) includes the fit's own weighting: the tone fit
+weights each record of a block by the square of the cosine of the tone's phase, while the grid's part is
+the plain mean of its records, so a grid error that moves by a few ns within a block (one pulse per
+record from r = 2 on) leaves a few tenths of a ns in the difference. At r = 4 it also includes the fit's
+steps of 0.607 ns, since the record error is rounded to them and the grid's part is not, so a block's
+chain error there is known only to within +/-0.30 ns.
 
 The mean errors of 2 to 11 ns come from the grid, which follows the tone fit block by block within the
 chain's peak, and they come from the servo's lock, not from a delay. The runs measure the first 20 to
@@ -996,8 +994,9 @@ is 19.88 ns, within the +/-20 ns target, and 0.12 ns are left for the pair. The 
 combined instant by half of B's residual delay. That is 0.02 ns at the top level (``make
 long-top_pair_target_r0``), but 0.43 ns from the 0.85 ns of ``make test-pair_lms_rate4`` in the
 estimator's bench, which would bring the sum to 20.31 ns, 0.31 ns over the target. The chain's peak
-comes from the first block after lock in that run (grid -5.49 ns, record -4.59 ns). Before the
-long-tier pass it was 0.61 ns (sums of 19.59 and 20.02 ns). The timing runs do not measure the pair's share themselves. grid.rst states the split.
+comes from the first block after lock in that run (grid -5.49 ns, record -4.59 ns). Before the long-tier
+pass it was 0.61 ns (sums of 19.59 and 20.02 ns). The timing runs do not measure the pair's share
+themselves. grid.rst states the split.
 
 The holdover runs measure the records before the hit and once lock has returned after it. Those of
 the long-tier pass on the final design (`Long tier on the final design`_) gave:
@@ -1031,16 +1030,16 @@ model through the return, so the design hands the next context the slew decayed 
 stand-in's interval as specified. The records measured once lock returned (LOCK_COUNT of 16) lay
 within 4.81 ns, 0.12 ns of it at most from the chain.
 
-``top_bank_shorten`` (C = 2, -30 ppm, 15 ns jitter, ``make long-top_bank_shorten``, 43.0 M cycles)
-fails on the final design. With the 256-tap bank it measured one block on each channel (2.72 and 2.19
-ns) where two are needed, because only one block of its 40 records after settling was locked
-(`Known failures`_). After the change to 64 taps it measured five blocks on each channel, 2.89 and 2.93
-ns mean and 4.01 and 4.20 ns peak. After the change 97 records carried SETTLING and INVALID, every
-interval held its N records with contiguous indices, all 394 records agreed with the model, and the
-tone recurrence held on every settled record (worst residual 1.1e-5 of the amplitude). An earlier
-design measured four blocks on each channel with the 256-tap bank (-11.1 ns mean, 14.8 ns peak). ``top_stop_protect`` saw the prototype protected for 641 polls (about 2.6 M
-cycles) after the stop, with every probe of COEF_SELECT and BANK0_DELAY refused, and then a reload and
-restart.
+``top_bank_shorten`` (C = 2, -30 ppm, 15 ns jitter, ``make long-top_bank_shorten``, 43.0 M cycles) fails
+on the final design. With the 256-tap bank it measured one block on each channel (2.72 and 2.19 ns)
+where two are needed, because too few of its 40 records after settling were locked (`Known failures`_).
+After the change to 64 taps it measured five blocks on each channel, 2.89 and 2.93 ns mean and 4.01 and
+4.20 ns peak. After the change 97 records carried SETTLING and INVALID, every interval held its N
+records with contiguous indices, all 394 records agreed with the model, and the tone recurrence held on
+every settled record (worst residual 1.1e-5 of the amplitude). An earlier design measured four blocks on
+each channel with the 256-tap bank (-11.1 ns mean, 14.8 ns peak). ``top_stop_protect`` saw the prototype
+protected for 641 polls (about 2.6 M cycles) after the stop, with every probe of COEF_SELECT and
+BANK0_DELAY refused, and then a reload and restart.
 
 ``top_rate_epoch_two`` placed the first ticks of r = 2 at true input positions 238.999975 and
 240.000025, so tick 1 consumes two inputs (by the true instants, the servo's error of a few
@@ -1130,9 +1129,9 @@ Pair loop
 
 The pair tests drive both modulators of a channel with the same signal, B delayed by a skew and scaled
 by its own gain (``delay_s`` and ``gain`` of the modulator model). Band-limited noise is 48 tones of
-equal amplitude and random phase spread from 0.01 to 0.4 fs, scaled to the rms level in dBFS. A
-positive trim evaluates B later, so the trim converges to the skew (300 ns is 0.3072 periods, 5,153,960
-in ``trim_o`` units) and G to the inverse of B's gain.
+equal amplitude and random phase spread from 0.01 to 0.4 fs, scaled to the rms level in dBFS. A positive
+trim evaluates B later, so the trim converges to the skew (300 ns is 0.3072 periods, 5,153,960 in
+``trim_o`` units) and G to the inverse of B's gain.
 
 The estimator's settings are written through PAIR_LMS_STEP to PAIR_LMS_COUNT and the combiner's through
 PAIR_CROSSFADE to PAIR_DISAGREE_TIME. They take effect from the next pair, so the testbench writes them,
@@ -1464,14 +1463,14 @@ three runs at a time at a load of 25 to 60.
 Long tier on the final design
 -----------------------------
 
-The long tier was run on the final design in two parts, both with the same RTL. The 37 runs of the
-first table were started together in one ``make -k -j5`` over their ``test-NAME`` targets,
-which is the first step of ``make test-long`` with ``JOBS=5``. The host was shared with other work
-(about 8 jobs on its 8 cores), so the wall times are those of a loaded host, and the processor time of
-each run is given beside it. Figures are those the run prints. Where a test has a section of its own
-the figures are given there in full. Of the 37 runs, 31 passed and 4 failed, and 2 were stopped before
-a result. Three of the failures stop at the cycle watchdog of a budget that is short for the test, and
-``top_bank_shorten`` measures too few locked records with its first bank (`Known failures`_).
+The long tier was run on the final design in two parts, both with the same RTL. The 37 runs of the first
+table were started together in one ``make -k -j5`` over their ``test-NAME`` targets, which is the first
+step of ``make test-long`` with ``JOBS=5``. The host was shared with other work (about 8 jobs on its 8
+cores), so the wall times are those of a loaded host, and the processor time of each run is given beside
+it. Figures are those the run prints. Where a test has a section of its own the figures are given there
+in full. Of the 37 runs, 31 passed and 4 failed, and 2 were stopped before a result. Three of the
+failures stop at the cycle watchdog of a budget that is short for the test, and ``top_bank_shorten``
+measures too few locked records with its first bank (`Known failures`_).
 
 ========================  ======  ================  ==========  ========  ================================================
 Run                       Result  Wall time         Processor   Cycles    Figures
@@ -1827,13 +1826,13 @@ of it is counted.
 Not covered
 -----------
 
-The budgets of the tests that existed before the grid units were raised by the lead of their bank
-(D0 ticks before the first record), but those of ``top_rate3_settled`` and ``top_rate4_settled`` not
-far enough (`Known failures`_). Of these tests ``top_rate1``, ``top_rate2``, ``top_rate4``,
+The budgets of the tests that existed before the grid units were raised by the lead of their bank (D0
+ticks before the first record), but those of ``top_rate3_settled`` and ``top_rate4_settled`` not far
+enough (`Known failures`_). Of these tests ``top_rate1``, ``top_rate2``, ``top_rate4``,
 ``top_lin256_c2``, ``top_min256_c2``, ``top_backpressure`` and ``top_ppm_minus`` keep in the table the
-wall times of the build without the servo and resampler. The others were timed on the integrated
-design, most of them in the long-tier pass. ``top_power5`` passed every check of the testbench and the scoreboard from
-power-up seed 5 (the model's SETTLING rule aside).
+wall times of the build without the servo and resampler. The others were timed on the integrated design,
+most of them in the long-tier pass. ``top_power5`` passed every check of the testbench and the
+scoreboard from power-up seed 5 (the model's SETTLING rule aside).
 
 The pair target is measured at r = 0 and r = 1 with one channel and at r = 0 with four channels
 (``top_pair_c4``). ``top_pair_rate4_short`` runs the loop at r = 4 for four readouts only, and the first
@@ -1882,16 +1881,16 @@ each (`Timing target`_).
 ``top_rate4_settled``, ``top_alias_r4`` and ``top_rate3_settled`` (long tier) stopped at the cycle
 watchdog of the budgets they had in the long-tier pass, 112 M, 140 M and 180 M cycles, on the final
 design. No log shows a failed check before the stop, but the testbench prints no record count at a
-watchdog stop, and the record watchdog allows 4 M + 7.68 M x 2^r cycles (127 M at r = 4), so a
-stalled stream cannot be told apart by the log alone. The cycles that the tests need follow from the
-other runs on the same design. A linear bank of L taps holds the first record back by its lead of
-11 + L ticks of 25,600 x 2^r cycles, the records follow at 102,400 x 2^r cycles, and the start-up
-before the first tick takes about four pulses. The r = 4 timing runs (168.3 M cycles for 80 records)
-and ``top_precision_r4_lin`` (160.2 M for 75) fit this within 0.1 M. ``top_rate4_settled`` (r = 4, 64
-taps, 60 records) then needs about 136 M cycles, ``top_alias_r4`` (r = 4, 64 taps, 39 settling and 28
-fitted records) about 147 M, and ``top_rate3_settled`` (r = 3 at 2 ms pulses, 256 taps, 150 records)
-about 181 M, so each budget is short and the failures lie in the test definitions. None of the three
-had been run again with a larger budget when this was written.
+watchdog stop, and the record watchdog allows 4 M + 7.68 M x 2^r cycles (127 M at r = 4), so a stalled
+stream cannot be told apart by the log alone. The cycles that the tests need follow from the other runs
+on the same design. A linear bank of L taps holds the first record back by its lead of 11 + L ticks of
+25,600 x 2^r cycles, the records follow at 102,400 x 2^r cycles, and the start-up before the first tick
+takes about four pulses. The r = 4 timing runs (168.3 M cycles for 80 records) and
+``top_precision_r4_lin`` (160.2 M for 75) fit this within 0.1 M. ``top_rate4_settled`` (r = 4, 64 taps,
+60 records) then needs about 136 M cycles, ``top_alias_r4`` (r = 4, 64 taps, 39 settling and 28 fitted
+records) about 147 M, and ``top_rate3_settled`` (r = 3 at 2 ms pulses, 256 taps, 150 records) about 181
+M, so each budget is short (that of ``top_rate3_settled`` by little) and the failures most likely lie in
+the test definitions. None of the three had been run again with a larger budget when this was written.
 
 ``top_bank_shorten`` (long tier) fails on the final design. It runs C = 2 at r = 0 at -30 ppm with 15
 ns rms jitter and tones of 500 and 685 Hz at 0.25 of full scale, first with a 256-tap linear bank
