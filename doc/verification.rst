@@ -585,7 +585,7 @@ final design`_, taken with about 8 jobs on the 8 cores.
        energy_shift 6, metric_shift 8, update_limit 512, converge_count 2,048); after 32 pair ticks
        the channel must still average, then 16 readout checks 8 pair ticks apart and the record fit
      - 420 M
-     - unfinished after 2 h 17 min (71 min of CPU, pair tick 302 of about 430)
+     - 5,723 s (5,190 s of CPU)
      - long
    * - top_pair_c4
      - C4 M2
@@ -991,12 +991,13 @@ worst peak is 18.98 ns through the 24 h drift onset (``make test-servo_onset``, 
 its 18.5 ns share), with 18.01 ns in noise (``make long-servo_noise``) and 16.98 ns with dropouts
 (``make long-servo_dropouts``). With the chain's 0.90 ns (``make long-top_timing_m50_r2_l64``) the sum
 is 19.88 ns, within the +/-20 ns target, and 0.12 ns are left for the pair. The pair residual moves the
-combined instant by half of B's residual delay. That is 0.02 ns at the top level (``make
-long-top_pair_target_r0``), but 0.43 ns from the 0.85 ns of ``make test-pair_lms_rate4`` in the
-estimator's bench, which would bring the sum to 20.31 ns, 0.31 ns over the target. The chain's peak
-comes from the first block after lock in that run (grid -5.49 ns, record -4.59 ns). Before the long-tier
-pass it was 0.61 ns (sums of 19.59 and 20.02 ns). The timing runs do not measure the pair's share
-themselves. grid.rst states the split.
+combined instant by half of B's residual delay. At the top level that is 0.02 ns at r = 0 (``make
+long-top_pair_target_r0``) and 0.34 ns at r = 4 (half of the 0.685 ns of the record fit of ``make
+long-top_pair_target_r4``), and 0.43 ns from the 0.85 ns of ``make test-pair_lms_rate4`` in the
+estimator's bench. These bring the sum to 19.90, 20.22 and 20.31 ns, the last two over the target. The
+chain's peak comes from the first block after lock in that run (grid -5.49 ns, record -4.59 ns). Before
+the long-tier pass it was 0.61 ns (sums of 19.59 and 20.02 ns). The timing runs do not measure the
+pair's share themselves. grid.rst states the split.
 
 The holdover runs measure the records before the hit and once lock has returned after it. Those of
 the long-tier pass on the final design (`Long tier on the final design`_) gave:
@@ -1178,20 +1179,21 @@ Test                   Channel  Converged  Readout residual       Record fit    
 =====================  =======  =========  =====================  =====================  ===============
 top_pair_target_r0     0        tick 994   0.023 ns, 0.00002 %    0.001 ns, 0.00000 %
 top_pair_target_r1     0        tick 962   0.043 ns, 0.00002 %    -0.031 ns, 0.00000 %
+top_pair_target_r4     0        tick 267   0.552 ns, 0.00002 %    0.685 ns, -0.00002 %
 top_pair_crossfade     0, 1     tick 480   0.018, 0.013 ns                               0.151, 0.137 ns
 top_pair_unstable      0, 1     tick 549   0.045, 0.040 ns                               0.151, 0.275 ns
 =====================  =======  =========  =====================  =====================  ===============
 
-The pair target (2 ns and 0.01 %) is met at r = 0 and r = 1 with a wide margin, both in the readouts
-(``make long-top_pair_target_r0`` and ``make long-top_pair_target_r1``, mean delay residuals of 0.003
-and 0.017 ns) and in the records. These runs are on the design with the start-up rule (79.7 M and
-142.8 M cycles). The hold of 64 pair ticks takes most of the quick phase at r = 1, so the trim stood at
-60 ns when the default steps were written and the default steps did most of the work. At r = 0 the
-quick steps had taken the trim past the skew to 358 ns by pair tick 161. Before the rule the two runs
-converged at pair ticks 1,026 and 1,010 with readout residuals of 0.046 and 0.039 ns.
-The departure from A alone through the crossfade is one LSB of the -12 dBFS tone (0.15 ns at 500
-Hz), which is the rounding of the average and of the final filter, so the crossfade makes no step
-(``make long-top_pair_crossfade``, 31.4 M cycles, 280 records). In ``top_pair_disagree`` (``make
+The pair target (2 ns and 0.01 %) is met at r = 4 (below) and at r = 0 and r = 1 with a wide margin,
+both in the readouts (``make long-top_pair_target_r0`` and ``make long-top_pair_target_r1``, mean delay
+residuals of 0.003 and 0.017 ns) and in the records. These runs are on the design with the start-up rule
+(79.7 M and 142.8 M cycles). The hold of 64 pair ticks takes most of the quick phase at r = 1, so the
+trim stood at 60 ns when the default steps were written and the default steps did most of the work. At r
+= 0 the quick steps had taken the trim past the skew to 358 ns by pair tick 161. Before the rule the two
+runs converged at pair ticks 1,026 and 1,010 with readout residuals of 0.046 and 0.039 ns. The departure
+from A alone through the crossfade is one LSB of the -12 dBFS tone (0.15 ns at 500 Hz), which is the
+rounding of the average and of the final filter, so the crossfade makes no step (``make
+long-top_pair_crossfade``, 31.4 M cycles, 280 records). In ``top_pair_disagree`` (``make
 long-top_pair_disagree``, 41.6 M cycles, 381 records) both channels converged at pair tick 480, the
 fallback came with PAIR_FALLBACK, channel 0 stayed on A alone with its gain held away from convergence
 (G 1.114 against the gain limit of 1.25), and channel 1 stayed averaged (trim residual -0.008 ns).
@@ -1237,18 +1239,21 @@ The wall times of the pair runs in the test table were taken at a machine load o
 simulation had a quarter to half of a core. The processor times are what an idle host needs, about
 67,000 cycles per second at C = 1 and C = 2 and 65,000 at C = 4.
 
-``top_pair_target_r4`` follows the bring-up that the pair document gives for slow rates. Its first
-run (started with the other pair runs) had not finished when this was written. The trim readouts
-printed every 17 pair ticks while it converged with the quick steps show the trim at 63 ns at pair tick
-34, 274 ns at tick 85, a peak of 311.5 ns at tick 136, 301.4 ns at tick 204 and 299.5 ns at tick 238,
-with G within 0.0001 % from tick 102, and every readout equal to the model's. The channel converged
-at pair tick 267, the r = 4 settings took effect from tick 269, and at tick 302, after 32 ticks of
-settling, the trim read 299.23 ns (-0.77 ns of residual) with G exact to 0.00001 %, the converged bit
-cleared by the count of 2,048 and the channel still averaging. The 16 checks over 128 pair ticks that
-give the figure were still running at 2 h 17 min of wall time (71 minutes of processor time, about
-290 M cycles), so the run needs about 360 M cycles, about 90 minutes on an idle host. The quick phase
-is longer than the 190 ticks that the budget assumed, because the quick steps overshoot. A shorter
-form would start the record fit at the switch and measure over 64 ticks.
+``top_pair_target_r4`` follows the bring-up that the pair document gives for slow rates, with the r = 4
+settings mu_gain 6, mu_delay 14, energy_shift 6, metric_shift 8, update_limit 384 and converge_count
+32,768 after the quick steps. On the final design it passed (``make long-top_pair_target_r4``, 364.1 M
+cycles, 5,723 s of wall time and 5,190 s of processor time, run on two cores of the shared host). The
+trim readouts printed every 17 pair ticks while it converged with the quick steps show the trim at
+63.0 ns at pair tick 34, 273.8 ns at tick 85, a peak of 311.3 ns at tick 136, 301.7 ns at tick 204 and
+299.9 ns at tick 238, with G within 0.0003 % from tick 102, and every readout equal to the model's.
+The channel converged at pair tick 267, the r = 4 settings took effect from tick 269, and at tick 302,
+after 32 ticks of settling, the trim read 299.45 ns (-0.55 ns of residual) with G exact to 0.00001 %
+and the channel still averaging. Over the 16 checks 8 pair ticks apart the worst delay residual was
+0.552 ns (mean -0.546 ns) and the worst gain residual 0.00002 %, and the fit on the averaged records
+gave 0.685 ns and -0.00002 %, within the 2 ns and 0.01 % target. All 215 records matched the model.
+A first run with mu_delay 12, update_limit 512 and converge_count 2,048 after the quick steps was
+stopped at pair tick 302 (-0.77 ns of residual), before its checks. The quick phase is longer than the
+190 ticks that the budget assumed, because the quick steps overshoot (311.3 ns for 300 ns).
 
 An earlier form of ``top_pair_rate4_short`` (energy_shift 6, a budget of 20 M cycles) ran out of its
 budget after three readout checks (pair ticks 3, 6 and 9, all equal to the model), because the first
@@ -1463,14 +1468,14 @@ three runs at a time at a load of 25 to 60.
 Long tier on the final design
 -----------------------------
 
-The long tier was run on the final design in two parts, both with the same RTL. The 37 runs of the first
-table were started together in one ``make -k -j5`` over their ``test-NAME`` targets, which is the first
-step of ``make test-long`` with ``JOBS=5``. The host was shared with other work (about 8 jobs on its 8
-cores), so the wall times are those of a loaded host, and the processor time of each run is given beside
-it. Figures are those the run prints. Where a test has a section of its own the figures are given there
-in full. Of the 37 runs, 31 passed and 4 failed, and 2 were stopped before a result. Three of the
-failures stop at the cycle watchdog of a budget that is short for the test, and ``top_bank_shorten``
-measures too few locked records with its first bank (`Known failures`_).
+The long tier was run on the final design in two parts, both with the same RTL. The 37 runs of the
+first table were started together in one ``make -k -j5`` over their ``test-NAME`` targets,
+which is the first step of ``make test-long`` with ``JOBS=5``. The host was shared with other work
+(about 8 jobs on its 8 cores), so the wall times are those of a loaded host, and the processor time of
+each run is given beside it. Figures are those the run prints. Where a test has a section of its own
+the figures are given there in full. Of the 37 runs, 31 passed and 4 failed, and 2 were stopped before
+a result. Three of the failures stop at the cycle watchdog of a budget that is short for the test, and
+``top_bank_shorten`` measures too few locked records with its first bank (`Known failures`_).
 
 ========================  ======  ================  ==========  ========  ================================================
 Run                       Result  Wall time         Processor   Cycles    Figures
@@ -1573,9 +1578,10 @@ top_power11                                pass    2,193 s
 top_holdover_under                         pass    536 s
 top_pair_short                             pass    669 s           ``make test-top_pair_short`` before the
                                                                    move to the long tier
-top_pair_target_r4                         none    stopped         stopped at pair tick 302, past the switch
-                                                                   to the r = 4 settings (residual -0.77 ns,
-                                                                   gain 0.00000 %), before its checks
+top_pair_target_r4                         pass    5,723 s         with mu_delay 14, update_limit 384 and
+                                                                   converge_count 32,768 at r = 4, on two
+                                                                   cores; an earlier run with the former
+                                                                   settings was stopped before its checks
 top_rate2, top_lin256_c2, top_test_dac     pass    345, 270,       coverage, two cores
                                                    310 s
 top_alias_r0, top_rate4, top_ppm_minus,    pass    288, 458,       coverage, two cores
@@ -1834,20 +1840,20 @@ wall times of the build without the servo and resampler. The others were timed o
 most of them in the long-tier pass. ``top_power5`` passed every check of the testbench and the
 scoreboard from power-up seed 5 (the model's SETTLING rule aside).
 
-The pair target is measured at r = 0 and r = 1 with one channel and at r = 0 with four channels
-(``top_pair_c4``). ``top_pair_rate4_short`` runs the loop at r = 4 for four readouts only, and the first
-run of ``top_pair_target_r4`` had not finished when this was written. The pair settings are written only between two pair ticks. The top-level tests of
-the test unit use one build (C = 2) at r = 0 and fit tones at 250 Hz only. They do not reach the
-saturation of the counts or COUNT_STATUS.LOST, and the sinc stall that would move an injected value is
-tested in the test unit's bench (``test_stall_s256``). The timing target is measured at C = 1 only, with the shortest pulse period of
-each rate, 4 to 8 blocks a run, and not at r = 2 with 256 taps, whose runs were stopped before a
-result. A late holdover return is made only
-by ``top_holdover_late``, behind a narrow window and with a slewed error, so a late return that steps
-has no top-level test. MISS_LIMIT, WINDOW (apart from that test) and GROUP_DELAY keep their reset values
-in every test, and the step threshold and slew rate are set to 250 ns (500 ns in
-``top_holdover_late``) and 2^31 in the holdover tests, so that a slew finishes in 8 ms of simulated time,
-and are not exercised at their reset values at the top level. LOCK_COUNT is 16 in every test at 1 ms
-pulses.
+The pair target is measured at r = 0, 1 and 4 with one channel and at r = 0 with four channels
+(``top_pair_c4``). ``top_pair_rate4_short`` runs the loop at r = 4 for four readouts, and
+``top_pair_target_r4`` measures it at r = 4 over 16 readouts and the records once converged. The pair
+settings are written only between two pair ticks. The top-level tests of the test unit use one build (C
+= 2) at r = 0 and fit tones at 250 Hz only. They do not reach the saturation of the counts or
+COUNT_STATUS.LOST, and the sinc stall that would move an injected value is tested in the test unit's
+bench (``test_stall_s256``). The timing target is measured at C = 1 only, with the shortest pulse period
+of each rate, 4 to 8 blocks a run, and not at r = 2 with 256 taps, whose runs were stopped before a
+result. A late holdover return is made only by ``top_holdover_late``, behind a narrow window and with a
+slewed error, so a late return that steps has no top-level test. MISS_LIMIT, WINDOW (apart from that
+test) and GROUP_DELAY keep their reset values in every test, and the step threshold and slew rate are
+set to 250 ns (500 ns in ``top_holdover_late``) and 2^31 in the holdover tests, so that a slew finishes
+in 8 ms of simulated time, and are not exercised at their reset values at the top level. LOCK_COUNT is
+16 in every test at 1 ms pulses.
 
 In ``top_rate_epoch_two`` and ``top_rate_epoch_none`` the station's phase is set from the true local
 instants, so the input boundary falls between the first two ticks of the new rate only when the
