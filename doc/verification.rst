@@ -1188,8 +1188,8 @@ The pair target (2 ns and 0.01 %) is met at r = 4 (below) and at r = 0 and r = 1
 both in the readouts (``make long-top_pair_target_r0`` and ``make long-top_pair_target_r1``, mean delay
 residuals of 0.003 and 0.017 ns) and in the records. These runs are on the design with the start-up rule
 (79.7 M and 142.8 M cycles). The hold of 64 pair ticks takes most of the quick phase at r = 1, so the
-trim stood at 60 ns when the default steps were written and the default steps did most of the work. At r
-= 0 the quick steps had taken the trim past the skew to 358 ns by pair tick 161. Before the rule the two
+trim stood at 60 ns when the default steps were written and the default steps did most of the work. At
+r = 0 the quick steps had taken the trim past the skew to 358 ns by pair tick 161. Before the rule the two
 runs converged at pair ticks 1,026 and 1,010 with readout residuals of 0.046 and 0.039 ns. The departure
 from A alone through the crossfade is one LSB of the -12 dBFS tone (0.15 ns at 500 Hz), which is the
 rounding of the average and of the final filter, so the crossfade makes no step (``make
