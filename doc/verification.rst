@@ -1843,8 +1843,8 @@ scoreboard from power-up seed 5 (the model's SETTLING rule aside).
 The pair target is measured at r = 0, 1 and 4 with one channel and at r = 0 with four channels
 (``top_pair_c4``). ``top_pair_rate4_short`` runs the loop at r = 4 for four readouts, and
 ``top_pair_target_r4`` measures it at r = 4 over 16 readouts and the records once converged. The pair
-settings are written only between two pair ticks. The top-level tests of the test unit use one build (C
-= 2) at r = 0 and fit tones at 250 Hz only. They do not reach the saturation of the counts or
+settings are written only between two pair ticks. The top-level tests of the test unit use one build
+(C = 2) at r = 0 and fit tones at 250 Hz only. They do not reach the saturation of the counts or
 COUNT_STATUS.LOST, and the sinc stall that would move an injected value is tested in the test unit's
 bench (``test_stall_s256``). The timing target is measured at C = 1 only, with the shortest pulse period
 of each rate, 4 to 8 blocks a run, and not at r = 2 with 256 taps, whose runs were stopped before a
