@@ -457,7 +457,7 @@ final design`_, taken with about 8 jobs on the 8 cores.
      - C1 M2
      - timing target at r = 2 with 256 taps (lead of 71 intervals, 135 settling records), 180 records
      - 104 M
-     - stopped before a result
+     - 2,691 s, 2,675 s (1,529 s and 1,524 s of CPU)
      - long
    * - top_timing_p50_r1_l64, top_timing_m50_r1_l64
      - C1 M2
@@ -773,7 +773,7 @@ the chain's part (record less grid) and the record's tone-fit error. The records
 measured records, with the blocks in brackets. Wall times were taken with up to three runs side by
 side on a host whose load average lay between 14 and 70, so they vary by a factor of two for the
 same cycle count. ``top_timing_m50_r2_l64`` and the r = 4 runs were made in the long-tier pass on the
-final design, with about 8 jobs on the 8 cores.
+final design and the r = 2 runs with 256 taps just after it, with about 8 jobs on the 8 cores.
 
 .. list-table::
    :header-rows: 1
@@ -893,22 +893,22 @@ final design, with about 8 jobs on the 8 cores.
      - 2
      - 256 linear
      - +50
-     - not run
-     -
-     -
-     -
+     - 40 (5)
+     - -3.36, 6.30
+     - -0.19, 0.30
+     - -3.55, 6.56
      - ``make long-top_timing_p50_r2_l256``
-     - not run
+     - 2,691 s, 102.9 M
    * - top_timing_m50_r2_l256
      - 2
      - 256 linear
      - -50
-     - not run
-     -
-     -
-     -
+     - 40 (5)
+     - -1.92, 3.16
+     - -0.00, 0.32
+     - -1.92, 3.43
      - ``make long-top_timing_m50_r2_l256``
-     - not run
+     - 2,675 s, 102.9 M
    * - top_timing_p50_r3_l64
      - 3
      - 64 linear
@@ -955,10 +955,11 @@ blocks at both offsets. They had 64 records before, and the first run of ``top_t
 64 records (5,649 s, 142.1 M cycles) failed its minimum of four blocks: at r = 4 the first locked
 context (pulse 50) reaches the records only after the lead of 23 intervals, so 64 records held 14
 measured ones, and three blocks were fitted (grid -1.17 and 2.01 ns, chain 0.16 and 0.27 ns, record
--1.01 and 1.82 ns). ``top_timing_p50_r2_l256`` and ``top_timing_m50_r2_l256`` were started in the
-long-tier pass but stopped after about 11 and 8 minutes, before any result, so neither has a figure.
+-1.01 and 1.82 ns). ``top_timing_p50_r2_l256`` and ``top_timing_m50_r2_l256`` were stopped in the
+long-tier pass before any result and run again on the same design afterwards. They used 102.9 M cycles
+each, within the 104 M budget of the tests, and passed with five blocks each.
 
-The chain's part carries no delay. Its mean lies within +/-0.16 ns in every run, once the 0.24 ns of the
+The chain's part carries no delay. Its mean lies within +/-0.19 ns in every run, once the 0.24 ns of the
 minimum-phase bank's register rounding is taken off, and its peak is 0.90 ns (r = 2, -50 ppm). An
 uncompensated delay would show as a common mean with a pattern: alike at every rate for a fixed delay in
 local periods, 16 times larger at r = 4 than at r = 0 for a delay in input periods of a stage, 4 times
@@ -967,13 +968,13 @@ a grid delay converted at the nominal tick length (0.23 ns at r = 0 with 64 taps
 means instead change sign between the two offsets at one rate (-0.06 and +0.06 ns at r = 1, -0.12 and
 +0.11 ns at r = 3), stay within the prototype's own bound for the phases a run visits (5e-7 input
 periods, 0.03 ns at r = 0, 0.25 ns at r = 3 and 0.5 ns at r = 4, where the means were +0.15 and +0.09
-ns), and show no growth with the taps (-0.04 ns with 256 taps). The per-block spread of the chain's part
-(0.61 and 0.90 ns at r = 2, 0.63 and 0.83 ns at r = 4) includes the fit's own weighting: the tone fit
-weights each record of a block by the square of the cosine of the tone's phase, while the grid's part is
-the plain mean of its records, so a grid error that moves by a few ns within a block (one pulse per
-record from r = 2 on) leaves a few tenths of a ns in the difference. At r = 4 it also includes the fit's
-steps of 0.607 ns, since the record error is rounded to them and the grid's part is not, so a block's
-chain error there is known only to within +/-0.30 ns.
+ns), and show no growth with the taps (-0.04 ns with 256 taps at r = 0, -0.19 and -0.00 ns at r = 2).
+The per-block spread of the chain's part (0.61 and 0.90 ns at r = 2, 0.63 and 0.83 ns at r = 4) includes
+the fit's own weighting: the tone fit weights each record of a block by the square of the cosine of the
+tone's phase, while the grid's part is the plain mean of its records, so a grid error that moves by a
+few ns within a block (one pulse per record from r = 2 on) leaves a few tenths of a ns in the
+difference. At r = 4 it also includes the fit's steps of 0.607 ns, since the record error is rounded to
+them and the grid's part is not, so a block's chain error there is known only to within +/-0.30 ns.
 
 The mean errors of 2 to 11 ns come from the grid, which follows the tone fit block by block within the
 chain's peak, and they come from the servo's lock, not from a delay. The runs measure the first 20 to
@@ -1482,8 +1483,10 @@ Run                       Result  Wall time         Processor   Cycles    Figure
 ========================  ======  ================  ==========  ========  ================================================
 top_timing_m50_r2_l64     pass    1,490 s           793 s       50.5 M    6 blocks; grid -4.55 and 6.59 ns, chain 0.05 and
                                                                           0.90 ns, record -4.50 and 6.36 ns
-top_timing_p50_r2_l256    none    stopped, 11 min                         stopped before any result, see Timing target
-top_timing_m50_r2_l256    none    stopped, 8 min                          stopped before any result, see Timing target
+top_timing_p50_r2_l256    none    stopped, 11 min                         stopped before any result; run again afterwards:
+                                                                          pass, 5 blocks, record -3.55 and 6.56 ns
+top_timing_m50_r2_l256    none    stopped, 8 min                          stopped before any result; run again afterwards:
+                                                                          pass, 5 blocks, record -1.92 and 3.43 ns
 top_timing_p50_r4_l64     pass    2,613 s           2,548 s     168.3 M   7 blocks; grid -2.40 and 4.44 ns, chain 0.15 and
                                                                           0.63 ns, record -2.25 and 4.25 ns (mean and
                                                                           peak)
@@ -1551,8 +1554,9 @@ local_cfg_random          pass    14 s              7 s         11.9 M    20 swi
 ========================  ======  ================  ==========  ========  ================================================
 
 ``top_timing_p50_r2_l256`` and ``top_timing_m50_r2_l256`` were stopped after about 11 and 8 minutes,
-before any result, so they have none on the final design. The processor time of a run that ended at the
-cycle watchdog is not printed.
+before any result. Run again afterwards on the same design, they passed in 2,691 and 2,675 s (102.9 M
+cycles each, `Timing target`_). The processor time of a run that ended at the cycle watchdog is not
+printed.
 
 The runs below were made earlier on the same RTL, each with ``make long-NAME`` unless stated, on the
 same shared host, so their wall times vary by up to a factor of three for the same cycle count. Runs
@@ -1847,13 +1851,12 @@ settings are written only between two pair ticks. The top-level tests of the tes
 (C = 2) at r = 0 and fit tones at 250 Hz only. They do not reach the saturation of the counts or
 COUNT_STATUS.LOST, and the sinc stall that would move an injected value is tested in the test unit's
 bench (``test_stall_s256``). The timing target is measured at C = 1 only, with the shortest pulse period
-of each rate, 4 to 8 blocks a run, and not at r = 2 with 256 taps, whose runs were stopped before a
-result. A late holdover return is made only by ``top_holdover_late``, behind a narrow window and with a
-slewed error, so a late return that steps has no top-level test. MISS_LIMIT, WINDOW (apart from that
-test) and GROUP_DELAY keep their reset values in every test, and the step threshold and slew rate are
-set to 250 ns (500 ns in ``top_holdover_late``) and 2^31 in the holdover tests, so that a slew finishes
-in 8 ms of simulated time, and are not exercised at their reset values at the top level. LOCK_COUNT is
-16 in every test at 1 ms pulses.
+of each rate, and 4 to 8 blocks a run. A late holdover return is made only by ``top_holdover_late``,
+behind a narrow window and with a slewed error, so a late return that steps has no top-level test.
+MISS_LIMIT, WINDOW (apart from that test) and GROUP_DELAY keep their reset values in every test, and the
+step threshold and slew rate are set to 250 ns (500 ns in ``top_holdover_late``) and 2^31 in the
+holdover tests, so that a slew finishes in 8 ms of simulated time, and are not exercised at their reset
+values at the top level. LOCK_COUNT is 16 in every test at 1 ms pulses.
 
 In ``top_rate_epoch_two`` and ``top_rate_epoch_none`` the station's phase is set from the true local
 instants, so the input boundary falls between the first two ticks of the new rate only when the
