@@ -197,7 +197,8 @@ cycles a second), so their builds start first as well. Every test applies its fi
 configuration at the first pulse after reset, so the data path starts from the clearing sweeps. Tones
 are at 37 Hz x (1 + 0.37 c) / 2^r for channel c, 0.25 of full scale unless stated, and pulses are at
 1 ms (2 ms at r = 3 and 4 ms at r = 4). Wall times were measured on an 8-core host with other jobs
-running.
+running. For the runs of the long tier's pass on the final design they are those of `Long tier on the
+final design`_, taken with about 8 jobs on the 8 cores.
 
 .. list-table::
    :header-rows: 1
@@ -239,7 +240,7 @@ running.
      - C1 M2
      - r = 3 at 2 ms pulses, 64-tap linear, 8 records
      - 27 M
-     - 96 s
+     - 443 s (438 s of CPU)
      - long
    * - top_rate4
      - C1 M2
@@ -263,20 +264,20 @@ running.
      - C5 M2
      - odd channel count (short last beat), 50 % ready, 30 records
      - 9 M
-     - 50 s
+     - 189 s (93 s of CPU)
      - long
    * - top_m1_c3
      - C3 M1
      - one modulator per channel, 64-tap minimum phase, 30 records
      - 8 M
-     - 47 s
+     - 114 s (56 s of CPU)
      - long
    * - top_reconfigure
      - C1 M2
      - epochs: r 0 to 2 (phase 0), back to 0 with bank 1 (256-tap minimum phase, phase 399), r = 1,
        back to r = 0 and bank 0
      - 48 M
-     - 145 s
+     - 1,119 s (556 s of CPU)
      - long
    * - top_backpressure
      - C2 M2
@@ -292,20 +293,20 @@ running.
        active bank refused, reload and a working switch, PSLVERR on an unmapped address and a
        read-only register
      - 20 M
-     - 92 s
+     - 153 s (150 s of CPU)
      - long
    * - top_unstable
      - C2 M2
      - automatic reset on, A of channel 0 stuck, then B of channel 0 oscillating; detection,
        reset pulse width, combiner fallback and restart, unstable status, counters
      - 27 M
-     - 135 s
+     - 201 s (199 s of CPU)
      - long
    * - top_reset
      - C1 M2
      - reset in the middle of a record on the stream, then a full restart
      - 16 M
-     - 29 s
+     - 109 s (106 s of CPU)
      - long
    * - top_timepulse
      - C1 M2
@@ -313,13 +314,13 @@ running.
        (holdover at the third stand-in, return confirmed by spacing); records stay contiguous,
        GLITCH_COUNT, MISSED_COUNT, TIME_STATUS and LAST_LABEL against the time base model
      - 27 M
-     - 146 s
+     - 230 s (228 s of CPU)
      - long
    * - top_ppm_plus
      - C1 M2
      - oscillator at +50 ppm with 0.01 ppm/s drift, 15 ns rms jitter, 60 records
      - 15 M
-     - 94 s
+     - 1,592 s
      - long
    * - top_ppm_minus
      - C1 M2
@@ -337,7 +338,7 @@ running.
      - C1 M2, C2 M2
      - power-up seeds 7 and 11: r = 2 (4 records), 256 taps at C = 2 (8 records)
      - 20 M, 10 M
-     - not run
+     - 2,587 s, 2,193 s
      - long
    * - top_timing_p50_r0_l64
      - C1 M2
@@ -351,7 +352,7 @@ running.
      - RUN cleared at an epoch: while STATUS bit 7 stays set, selecting the prototype and writing
        BANK0_DELAY are refused; then the prototype and bank are reloaded and the path restarted
      - 30 M
-     - 131 s
+     - 206 s (205 s of CPU)
      - long
    * - top_test_pulse
      - C2 M2
@@ -366,7 +367,7 @@ running.
      - a step of 4,000,000 for 1,536 words, then -4,000,000; both plateaus and the position of the
        edge
      - 18 M
-     - 270 s (179 s of CPU)
+     - 264 s (261 s of CPU)
      - long
    * - top_test_sine
      - C2 M2
@@ -388,37 +389,37 @@ running.
        square wave under a run limit of 200; COUNT_CLIP and COUNT_INSTABILITY of every stream after
        each burst, a clear of one stream, a clear of every stream, a refused COUNT_SELECT
      - 12 M
-     - 86 s (77 s of CPU)
+     - 153 s (152 s of CPU)
      - long
    * - top_c4
      - C4 M2
      - 256-tap linear at r = 0, 170 records, past settling with the tone checks
      - 38 M
-     - 321 s
+     - 864 s (427 s of CPU)
      - long
    * - top_c16
      - C16 M2
      - 256-tap linear at r = 0, 170 records, past settling with the tone checks
      - 38 M
-     - 355 s
+     - 544 s (425 s of CPU)
      - long
    * - top_c128
      - C128 M2
      - full channel count, 256-tap minimum phase, 20 records
      - 9 M
-     - 116 s
+     - 92 s (91 s of CPU)
      - long
    * - top_rate3_settled
      - C1 M2
      - r = 3 with a 256-tap bank past settling (150 records)
-     - 180 M
-     - 2,082 s
+     - 260 M
+     - 3,760 s (181 M cycles; the first run stopped at the former 180 M budget)
      - long
    * - top_rate4_settled
      - C1 M2
      - r = 4 with a 64-tap bank, 60 records, tone checks once the chain has refilled
-     - 112 M
-     - 1,869 s
+     - 220 M
+     - 3,144 s (136 M cycles; the first run stopped at the former 112 M budget)
      - long
    * - top_precision_r0_lin, top_precision_r0_min
      - C1 M2
@@ -450,13 +451,13 @@ running.
      - C1 M2
      - timing target at +50 and -50 ppm, r = 2 (one record a pulse), 64 taps, 125 Hz tone, 100 records
      - 52 M
-     - 1,315 s, 549 s (earlier prototype)
+     - 1,315 s, 1,490 s (793 s of CPU)
      - long
    * - top_timing_p50_r2_l256, top_timing_m50_r2_l256
      - C1 M2
      - timing target at r = 2 with 256 taps (lead of 71 intervals, 135 settling records), 180 records
      - 104 M
-     - not run
+     - 2,691 s, 2,675 s (1,529 s and 1,524 s of CPU)
      - long
    * - top_timing_p50_r1_l64, top_timing_m50_r1_l64
      - C1 M2
@@ -475,9 +476,9 @@ running.
    * - top_timing_p50_r4_l64, top_timing_m50_r4_l64
      - C1 M2
      - timing target at r = 4 with 4 ms pulses, 64 taps, 62.5 Hz tone fitted in blocks of 4
-       records, 64 records
-     - 180 M
-     - 5,649 s (fails), not run
+       records, 80 records
+     - 240 M
+     - 2,613 s, 2,574 s (2,548 s and 2,515 s of CPU)
      - long
    * - top_timing_p50_r0_m64, top_timing_m50_r0_m64
      - C1 M2
@@ -494,7 +495,7 @@ running.
        140 records. Checked: HOLDOVER and STEP interrupts, SLEWING or STEP records, the model's flags
        on every record, timing within 20 ns before and after
      - 48 M
-     - 465 s
+     - 536 s, 989 s (532 s of CPU)
      - long
    * - top_holdover_late
      - C1 M2
@@ -505,15 +506,16 @@ running.
        interrupt, TIME_STATUS back to tracking, every record against the model through the return,
        SLEWING records and none with STEP, then 120 records with timing within 20 ns once locked
      - 48 M
-     - 413 s
+     - 873 s (490 s of CPU)
      - long
    * - top_bank_shorten
      - C2 M2
      - -30 ppm, 15 ns jitter: 256-tap linear bank until settled and locked, then an epoch to a
        64-tap linear bank (shorter lead). The first record of the new generation is SETTLING, INVALID
-       records follow, N records per interval throughout, timing within 20 ns before and after
-     - 44 M
-     - 440 s
+       records follow, N records per interval throughout, timing within 20 ns before and after, 80
+       records a phase
+     - 64 M
+     - 767 s (the first run, with 40 records a phase, failed in 1,386 s)
      - long
    * - top_rate_epoch_two, top_rate_epoch_none
      - C1 M2
@@ -521,7 +523,7 @@ running.
        jitter; the station's phase is set before the first pulse so that the first ticks of the new
        rate cross an input boundary between ticks 0 and 1, and the model checks every record
      - 48 M
-     - 478 s, 406 s
+     - 1,579 s, 1,561 s (782 s and 774 s of CPU)
      - long
    * - top_pair_short
      - C1 M2
@@ -551,7 +553,7 @@ running.
      - tone at -12 dBFS, 300 ns and 1.005, quick settings: convergence and the crossfade into the
        average, the output never departs from A alone by more than 1 ns of the tone
      - 60 M
-     - 322 s
+     - 807 s (454 s of CPU)
      - long
    * - top_pair_unstable
      - C2 M2
@@ -559,14 +561,14 @@ running.
        frozen, restart); then A of channel 1 is stuck once averaged, with a blanking of 2,000 words,
        so B alone is measured for 40 records; then A returns
      - 110 M
-     - 610 s
+     - 896 s (748 s of CPU)
      - long
    * - top_pair_disagree
      - C2 M2
      - as crossfade: once averaged, B of channel 0 drops to a fifth of its gain, and the combiner
        falls back to A with PAIR_FALLBACK and stays there
      - 70 M
-     - 709 s
+     - 1,012 s (606 s of CPU)
      - long
    * - top_pair_rate4_short
      - C1 M2
@@ -574,7 +576,7 @@ running.
        dBFS, 300 ns and 1.005, quick settings with energy_shift 2 (a hold of 4 pair ticks); readouts
        against the model every 2 pair ticks for 8 ticks, and the trim must move
      - 26 M
-     - 839 s
+     - 361 s (355 s of CPU)
      - long
    * - top_pair_target_r4
      - C1 M2
@@ -584,7 +586,7 @@ running.
        energy_shift 6, metric_shift 8, update_limit 384, converge_count 32,768); after 32 pair ticks
        the channel must still average, then 16 readout checks 8 pair ticks apart and the record fit
      - 420 M
-     - 5,723 s (87 min of CPU, 364 M cycles)
+     - 5,723 s (5,190 s of CPU)
      - long
    * - top_pair_c4
      - C4 M2
@@ -623,9 +625,9 @@ running.
    * - top_alias_r4
      - C2 M2
      - as top_alias_r0 at r = 4 (4 ms pulses), eight stages (sinc to H5 and H6) dealt to two
-       channels, four tones of 0.15 of full scale each, 28 settled records
-     - 140 M
-     - not run
+       channels, four tones of 0.15 of full scale each, 64 settled records
+     - 240 M
+     - ALIAS_R4_WALL
      - long
    * - top_c128_short
      - C128 M2
@@ -716,12 +718,17 @@ carries its label plus the index times the output interval. The modulator models
 GPS instants of their clock edges through the oscillator map, so a record whose sample represents an
 instant d later than its tag shows the tone delayed by d. The timing meter takes blocks of 8 locked,
 settled records without INVALID, STEP or SLEWING (4 records at r = 3 and 4), fits a sin(wt) + b cos(wt)
-at the known tone frequency and phase by least squares against their true instants, and turns the
-phase of (a, b) into the block's time error. A block spans one period of the tone (an eighth of the
-record rate, 500 Hz at r = 0, and a quarter of it at r = 3 and 4), so the fit is well conditioned, and
-the rounding of the samples contributes well under 0.1 ns. A test fails when any block lies outside
-+/-20 ns or fewer than 4 blocks were measured (2 per phase in ``top_bank_shorten``). ``make
-test-top_timing_p50_r0_l64`` runs the fast-tier case, and ``make test-long`` the rest.
+at the known tone frequency and phase by least squares against their true instants, and turns the phase
+of (a, b) into the block's time error. A block spans one period of the tone (an eighth of the record
+rate, 500 Hz at r = 0, and a quarter of it at r = 3 and 4), so the fit is well conditioned. At r = 0 the
+rounding of the samples contributes well under 0.1 ns. At r = 3 and 4 the four records of every block
+fall at the same four phases of the tone, a quarter period apart, so only the two samples near the zero
+crossings carry the time error, each rounded to one LSB. One LSB of the tone at 0.25 of full scale
+stands for 1/(2 pi f 2^21), 0.607 ns at 125 Hz and 1.214 ns at 62.5 Hz, so the fitted error moves in
+steps of half that: every record error of the r = 4 runs is a whole multiple of 0.607 ns. A test fails
+when any block lies outside +/-20 ns or fewer than 4 blocks were measured (2 per phase in
+``top_bank_shorten``). ``make test-top_timing_p50_r0_l64`` runs the fast-tier case, and ``make
+test-long`` the rest.
 
 With ``+grid_trace`` the testbench also measures the grid itself. Each token's position is compared
 with the local instant of its projected grid instant through the oscillator map, and each measured
@@ -766,7 +773,8 @@ figure pair is the mean and the peak over the traced blocks of the run, in ns, w
 the chain's part (record less grid) and the record's tone-fit error. The records column counts the
 measured records, with the blocks in brackets. Wall times were taken with up to three runs side by
 side on a host whose load average lay between 14 and 70, so they vary by a factor of two for the
-same cycle count.
+same cycle count. ``top_timing_m50_r2_l64`` and the r = 4 runs were made in the long-tier pass on the
+final design and the r = 2 runs with 256 taps just after it, with about 8 jobs on the 8 cores.
 
 .. list-table::
    :header-rows: 1
@@ -876,32 +884,32 @@ same cycle count.
      - 2
      - 64 linear
      - -50
-     - not run
-     -
-     -
-     -
+     - 48 (6)
+     - -4.55, 6.59
+     - 0.05, 0.90
+     - -4.50, 6.36
      - ``make long-top_timing_m50_r2_l64``
-     - not run
+     - 1,490 s, 50.5 M
    * - top_timing_p50_r2_l256
      - 2
      - 256 linear
      - +50
-     - not run
-     -
-     -
-     -
+     - 40 (5)
+     - -3.36, 6.30
+     - -0.19, 0.30
+     - -3.55, 6.56
      - ``make long-top_timing_p50_r2_l256``
-     - not run
+     - 2,691 s, 102.9 M
    * - top_timing_m50_r2_l256
      - 2
      - 256 linear
      - -50
-     - not run
-     -
-     -
-     -
+     - 40 (5)
+     - -1.92, 3.16
+     - -0.00, 0.32
+     - -1.92, 3.43
      - ``make long-top_timing_m50_r2_l256``
-     - not run
+     - 2,675 s, 102.9 M
    * - top_timing_p50_r3_l64
      - 3
      - 64 linear
@@ -926,43 +934,48 @@ same cycle count.
      - 4
      - 64 linear
      - +50
-     - 12 (3)
-     - -1.17, 2.01
-     - 0.16, 0.27
-     - -1.01, 1.82
+     - 28 (7)
+     - -2.40, 4.44
+     - 0.15, 0.63
+     - -2.25, 4.25
      - ``make long-top_timing_p50_r4_l64``
-     - 5,649 s (failed), 142.1 M
+     - 2,613 s, 168.3 M
    * - top_timing_m50_r4_l64
      - 4
      - 64 linear
      - -50
-     - not run
-     -
-     -
-     -
+     - 28 (7)
+     - -1.04, 4.95
+     - 0.09, 0.83
+     - -0.95, 4.25
      - ``make long-top_timing_m50_r4_l64``
-     - not run
+     - 2,574 s, 168.3 M
 
-Every run that finished passed the +/-20 ns target. ``top_timing_p50_r4_l64`` fails its minimum of
-four blocks: 64 records hold only 14 measured ones at r = 4, because the first locked context (pulse
-50) reaches the records only after the lead of 23 intervals, so three blocks were fitted. About 72
-records would give four. ``top_timing_m50_r2_l64``, ``top_timing_p50_r2_l256``,
-``top_timing_m50_r2_l256`` and ``top_timing_m50_r4_l64`` were not run with this prototype for want of
-machine time, with at most three runs at a time at a quarter to a half of a core each.
+Every run that finished passed the +/-20 ns target. The r = 4 runs now take 80 records, which give seven
+blocks at both offsets. They had 64 records before, and the first run of ``top_timing_p50_r4_l64`` with
+64 records (5,649 s, 142.1 M cycles) failed its minimum of four blocks: at r = 4 the first locked
+context (pulse 50) reaches the records only after the lead of 23 intervals, so 64 records held 14
+measured ones, and three blocks were fitted (grid -1.17 and 2.01 ns, chain 0.16 and 0.27 ns, record
+-1.01 and 1.82 ns). ``top_timing_p50_r2_l256`` and ``top_timing_m50_r2_l256`` were stopped in the
+long-tier pass before any result and run again on the same design afterwards. They used 102.9 M cycles
+each, within the 104 M budget of the tests, and passed with five blocks each.
 
-The chain's part carries no delay. Its mean lies within +/-0.16 ns in every run, once the 0.24 ns of
-the minimum-phase bank's register rounding is taken off, and its peak is 0.61 ns. An uncompensated delay
-would show as a common mean with a pattern: alike at every rate for a fixed delay in local periods,
-16 times larger at r = 4 than at r = 0 for a delay in input periods of a stage, 4 times larger with
-256 taps than with 64 for a bank delay, and of the offset's sign, growing with the lead, for a grid
-delay converted at the nominal tick length (0.23 ns at r = 0 with 64 taps, 1.9 ns at r = 3). The means
-instead change sign between the two offsets at one rate (-0.06 and +0.06 ns at r = 1, -0.12 and +0.11
-ns at r = 3), stay within the prototype's own bound for the phases a run visits (5e-7 input periods,
-0.03 ns at r = 0, 0.25 ns at r = 3 and 0.5 ns at r = 4, where the mean was +0.16 ns), and show no growth with the taps (-0.04 ns with 256 taps). The
-per-block spread of the chain's part (peak 0.61 ns, at r = 2) includes the fit's own weighting: the tone fit
-weights each record of a block by the square of the cosine of the tone's phase, while the grid's part
-is the plain mean of its records, so a grid error that moves by a few ns within a block (one pulse per
-record from r = 2 on) leaves a few tenths of a ns in the difference.
+The chain's part carries no delay. Its mean lies within +/-0.19 ns in every run, once the 0.24 ns of the
+minimum-phase bank's register rounding is taken off, and its peak is 0.90 ns (r = 2, -50 ppm). An
+uncompensated delay would show as a common mean with a pattern: alike at every rate for a fixed delay in
+local periods, 16 times larger at r = 4 than at r = 0 for a delay in input periods of a stage, 4 times
+larger with 256 taps than with 64 for a bank delay, and of the offset's sign, growing with the lead, for
+a grid delay converted at the nominal tick length (0.23 ns at r = 0 with 64 taps, 1.9 ns at r = 3). The
+means instead change sign between the two offsets at one rate (-0.06 and +0.06 ns at r = 1, -0.12 and
++0.11 ns at r = 3), stay within the prototype's own bound for the phases a run visits (5e-7 input
+periods, 0.03 ns at r = 0, 0.25 ns at r = 3 and 0.5 ns at r = 4, where the means were +0.15 and +0.09
+ns), and show no growth with the taps (-0.04 ns with 256 taps at r = 0, -0.19 and -0.00 ns at r = 2).
+The per-block spread of the chain's part (0.61 and 0.90 ns at r = 2, 0.63 and 0.83 ns at r = 4) includes
+the fit's own weighting: the tone fit weights each record of a block by the square of the cosine of the
+tone's phase, while the grid's part is the plain mean of its records, so a grid error that moves by a
+few ns within a block (one pulse per record from r = 2 on) leaves a few tenths of a ns in the
+difference. At r = 4 it also includes the fit's steps of 0.607 ns, since the record error is rounded to
+them and the grid's part is not, so a block's chain error there is known only to within +/-0.30 ns.
 
 The mean errors of 2 to 11 ns come from the grid, which follows the tone fit block by block within the
 chain's peak, and they come from the servo's lock, not from a delay. The runs measure the first 20 to
@@ -978,11 +991,26 @@ At 1 s pulses the record error is bounded by the grid's peak from the servo benc
 from the runs above, because the chain's arithmetic does not depend on the pulse period. The servo's
 worst peak is 18.98 ns through the 24 h drift onset (``make test-servo_onset``, a listed failure against
 its 18.5 ns share), with 18.01 ns in noise (``make long-servo_noise``) and 16.98 ns with dropouts
-(``make long-servo_dropouts``). With the chain's 0.61 ns the sum is 19.59 ns, within the +/-20 ns target,
-and 0.41 ns are left for the pair. The pair residual moves the combined instant by half of B's residual
-delay. That is 0.02 ns at the top level (``make long-top_pair_target_r0``), but 0.43 ns from the 0.85 ns of
-``make test-pair_lms_rate4`` in the estimator's bench, which would bring the sum to 20.02 ns, 0.02 ns
-over the target. The timing runs do not measure the pair's share themselves. grid.rst states the split.
+(``make long-servo_dropouts``). With the chain's 0.90 ns (``make long-top_timing_m50_r2_l64``) the sum
+is 19.88 ns, within the +/-20 ns target, and 0.12 ns are left for the pair. The pair residual moves the
+combined instant by half of B's residual delay. At the top level that is 0.02 ns at r = 0 (``make
+long-top_pair_target_r0``) and 0.34 ns at r = 4 (half of the 0.685 ns of the record fit of ``make
+long-top_pair_target_r4``), and 0.43 ns from the 0.85 ns of ``make test-pair_lms_rate4`` in the
+estimator's bench. These bring the sum to 19.90, 20.22 and 20.31 ns, the last two over the target. The
+chain's peak comes from the first block after lock in that run (grid -5.49 ns, record -4.59 ns). Before
+the long-tier pass it was 0.61 ns (sums of 19.59 and 20.02 ns). The timing runs do not measure the
+pair's share themselves. grid.rst states the split.
+
+The holdover runs measure the records before the hit and once lock has returned after it. Those of
+the long-tier pass on the final design (`Long tier on the final design`_) gave:
+
+==========================  ===========================================  ======  =======  ======  ======  ============  ===========
+Test                        Stimulus                                     Blocks  Mean     Rms     Peak    Traced grid   Chain
+==========================  ===========================================  ======  =======  ======  ======  ============  ===========
+top_holdover_late, after    +20 ppm, 15 ns jitter, late return           5       1.94     2.75    4.81    2.01, 4.76    -0.06, 0.12
+top_holdover_over, before   +20 ppm, no jitter, converged                2       1.20     1.22    1.42
+top_holdover_over, after    stepped return, 262.5 ns hit                 7       -0.64    0.64    0.72
+==========================  ===========================================  ======  =======  ======  ======  ============  ===========
 
 Earlier runs, made with the earlier prototype (time error up to 3.57e-6 input periods) and without the
 split, are kept for the runs not repeated:
@@ -990,40 +1018,44 @@ split, are kept for the runs not repeated:
 ==========================  ===========================================  ======  =======  ======  ======  ============
 Test                        Stimulus                                     Blocks  Mean     Rms     Peak    Traced grid
 ==========================  ===========================================  ======  =======  ======  ======  ============
-top_timing_m50_r2_l64       -50 ppm, r = 2, 64 taps                      6       -4.63    4.83    6.26    -4.14
-top_holdover_late, after    +20 ppm, 15 ns jitter, late return           5       1.89     2.73    4.77    2.04
 top_holdover_under, before  +20 ppm, no jitter, converged                2       1.11     1.13    1.33
 top_holdover_under, after   slewed return, 237.5 ns hit                  7       -0.55    0.56    0.73
-top_holdover_over, after    stepped return, 262.5 ns hit                 7       -0.62    0.62    0.74
 ==========================  ===========================================  ======  =======  ======  ======  ============
 
-Figures are in ns, and the last column is the mean of the traced grid error over the measured records
-(the holdover threshold tests run without the trace).
+Figures are in ns. The traced grid is the mean of the traced grid error over the measured records (with
+its peak over the blocks in the first table), and the chain is the mean and peak of the record less the
+grid. The holdover threshold tests run without the trace.
 
-In ``top_holdover_late`` the time base model saw one late return, the confirming pulse lying 259 ns
-after its stand-in against a window of 64 cycles (156 ns). No STEP interrupt was raised, 38 records
+In ``top_holdover_late`` (``make long-top_holdover_late``, 32.2 M cycles) the time base model saw
+exactly one late return behind a window of 64 cycles (156 ns). No STEP interrupt was raised, 38 records
 carried SLEWING and none STEP, every interval kept its N records, and all 289 records agreed with the
 model through the return, so the design hands the next context the slew decayed to the end of the
 stand-in's interval as specified. The records measured once lock returned (LOCK_COUNT of 16) lay
-within 4.8 ns.
+within 4.81 ns, 0.12 ns of it at most from the chain.
 
-``top_bank_shorten`` (C = 2, -30 ppm, 15 ns jitter) measured -11.1 ns mean and 14.8 ns peak with the
-256-tap bank (4 blocks on each channel) and -5.8 ns mean and 7.3 ns peak after the change to 64 taps
-(5 blocks). After the change, 97 records carried SETTLING and INVALID, every interval held its N
-records with contiguous indices, and the tone recurrence held on every settled record (worst residual
-2.0e-5 of the amplitude). ``top_stop_protect`` saw the prototype protected for 641 polls (about 2.6 M
-cycles) after the stop, with every probe of COEF_SELECT and BANK0_DELAY refused, and then a reload and
-restart.
+``top_bank_shorten`` (C = 2, -30 ppm, 15 ns jitter, ``make long-top_bank_shorten``, 43.0 M cycles) failed
+in the long-tier pass on the final design. With the 256-tap bank it measured one block on each channel (2.72 and 2.19 ns)
+where two are needed, because too few of its 40 records after settling were locked (`Known failures`_).
+After the change to 64 taps it measured five blocks on each channel, 2.89 and 2.93 ns mean and 4.01 and
+4.20 ns peak. After the change 97 records carried SETTLING and INVALID, every interval held its N
+records with contiguous indices, all 394 records agreed with the model, and the tone recurrence held on
+every settled record (worst residual 1.1e-5 of the amplitude). An earlier design measured four blocks on
+each channel with the 256-tap bank (-11.1 ns mean, 14.8 ns peak). ``top_stop_protect`` saw the prototype
+protected for 641 polls (about 2.6 M cycles) after the stop, with every probe of COEF_SELECT and
+BANK0_DELAY refused, and then a reload and restart.
 
 ``top_rate_epoch_two`` placed the first ticks of r = 2 at true input positions 238.999975 and
 240.000025, so tick 1 consumes two inputs (by the true instants, the servo's error of a few
-nanoseconds aside). Apart from the model's SETTLING rule, all 208 records agreed with the model, N
-records per interval held across both epochs, and the tone recurrence held on the settled records.
+nanoseconds aside). All 208 records agreed with the model (``make long-top_rate_epoch_two``, 45.8 M
+cycles), N records per interval held across both epochs, and the tone recurrence held on the settled
+records.
 ``top_rate_epoch_none`` placed the first two ticks of r = 2 at 238.000025 and 238.999975, so tick 1
-consumes no input, and all 208 records agreed with the model across both epochs.
+consumes no input, and all 208 records agreed with the model across both epochs (``make
+long-top_rate_epoch_none``, 45.6 M cycles).
 
 ``top_holdover_under`` raised no STEP interrupt and flagged 31 records SLEWING and none STEP, and
-``top_holdover_over`` raised STEP and flagged 44 records STEP and none SLEWING. The model agreed on
+``top_holdover_over`` (``make long-top_holdover_over``, 35.5 M cycles, 321 records) raised STEP and
+flagged 44 records STEP and none SLEWING. The model agreed on
 every record and flag in both. With the halved gains the records of the first lock had lain 40 to 48 ns
 off and those after the step 25 to 29 ns off.
 
@@ -1100,9 +1132,9 @@ Pair loop
 
 The pair tests drive both modulators of a channel with the same signal, B delayed by a skew and scaled
 by its own gain (``delay_s`` and ``gain`` of the modulator model). Band-limited noise is 48 tones of
-equal amplitude and random phase spread from 0.01 to 0.4 fs, scaled to the rms level in dBFS. A
-positive trim evaluates B later, so the trim converges to the skew (300 ns is 0.3072 periods, 5,153,960
-in ``trim_o`` units) and G to the inverse of B's gain.
+equal amplitude and random phase spread from 0.01 to 0.4 fs, scaled to the rms level in dBFS. A positive
+trim evaluates B later, so the trim converges to the skew (300 ns is 0.3072 periods, 5,153,960 in
+``trim_o`` units) and G to the inverse of B's gain.
 
 The estimator's settings are written through PAIR_LMS_STEP to PAIR_LMS_COUNT and the combiner's through
 PAIR_CROSSFADE to PAIR_DISAGREE_TIME. They take effect from the next pair, so the testbench writes them,
@@ -1149,28 +1181,34 @@ Test                   Channel  Converged  Readout residual       Record fit    
 =====================  =======  =========  =====================  =====================  ===============
 top_pair_target_r0     0        tick 994   0.023 ns, 0.00002 %    0.001 ns, 0.00000 %
 top_pair_target_r1     0        tick 962   0.043 ns, 0.00002 %    -0.031 ns, 0.00000 %
-top_pair_crossfade     0, 1     tick 496   0.022, 0.052 ns                               0.151, 0.137 ns
-top_pair_unstable      0, 1     tick 597   0.003, 0.033 ns                               0.151, 0.137 ns
+top_pair_target_r4     0        tick 267   0.552 ns, 0.00002 %    0.685 ns, -0.00002 %
+top_pair_crossfade     0, 1     tick 480   0.018, 0.013 ns                               0.151, 0.137 ns
+top_pair_unstable      0, 1     tick 549   0.045, 0.040 ns                               0.151, 0.275 ns
 =====================  =======  =========  =====================  =====================  ===============
 
-The pair target (2 ns and 0.01 %) is met at r = 0 and r = 1 with a wide margin, both in the readouts
-(``make long-top_pair_target_r0`` and ``make long-top_pair_target_r1``, mean delay residuals of 0.003
-and 0.017 ns) and in the records. These runs are on the design with the start-up rule (79.7 M and
-142.8 M cycles). The hold of 64 pair ticks takes most of the quick phase at r = 1, so the trim stood at
-60 ns when the default steps were written and the default steps did most of the work. At r = 0 the
-quick steps had taken the trim past the skew to 358 ns by pair tick 161. Before the rule the two runs
-converged at pair ticks 1,026 and 1,010 with readout residuals of 0.046 and 0.039 ns.
-The departure from A alone through the crossfade is one LSB of the -12 dBFS tone (0.15 ns at 500
-Hz), which is the rounding of the average and of the final filter, so the crossfade makes no step. In
-``top_pair_disagree`` the fallback came with PAIR_FALLBACK, channel 0 stayed on A alone with its gain
-held away from convergence (G 1.11 against the gain limit of 1.25), and channel 1 stayed averaged.
+The pair target (2 ns and 0.01 %) is met at r = 4 (below) and at r = 0 and r = 1 with a wide margin,
+both in the readouts (``make long-top_pair_target_r0`` and ``make long-top_pair_target_r1``, mean delay
+residuals of 0.003 and 0.017 ns) and in the records. These runs are on the design with the start-up rule
+(79.7 M and 142.8 M cycles). The hold of 64 pair ticks takes most of the quick phase at r = 1, so the
+trim stood at 60 ns when the default steps were written and the default steps did most of the work. At
+r = 0 the quick steps had taken the trim past the skew to 358 ns by pair tick 161. Before the rule the two
+runs converged at pair ticks 1,026 and 1,010 with readout residuals of 0.046 and 0.039 ns. The departure
+from A alone through the crossfade is one LSB of the -12 dBFS tone (0.15 ns at 500 Hz), which is the
+rounding of the average and of the final filter, so the crossfade makes no step (``make
+long-top_pair_crossfade``, 31.4 M cycles, 280 records). In ``top_pair_disagree`` (``make
+long-top_pair_disagree``, 41.6 M cycles, 381 records) both channels converged at pair tick 480, the
+fallback came with PAIR_FALLBACK, channel 0 stayed on A alone with its gain held away from convergence
+(G 1.114 against the gain limit of 1.25), and channel 1 stayed averaged (trim residual -0.008 ns).
 
-In ``top_pair_unstable`` the trim of channel 0 held at 532.8 ns while B's pairs were flagged, and the
-channel restarted on A alone and converged again with the other channel at tick 597. Once A of channel 1
-was lost after convergence, B alone carried the channel for 40 watched records with the same departure
-as the average (0.137 ns), and when A returned the channel went back to A alone with the settling bit.
-Every departure is the one-LSB floor, so neither fallback makes a step. The tone recurrence held on
-every record outside the stuck words (worst residual 1.2e-6 of the amplitude).
+In ``top_pair_unstable`` (``make long-top_pair_unstable``, 53.4 M cycles, 495 records) the trim of
+channel 0 held at 32.2 ns while B's pairs were flagged (from pair tick 84), and the channel restarted on
+A alone at tick 133 and converged again with the other channel at tick 549. Its readout residual is the
+worst of the three checks after convergence (ticks 709, 959 and 991). Once A of channel 1 was lost
+after convergence (tick 709), B alone carried the channel with a departure of 0.275 ns, two LSB of the
+tone, against the 2 ns allowed on B alone, and when A returned (tick 959) the channel went back to A
+alone without a departure. Channel 0 stayed at the one-LSB floor (0.151 ns) throughout, so neither
+fallback makes a step beyond two LSB. The tone recurrence held on every record outside the stuck words
+(worst residual 1.2e-6 of the amplitude).
 
 In ``top_pair_fallback_b`` (``make long-top_pair_fallback_b``, 47.0 M cycles) both channels
 converged at pair tick 384, A of channel 0 was detected four times and its figure reached 15, and the
@@ -1203,18 +1241,21 @@ The wall times of the pair runs in the test table were taken at a machine load o
 simulation had a quarter to half of a core. The processor times are what an idle host needs, about
 67,000 cycles per second at C = 1 and C = 2 and 65,000 at C = 4.
 
-``top_pair_target_r4`` follows the bring-up that the pair document gives for slow rates. Its first
-run (started with the other pair runs) had not finished when this was written. The trim readouts
-printed every 17 pair ticks while it converged with the quick steps show the trim at 63 ns at pair tick
-34, 274 ns at tick 85, a peak of 311.5 ns at tick 136, 301.4 ns at tick 204 and 299.5 ns at tick 238,
-with G within 0.0001 % from tick 102, and every readout equal to the model's. The channel converged
-at pair tick 267, the r = 4 settings took effect from tick 269, and at tick 302, after 32 ticks of
-settling, the trim read 299.23 ns (-0.77 ns of residual) with G exact to 0.00001 %, the converged bit
-cleared by the count of 2,048 and the channel still averaging. The 16 checks over 128 pair ticks that
-give the figure were still running at 2 h 17 min of wall time (71 minutes of processor time, about
-290 M cycles), so the run needs about 360 M cycles, about 90 minutes on an idle host. The quick phase
-is longer than the 190 ticks that the budget assumed, because the quick steps overshoot. A shorter
-form would start the record fit at the switch and measure over 64 ticks.
+``top_pair_target_r4`` follows the bring-up that the pair document gives for slow rates, with the r = 4
+settings mu_gain 6, mu_delay 14, energy_shift 6, metric_shift 8, update_limit 384 and converge_count
+32,768 after the quick steps. On the final design it passed (``make long-top_pair_target_r4``, 364.1 M
+cycles, 5,723 s of wall time and 5,190 s of processor time, run on two cores of the shared host). The
+trim readouts printed every 17 pair ticks while it converged with the quick steps show the trim at
+63.0 ns at pair tick 34, 273.8 ns at tick 85, a peak of 311.3 ns at tick 136, 301.7 ns at tick 204 and
+299.9 ns at tick 238, with G within 0.0003 % from tick 102, and every readout equal to the model's.
+The channel converged at pair tick 267, the r = 4 settings took effect from tick 269, and at tick 302,
+after 32 ticks of settling, the trim read 299.45 ns (-0.55 ns of residual) with G exact to 0.00001 %
+and the channel still averaging. Over the 16 checks 8 pair ticks apart the worst delay residual was
+0.552 ns (mean -0.546 ns) and the worst gain residual 0.00002 %, and the fit on the averaged records
+gave 0.685 ns and -0.00002 %, within the 2 ns and 0.01 % target. All 215 records matched the model.
+A first run with mu_delay 12, update_limit 512 and converge_count 2,048 after the quick steps was
+stopped at pair tick 302 (-0.77 ns of residual), before its checks. The quick phase is longer than the
+190 ticks that the budget assumed, because the quick steps overshoot (311.3 ns for 300 ns).
 
 An earlier form of ``top_pair_rate4_short`` (energy_shift 6, a budget of 20 M cycles) ran out of its
 budget after three readout checks (pair ticks 3, 6 and 9, all equal to the model), because the first
@@ -1429,17 +1470,106 @@ three runs at a time at a load of 25 to 60.
 Long tier on the final design
 -----------------------------
 
-The long tier has not been run as a whole on the final design. The runs below were made on it, each
-with ``make long-NAME`` unless stated, on a host shared with other work, so wall times vary by up to a
-factor of three for the same cycle count. Runs marked "coverage" were made inside a ``make coverage``
-of an earlier fast tier, with the testbench before the timing, precision and pair additions of this
-release, which do not change those tests.
+The long tier was run on the final design in two parts, both with the same RTL. The 37 runs of the
+first table were started together in one ``make -k -j5`` over their ``test-NAME`` targets,
+which is the first step of ``make test-long`` with ``JOBS=5``. The host was shared with other work
+(about 8 jobs on its 8 cores), so the wall times are those of a loaded host, and the processor time of
+each run is given beside it. Figures are those the run prints. Where a test has a section of its own
+the figures are given there in full. Of the 37 runs, 31 passed and 4 failed, and 2 were stopped before
+a result. Three of the failures stop at the cycle watchdog of a budget that is short for the test, and
+``top_bank_shorten`` measures too few locked records with its first bank (`Known failures`_).
+
+========================  ======  ================  ==========  ========  ================================================
+Run                       Result  Wall time         Processor   Cycles    Figures
+========================  ======  ================  ==========  ========  ================================================
+top_timing_m50_r2_l64     pass    1,490 s           793 s       50.5 M    6 blocks; grid -4.55 and 6.59 ns, chain 0.05 and
+                                                                          0.90 ns, record -4.50 and 6.36 ns
+top_timing_p50_r2_l256    none    stopped, 11 min                         stopped before any result; run again afterwards:
+                                                                          pass, 5 blocks, record -3.55 and 6.56 ns
+top_timing_m50_r2_l256    none    stopped, 8 min                          stopped before any result; run again afterwards:
+                                                                          pass, 5 blocks, record -1.92 and 3.43 ns
+top_timing_p50_r4_l64     pass    2,613 s           2,548 s     168.3 M   7 blocks; grid -2.40 and 4.44 ns, chain 0.15 and
+                                                                          0.63 ns, record -2.25 and 4.25 ns (mean and
+                                                                          peak)
+top_timing_m50_r4_l64     pass    2,574 s           2,515 s     168.3 M   7 blocks; grid -1.04 and 4.95 ns, chain 0.09 and
+                                                                          0.83 ns, record -0.95 and 4.25 ns
+top_holdover_late         pass    873 s             490 s       32.2 M    one late return, 38 SLEWING and no STEP records;
+                                                                          5 blocks after the return, record 1.94 and 4.81
+                                                                          ns, chain -0.06 and 0.12 ns
+top_holdover_over         pass    989 s             532 s       35.5 M    STEP on 44 records; 2 blocks before (1.20, 1.42
+                                                                          ns) and 7 after (-0.64, 0.72 ns), mean and peak
+top_bank_shorten          fail    1,386 s           699 s       43.0 M    1 block per channel with 256 taps (2.72, 2.19
+                                                                          ns) where 2 are needed; 5 per channel after the
+                                                                          change (peaks 4.01, 4.20 ns); see Known failures
+top_rate_epoch_two        pass    1,579 s           782 s       45.8 M    ticks 0 and 1 of r = 2 at input positions
+                                                                          238.999975 and 240.000025, 208 records
+top_rate_epoch_none       pass    1,561 s           774 s       45.6 M    ticks 0 and 1 of r = 2 at input positions
+                                                                          238.000025 and 238.999975, 208 records
+top_alias_r4              fail    2,165 s                       140.0 M   cycle watchdog at the 140 M budget, before the
+                                                                          fit of the 28 settled records (about 147 M
+                                                                          needed, see Known failures)
+top_pair_crossfade        pass    807 s             454 s       31.4 M    converged at pair tick 480, readout residual
+                                                                          0.018 and 0.013 ns, departure 0.151 and 0.137 ns
+top_pair_unstable         pass    896 s             748 s       53.4 M    converged at pair tick 549, readout residual
+                                                                          within 0.045 ns, departure 0.151 and 0.275 ns
+top_pair_disagree         pass    1,012 s           606 s       41.6 M    converged at pair tick 480, fallback with
+                                                                          PAIR_FALLBACK, G of channel 0 at 1.114, channel
+                                                                          1 averaged
+top_pair_rate4_short      pass    361 s             355 s       21.7 M    trim 61.0 ns at pair tick 12, 4 readouts as the
+                                                                          model
+top_rate3                 pass    443 s             438 s       25.4 M    8 records
+top_rate3_settled         fail    2,873 s                       180.0 M   cycle watchdog at the 180 M budget, before the
+                                                                          150 records (about 181 M needed, see Known
+                                                                          failures)
+top_rate4_settled         fail    1,728 s                       112.0 M   cycle watchdog at the 112 M budget, before the
+                                                                          60 records (about 136 M needed, see Known
+                                                                          failures)
+top_c4                    pass    864 s             427 s       24.9 M    170 records, 135 settling, 132 tone checks
+                                                                          (worst residual 1.6e-6)
+top_c5                    pass    189 s             93 s        5.7 M     30 records at 50 % ready
+top_c16                   pass    544 s             425 s       24.9 M    170 records, 135 settling, 528 tone checks
+                                                                          (worst residual 1.6e-6)
+top_c128                  pass    92 s              91 s        3.1 M     20 records
+top_m1_c3                 pass    114 s             56 s        4.1 M     30 records
+top_reconfigure           pass    1,119 s           556 s       31.4 M    191 records over 5 epochs
+top_crc                   pass    153 s             150 s       8.4 M     57 records, refusals, reload and switch as
+                                                                          specified
+top_unstable              pass    201 s             199 s       12.0 M    92 records, 2 detections
+top_reset                 pass    109 s             106 s       5.7 M     20 records over 2 epochs, reset in a record
+top_timepulse             pass    230 s             228 s       13.4 M    105 records, 64 tone checks (worst residual
+                                                                          1.1e-6)
+top_stop_protect          pass    206 s             205 s       12.0 M    prototype protected for 641 polls
+top_test_step             pass    264 s             261 s       16.1 M    plateaus within 1.05 LSB, edge centroid 0.000
+                                                                          periods
+top_test_counters         pass    153 s             152 s       10.4 M    clip 45, 42, 45 and instability 2, 2 as the
+                                                                          model
+servo_noise               pass    240 s             238 s       62.3 M    loop noise 4.03 ns rms, peak 18.01 ns
+servo_dropouts            pass    216 s             215 s       62.3 M    loop noise 4.04 ns rms, peak 16.98 ns, 72
+                                                                          holdovers, 72 returns, none late
+servo_khz                 pass    96 s              95 s        27.9 M    lock after 56.9 pulses on average, 65 at most,
+                                                                          loop noise 3.85 ns rms, peak 15.91 ns
+timebase_servo_return     pass    191 s             120 s       64.7 M    0 errors
+timebase_servo_missed     pass    86 s              48 s        24.2 M    0 errors
+local_cfg_random          pass    14 s              7 s         11.9 M    20 switches, 14 while running, 8 waits for a
+                                                                          done strobe
+========================  ======  ================  ==========  ========  ================================================
+
+``top_timing_p50_r2_l256`` and ``top_timing_m50_r2_l256`` were stopped after about 11 and 8 minutes,
+before any result. Run again afterwards on the same design, they passed in 2,691 and 2,675 s (102.9 M
+cycles each, `Timing target`_). The processor time of a run that ended at the cycle watchdog is not
+printed.
+
+The runs below were made earlier on the same RTL, each with ``make long-NAME`` unless stated, on the
+same shared host, so their wall times vary by up to a factor of three for the same cycle count. Runs
+marked "coverage" were made inside a ``make coverage`` of an earlier fast tier, with the testbench
+before the timing, precision and pair additions of this release, which do not change those tests.
 
 =========================================  ======  ==============  =========================================
 Run                                        Result  Wall time       Note
 =========================================  ======  ==============  =========================================
 top_timing_* (11 runs)                     pass    605-3,404 s     `Timing target`_
-top_timing_p50_r4_l64                      fail    5,649 s         three blocks where four are needed
+top_timing_p50_r4_l64, 64 records          fail    5,649 s         three blocks where four are needed; the
+                                                                   test now runs 80 records (above)
 top_capture_* (12 runs)                    pass    560-895 s       `Capture phase`_
 top_precision_* (4 runs)                   pass    1,594-5,931 s   `Double-precision reference`_
 top_pair_c4                                pass    2,311 s
@@ -1453,8 +1583,10 @@ top_power11                                pass    2,193 s
 top_holdover_under                         pass    536 s
 top_pair_short                             pass    669 s           ``make test-top_pair_short`` before the
                                                                    move to the long tier
-top_pair_target_r4                         pass    5,723 s         364 M cycles; trim residual -0.55 ns,
-                                                                   record fit 0.69 ns, gain 0.00002 %
+top_pair_target_r4                         pass    5,723 s         with mu_delay 14, update_limit 384 and
+                                                                   converge_count 32,768 at r = 4, on two
+                                                                   cores; an earlier run with the former
+                                                                   settings was stopped before its checks
 top_rate2, top_lin256_c2, top_test_dac     pass    345, 270,       coverage, two cores
                                                    310 s
 top_alias_r0, top_rate4, top_ppm_minus,    pass    288, 458,       coverage, two cores
@@ -1463,17 +1595,6 @@ timebase_servo_glitch                      pass    200 s           coverage, two
 pair_lms_s256                              pass    13 s (run)      ``make test-pair_lms_s256`` before the
                                                                    move to the long tier
 =========================================  ======  ==============  =========================================
-
-Not run on the final design: ``local_cfg_random``, ``servo_noise``, ``servo_dropouts``, ``servo_khz``, ``timebase_servo_return``,
-``timebase_servo_missed``, ``top_alias_r4``, ``top_bank_shorten``, ``top_c4``, ``top_c5``, ``top_c16``,
-``top_c128``, ``top_crc``, ``top_holdover_late``, ``top_holdover_over``, ``top_m1_c3``,
-``top_pair_crossfade``, ``top_pair_disagree``, ``top_pair_rate4_short``, ``top_pair_unstable``,
-``top_rate3``, ``top_rate3_settled``, ``top_rate4_settled``, ``top_rate_epoch_two``,
-``top_rate_epoch_none``, ``top_reconfigure``, ``top_reset``, ``top_stop_protect``,
-``top_test_counters``, ``top_test_step``, ``top_timepulse``, ``top_timing_m50_r2_l64``,
-``top_timing_p50_r2_l256``, ``top_timing_m50_r2_l256``, ``top_timing_m50_r4_l64`` and
-``top_unstable``. Their figures elsewhere in this document, where they have any, are from earlier
-designs.
 
 Simulation speed
 ----------------
@@ -1721,25 +1842,27 @@ of it is counted.
 Not covered
 -----------
 
-The budgets of the tests that existed before the grid units were raised by the lead of their bank
-(D0 ticks before the first record), and apart from ``top_smoke`` and ``top_power5`` they were not run
-again on the integrated design, so their wall times in the table are those of the build without the
-servo and resampler. ``top_power5`` passed every check of the testbench and the scoreboard from
-power-up seed 5 (the model's SETTLING rule aside).
+The budgets of the tests that existed before the grid units were raised by the lead of their bank (D0
+ticks before the first record), but those of ``top_rate3_settled`` and ``top_rate4_settled`` not far
+enough (`Known failures`_). Of these tests ``top_rate1``, ``top_rate2``, ``top_rate4``,
+``top_lin256_c2``, ``top_min256_c2``, ``top_backpressure`` and ``top_ppm_minus`` keep in the table the
+wall times of the build without the servo and resampler. The others were timed on the integrated design,
+most of them in the long-tier pass. ``top_power5`` passed every check of the testbench and the
+scoreboard from power-up seed 5 (the model's SETTLING rule aside).
 
-The pair target is measured at r = 0 and r = 1 with one channel and at r = 0 with four channels
-(``top_pair_c4``). ``top_pair_rate4_short`` runs the loop at r = 4 for four readouts only, and the first
-run of ``top_pair_target_r4`` had not finished when this was written. The pair settings are written only between two pair ticks. The top-level tests of
-the test unit use one build (C = 2) at r = 0 and fit tones at 250 Hz only. They do not reach the
-saturation of the counts or COUNT_STATUS.LOST, and the sinc stall that would move an injected value is
-tested in the test unit's bench (``test_stall_s256``). The timing target is measured at C = 1 only, with the shortest pulse period of
-each rate, 3 to 8 blocks a run, at r = 4 at +50 ppm only, and not at r = 2 with 256 taps. A late holdover return is made only
-by ``top_holdover_late``, behind a narrow window and with a slewed error, so a late return that steps
-has no top-level test. MISS_LIMIT, WINDOW (apart from that test) and GROUP_DELAY keep their reset values
-in every test, and the step threshold and slew rate are set to 250 ns (500 ns in
-``top_holdover_late``) and 2^31 in the holdover tests, so that a slew finishes in 8 ms of simulated time,
-and are not exercised at their reset values at the top level. LOCK_COUNT is 16 in every test at 1 ms
-pulses.
+The pair target is measured at r = 0, 1 and 4 with one channel and at r = 0 with four channels
+(``top_pair_c4``). ``top_pair_rate4_short`` runs the loop at r = 4 for four readouts, and
+``top_pair_target_r4`` measures it at r = 4 over 16 readouts and the records once converged. The pair
+settings are written only between two pair ticks. The top-level tests of the test unit use one build
+(C = 2) at r = 0 and fit tones at 250 Hz only. They do not reach the saturation of the counts or
+COUNT_STATUS.LOST, and the sinc stall that would move an injected value is tested in the test unit's
+bench (``test_stall_s256``). The timing target is measured at C = 1 only, with the shortest pulse period
+of each rate, and 4 to 8 blocks a run. A late holdover return is made only by ``top_holdover_late``,
+behind a narrow window and with a slewed error, so a late return that steps has no top-level test.
+MISS_LIMIT, WINDOW (apart from that test) and GROUP_DELAY keep their reset values in every test, and the
+step threshold and slew rate are set to 250 ns (500 ns in ``top_holdover_late``) and 2^31 in the
+holdover tests, so that a slew finishes in 8 ms of simulated time, and are not exercised at their reset
+values at the top level. LOCK_COUNT is 16 in every test at 1 ms pulses.
 
 In ``top_rate_epoch_two`` and ``top_rate_epoch_none`` the station's phase is set from the true local
 instants, so the input boundary falls between the first two ticks of the new rate only when the
@@ -1764,9 +1887,47 @@ pass and run in the fast tier.
 halved servo gains described under `Timing target`_. With the documented gains and the lock count both
 pass, with 140 records after the return so that four blocks are measured once lock returns.
 
-``top_timing_p50_r4_l64`` (long tier) fails its minimum of four timing blocks. Its 64 records hold 14
-measured ones, since the first locked context reaches the records only after the lead of 23 intervals,
-and three blocks within 1.82 ns were fitted. About 72 records would give four.
+``top_timing_p50_r4_l64`` (long tier) failed its minimum of four timing blocks when it had 64 records.
+They held 14 measured ones, since the first locked context reaches the records only after the lead of
+23 intervals, and three blocks within 1.82 ns were fitted. ``top_timing_p50_r4_l64`` and
+``top_timing_m50_r4_l64`` now take 80 records, and both pass on the final design with seven blocks
+each (`Timing target`_).
+
+``top_rate4_settled``, ``top_alias_r4`` and ``top_rate3_settled`` (long tier) stopped at the cycle
+watchdog of the budgets they had in the long-tier pass, 112 M, 140 M and 180 M cycles, on the final
+design. No log shows a failed check before the stop, but the testbench prints no record count at a
+watchdog stop, and the record watchdog allows 4 M + 7.68 M x 2^r cycles (127 M at r = 4), so a stalled
+stream cannot be told apart by the log alone. The cycles that the tests need follow from the other runs
+on the same design. A linear bank of L taps holds the first record back by its lead of 11 + L ticks of
+25,600 x 2^r cycles, the records follow at 102,400 x 2^r cycles, and the start-up before the first tick
+takes about four pulses. The r = 4 timing runs (168.3 M cycles for 80 records) and
+``top_precision_r4_lin`` (160.2 M for 75) fit this within 0.1 M. ``top_rate4_settled`` (r = 4, 64 taps,
+60 records) then needs about 136 M cycles, ``top_alias_r4`` (r = 4, 64 taps, 39 settling and 28 fitted
+records) about 147 M, and ``top_rate3_settled`` (r = 3 at 2 ms pulses, 256 taps, 150 records) about
+181 M, so each budget is short (that of ``top_rate3_settled`` by little) and the failures lie in the test
+definitions. Run again on the same design with budgets of 220 M and 260 M cycles, ``top_rate4_settled``
+passed at 135.6 M cycles and ``top_rate3_settled`` at 181.0 M. A run of ``top_alias_r4`` with 200 M
+cycles reached its fit at 148.7 M cycles and failed four checks of its own sensitivity. The bands whose
+tones were on channel 1 (droop, H2, H4, H6) lay 137.9 to 139.9 dB below the tone, at the floor of the
+records (138.9 dB below it), and those on channel 0 (sinc, H1, H3, H5) left no residual at all. Over 28
+records, however, the floor that the fit sees (0.142 LSB rms on channel 1) was within 10 dB of the
+130 dB level (0.398 LSB), which the test requires so that a rejection of 130 dB can be told from the
+floor. The test now fits 64 records, which lowers that floor by about 3.6 dB. ALIAS_R4_RESULT
+
+``top_bank_shorten`` (long tier) failed in the long-tier pass on the final design. It runs C = 2 at r = 0 at -30 ppm with 15
+ns rms jitter and tones of 500 and 685 Hz at 0.25 of full scale, first with a 256-tap linear bank
+until settled and then, after an epoch, with a 64-tap linear bank. It expects at least two timing
+blocks of 8 locked records within +/-20 ns on each channel in each phase. With the 256-tap bank it
+measured one block on each channel (2.72 and 2.19 ns), so each channel logged one error. Every other
+check passed: after the change five blocks per channel lay within 4.20 ns, 97 records carried SETTLING
+and INVALID, and all 394 records agreed with the model. The test measures 40 records after the end of
+settling in each phase. The 256-tap bank's lead of 267 ticks (16.7 ms) and its 135 settling records
+end near the servo's lock, which LOCK_COUNT holds back for 16 pulses after the switch to tracking, so
+at most 15 of those 40 records could be measured. The timing runs at r = 0 were lengthened to 240
+records for LOCK_COUNT and this test was not, so the failure most likely lies in its record count and
+not in the design. The run has no grid trace that would show the pulse of lock. Run again on the same
+design with 80 records in each phase, the test passed with six blocks per channel before the change and
+ten after it, all within 6.79 ns, and it now takes 80 records a phase.
 
 ``servo_onset`` is the one listed failure (``make known-issues``). Through a 24 h drift onset up to
 0.01 ppm/s the servo's error peaks at 18.98 ns in steady tracking, against its 18.5 ns share of the
