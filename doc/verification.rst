@@ -1559,6 +1559,11 @@ before any result. Run again afterwards on the same design, they passed in 2,691
 cycles each, `Timing target`_). The processor time of a run that ended at the cycle watchdog is not
 printed.
 
+Four test definitions were then corrected and the tests run again on the same design. ``top_rate3_settled``
+and ``top_rate4_settled`` got budgets of 260 M and 220 M cycles and passed in 3,760 and 3,144 s (181.0 M
+and 135.6 M cycles). ``top_bank_shorten`` got 80 records a phase and passed in 767 s. ``top_alias_r4``
+got 64 fitted records and a budget of 240 M cycles. ALIAS_R4_RESULT2
+
 The runs below were made earlier on the same RTL, each with ``make long-NAME`` unless stated, on the
 same shared host, so their wall times vary by up to a factor of three for the same cycle count. Runs
 marked "coverage" were made inside a ``make coverage`` of an earlier fast tier, with the testbench
