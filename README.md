@@ -109,25 +109,25 @@ Each figure names the make target that measured it.
 | Passband flatness of the fixed stages, 0 to 0.45 fs, every rate | +/-0.01 dB | -0.000003 to +0.000004 dB | `make coef-check` |
 | Alias rejection of the fixed stages, every rate | 130 dB | 140.9 dB (r = 1 to 4), 142.5 dB (r = 0) | `make coef-check` |
 | Alias rejection on the records, r = 0, a tone of 0.15 of full scale in the alias band of each decimation stage | 130 dB | 137.2 to 151.3 dB, every band at the floor of the records (140.4 dB below the tone) | `make long-top_alias_r0` |
+| Alias rejection on the records, r = 4, the same with eight stages on two channels | 130 dB | ALIAS_R4_README | `make long-top_alias_r4` |
 | Time error of the records after lock, tone-phase fit (mean, peak), 1 kHz pulses, r = 0, +50 ppm, 0.01 ppm/s, 15 ns rms jitter, 64-tap bank | +/-20 ns | 2.11 ns, 4.75 ns | `make test-top_timing_p50_r0_l64` |
 | The same at -50 ppm | +/-20 ns | -0.86 ns, 2.65 ns | `make long-top_timing_m50_r0_l64` |
 | The same with the 256-tap bank, +50 and -50 ppm | +/-20 ns | 2.39 ns, 5.94 ns; 5.20 ns, 5.94 ns | `make long-top_timing_p50_r0_l256`, `make long-top_timing_m50_r0_l256` |
 | The same with the 64-tap bank in minimum-phase mode, +50 and -50 ppm | +/-20 ns | -3.49 ns, 5.65 ns; 10.96 ns, 13.21 ns | `make long-top_timing_p50_r0_m64`, `make long-top_timing_m50_r0_m64` |
 | The same at r = 1, 64-tap bank, +50 and -50 ppm | +/-20 ns | -6.84 ns, 9.61 ns; 0.83 ns, 2.24 ns | `make long-top_timing_p50_r1_l64`, `make long-top_timing_m50_r1_l64` |
-| The same at r = 2, 64-tap bank, +50 ppm | +/-20 ns | -3.67 ns, 10.66 ns | `make long-top_timing_p50_r2_l64` |
+| The same at r = 2, 64-tap bank, +50 and -50 ppm | +/-20 ns | -3.67 ns, 10.66 ns; -4.50 ns, 6.36 ns | `make long-top_timing_p50_r2_l64`, `make long-top_timing_m50_r2_l64` |
+| The same at r = 2 with the 256-tap bank, +50 and -50 ppm | +/-20 ns | -3.55 ns, 6.56 ns; -1.92 ns, 3.43 ns | `make long-top_timing_p50_r2_l256`, `make long-top_timing_m50_r2_l256` |
 | The same at r = 3 (2 ms pulses), 64-tap bank, +50 and -50 ppm | +/-20 ns | -11.23 ns, 13.66 ns; -2.88 ns, 4.55 ns | `make long-top_timing_p50_r3_l64`, `make long-top_timing_m50_r3_l64` |
-| The same at r = 4 (4 ms pulses), 64-tap bank, +50 ppm, three blocks (four needed, so the test fails) | +/-20 ns | -1.01 ns, 1.82 ns | `make long-top_timing_p50_r4_l64` |
-| Chain's part of the time error (record less the traced grid error of the same records), every run above | 0.5 ns (the resampler's share) | within +/-0.16 ns mean after the minimum-phase bank's 0.24 ns of register rounding, 0.61 ns peak (r = 2, +50 ppm, missed) | the runs above |
-| Record error bound at 1 s pulses: servo's worst peak plus the chain's peak, plus half the pair residual | +/-20 ns | 18.98 + 0.61 = 19.59 ns; 20.02 ns with the pair's 0.43 ns at r = 4 (missed), 19.61 ns with its 0.02 ns at r = 0 | `make test-servo_onset`, `make long-top_timing_p50_r2_l64`, `make test-pair_lms_rate4`, `make long-top_pair_target_r0` |
-| The same after a late holdover return, +20 ppm, earlier prototype | +/-20 ns | 1.9 ns mean, 4.8 ns peak | `make long-top_holdover_late` |
-| The r = 2 run at -50 ppm (64 taps), earlier prototype | +/-20 ns | -4.6 ns mean, 6.3 ns peak | `make long-top_timing_m50_r2_l64` |
-| r = 2 with the 256-tap bank, r = 4 at -50 ppm | +/-20 ns | not run | `make long-top_timing_p50_r2_l256`, `make long-top_timing_m50_r2_l256`, `make long-top_timing_m50_r4_l64` |
+| The same at r = 4 (4 ms pulses), 64-tap bank, +50 and -50 ppm, seven blocks each | +/-20 ns | -2.25 ns, 4.25 ns; -0.95 ns, 4.25 ns | `make long-top_timing_p50_r4_l64`, `make long-top_timing_m50_r4_l64` |
+| Chain's part of the time error (record less the traced grid error of the same records), every run above | 0.5 ns (the resampler's share) | within +/-0.19 ns mean after the minimum-phase bank's 0.24 ns of register rounding, 0.90 ns peak (r = 2, -50 ppm, missed; at r = 4 the fit resolves steps of 0.61 ns only) | the runs above |
+| Record error bound at 1 s pulses: servo's worst peak plus the chain's peak, plus half the pair residual | +/-20 ns | 18.98 + 0.90 = 19.88 ns; 20.08 ns with the pair's 0.20 ns at r = 4 in its bench, 20.22 ns with its 0.34 ns at r = 4 at the top level (both missed), 19.90 ns with its 0.02 ns at r = 0 | `make test-servo_onset`, `make long-top_timing_m50_r2_l64`, `make test-pair_lms_rate4`, `make long-top_pair_target_r4`, `make long-top_pair_target_r0` |
+| The same after a late holdover return, +20 ppm | +/-20 ns | 1.94 ns mean, 4.81 ns peak | `make long-top_holdover_late` |
 | A and B tone instants at r = 0, phase offsets 0, 1, 200, 399, capture cycles (0, 399), (399, 0), (200, 200), the fit on B alone after A is stuck | within 0.5 ns, trim within 2 ns | 0.003 to 0.073 ns, trim at most 0.067 ns, every record as the model | `make long-top_capture_p0_a0_b399` and the eleven other `top_capture_*` runs |
-| Servo loop noise at 1 s pulses, +/-50 ppm, 0.01 ppm/s, 15 ns rms jitter, all runs together | 4.4 ns rms | 4.03 ns rms, on an earlier design | `make long-servo_noise` |
-| Servo share of the time error at 1 s pulses (20 ns less the resampler's 0.5 ns and the pair's 1 ns) | 18.5 ns peak | 18.01 ns from lock, on an earlier design | `make long-servo_noise` |
-| The same with dropouts and 30 s holdovers | 4.4 ns rms, 18.5 ns peak | 4.04 ns rms, 16.98 ns peak, on an earlier design | `make long-servo_dropouts` |
+| Servo loop noise at 1 s pulses, +/-50 ppm, 0.01 ppm/s, 15 ns rms jitter, all runs together | 4.4 ns rms | 4.03 ns rms | `make long-servo_noise` |
+| Servo share of the time error at 1 s pulses (20 ns less the resampler's 0.5 ns and the pair's 1 ns) | 18.5 ns peak | 18.01 ns from lock | `make long-servo_noise` |
+| The same with dropouts and 30 s holdovers | 4.4 ns rms, 18.5 ns peak | 4.04 ns rms, 16.98 ns peak | `make long-servo_dropouts` |
 | The same through a 24 h drift onset up to 0.01 ppm/s | 18.5 ns peak | 18.98 ns (missed) | `make test-servo_onset` |
-| Servo at 1 kHz pulses, the same stimulus | 4.4 ns rms, 18.5 ns peak | 3.85 ns rms, 15.91 ns peak (lock count 32), on an earlier design | `make long-servo_khz` |
+| Servo at 1 kHz pulses, the same stimulus | 4.4 ns rms, 18.5 ns peak | 3.85 ns rms, 15.91 ns peak (lock count 32) | `make long-servo_khz` |
 | Worst setup slack at full size with the pair estimator, before the register and test unit fixes of this release, end of floorplan, SS, ideal clock | 0 ps or more at 2,441 ps | 394 ps | `make synth` |
 | Standard cells, flops and macros at full size, the same design | | 520,249 cells, 83,181 flops, 69 macros | `make synth` |
 | Worst slack at full size before the pair estimator, after detailed placement, ideal clock | 0 ps or more | -267 ps setup (SS), -59 ps hold (FF) (missed) | `make synth SYNTH_STAGES=place` |
@@ -138,13 +138,13 @@ Each figure names the make target that measured it.
 | Test DAC looped into a modulator input, 250 Hz, 0.5 of full scale | A times the final bank's gain | 1.0000095 of it, -0.01 ns, every bit as the model's | `make long-top_test_dac` |
 | Pair residual, B 300 ns late with 0.5 % gain mismatch, band-limited noise at -20 dBFS, r = 0 | 2 ns, 0.01 % | 0.023 ns and 0.00002 % worst over 32 readouts after convergence, 0.001 ns and 0.00000 % fitted on the records | `make long-top_pair_target_r0` |
 | The same at r = 1 | 2 ns, 0.01 % | 0.043 ns and 0.00002 %, -0.031 ns and 0.00000 % on the records | `make long-top_pair_target_r1` |
-| The same at r = 4, brought in with the quick steps, then the r = 4 settings | 2 ns, 0.01 % | not measured (run unfinished, see known issues) | `make long-top_pair_target_r4` |
-| The same in the estimator's own bench at r = 0 and r = 4 | 2 ns, 0.01 % | 0.40 ns and 0.0004 %, 0.85 ns and 0.0003 % | `make test-pair_lms_converge`, `make test-pair_lms_rate4` |
+| The same at r = 4, brought in with the quick steps, then the r = 4 settings | 2 ns, 0.01 % | 0.552 ns and 0.00002 % worst over 16 readouts, 0.685 ns and 0.00002 % on the records (mu_delay 14) | `make long-top_pair_target_r4` |
+| The same in the estimator's own bench at r = 0 and r = 4 | 2 ns, 0.01 % | 0.40 ns and 0.0004 %, 0.39 ns and 0.0004 % (mu_delay 14) | `make test-pair_lms_converge`, `make test-pair_lms_rate4` |
 | The same with four channels, skews of +300, -300, +170 and -60 ns and B gains of 1.005, 0.995, 0.997 and 1.002, quick settings | 2 ns, 0.01 % | 0.140 ns and 0.00010 % worst over 16 readouts, 0.032 ns and 0.00001 % on the records | `make long-top_pair_c4` |
 | Disagreement fallback decided by modulator health, A offset without its unstable flag | B alone without settling, PAIR_FALLBACK, the other channel averaging | all three, at health 3 for A and 0 for B, every record as the model | `make long-top_pair_fallback_b` |
 | The same in the estimator's own bench at full size (128 channels, 256 streams), r = 0, skews of +300 and -300 ns | 2 ns, 0.01 % | 0.49 ns and 0.0005 %, worst channel | `make long-pair_lms_s256` |
-| Peak trim on the way in, skews of +300 and -300 ns, default steps, r = 0 and r = 4 | within 1.1 times the skew | 300.3 and -300.2 ns; 300.9 and -301.2 ns | `make test-pair_lms_startup`, `make test-pair_lms_startup_rate4` |
-| Step of the output through the crossfade and the fallbacks (time of a -12 dBFS 500 Hz tone) | none | 0.15 ns, one LSB of rounding | `make long-top_pair_crossfade`, `make long-top_pair_unstable` |
+| Peak trim on the way in, skews of +300 and -300 ns, default steps, r = 0 and r = 4 | within 1.1 times the skew | 300.3 and -300.2 ns; 300.3 and -300.1 ns | `make test-pair_lms_startup`, `make test-pair_lms_startup_rate4` |
+| Step of the output through the crossfade and the fallbacks (time of a -12 dBFS 500 Hz tone) | none | 0.15 ns through the crossfade (one LSB of rounding), 0.275 ns on B alone after A is lost | `make long-top_pair_crossfade`, `make long-top_pair_unstable` |
 | Chain against double precision (sinc to final filter with the resampler and combiner), 500 / 2^r Hz tone at half scale, passband rms | -135 dBFS rms | r = 0, 256 taps: -143.8 dBFS linear, -143.9 dBFS minimum phase (combiner averaging); r = 4, 64 taps: -148.8 and -148.3 dBFS (A alone, the pair loop had not converged); wall times 1,594, 3,250, 3,340 and 5,931 s | `make test-long`, `make long-top_precision_r0_lin`, `make long-top_precision_r0_min`, `make long-top_precision_r4_lin`, `make long-top_precision_r4_min` |
 
 Simulation speed and the wall time of each test are in `doc/verification.rst`.
@@ -189,21 +189,25 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   tracking against the servo's 18.5 ns share. The onset leaves about 1.3 ns of tracking error on top of
   the curvature within an interval and 4 ns of loop noise. A doubled drift gain (20.78 ns) and narrower
   tracking (18.37 ns, but 25 bias trips) were tried and were not kept.
-- `top_timing_p50_r4_l64` fails (long tier): its 64 records hold only 14 measured ones, so three
-  blocks are fitted where four are needed. The first locked context (pulse 50) reaches the records only
-  after the lead of 23 intervals. About 72 records would give four blocks. The three blocks lie within
-  1.82 ns, with 0.27 ns of chain error.
-- Timing runs not made with the current prototype: r = 2 with the 256-tap bank (both offsets), r = 4 at
-  -50 ppm, and r = 2 at -50 ppm with 64 taps. Their earlier figures, where they exist, come from the earlier prototype. The
-  runs measure 3 to 8 blocks each, over the first 20 to 45 locked pulses at 1 to 4 ms pulses, so their
-  means hold the servo's lock transient at those rates (2 to 11 ns) and not its long-run error, and the
-  chain's bound of 0.61 ns rests on 76 blocks in all.
-- The record error bound at 1 s pulses, 18.98 ns from the servo's drift onset plus 0.61 ns from the
-  chain, is 19.59 ns. Half of the pair's worst residual (0.85 ns at r = 4 in the estimator's bench)
-  brings it to 20.02 ns, 0.02 ns over the target, while the pair's residual at the top level (r = 0)
-  adds only 0.02 ns. The chain's peak of 0.61 ns is also above the 0.5 ns planned for the resampler,
-  though a few tenths of it come from the tone fit's weighting of the records within a block. The timing
-  runs do not measure the pair's share themselves.
+- Four long-tier runs failed in the pass on the final design on their own definitions, and were
+  corrected and run again on the same design: `top_rate3_settled` and `top_rate4_settled` stopped at
+  cycle budgets short of the lead and lock of the present grid (they pass with 260 M and 220 M),
+  `top_bank_shorten` had too few locked records before its bank change (it passes with 80 records a
+  phase), and `top_alias_r4` fitted too few records to tell 130 dB from the floor of its fit (ALIAS_R4_KNOWN).
+  The testbench prints no record count at a cycle watchdog stop, so such a stop cannot be told from a
+  stalled stream by the log alone.
+- The timing runs measure 4 to 8 blocks each, over the first 20 to 45 locked pulses at 1 to 4 ms
+  pulses, so their means hold the servo's lock transient at those rates (2 to 11 ns) and not its
+  long-run error, and the chain's bound of 0.90 ns rests on 103 blocks in all. At r = 3 and 4 the four
+  records of a block fall at the same tone phases, so the fit resolves steps of 0.61 ns only there.
+- The record error bound at 1 s pulses is missed: 18.98 ns from the servo's drift onset plus 0.90 ns
+  from the chain (`top_timing_m50_r2_l64`) is 19.88 ns, and half of the pair's residual at r = 4 adds
+  0.20 ns (0.39 ns in the estimator's bench at the new r = 4 settings, mu_delay 14) or 0.34 ns (0.69 ns
+  on the records of `top_pair_target_r4`, left by the quick steps), 20.08 or 20.22 ns in all. The pair's
+  r = 4 settings were changed to bring its share down from 0.43 ns; the rest needs a change to the
+  servo's tracking at 1 s pulses, where two tunings of its gains have not helped (`doc/grid.rst`,
+  Timing budget). The chain's peak of 0.90 ns is also above the 0.5 ns planned for the resampler,
+  though a few tenths of it come from the tone fit's weighting of the records within a block.
 - The windowed-sinc resampler prototype attenuates only 30 dB at 0.61 of the input rate, where the
   earlier least-squares design had 145 dB, and -141.5 dB between the images of the signal band, while
   its images (-153.4 dB) and passband (-0.0002 to +0.0001 mdB) are as good or better (all printed by
@@ -218,14 +222,17 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   the 75 records, so the average of A and gB is compared at r = 0 only. On the loaded shared host
   top_precision_r4_min took 5,931 s of wall time, over the hour, for 134 M cycles that take 28 minutes
   at 80,000 cycles a second.
-- The pair target at r = 4 has no top-level figure yet. `top_pair_target_r4` now brings the loop in
-  with the quick steps and then writes the r = 4 settings of the interface document, about 360 M
-  cycles instead of 3 G (about 90 minutes of processor time at the measured 67,000 cycles per second,
-  within two hours but above the 60-minute aim). Its one run was stopped at pair tick 302, after the
-  switch to the r = 4 settings (trim residual -0.77 ns, gain residual 0.00000 %) and before its checks.
-  The quick steps overshoot at r = 4 as at r = 0 (the trim reached 311.5 ns for 300 ns), which makes
-  the quick phase longer than planned. The loop at r = 4 is measured in the estimator's bench
-  (`pair_lms_rate4`).
+- At r = 4 the pair loop takes about 60,000 pair ticks (2 minutes) to converge from 300 ns at the
+  settings of the interface document (mu_delay 14, PAIR_LMS_UPD_LIMIT 384, PAIR_LMS_COUNT 32,768), the
+  price of keeping its noise within the timing budget. `top_pair_target_r4` therefore brings the loop in
+  with the quick steps first (364 M cycles, 5,190 s of processor time, above the 60-minute aim); the
+  quick steps overshoot at r = 4 as at r = 0 (311.3 ns for 300 ns) and leave 0.55 ns that the slow loop
+  removes only over thousands of ticks.
+- The smoothed step V of the pair's convergence test is updated with a floor, which biases it by about
+  (2^metric_shift - 1) / 2 below the mean step whatever the step size. At small steps the update limit
+  must therefore stay above that bias (384 at r = 4, where the limit scaled with the step would be 128
+  and a channel never converges). Rounding in that update would remove the bias; it is a change to the
+  RTL and the model not made for this release.
 - After a disagreement fallback the estimator keeps updating on the stream that disagrees, because
   only a flagged pair holds it (in `top_pair_fallback_b` the trim of the channel moved by 60 ns and G
   by 0.076 %). The channel stays on B alone, and the loop has to converge again once A is repaired.
@@ -234,8 +241,8 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   bound for a monotonic approach. At the default steps the peak stays within 1.1 times the skew. Records
   are not affected, since the channel stays on A alone until it has converged.
 - `top_alias_r0` shows each alias band only down to the floor of the records (at least 137.2 dB, with
-  the floor 140.4 dB below the tone), so the rejection beyond that rests on the coefficients.
-  `top_alias_r4` (long tier) has not been run.
+  the floor 140.4 dB below the tone), so the rejection beyond that rests on the coefficients, and the
+  same holds for `top_alias_r4` (ALIAS_R4_KNOWN2).
 - The pair trim publication is proved unbounded at one channel only, with RUN set from reset and the
   trim value free, so stops, restarts and several channels rest on the checker in simulation. Of the
   scheduler proofs only the local switch and the sinc's always-ready task are unbounded; the others are
@@ -246,8 +253,9 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   six cores with 164 minutes of processor time, so a two-core host needs at least 82 minutes; it has not
   been run whole on two cores. The half-hour aim of `make ci` on eight cores is not met: the builds of
   the suite took about 28 minutes on six cores (`doc/verification.rst`, CI time).
-- The long tier as a whole has not been run on the final design. The runs made and their results are
-  in `doc/verification.rst`; the rest are listed there as not run.
+- The long tier was run whole on the final design in two parts with the same RTL, on a host shared with
+  other work (`doc/verification.rst`, Long tier on the final design), and the four runs whose
+  definitions were corrected afterwards were run again on the same design.
 - Coverage meets its limits in total, but `btm_droop_csa.sv`, `btm_fir_csa_tree.sv` and
   `btm_regs_crc.sv` stay far below them, because they hold constant functions run only at elaboration.
 - The saturation of the clip and instability counts and COUNT_STATUS.LOST are checked only by the test
