@@ -995,8 +995,10 @@ its 18.5 ns share), with 18.01 ns in noise (``make long-servo_noise``) and 16.98
 is 19.88 ns, within the +/-20 ns target, and 0.12 ns are left for the pair. The pair residual moves the
 combined instant by half of B's residual delay. At the top level that is 0.02 ns at r = 0 (``make
 long-top_pair_target_r0``) and 0.34 ns at r = 4 (half of the 0.685 ns of the record fit of ``make
-long-top_pair_target_r4``), and 0.43 ns from the 0.85 ns of ``make test-pair_lms_rate4`` in the
-estimator's bench. These bring the sum to 19.90, 20.22 and 20.31 ns, the last two over the target. The
+long-top_pair_target_r4``, left by the quick steps), and 0.20 ns from the 0.39 ns of ``make
+test-pair_lms_rate4`` in the estimator's bench at the r = 4 settings of mu_delay 14 (0.43 ns from 0.85 ns
+at the former mu_delay 12). These bring the sum to 19.90, 20.22 and 20.08 ns, the last two over the
+target. The
 chain's peak comes from the first block after lock in that run (grid -5.49 ns, record -4.59 ns). Before
 the long-tier pass it was 0.61 ns (sums of 19.59 and 20.02 ns). The timing runs do not measure the
 pair's share themselves. grid.rst states the split.
