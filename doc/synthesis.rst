@@ -394,9 +394,11 @@ Results
 ^^^^^^^
 
 Slacks are in ps, with extracted parasitics and a propagated clock. Cells are standard cells without
-fill, tap and end cap cells. The wall time is that of ``make pnr UNIT=<unit> JOBS=4`` for the unit, with
-four cores on a machine shared with other jobs, so it is long by an unknown factor. Peak memory is the
-largest of the stage logs.
+fill, tap and end cap cells. The wall time is the sum of the flow's stage logs for ``make pnr
+UNIT=<unit>``, on a machine shared with other jobs, so it is long by an unknown factor. The first
+rows above ``btm_sinc`` ran with ``JOBS=4``. ``btm_sinc`` ran with ``JOBS=2`` on two cores, and the later units
+with ``JOBS=1``, two layouts side by side on the same two cores. Peak memory is the largest of the
+stage logs.
 
 =================================  ======  ======  ======  =====  =====  =====  =====  =====  =========  =======
 Unit                               Size    Cells   Macros  Setup  Setup  Hold   Hold   DRC    Wall time  Memory
@@ -406,6 +408,7 @@ Unit                               Size    Cells   Macros  Setup  Setup  Hold   
 ``btm_local_cfg``                  full    705     0       1334   1536   49     21     0      6.2 min    1.6 GB
 ``btm_timebase``, stopped          full    26,894  0       1040   1407   40     28     --     82 min     8.8 GB
 ``btm_framer``                     full    6,433   4       688    840    81     26     0      43.6 min   9.7 GB
+``btm_sinc``                       full    10,664  1       535    769    66     19     0      58.6 min   4.5 GB
 =================================  ======  ======  ======  =====  =====  =====  =====  =====  =========  =======
 
 The first run of ``btm_local_cfg`` repaired hold to 0 ps and missed by 7 ps at BC on five output ports.
@@ -428,6 +431,12 @@ global route result (``5_1_grt.odb``) by a one-off OpenSTA script through the fl
 each corner), so they rest on estimated parasitics. The worst setup path at WC runs in the servo, from
 the sequencer's step into the operand select of its ALU (1040 ps), and the worst recovery path, from
 the reset input through the hold buffers of its removal check, has 1070 ps.
+
+The sinc's ``fakeram7_256x256`` stands mirrored at the left edge of a 104 um die. The router's first
+pass left 1,995 violations and its fourth pass none (11,279 signal nets). The worst setup path at WC is
+again one through the unit between ports, from ``word_i`` to ``word_ready_o`` (nine cells with the port
+buffers, 442 ps) against the input and output delays. The worst
+hold path at BC ends at a write data pin of the macro, whose library asks for 50 ps of hold.
 
 Not run
 -------
