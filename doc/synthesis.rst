@@ -390,6 +390,22 @@ NumChannels 16. The modulator interface at NumChannels 32 would fit the machine'
 would take several hours on the shared machine, so eight channels were chosen. The resampler and the
 pair have no size that fits in the memory left to one layout here.
 
+The flow's own synthesis, the first stage of ``make pnr``, gives the present sizes of the units run so
+far. Its counts are of standard cells before placement, so they leave out the buffers of timing repair
+and the tap and end cap cells.
+
+==================  =================  ============  =========================
+Unit                Size               Std cells     Macros
+==================  =================  ============  =========================
+``btm_sinc``        full               10,246        1 ``fakeram7_256x256``
+``btm_modif``       NumChannels 8      15,857        none
+``btm_final_fir``   full               16,779        20
+``btm_droop``       full               20,039        3 ``fakeram7_256x256``
+``btm_token_gen``   full               25,311        5 ``fakeram7_128x64``
+``btm_test``        full               37,585        1 ``fakeram7_256x34``
+``btm_timebase``    full               20,063        none
+==================  =================  ============  =========================
+
 Results
 ^^^^^^^
 
@@ -400,16 +416,17 @@ rows above ``btm_sinc`` ran with ``JOBS=4``. ``btm_sinc`` ran with ``JOBS=2`` on
 with ``JOBS=1``, two layouts side by side on the same two cores. Peak memory is the largest of the
 stage logs.
 
-=================================  ======  ======  ======  =====  =====  =====  =====  =====  =========  =======
-Unit                               Size    Cells   Macros  Setup  Setup  Hold   Hold   DRC    Wall time  Memory
-                                                           WC     BC     WC     BC
-=================================  ======  ======  ======  =====  =====  =====  =====  =====  =========  =======
-``btm_local_cfg``, first run       full    583     0       1371   1553   46     -7     0      13.2 min   1.6 GB
-``btm_local_cfg``                  full    705     0       1334   1536   49     21     0      6.2 min    1.6 GB
-``btm_timebase``, stopped          full    26,894  0       1040   1407   40     28     --     82 min     8.8 GB
-``btm_framer``                     full    6,433   4       688    840    81     26     0      43.6 min   9.7 GB
-``btm_sinc``                       full    10,664  1       535    769    66     19     0      58.6 min   4.5 GB
-=================================  ======  ======  ======  =====  =====  =====  =====  =====  =========  =======
+=================================  ==============  ======  ======  =====  =====  =====  =====  =====  =========  =======
+Unit                               Size            Cells   Macros  Setup  Setup  Hold   Hold   DRC    Wall time  Memory
+                                                                   WC     BC     WC     BC
+=================================  ==============  ======  ======  =====  =====  =====  =====  =====  =========  =======
+``btm_local_cfg``, first run       full            583     0       1371   1553   46     -7     0      13.2 min   1.6 GB
+``btm_local_cfg``                  full            705     0       1334   1536   49     21     0      6.2 min    1.6 GB
+``btm_timebase``, stopped          full            26,894  0       1040   1407   40     28     --     82 min     8.8 GB
+``btm_framer``                     full            6,433   4       688    840    81     26     0      43.6 min   9.7 GB
+``btm_sinc``                       full            10,664  1       535    769    66     19     0      58.6 min   4.5 GB
+``btm_final_fir``, stopped         full            27,862  20      -58    989    89     39     --     70.8 min   4.1 GB
+=================================  ==============  ======  ======  =====  =====  =====  =====  =====  =========  =======
 
 The first run of ``btm_local_cfg`` repaired hold to 0 ps and missed by 7 ps at BC on five output ports.
 They are flops that drive a port through an inverter and the output buffer, 115 ps in all, against the
@@ -438,6 +455,25 @@ again one through the unit between ports, from ``word_i`` to ``word_ready_o`` (n
 buffers, 442 ps) against the input and output delays. The worst
 hold path at BC ends at a write data pin of the macro, whose library asks for 50 ps of hold.
 
+The two stopped rows after the sinc (``btm_final_fir`` here, ``btm_modif`` below) are not from finished
+layouts. Their slacks come from the flow's global route result (``5_1_grt.odb``), timed the same way as
+the timebase's, so they rest on estimated parasitics. Their cells are the standard cells after global
+routing without tap and end cap cells, and their wall time and memory are those of the stages run,
+the stopped one included.
+
+The final filter's 20 macros stand in ten columns, six on the left and four on the right, on a die of
+390 um, with about 75 um of standard cell rows between them. The rows are cut at every macro, so the
+floorplan holds 19,128 end caps. After global routing the flow's skew report gives a clock latency of
+527 ps at a macro clock pin, against 330 ps at the flop of the same pair. The input ports have a
+minimum delay of 122 ps against the clock at the port, so a path from a port needs a hold chain about
+as long as the clock tree. The hold repair at clock tree synthesis buffered 2,853 endpoints with 8,323
+buffers. The longest chain is on ``in_i``, which the
+input buffer writes into its ``fakeram7_64x256`` without a register. The path from ``in_i[1]`` to the
+macro's write data passes 57 buffers, 52 of them from the hold repair, and misses setup at WC by 58 ps
+(two failing endpoints) while its hold is met. Detailed routing was stopped after 20 minutes of pin
+access and the start of the router's first pass, at 4.1 GB, to keep within the memory left beside the full-size run,
+because it could not finish in the time left for layout.
+
 Not run
 -------
 
@@ -448,10 +484,12 @@ through detailed placement (``3_5``), and the design with it through the floorpl
 synthesis, routing and post-layout timing of the whole design have not been run, and the paths between
 units are timed only against the port delays of the constraints.
 
-No other unit has been laid out. ``btm_token_gen`` (25,311 cells and five ``fakeram7_128x64`` from the
-flow's synthesis), ``btm_sinc``, ``btm_test``, ``btm_final_fir``, ``btm_droop``, ``btm_halfband``,
-``btm_regs`` and ``btm_modif`` at NumChannels 8 were left for lack of time on the shared machine. A first
-run of ``btm_token_gen`` at 20 % utilization was stopped in placement, to start with smaller units.
+``btm_droop``, ``btm_test``, ``btm_token_gen``, ``btm_halfband`` and ``btm_regs`` have not been laid out,
+for lack of time on the two cores left to layout. ``btm_droop`` and ``btm_test`` went through the flow's
+synthesis only (table above). A first run of ``btm_token_gen`` at 20 % utilization was stopped in
+placement, to start with smaller units. The timebase has not been run again since it was stopped in
+detailed routing. ``btm_modif`` and ``btm_final_fir`` were stopped in detailed routing (Results), so
+neither has a finished layout, extracted parasitics or a router violation count of its own.
 ``btm_resampler`` and ``btm_pair`` have no size whose layout fits the memory left to one layout here. Some
 trial cell counts in the tables above predate the present RTL (the timebase has grown almost fivefold
 since its trial), so they do not predict a layout's size.
