@@ -411,10 +411,9 @@ Results
 
 Slacks are in ps, with extracted parasitics and a propagated clock. Cells are standard cells without
 fill, tap and end cap cells. The wall time is the sum of the flow's stage logs for ``make pnr
-UNIT=<unit>``, on a machine shared with other jobs, so it is long by an unknown factor. The first
-rows above ``btm_sinc`` ran with ``JOBS=4``. ``btm_sinc`` ran with ``JOBS=2`` on two cores, and the later units
-with ``JOBS=1``, two layouts side by side on the same two cores. Peak memory is the largest of the
-stage logs.
+UNIT=<unit>``, on a machine shared with other jobs, so it is long by an unknown factor. The rows above
+``btm_sinc`` ran with ``JOBS=4``. ``btm_sinc`` ran with ``JOBS=2`` on two cores, and the two units after
+it with ``JOBS=1``, side by side on the same two cores. Peak memory is the largest of the stage logs.
 
 =================================  ==============  ======  ======  =====  =====  =====  =====  =====  =========  =======
 Unit                               Size            Cells   Macros  Setup  Setup  Hold   Hold   DRC    Wall time  Memory
@@ -426,6 +425,7 @@ Unit                               Size            Cells   Macros  Setup  Setup 
 ``btm_framer``                     full            6,433   4       688    840    81     26     0      43.6 min   9.7 GB
 ``btm_sinc``                       full            10,664  1       535    769    66     19     0      58.6 min   4.5 GB
 ``btm_final_fir``, stopped         full            27,862  20      -58    989    89     39     --     70.8 min   4.1 GB
+``btm_modif``                      NumChannels 8   17,020  0       1033   1387   55     27     0      124.5 min  5.4 GB
 =================================  ==============  ======  ======  =====  =====  =====  =====  =====  =========  =======
 
 The first run of ``btm_local_cfg`` repaired hold to 0 ps and missed by 7 ps at BC on five output ports.
@@ -452,14 +452,20 @@ the reset input through the hold buffers of its removal check, has 1070 ps.
 The sinc's ``fakeram7_256x256`` stands mirrored at the left edge of a 104 um die. The router's first
 pass left 1,995 violations and its fourth pass none (11,279 signal nets). The worst setup path at WC is
 again one through the unit between ports, from ``word_i`` to ``word_ready_o`` (nine cells with the port
-buffers, 442 ps) against the input and output delays. The worst
-hold path at BC ends at a write data pin of the macro, whose library asks for 50 ps of hold.
+buffers, 442 ps) against the input and output delays. The worst hold path at BC ends at a write data
+pin of the macro, whose library asks for 50 ps of hold.
 
-The two stopped rows after the sinc (``btm_final_fir`` here, ``btm_modif`` below) are not from finished
-layouts. Their slacks come from the flow's global route result (``5_1_grt.odb``), timed the same way as
-the timebase's, so they rest on estimated parasitics. Their cells are the standard cells after global
-routing without tap and end cap cells, and their wall time and memory are those of the stages run,
-the stopped one included.
+The modulator interface at NumChannels 8 has no macro, since its detector state is then below 4,096
+bits. On a die of 78 um, clock tree synthesis added 326 hold buffers. Detailed routing ran with one
+thread beside the final filter and took 93 minutes, three quarters of the unit's time. Its first pass
+left 3,206 violations and its sixth none (16,863 signal nets). The worst setup path at WC runs from the
+``inst_cfg_i`` input into the detector's pipeline (``u_detect.p5_state_q``) through nine gates. The
+worst hold path at BC is the second flop of a synchronizer of the capture stage.
+
+The stopped row of ``btm_final_fir`` is not from a finished layout. Its slacks come from the flow's
+global route result (``5_1_grt.odb``), timed the same way as the timebase's, so they rest on estimated
+parasitics. Its cells are the standard cells after global routing without tap and end cap cells, and
+its wall time and memory are those of the stages run, the stopped one included.
 
 The final filter's 20 macros stand in ten columns, six on the left and four on the right, on a die of
 390 um, with about 75 um of standard cell rows between them. The rows are cut at every macro, so the
@@ -467,12 +473,12 @@ floorplan holds 19,128 end caps. After global routing the flow's skew report giv
 527 ps at a macro clock pin, against 330 ps at the flop of the same pair. The input ports have a
 minimum delay of 122 ps against the clock at the port, so a path from a port needs a hold chain about
 as long as the clock tree. The hold repair at clock tree synthesis buffered 2,853 endpoints with 8,323
-buffers. The longest chain is on ``in_i``, which the
-input buffer writes into its ``fakeram7_64x256`` without a register. The path from ``in_i[1]`` to the
-macro's write data passes 57 buffers, 52 of them from the hold repair, and misses setup at WC by 58 ps
-(two failing endpoints) while its hold is met. Detailed routing was stopped after 20 minutes of pin
-access and the start of the router's first pass, at 4.1 GB, to keep within the memory left beside the full-size run,
-because it could not finish in the time left for layout.
+buffers. The longest chain is on ``in_i``, which the input buffer writes into its ``fakeram7_64x256``
+without a register. The path from ``in_i[1]`` to the macro's write data passes 57 buffers, 52 of them
+from the hold repair, and misses setup at WC by 58 ps (two failing endpoints) while its hold is met.
+Detailed routing was stopped after 20 minutes of pin access and the start of the router's first pass,
+at 4.1 GB, to keep within the memory left beside the full-size run, because it could not finish in the
+time left for layout.
 
 Not run
 -------
@@ -488,8 +494,8 @@ units are timed only against the port delays of the constraints.
 for lack of time on the two cores left to layout. ``btm_droop`` and ``btm_test`` went through the flow's
 synthesis only (table above). A first run of ``btm_token_gen`` at 20 % utilization was stopped in
 placement, to start with smaller units. The timebase has not been run again since it was stopped in
-detailed routing. ``btm_modif`` and ``btm_final_fir`` were stopped in detailed routing (Results), so
-neither has a finished layout, extracted parasitics or a router violation count of its own.
+detailed routing. ``btm_final_fir`` was stopped at the start of detailed routing (Results), so it has
+no finished layout, extracted parasitics or router violation count.
 ``btm_resampler`` and ``btm_pair`` have no size whose layout fits the memory left to one layout here. Some
 trial cell counts in the tables above predate the present RTL (the timebase has grown almost fivefold
 since its trial), so they do not predict a layout's size.
