@@ -495,10 +495,11 @@ for lack of time on the two cores left to layout. ``btm_droop`` and ``btm_test``
 synthesis only (table above). A first run of ``btm_token_gen`` at 20 % utilization was stopped in
 placement, to start with smaller units. The timebase has not been run again since it was stopped in
 detailed routing. ``btm_final_fir`` was stopped at the start of detailed routing (Results), so it has
-no finished layout, extracted parasitics or router violation count.
-``btm_resampler`` and ``btm_pair`` have no size whose layout fits the memory left to one layout here. Some
-trial cell counts in the tables above predate the present RTL (the timebase has grown almost fivefold
-since its trial), so they do not predict a layout's size.
+no finished layout, extracted parasitics or router violation count, and the setup miss of its ``in_i``
+path after global routing has not been dealt with. ``btm_resampler`` and ``btm_pair`` have no size
+whose layout fits the memory left to one layout here. Some trial cell counts in the tables above
+predate the present RTL (the timebase has grown almost fivefold since its trial), so they do not
+predict a layout's size.
 
 The gate-level simulation of a routed unit from X in Icarus has not been run. The slacks of the trial
 runs and of the whole design use an ideal clock and either no wires or wires estimated from placement,
