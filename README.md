@@ -128,10 +128,10 @@ Each figure names the make target that measured it.
 | The same with dropouts and 30 s holdovers | 4.4 ns rms, 18.5 ns peak | 4.04 ns rms, 16.98 ns peak | `make long-servo_dropouts` |
 | The same through a 24 h drift onset up to 0.01 ppm/s | 18.5 ns peak | 18.98 ns (missed) | `make test-servo_onset` |
 | Servo at 1 kHz pulses, the same stimulus | 4.4 ns rms, 18.5 ns peak | 3.85 ns rms, 15.91 ns peak (lock count 32) | `make long-servo_khz` |
-| Worst setup slack at full size with the pair estimator, before the register and test unit fixes of this release, end of floorplan, SS, ideal clock | 0 ps or more at 2,441 ps | 394 ps | `make synth` |
-| Standard cells, flops and macros at full size, the same design | | 520,249 cells, 83,181 flops, 69 macros | `make synth` |
+| Worst setup slack at full size, the present design, end of floorplan, WC, ideal clock | 0 ps or more at 2,441 ps | 518 ps | `make synth` |
+| Standard cells, flops and macros at full size after synthesis, the same design | | 520,598 cells, 83,790 flops, 69 macros | `make synth` |
 | Worst slack at full size before the pair estimator, after detailed placement, ideal clock | 0 ps or more | -267 ps setup (SS), -59 ps hold (FF) (missed) | `make synth SYNTH_STAGES=place` |
-| Layout unit by unit: every net routed, no router DRC violation, setup and hold slack at WC and BC, extracted parasitics | all routed, 0, 0 ps or more | `btm_local_cfg` and `btm_framer` met (worst 21 and 26 ps, hold at BC), `btm_timebase` stopped in detailed routing, other units not run (see Layout) | `make pnr UNIT=btm_local_cfg`, `make pnr UNIT=btm_framer`, `make pnr UNIT=btm_timebase` |
+| Layout unit by unit: every net routed, no router DRC violation, setup and hold slack at WC and BC, extracted parasitics | all routed, 0, 0 ps or more | `btm_local_cfg`, `btm_framer`, `btm_sinc` and `btm_modif` (NumChannels 8) met (worst 21, 26, 19 and 27 ps, hold at BC); `btm_timebase` and `btm_final_fir` stopped in detailed routing, the final filter at -58 ps setup (WC) after global routing; seven units not run (see Layout) | `make pnr UNIT=btm_local_cfg`, `make pnr UNIT=btm_framer`, `make pnr UNIT=btm_sinc`, `make pnr UNIT=btm_modif`, `make pnr UNIT=btm_timebase`, `make pnr UNIT=btm_final_fir` |
 | Coverage of the RTL by `make test`, lines and branches (generated sine table left out), and the checkers' cover properties | 90 %, 90 %, every one | 98.6 %, 93.5 %, 57 of 57 | `make coverage` (in `.ci/run` of the present fast tier on six cores) |
 | Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | 57 of 58 killed, 1 waived as equivalent | `make mutants` (measured when it still ran after the suite in `.ci/run` on two cores, about 32 minutes there) |
 | Test sine injected after the sinc, 250 Hz, 0.6 of full scale | A times the chain's gain, at the instant of its words | 1.0000001 of it, -0.23 ns | `make long-top_test_sine` |
@@ -167,18 +167,25 @@ and end cap cells. Wall time is that of `make pnr` for the unit on a machine sha
 | `btm_local_cfg` | full | 705 | 0 | 1334 ps | 1536 ps | 49 ps | 21 ps | 0 | 6.2 min | met |
 | `btm_timebase` (with servo) | full | 26,894 after global routing | 0 | 1040 ps | 1407 ps | 40 ps | 28 ps | not finished | 82 min, stopped | stopped in detailed routing, see below |
 | `btm_framer` | full | 6,433 | 4 | 688 ps | 840 ps | 81 ps | 26 ps | 0 | 43.6 min | met |
+| `btm_sinc` | full | 10,664 | 1 | 535 ps | 769 ps | 66 ps | 19 ps | 0 | 58.6 min | met |
+| `btm_modif` | NumChannels 8 | 17,020 | 0 | 1033 ps | 1387 ps | 55 ps | 27 ps | 0 | 124.5 min | met |
+| `btm_final_fir` | full | 27,862 after global routing | 20 | -58 ps | 989 ps | 89 ps | 39 ps | not finished | 70.8 min, stopped | stopped in detailed routing, setup at WC missed from `in_i` into the input buffer's macro (estimated parasitics) |
 
-The figures are from `make pnr UNIT=<unit> JOBS=4`, except the timebase's slacks (below). No other unit has been laid out:
-`btm_token_gen`, `btm_sinc`, `btm_test`, `btm_final_fir`, `btm_droop`, `btm_halfband`, `btm_regs` and
-`btm_modif` (at NumChannels 8, 15,778 cells in its trial synthesis) were left for lack of time on the
-shared machine, and `btm_resampler` and `btm_pair` have no size that fits the memory left to one layout
-here (49,679 cells for the resampler at NumChannels 16 and 62,797 for the pair at NumChannels 2). The
-first `btm_local_cfg` run is kept as the first of its two attempts. Its output ports missed hold at BC
-once the extracted parasitics were read, so the flow's repair now leaves a 25 ps margin. The timebase was
-stopped after 41 minutes of detailed routing, in the router's first pass with 3,419 violations, to leave
-the time to the smaller units. Its slacks were taken from the flow's global route result (`5_1_grt.odb`)
-by a one-off OpenSTA script through the flow's `run` target, with a propagated clock and parasitics
-estimated from the global route, so they are not sign-off figures. The method and the sizes are in
+The figures are from `make pnr UNIT=<unit>` with `JOBS=4` (local configuration switch, timebase,
+framer), `JOBS=2` (sinc) and `JOBS=1` (modulator interface, final filter), except the slacks of the
+timebase and the final filter (below). No other unit has been laid out: `btm_token_gen`, `btm_test`,
+`btm_droop`, `btm_halfband` and `btm_regs` were left for lack of time, since each layout took one to two
+hours on the two cores left to it, and `btm_resampler` and `btm_pair` have no size that fits the memory
+left to one layout beside a full-size synthesis (49,679 cells for the resampler at NumChannels 16 and
+62,797 for the pair at NumChannels 2). The first `btm_local_cfg` run is kept as the first of its two
+attempts. Its output ports missed hold at BC once the extracted parasitics were read, so the flow's
+repair now leaves a 25 ps margin. The timebase was stopped after 41 minutes of detailed routing, in the
+router's first pass with 3,419 violations, and the final filter after 20 minutes of it, to free memory
+and time. Their slacks were taken from the flow's global route result (`5_1_grt.odb`) by a one-off
+OpenSTA script through the flow's `run` target, with a propagated clock and parasitics estimated from
+the global route, so they are not sign-off figures. The final filter's input buffer writes `in_i` into
+its RAM macro with no register between, and the hold repair of that port against the clock tree's
+latency (527 ps at the macro) put 52 buffers on the path, which then missed setup at WC by 58 ps. The method and the sizes are in
 `doc/synthesis.rst`.
 
 ## Known issues
@@ -260,15 +267,19 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   `btm_regs_crc.sv` stay far below them, because they hold constant functions run only at elaboration.
 - The saturation of the clip and instability counts and COUNT_STATUS.LOST are checked only by the test
   unit's own bench.
-- Synthesis and layout: the full-size `make synth` figures in the table above are of an older design,
-  before the register, test unit and resampler fixes of this release, and no full-size synthesis of the
-  present design has been run. Layout is done unit by unit (see Layout). Only `btm_local_cfg` and `btm_framer`
-  have passed `make pnr`. `btm_timebase` was stopped in detailed routing, with its figures from the global route,
-  and the other units have not been laid out. `btm_resampler` (49,679 cells at NumChannels 16) and
-  `btm_pair` (62,797 cells at NumChannels 2, the estimator included) have no reduced size that fits the
-  memory of one layout here, so their layout needs a larger machine or a split of the unit. `make pnr`
-  with every unit therefore fails. The paths between units are timed only against the port delays of
-  the constraints.
+- Synthesis and layout: the full-size `make synth` of the present design ran through the floorplan
+  (518 ps of setup slack at WC with an ideal clock, 520,598 cells); its placement SYNTH_PLACE_STATE. The
+  slacks after detailed placement in the table above are of the design before the pair estimator.
+  Layout is done unit by unit (see Layout). `btm_local_cfg`, `btm_framer`, `btm_sinc` and `btm_modif`
+  (NumChannels 8) have passed `make pnr`. `btm_timebase` and `btm_final_fir` were stopped in detailed
+  routing, with their figures from the global route, and the final filter misses setup at WC by 58 ps
+  there on the path from `in_i` into its input buffer's RAM macro, which has no register in between and
+  takes a long hold-repair chain. `btm_token_gen`, `btm_test`, `btm_droop`, `btm_halfband` and
+  `btm_regs` have not been laid out. `btm_resampler` (49,679 cells at NumChannels 16) and `btm_pair`
+  (62,797 cells at NumChannels 2, the estimator included) have no reduced size that fits the memory of
+  one layout beside other work here, so their layout needs a larger machine or a split of the unit.
+  `make pnr` with every unit therefore fails. The paths between units are timed only against the port
+  delays of the constraints.
 - The gate-level run from X in Icarus (`make gate`) passed on a synthesized, unplaced netlist of
   NumChannels 1, NumModulators 1 and MaxTaps 64 (260,537 cells, 12.3 minutes with synthesis at a load
   of about 20): 1,317 cycles of zero-delay simulation with register reads against the specification and
