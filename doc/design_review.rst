@@ -113,7 +113,8 @@ would hang, and Medium where a target or a budget would be missed.
      - ``make coef-check`` runs the generator, which reports at least 140.9 dB of alias rejection at
        every rate (response.rst). ``top_alias_r0`` puts a tone in the alias band of each stage at
        r = 0 and finds every residual at the floor of the records, at least 137.2 dB below the tone.
-       ``top_alias_r4`` (long tier) is written but has not been run.
+       ``top_alias_r4`` (long tier) does the same at r = 4 over 64 records: 139.8 to 142.9 dB on the
+       bands of one channel, at the floor of its fit, and no residual on the other.
    * - 12
      - A sweep of every rate at 256 taps would exceed the ten-minute tier.
      - Medium

@@ -261,6 +261,29 @@ Note that the small builds are larger than the full ones in four units, because 
 Whole design
 ~~~~~~~~~~~~
 
+``make synth SYNTH_STAGES="floorplan place"`` of the present design at full size (NumChannels 128,
+NumModulators 2, MaxTaps 256), on one core of a machine shared with other jobs, gave:
+
+===============================  ==================================================
+Quantity                         Value
+===============================  ==================================================
+Standard cells                   520,598 after synthesis
+Flops                            83,790 (15,788 with asynchronous reset)
+Macros                           69
+Standard cell area               71,800 um2
+Macro area (Liberty)             151,500 um2
+Synthesis run time               54 min, 2.1 GB peak memory
+Floorplan, ``2_1`` to ``2_4``    setup 518 ps at WC, 40 % utilization, 13 min, 3.0 GB
+Global placement, ``3_3``        setup 159 ps at WC, estimated parasitics
+SYNTH_DP_ROW
+===============================  ==================================================
+
+Slacks use an ideal clock. The floorplan's repair inserted 40,090 buffers on 6,198 nets before its
+figure was taken.
+
+The earlier run below was made before the register unit's registered APB address, the test unit's
+word-bound injection and the resampler's start strobe were added.
+
 ``make synth`` at full size (NumChannels 128, NumModulators 2, MaxTaps 256) with every unit, the pair
 estimator included. The run was made before the register unit's registered APB address, the test unit's
 word-bound injection and the resampler's start strobe were added, so its figures are of the design
@@ -483,10 +506,8 @@ time left for layout.
 Not run
 -------
 
-No full-size synthesis of the present design has been run. The whole-design figures above are of an
-older design, before the register unit's registered APB address, the test unit's word-bound injection
-and the resampler's start strobe. At full size the layout of the design before the pair estimator went
-through detailed placement (``3_5``), and the design with it through the floorplan. Clock tree
+At full size the present design went through SYNTH_DP_STAGE, and the design before the pair estimator
+through detailed placement (``3_5``). Clock tree
 synthesis, routing and post-layout timing of the whole design have not been run, and the paths between
 units are timed only against the port delays of the constraints.
 

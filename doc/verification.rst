@@ -627,7 +627,7 @@ final design`_, taken with about 8 jobs on the 8 cores.
      - as top_alias_r0 at r = 4 (4 ms pulses), eight stages (sinc to H5 and H6) dealt to two
        channels, four tones of 0.15 of full scale each, 64 settled records
      - 240 M
-     - ALIAS_R4_WALL
+     - 3,011 s (207.7 M cycles; the first runs, with 28 records, failed)
      - long
    * - top_c128_short
      - C128 M2
@@ -1564,7 +1564,9 @@ printed.
 Four test definitions were then corrected and the tests run again on the same design. ``top_rate3_settled``
 and ``top_rate4_settled`` got budgets of 260 M and 220 M cycles and passed in 3,760 and 3,144 s (181.0 M
 and 135.6 M cycles). ``top_bank_shorten`` got 80 records a phase and passed in 767 s. ``top_alias_r4``
-got 64 fitted records and a budget of 240 M cycles. ALIAS_R4_RESULT2
+got 64 fitted records and a budget of 240 M cycles. It passed in 3,011 s (207.7 M cycles). The
+bands of channel 1 lay 139.8 to 142.9 dB below the tone with the fit's floor at 144.0 dB, and those of
+channel 0 left no residual in the records.
 
 The runs below were made earlier on the same RTL, each with ``make long-NAME`` unless stated, on the
 same shared host, so their wall times vary by up to a factor of three for the same cycle count. Runs
@@ -1919,7 +1921,7 @@ tones were on channel 1 (droop, H2, H4, H6) lay 137.9 to 139.9 dB below the tone
 records (138.9 dB below it), and those on channel 0 (sinc, H1, H3, H5) left no residual at all. Over 28
 records, however, the floor that the fit sees (0.142 LSB rms on channel 1) was within 10 dB of the
 130 dB level (0.398 LSB), which the test requires so that a rejection of 130 dB can be told from the
-floor. The test now fits 64 records, which lowers that floor by about 3.6 dB. ALIAS_R4_RESULT
+floor. The test now fits 64 records, which lowers that floor by about 3.6 dB. With 64 records it passes (`Long tier on the final design`_).
 
 ``top_bank_shorten`` (long tier) failed in the long-tier pass on the final design. It runs C = 2 at r = 0 at -30 ppm with 15
 ns rms jitter and tones of 500 and 685 Hz at 0.25 of full scale, first with a 256-tap linear bank

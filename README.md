@@ -109,7 +109,7 @@ Each figure names the make target that measured it.
 | Passband flatness of the fixed stages, 0 to 0.45 fs, every rate | +/-0.01 dB | -0.000003 to +0.000004 dB | `make coef-check` |
 | Alias rejection of the fixed stages, every rate | 130 dB | 140.9 dB (r = 1 to 4), 142.5 dB (r = 0) | `make coef-check` |
 | Alias rejection on the records, r = 0, a tone of 0.15 of full scale in the alias band of each decimation stage | 130 dB | 137.2 to 151.3 dB, every band at the floor of the records (140.4 dB below the tone) | `make long-top_alias_r0` |
-| Alias rejection on the records, r = 4, the same with eight stages on two channels | 130 dB | ALIAS_R4_README | `make long-top_alias_r4` |
+| Alias rejection on the records, r = 4, the same with eight stages on two channels | 130 dB | 139.8 to 142.9 dB on the four bands of channel 1, at the floor of the fit (144.0 dB below the tone); the four bands of channel 0 leave no residual in the records | `make long-top_alias_r4` |
 | Time error of the records after lock, tone-phase fit (mean, peak), 1 kHz pulses, r = 0, +50 ppm, 0.01 ppm/s, 15 ns rms jitter, 64-tap bank | +/-20 ns | 2.11 ns, 4.75 ns | `make test-top_timing_p50_r0_l64` |
 | The same at -50 ppm | +/-20 ns | -0.86 ns, 2.65 ns | `make long-top_timing_m50_r0_l64` |
 | The same with the 256-tap bank, +50 and -50 ppm | +/-20 ns | 2.39 ns, 5.94 ns; 5.20 ns, 5.94 ns | `make long-top_timing_p50_r0_l256`, `make long-top_timing_m50_r0_l256` |
@@ -200,7 +200,7 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   corrected and run again on the same design: `top_rate3_settled` and `top_rate4_settled` stopped at
   cycle budgets short of the lead and lock of the present grid (they pass with 260 M and 220 M),
   `top_bank_shorten` had too few locked records before its bank change (it passes with 80 records a
-  phase), and `top_alias_r4` fitted too few records to tell 130 dB from the floor of its fit (ALIAS_R4_KNOWN).
+  phase), and `top_alias_r4` fitted too few records to tell 130 dB from the floor of its fit (it passes with 64).
   The testbench prints no record count at a cycle watchdog stop, so such a stop cannot be told from a
   stalled stream by the log alone.
 - The timing runs measure 4 to 8 blocks each, over the first 20 to 45 locked pulses at 1 to 4 ms
@@ -249,7 +249,7 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   are not affected, since the channel stays on A alone until it has converged.
 - `top_alias_r0` shows each alias band only down to the floor of the records (at least 137.2 dB, with
   the floor 140.4 dB below the tone), so the rejection beyond that rests on the coefficients, and the
-  same holds for `top_alias_r4` (ALIAS_R4_KNOWN2).
+  same holds for `top_alias_r4` (at least 139.8 dB, with the floor 144.0 dB below the tone).
 - The pair trim publication is proved unbounded at one channel only, with RUN set from reset and the
   trim value free, so stops, restarts and several channels rest on the checker in simulation. Of the
   scheduler proofs only the local switch and the sinc's always-ready task are unbounded; the others are
