@@ -1682,6 +1682,11 @@ points, and ``servo_onset`` still failing as listed. At 164 minutes of processor
 needs at least 82 minutes. No run was made on eight cores. The half-hour aim on eight cores is not
 shown, because the builds of the suite took about 28 minutes on six cores, beside the proofs.
 
+With the register header check added and the longer r = 4 estimator tests, ``.ci/run`` was run again
+on a clean clone with an empty home folder and compiler cache, pinned to five cores (``taskset -c
+0-4``) that it shared with one long simulation. It passed in 2,413 s (40.2 minutes) with the same
+coverage figures and ``servo_onset`` still failing as listed. It was not run on two cores.
+
 Double-precision reference
 --------------------------
 

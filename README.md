@@ -256,9 +256,10 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   bounded at the depths in `doc/formal.rst`.
 - The mutants no longer run in CI. With them, `.ci/run` on two cores (`taskset -c 0,1`, cold compiler
   cache) would pass 100 minutes, because the suite with coverage of a slightly larger fast tier alone
-  ended at 5,454 s there. They run with `make mutants`. The present `.ci/run` passed in 40.7 minutes on
-  six cores with 164 minutes of processor time, so a two-core host needs at least 82 minutes; it has not
-  been run whole on two cores. The half-hour aim of `make ci` on eight cores is not met: the builds of
+  ended at 5,454 s there. They run with `make mutants`. The present `.ci/run` passed in 40.2 minutes on
+  five cores shared with a long simulation (40.7 minutes on six cores with 164 minutes of processor time
+  before the header check), so a two-core host needs at least 82 minutes; it has not been run whole on
+  two cores. The half-hour aim of `make ci` on eight cores is not met: the builds of
   the suite took about 28 minutes on six cores (`doc/verification.rst`, CI time).
 - The long tier was run whole on the final design in two parts with the same RTL, on a host shared with
   other work (`doc/verification.rst`, Long tier on the final design), and the four runs whose
