@@ -120,7 +120,8 @@ would hang, and Medium where a target or a budget would be missed.
      - Medium
      - Cycle budget per test, slow rates with 64 taps in the fast tier, long runs in ``make
        test-long``.
-     - Measured wall times per test are in verification.rst.
+     - ``top_rate3_settled`` (r = 3, 256 taps) and the other slow-rate runs are in the long tier, each
+       stopped by the cycle watchdog at its budget. Measured wall times per test are in verification.rst.
    * - 13
      - Wide one-cycle accumulators and a 64-bit counter whose registered carry is read 2^32 low.
      - Medium
