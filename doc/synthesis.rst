@@ -274,12 +274,16 @@ Standard cell area               71,800 um2
 Macro area (Liberty)             151,500 um2
 Synthesis run time               54 min, 2.1 GB peak memory
 Floorplan, ``2_1`` to ``2_4``    setup 518 ps at WC, 40 % utilization, 13 min, 3.0 GB
-Global placement, ``3_3``        setup 159 ps at WC, estimated parasitics
-SYNTH_DP_ROW
+Global placement, ``3_3``        setup 159 ps at WC, 81 min, 8.4 GB
+Resizing, ``3_4``                setup 159 ps at WC, 16 min, 4.1 GB
+Detailed placement, ``3_5``      setup 195 ps at WC, hold -60 ps, 593,320 cells, 20 min, 5.9 GB
 ===============================  ==================================================
 
-Slacks use an ideal clock. The floorplan's repair inserted 40,090 buffers on 6,198 nets before its
-figure was taken.
+Slacks use an ideal clock, and those after placement parasitics estimated from it. The floorplan's
+repair inserted 40,090 buffers on 6,198 nets before its figure was taken, and the cell count after
+detailed placement includes those buffers and the tap cells. The 256 hold failures after detailed
+placement are output ports (the modulator resets among them), which ask for 122 ps of hold at the
+receiver while the clock is still ideal, and are left to the repair after clock tree synthesis.
 
 The earlier run below was made before the register unit's registered APB address, the test unit's
 word-bound injection and the resampler's start strobe were added.
@@ -506,7 +510,7 @@ time left for layout.
 Not run
 -------
 
-At full size the present design went through SYNTH_DP_STAGE, and the design before the pair estimator
+At full size the present design went through detailed placement (``3_5``), as did the design before the pair estimator
 through detailed placement (``3_5``). Clock tree
 synthesis, routing and post-layout timing of the whole design have not been run, and the paths between
 units are timed only against the port delays of the constraints.

@@ -130,7 +130,7 @@ Each figure names the make target that measured it.
 | Servo at 1 kHz pulses, the same stimulus | 4.4 ns rms, 18.5 ns peak | 3.85 ns rms, 15.91 ns peak (lock count 32) | `make long-servo_khz` |
 | Worst setup slack at full size, the present design, end of floorplan, WC, ideal clock | 0 ps or more at 2,441 ps | 518 ps | `make synth` |
 | Standard cells, flops and macros at full size after synthesis, the same design | | 520,598 cells, 83,790 flops, 69 macros | `make synth` |
-| Worst slack at full size before the pair estimator, after detailed placement, ideal clock | 0 ps or more | -267 ps setup (SS), -59 ps hold (FF) (missed) | `make synth SYNTH_STAGES=place` |
+| Worst slack at full size, the present design, after detailed placement, ideal clock, estimated parasitics | 0 ps or more | 195 ps setup (WC); -60 ps hold on 256 output ports (missed, left to the repair after clock tree synthesis) | `make synth SYNTH_STAGES="floorplan place"` |
 | Layout unit by unit: every net routed, no router DRC violation, setup and hold slack at WC and BC, extracted parasitics | all routed, 0, 0 ps or more | `btm_local_cfg`, `btm_framer`, `btm_sinc` and `btm_modif` (NumChannels 8) met (worst 21, 26, 19 and 27 ps, hold at BC); `btm_timebase` and `btm_final_fir` stopped in detailed routing, the final filter at -58 ps setup (WC) after global routing; seven units not run (see Layout) | `make pnr UNIT=btm_local_cfg`, `make pnr UNIT=btm_framer`, `make pnr UNIT=btm_sinc`, `make pnr UNIT=btm_modif`, `make pnr UNIT=btm_timebase`, `make pnr UNIT=btm_final_fir` |
 | Coverage of the RTL by `make test`, lines and branches (generated sine table left out), and the checkers' cover properties | 90 %, 90 %, every one | 98.6 %, 93.5 %, 57 of 57 | `make coverage` (in `.ci/run` of the present fast tier on six cores) |
 | Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | 57 of 58 killed, 1 waived as equivalent | `make mutants` (measured when it still ran after the suite in `.ci/run` on two cores, about 32 minutes there) |
@@ -269,8 +269,9 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
 - The saturation of the clip and instability counts and COUNT_STATUS.LOST are checked only by the test
   unit's own bench.
 - Synthesis and layout: the full-size `make synth` of the present design ran through the floorplan
-  (518 ps of setup slack at WC with an ideal clock, 520,598 cells); its placement SYNTH_PLACE_STATE. The
-  slacks after detailed placement in the table above are of the design before the pair estimator.
+  and detailed placement (195 ps of setup slack at WC with an ideal clock and estimated parasitics,
+  and -60 ps of hold on 256 output ports, left to the repair after clock tree synthesis). Clock tree
+  synthesis and routing of the whole design have not been run.
   Layout is done unit by unit (see Layout). `btm_local_cfg`, `btm_framer`, `btm_sinc` and `btm_modif`
   (NumChannels 8) have passed `make pnr`. `btm_timebase` and `btm_final_fir` were stopped in detailed
   routing, with their figures from the global route, and the final filter misses setup at WC by 58 ps
