@@ -510,10 +510,9 @@ time left for layout.
 Not run
 -------
 
-At full size the present design went through detailed placement (``3_5``), as did the design before the pair estimator
-through detailed placement (``3_5``). Clock tree
-synthesis, routing and post-layout timing of the whole design have not been run, and the paths between
-units are timed only against the port delays of the constraints.
+At full size the present design went through detailed placement (``3_5``). Clock tree synthesis,
+routing and post-layout timing of the whole design have not been run, and the paths between units are
+timed only against the port delays of the constraints.
 
 ``btm_droop``, ``btm_test``, ``btm_token_gen``, ``btm_halfband`` and ``btm_regs`` have not been laid out,
 for lack of time on the two cores left to layout. ``btm_droop`` and ``btm_test`` went through the flow's
