@@ -1632,8 +1632,8 @@ fast tier therefore checks r = 0 and 1 bit-exactly at the top level on records t
 and C = 128 for four records (``top_c128_short``). The long tier holds r = 2 to 4 (``top_rate2`` to
 ``top_rate4``), C = 128 over 20 records, the runs past settling at slow rates, and the settling count at
 r = 0 (``top_c4``, ``top_c16``) and r = 3 (``top_rate3_settled``). Its longest finished runs on the
-final design took 94 and 99 minutes on a shared host (``top_timing_p50_r4_l64`` and
-``top_precision_r4_min``), and ``top_pair_target_r4`` was stopped after 2 h 17 min.
+final design took 95 and 99 minutes on a shared host (``top_pair_target_r4``, 5,723 s, and
+``top_precision_r4_min``, 5,931 s).
 
 CI time
 -------
