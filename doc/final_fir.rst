@@ -129,9 +129,24 @@ Implementation
 --------------
 
 Input samples enter an input buffer of C entries, so a whole tick of C channels can be accepted back to
-back while the lane works. The buffer is a ring in two single-port RAM banks by slot parity. A push
-always takes its bank, and the read of the next job waits a cycle when it meets a push on the same
-bank. The head of the buffer waits in the RAM output register until its job starts.
+back while the lane works. The buffer is a ring of 2 x ceil(C/2) slots in two single-port RAM banks by
+slot parity, so consecutive samples are always in opposite banks. An accepted sample is held for one
+cycle in a write register (slot and data) and written into its bank in the next cycle. The register is
+there for timing. In a layout of the unit on its own the clock reaches the RAM macros late, and the
+hold buffers needed on a direct path from ``in_i`` to the write data made that path miss setup. The
+buffer count takes a sample in the cycle it is accepted, so ``in_ready_o`` is the same as without the
+register and the buffer never holds more than C samples.
+
+The head of the buffer waits in the output register of its bank until its job starts. The next sample
+is read into the output register of the other bank while the head waits, so the read enable and
+address of the banks come from registers only and not from the job start or a stop. The write takes
+the port of its bank, and a read waits a cycle when it meets the write on the same bank. A read of the
+slot that is still being written takes the sample from the write register instead of the RAM, so the
+first sample into an empty buffer reaches the lane as early as a direct write would allow. A stop
+empties the buffer, and a write still pending at the stop goes to a slot that the stop has freed.
+
+The coefficient port is the one path left from the ports of the unit to RAM pins without a register.
+It drives the address, enable and data of the coefficient RAMs.
 
 Each buffered sample is one job. Per channel a counter holds the input number n modulo
 2^ceil(log2 MaxTaps). A job with even n writes the sample into the history and ends. A job with odd n
