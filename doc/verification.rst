@@ -1687,6 +1687,175 @@ on a clean clone with an empty home folder and compiler cache, pinned to five co
 0-4``) that it shared with one long simulation. It passed in 2,413 s (40.2 minutes) with the same
 coverage figures and ``servo_onset`` still failing as listed. It was not run on two cores.
 
+Gate-level run
+--------------
+
+``make gate`` synthesizes a small build of ``btm_dfe`` and runs one test of its netlist in Icarus
+Verilog 13, with every flop, every macro word and every macro output at X at time zero. It is run by
+hand, outside ``make ci``. The size is set by ``GATE_PARAMS`` (NumChannels 1, NumModulators 1, MaxTaps 64
+by default), and the netlist is made again only when the RTL, ``syn/config.mk``, the synthesis script or
+the size change.
+
+Netlist
+^^^^^^^
+
+``dv/gate/gate_synth.tcl`` runs Yosys with the settings of ``syn/config.mk``: the slang front end with
+``-D SYNTHESIS -D BTM_ASAP7``, the five ``fakeram7`` macros as black boxes, ``synth -flatten`` with the
+flow's Kogge-Stone carry map, flops mapped to the RVT sequential library with the flow's excluded
+cells, undefined values tied to zero, and tie cells. ABC maps the logic without timing (``strash; dc2;
+map``). The flow's own synthesis step (``1_2_yosys.v``) with its timed ABC script took 11 minutes of
+processor time at this size, almost all of it in ABC, against 4.6 minutes for the script, so the run
+uses the script. Both netlists were made from the same RTL:
+
+==============================  ====================  ======================
+Quantity                        ``gate_synth.tcl``    Flow, ``1_2_yosys.v``
+==============================  ====================  ======================
+Standard cells                  261,353               260,742
+Flops without reset             41,161                40,764
+Flops with asynchronous reset   7,379                 7,373
+Macros                          10                    10
+Processor time                  214 s                 669 s
+Peak memory                     1.0 GB                1.0 GB
+==============================  ====================  ======================
+
+The macros of this build are five ``fakeram7_128x64``, four ``fakeram7_2048x39`` (the resampler
+prototype) and one ``fakeram7_256x34``. Every other RAM is below 4,096 bits and is flops, which is why
+the small build has about half as many cells as the full one.
+
+Simulation models
+^^^^^^^^^^^^^^^^^
+
+The standard cells are the platform's behavioural models, the ``*RVT*.v`` files of
+``$FLOW_HOME/platforms/asap7/verilog/stdcell`` and ``empty.v``. Their flops are UDPs, which start at X.
+There is no SDF, so every cell has zero delay. Icarus reports three times that it does not support
+``ifnone`` with an edge-sensitive path (the specify block of ``DFFASRHQNx1``), and the run accepts
+exactly this message and fails on any other message of the compiler.
+
+The macros have project models in ``dv/gate`` (``btm_gate_ram.v`` and one wrapper per macro) with the
+pins of the platform's Liberty files. They are single-port with no write mask and a registered read,
+as the Liberty view states. The view does not define ``rd_out`` after a write, so the model sets it to
+X, and an unknown control input spoils what it may have touched:
+
+===========  ===========  ==================================================================
+``ce_in``    ``we_in``    At the rising edge of ``clk``
+===========  ===========  ==================================================================
+1            0            ``rd_out`` takes the word at ``addr_in`` (X if the address has an X)
+1            1            the word at ``addr_in`` takes ``wd_in``, ``rd_out`` becomes X
+0            any          nothing changes
+X            any          ``rd_out`` becomes X, and a possible write sets its word to X
+1            X            as a write, with the word set to X
+===========  ===========  ==================================================================
+
+A write with an unknown address sets every word to X. Words and ``rd_out`` start at X.
+
+Test
+^^^^
+
+``dv/gate/tb_btm_gate.sv`` is a plain module that drives the ports at the falling clock edge and samples
+the outputs 1 ns before the rising one. Every expected value comes from the documents (``interface.rst``,
+``modif.rst``, ``test.rst`` and ``timebase.rst``). The run holds ``rst_n`` high for four cycles from X,
+drops it for eight and releases it between two edges, and then:
+
+=====================================  ==================================================================
+Step                                   Check
+=====================================  ==================================================================
+In reset                               ``pready``, ``pslverr``, ``tvalid``, ``tlast``, ``irq_o``,
+                                       ``prdata``, the modulator clocks, ``mod_rst_o`` and
+                                       ``test_dac_o`` are zero
+First transfer, setup in the first     CYCLE_LO is 0 (the count of the setup cycle), CYCLE_HI 0
+cycle after the release
+Reset values                           every register with a specified reset value (85, from ID and
+                                       BUILD to the test unit window and GROUP_DELAY[0]), data,
+                                       ``pslverr`` and wait states
+Unmapped and read-only                 seven unmapped reads (GROUP_DELAY[C] included) complete with
+                                       ``pslverr`` and zero, writes to ID and ACTIVE0 are refused
+Writable registers                     44 registers written and read back through their field masks,
+                                       refused values (SH_PHASE, SH_PULSE_PERIOD, WINDOW, CAPTURE,
+                                       BANK0_CFG, SLEW_LIMIT, TEST_PERIOD, GROUP_DELAY and others) leave
+                                       the old value, byte strobes merge in WINDOW and GROUP_DELAY,
+                                       CTRL arms and cancels and STATUS follows
+Coefficient load                       32 words into bank 0, COEF_ADDR and COEF_CRC_ACTUAL against
+                                       the testbench's own CRC-32, a failing check sets CRC_ERROR and
+                                       ``irq_o``, a write one clears both, a passing check sets
+                                       BANK0_VALID and BANK0_CFG clears it
+Reset pulse                            RESET_WIDTH 1, a pulse on stream 0 is high for exactly 400
+                                       cycles and changes at phase 5, stream S is refused
+Cycle counter                          CYCLE_LO against the count of its setup cycle at six points,
+                                       with CYCLE_HI zero
+Second reset                           22 registers, most of them written before, at their reset
+                                       values, and the counter from zero
+=====================================  ==================================================================
+
+In every cycle from the first cycle after ``rst_n`` falls to the end of the run, that is from before
+the release on, ``mod_clk_a_o``, ``mod_clk_b_o``, ``mod_rst_o``, ``tvalid``, ``tlast``, ``pready``,
+``pslverr``, ``irq_o`` and ``test_dac_o`` must be 0 or 1. In the same cycles ``tvalid`` and ``tlast``
+must be low, ``mod_rst_o`` low outside the pulse, ``test_dac_o`` low while the DAC is off and ``irq_o``
+low unless CRC_ERROR is enabled and set. Each modulator clock must be low until its first rise at its
+phase (0 for A, 200 for B, before cycle 1,000), and then high exactly in the 200 phases from it.
+``+dac`` adds the test DAC at amplitude zero, whose loop from zero state gives the bits 1, 0, 0, 1 from
+period 16 on. It adds about 9,000 cycles, so ``make gate`` leaves it out.
+
+The run fails on an unknown control output, a mismatched read, wait state or ``pslverr``, a missing
+netlist, an unexpected compiler message, a simulator error or the cycle watchdog (40,000 cycles).
+``make gate-rtl`` runs the same testbench on the RTL in Verilator at the same size, with ``+dac``,
+to check the testbench itself.
+
+``GATE_INIT=0`` or ``1`` (``make gate-init0``, ``make gate-init1``) starts every flop and every macro word
+at that value instead of X. The library's UDP flops cannot be given a start value, so these runs replace
+the sequential library file with stand-ins of the three flops that the netlist uses
+(``dv/gate/btm_gate_flops.v``), UDPs with an ``initial`` value set by ``BTM_GATE_INIT``, in which set
+wins over reset as in the library. A first version written as ``always`` blocks was still in the Icarus
+compiler after eight minutes and was dropped.
+
+Results
+^^^^^^^
+
+``make gate`` passed on the netlist of ``gate_synth.tcl`` from the present RTL, and the same run passed
+earlier on the flow's own netlist of the RTL before the input buffer's write register, written by the flow's ``synth`` target with ``syn/config.mk`` and ``VERILOG_TOP_PARAMS`` of the
+same size. ``GATE_FROM`` runs such a netlist as it is (``make gate GATE_FROM=<flow
+folder>/results/asap7/btm_dfe/base/1_2_yosys.v``), and its size must match ``GATE_PARAMS``. In both runs,
+before the reset, with ``rst_n`` high from X, all nine control outputs were X, and from the first cycle
+after ``rst_n`` fell every one was known in every cycle to the end of the run. Every read, wait state
+and ``pslverr`` matched. The present run shared the machine with four layouts, and the earlier ones ran
+at a load of about 20 on six cores, so the wall times are long against the processor times.
+
+=====================================  =======================================================
+Quantity                               Result
+=====================================  =======================================================
+Cycles simulated                       1,317 (1,311 of them with the control outputs checked)
+Transfers                              214 reads and 108 writes
+Control outputs unknown                none, from the first cycle after ``rst_n`` falls
+``make gate`` from a clean folder      9.4 minutes wall (synthesis 5.3, Icarus 4.1), 472 s
+                                       processor time, 1.0 GB peak in synthesis
+``make gate GATE_FROM=`` flow netlist  7.2 minutes wall, 224 s processor time, 2.9 GB peak
+(earlier RTL)                          (Icarus compiler)
+Synthesis by the flow (earlier RTL)    24.1 minutes wall, 669 s processor time, 1.0 GB
+=====================================  =======================================================
+
+A whole ``make gate`` thus takes about 8 minutes of processor time. A profile of the run shows most of
+the time in the evaluation of the flops' UDPs (48,540 flops, two UDPs each, evaluated at both clock
+edges), which is why the test is kept to about 1,300 cycles. The test DAC check (``+dac``, 13,312
+cycles in all) was run on the RTL only (``make gate-rtl``, passed).
+
+With every flop and macro word at 0 (``make gate-init0``) and at 1 (``make gate-init1``) the flow's
+netlist of the earlier RTL passed as well, with every control output known in every checked cycle. At 1 the outputs before the
+reset were high, except ``pready`` and ``pslverr``, and the reset brought them low. These runs took 2.3
+and 2.1 minutes of wall time (91 s and 85 s of processor time). The stand-ins are one small UDP per flop
+where the library has two, one of them with a notifier input, which is the likely reason.
+
+The gate-level run does not cover:
+
+* timing. The cells have zero delay and no SDF is read, so setup, hold, recovery and removal, glitches
+  and the reset tree are not simulated, and the netlist is synthesized, not placed or routed (no clock
+  tree, hold buffers or resized cells);
+* the records. RUN is never set, because a record needs the 8,192-word prototype load, a timepulse,
+  an accepted apply and the lead of the bank (millions of cycles), so ``tvalid``, ``tdata`` and the
+  whole sample path are checked only to stay quiet, and no checked value passes through a macro;
+* the time base beyond the counter (no timepulse), the servo, the pair unit (absent at M = 1) and the
+  test unit's injection;
+* other sizes, and the ``fakeram7_64x256`` and ``fakeram7_256x256`` macros, which this build does not
+  use.
+
 Double-precision reference
 --------------------------
 
