@@ -1837,10 +1837,10 @@ the time in the evaluation of the flops' UDPs (48,540 flops, two UDPs each, eval
 edges), which is why the test is kept to about 1,300 cycles. The test DAC check (``+dac``, 13,312
 cycles in all) was run on the RTL only (``make gate-rtl``, passed).
 
-With every flop and macro word at 0 (``make gate-init0``) and at 1 (``make gate-init1``) the flow's
-netlist of the earlier RTL passed as well, with every control output known in every checked cycle. At 1 the outputs before the
-reset were high, except ``pready`` and ``pslverr``, and the reset brought them low. These runs took 2.3
-and 2.1 minutes of wall time (91 s and 85 s of processor time). The stand-ins are one small UDP per flop
+With every flop and macro word at 0 (``make gate-init0``) and at 1 (``make gate-init1``) the netlist of
+the present RTL passed as well, with every control output known in every checked cycle, in 65 s and
+77 s of wall time. At 1 the outputs before the reset were high, except ``pready`` and ``pslverr``, and
+the reset brought them low. The stand-ins are one small UDP per flop
 where the library has two, one of them with a notifier input, which is the likely reason.
 
 The gate-level run does not cover:
