@@ -132,7 +132,7 @@ Each figure names the make target that measured it.
 | Standard cells, flops and macros at full size after synthesis, the same design | | 520,598 cells, 83,790 flops, 69 macros | `make synth` |
 | Worst slack at full size, the present design, after detailed placement, ideal clock, estimated parasitics | 0 ps or more | 195 ps setup (WC); -60 ps hold on 256 output ports (missed, left to the repair after clock tree synthesis) | `make synth SYNTH_STAGES="floorplan place"` |
 | Layout unit by unit: every net routed, no router DRC violation, setup and hold slack at WC and BC, extracted parasitics | all routed, 0, 0 ps or more | `btm_local_cfg`, `btm_framer`, `btm_sinc` and `btm_modif` (NumChannels 8) met (worst 21, 26, 19 and 27 ps, hold at BC); `btm_timebase` and `btm_final_fir` stopped in detailed routing, the final filter at -58 ps setup (WC) after global routing; seven units not run (see Layout) | `make pnr UNIT=btm_local_cfg`, `make pnr UNIT=btm_framer`, `make pnr UNIT=btm_sinc`, `make pnr UNIT=btm_modif`, `make pnr UNIT=btm_timebase`, `make pnr UNIT=btm_final_fir` |
-| Coverage of the RTL by `make test`, lines and branches (generated sine table left out), and the checkers' cover properties | 90 %, 90 %, every one | 98.6 %, 93.5 %, 57 of 57 | `make coverage` (in `.ci/run` of the present fast tier on six cores) |
+| Coverage of the RTL by `make test`, lines and branches (generated sine table left out), and the checkers' cover properties | 90 %, 90 %, every one | 98.6 %, 93.5 %, 57 of 57 | `make coverage` (in `.ci/run` of the present design on two cores, 55 minutes) |
 | Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | 57 of 58 killed, 1 waived as equivalent | `make mutants` (measured when it still ran after the suite in `.ci/run` on two cores, about 32 minutes there) |
 | Test sine injected after the sinc, 250 Hz, 0.6 of full scale | A times the chain's gain, at the instant of its words | 1.0000001 of it, -0.23 ns | `make long-top_test_sine` |
 | Test DAC looped into a modulator input, 250 Hz, 0.5 of full scale | A times the final bank's gain | 1.0000095 of it, -0.01 ns, every bit as the model's | `make long-top_test_dac` |
@@ -254,13 +254,12 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   trim value free, so stops, restarts and several channels rest on the checker in simulation. Of the
   scheduler proofs only the local switch and the sinc's always-ready task are unbounded; the others are
   bounded at the depths in `doc/formal.rst`.
-- The mutants no longer run in CI. With them, `.ci/run` on two cores (`taskset -c 0,1`, cold compiler
-  cache) would pass 100 minutes, because the suite with coverage of a slightly larger fast tier alone
-  ended at 5,454 s there. They run with `make mutants`. The present `.ci/run` passed in 40.2 minutes on
-  five cores shared with a long simulation (40.7 minutes on six cores with 164 minutes of processor time
-  before the header check), so a two-core host needs at least 82 minutes; it has not been run whole on
-  two cores. The half-hour aim of `make ci` on eight cores is not met: the builds of
-  the suite took about 28 minutes on six cores (`doc/verification.rst`, CI time).
+- The mutants run outside CI, with `make mutants`. The present `.ci/run` passed in 55 minutes on two
+  cores (`taskset -c 6,7`, clean clone, empty home folder and compiler cache) while layouts ran on the
+  other six, and the mutants took about 32 minutes on two cores when they still ran after the suite, so
+  together they would leave too little of the 120 minutes on a slower or shared two-core host. The
+  half-hour aim of `make ci` on eight cores is not met: the builds of the suite took about 28 minutes on
+  six cores (`doc/verification.rst`, CI time).
 - The long tier was run whole on the final design in two parts with the same RTL, on a host shared with
   other work (`doc/verification.rst`, Long tier on the final design), and the four runs whose
   definitions were corrected afterwards were run again on the same design.
@@ -283,11 +282,13 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   `make pnr` with every unit therefore fails. The paths between units are timed only against the port
   delays of the constraints.
 - The gate-level run from X in Icarus (`make gate`) passed on a synthesized, unplaced netlist of
-  NumChannels 1, NumModulators 1 and MaxTaps 64 (260,537 cells, 12.3 minutes with synthesis at a load
-  of about 20): 1,317 cycles of zero-delay simulation with register reads against the specification and
-  every control output known from the first cycle after `rst_n` falls. Its netlist comes from a Yosys script with the flow's settings and an untimed ABC
-  mapping, and the flow's own netlist of the same size passed the same run. It sets no RUN and checks no
-  record (`doc/verification.rst`, Gate-level run).
+  NumChannels 1, NumModulators 1 and MaxTaps 64 of the present RTL (261,353 cells, 9.4 minutes with
+  synthesis): 1,317 cycles of zero-delay simulation with register reads against the specification and
+  every control output known from the first cycle after `rst_n` falls. It passed from flops and RAM words
+  at 0 and at 1 as well (`make gate-init0`, `make gate-init1`). Its netlist comes from a Yosys script with
+  the flow's settings and an untimed ABC mapping, and the flow's own netlist passed the same run on the
+  RTL before the final filter's write register. It sets no RUN and checks no record, and no routed
+  netlist has been simulated (`doc/verification.rst`, Gate-level run).
 
 ## Documents
 
