@@ -8,7 +8,8 @@ failed assertion or its cycle watchdog). A build error, a crash or a wall-clock 
 and the run fails on any such row and on any survivor that has no waiver.
 
 The lines were drawn once with ``shuf`` by ``scripts/btm_mutants.py draw`` from the logic lines of each
-unit (declarations, reset branches, loop headers and elaboration checks are left out), half of each
+unit (declarations, reset conditions, loop headers and elaboration checks are left out, while reset
+values are drawn like other assignments), half of each
 unit's share from control lines and half from data path lines. Each row's fault is the first operator
 of a fixed list that applies to the line: negate an ``if`` condition, swap ``&&`` and ``||``, swap ``==``
 and ``!=``, ``<`` to ``<=``, ``>=`` to ``>``, swap ``1'b1`` and ``1'b0``, swap ``+`` and ``-``, drop a
@@ -58,6 +59,11 @@ moved into ``btm_regs_chain.sv`` and ``btm_pair_combiner_mix.sv``. The seed of t
 start strobe, so the checker now asserts that ``gen_start_o`` is exactly the strobe of the generation
 that a switch starts, and ``local_cfg_switch`` kills the row. Each of the six rows names the unit test
 that killed it.
+
+A fifth draw added rows 60 and 61 from the lines of the write register of the final filter's input
+buffer (seed ``input-register``). Row 60 is killed by ``final_fir_min64_c3``. Row 61 sets the reset
+value of ``write_q`` and survives every test of its row, and its waiver shows it equivalent: the one
+write it causes after reset goes to a slot that is empty and written again before it is read.
 
 Running
 -------

@@ -49,7 +49,7 @@ CONTROL = re.compile(r"\b(if|case)\b|valid|ready|state|enable|_en\b|count|full|e
                      r"addr|epoch|pop|push|grant|busy|stop|sweep|flight|room|phase|sel")
 SKIP = re.compile(r"^\s*(//|input|output|logic|localparam|parameter|typedef|module|endmodule|import|"
                   r"end\b|begin\b|else\s*$|default:|\.|\)|assert|cover|property|`|for\s*\()")
-# reset branches and elaboration-time checks are left out: a mutant there only stops the unit or the build
+# reset conditions and elaboration-time checks are left out: a mutant there only stops the unit or the build
 NOT_LOGIC = re.compile(r"rst_ni|genvar|unused|: g_|\$error|\$fatal")
 
 
@@ -111,7 +111,7 @@ def candidates(files, since=""):
         for n, text in enumerate(open(f).read().splitlines(), 1):
             if fresh is not None and n not in fresh:
                 continue
-            # reset branches are left out, since a mutant there only stops the unit
+            # reset conditions are left out, since a mutant there only stops the unit
             if not text.strip() or SKIP.match(text) or NOT_LOGIC.search(text):
                 continue
             op, new = mutate(text)
