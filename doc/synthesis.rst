@@ -261,8 +261,11 @@ Note that the small builds are larger than the full ones in four units, because 
 Whole design
 ~~~~~~~~~~~~
 
-``make synth SYNTH_STAGES="floorplan place"`` of the present design at full size (NumChannels 128,
-NumModulators 2, MaxTaps 256), on one core of a machine shared with other jobs, gave:
+``make synth SYNTH_STAGES="floorplan place"`` at full size (NumChannels 128, NumModulators 2, MaxTaps
+256), on one core of a machine shared with other jobs, gave the figures below for the design before the
+write register of the final filter's input buffer. That register adds about 1,200 cells at full size
+(16,779 to 18,015 in the unit's own synthesis), and the whole design has not been synthesized again
+since.
 
 ===============================  ==================================================
 Quantity                         Value
@@ -418,7 +421,8 @@ would take several hours on the shared machine, so eight channels were chosen. T
 pair have no size that fits in the memory left to one layout here.
 
 The flow's own synthesis, the first stage of ``make pnr``, gives the present sizes of the units run so
-far. Its counts are of standard cells before placement, so they leave out the buffers of timing repair
+far. The final filter's count is that of the present RTL, with the write register of its input buffer
+(16,779 before it). Its counts are of standard cells before placement, so they leave out the buffers of timing repair
 and the tap and end cap cells.
 
 ==================  =================  ============  =========================
@@ -426,8 +430,9 @@ Unit                Size               Std cells     Macros
 ==================  =================  ============  =========================
 ``btm_sinc``        full               10,246        1 ``fakeram7_256x256``
 ``btm_modif``       NumChannels 8      15,857        none
-``btm_final_fir``   full               16,779        20
+``btm_final_fir``   full               18,015        20
 ``btm_droop``       full               20,039        3 ``fakeram7_256x256``
+``btm_halfband``    full               38,092        13 ``fakeram7_256x256``
 ``btm_token_gen``   full               25,311        5 ``fakeram7_128x64``
 ``btm_test``        full               37,585        1 ``fakeram7_256x34``
 ``btm_timebase``    full               20,063        none
@@ -441,6 +446,13 @@ fill, tap and end cap cells. The wall time is the sum of the flow's stage logs f
 UNIT=<unit>``, on a machine shared with other jobs, so it is long by an unknown factor. The rows above
 ``btm_sinc`` ran with ``JOBS=4``. ``btm_sinc`` ran with ``JOBS=2`` on two cores, and the two units after
 it with ``JOBS=1``, side by side on the same two cores. Peak memory is the largest of the stage logs.
+The rows from ``btm_droop`` on ran with ``JOBS=2``, up to seven flows at once on eight cores. Detailed
+routing takes most of a layout's memory, 8.6 to 9.7 GB for the droop, the token generator and the
+timebase and more than 13 GB for the final filter, so the detailed routers were paused and resumed to
+let at most two run at once. Their wall times include those pauses. The host's out-of-memory handler
+still ended two routers, the timebase's second run and the final filter's, and both had to start their
+detailed routing again or were left at global routing. The stopped rows give figures from the last
+stage that finished, global routing, timed with estimated parasitics.
 
 =================================  ==============  ======  ======  =====  =====  =====  =====  =====  =========  =======
 Unit                               Size            Cells   Macros  Setup  Setup  Hold   Hold   DRC    Wall time  Memory
@@ -453,6 +465,12 @@ Unit                               Size            Cells   Macros  Setup  Setup 
 ``btm_sinc``                       full            10,664  1       535    769    66     19     0      58.6 min   4.5 GB
 ``btm_final_fir``, stopped         full            27,862  20      -58    989    89     39     --     70.8 min   4.1 GB
 ``btm_modif``                      NumChannels 8   17,020  0       1033   1387   55     27     0      124.5 min  5.4 GB
+``btm_droop``                      full            21,134  3       466    744    70     8      0      92.4 min   8.6 GB
+``btm_timebase``, third run        full            26,894  0       1063   1413   53     25     0      101.7 min  9.6 GB
+``btm_token_gen``                  full            27,294  5       926    1339   67     26     4      115.1 min  9.7 GB
+``btm_final_fir``, second, stopped full            29,138  20      30     975    83     29     --     105.7 min  13.3 GB
+``btm_halfband``, stopped          full            47,087  13      277    881    85     39     --     42.0 min   2.3 GB
+``btm_regs``, stopped              full            47,986  0       34     526    71     33     --     49.2 min   1.4 GB
 =================================  ==============  ======  ======  =====  =====  =====  =====  =====  =========  =======
 
 The first run of ``btm_local_cfg`` repaired hold to 0 ps and missed by 7 ps at BC on five output ports.
@@ -507,23 +525,90 @@ Detailed routing was stopped after 20 minutes of pin access and the start of the
 at 4.1 GB, to keep within the memory left beside the full-size run, because it could not finish in the
 time left for layout.
 
+The droop's three ``fakeram7_256x256`` stand in columns at the left and right edges of a 170 um die.
+Clock tree synthesis added 793 hold buffers for 512 endpoints, and the repair after global routing 642
+more. The router's first pass left 3,901 violations and its fifth none (21,564 signal nets). The worst
+setup path at WC runs between ports, from the run bit of ``cfg_i`` to ``in_ready_o`` (466 ps against
+the input and output delays). Ten of its sixteen cells are hold buffers, which the same input needs on
+its way to ``run_q``. The worst hold path at BC ends at a write data pin of a macro, whose library asks
+for 50 ps of hold.
+
+The timebase met every goal on its third run. Its first run was stopped in detailed routing (above),
+and in the second the host's out-of-memory handler ended the router in its third pass. In the third run
+the router's passes left 6,525, 869, 500 and 12 violations and the fifth none (26,915 signal nets).
+
+The token generator's five ``fakeram7_128x64`` form one mirrored column at the left edge of a 118 um
+die. Clock tree synthesis added 2,170 hold buffers for 424 endpoints. The router's first pass left 4,291
+violations and its fourth 5, and four then remained to its last pass, the 60th (27,633 signal nets, no
+failing endpoint). They are metal spacing violations on M4, one at each joint of the macro column. The
+``fakeram7_128x64`` is exactly 80 rows (21.6 um) high, so ``syn/macro_place.tcl`` stacks the tiles with
+no gap, and the read data pin ``rd_out[0]`` of each upper macro then lies 48 nm above the M4 blockage of
+the one below. The other macro types are not a whole number of rows high and keep a gap of 0.12 to
+0.26 um. A gap of one row between stacked macros would remove the violations. It changes the
+floorplan of the whole design, which has the same column, and has not been made or run. The worst
+setup path at WC runs from the ``token_ready_i`` input into the load enable of the datapath's
+``merge_rows`` register (926 ps).
+
+The final filter was laid out a second time after its input buffer gained a write register
+(``final_fir.rst``), so that ``in_i`` ends in flops and no longer in the write data of a RAM macro, and
+the buffer's read enable and address come from registers as well. After clock tree synthesis the clock
+reaches that register 943 ps late at WC, and the hold repair buffered 2,960 endpoints with 8,523
+buffers (20,609 cells before it, 29,132 after). After global routing no endpoint fails: the worst setup
+slack at WC is 30 ps and the worst hold slack at BC 29 ps, with estimated parasitics. The detailed
+router grew to 13.3 GB within its first pass, beside another unit's router, and was ended by the host's
+out-of-memory handler, so this run has no finished layout either. Its wall time includes the pauses of
+its stages. The coefficient port (``coef_write_valid_i`` and ``coef_write_i``) still drives the enable,
+address and data of the two coefficient macros without a register.
+
+The halfband's thirteen ``fakeram7_256x256`` stand in five columns on a 324 um die, seven on the left
+and six on the right. Clock tree synthesis added 6,434 hold buffers for 2,140 endpoints, and global
+routing left no overflow (49,531 nets). Its detailed routing was held for lack of memory and stopped
+before its first pass, so its row is from global routing. The worst setup path at WC runs from the
+read pointer of the H6 output queue to ``grid_o`` through four fanout buffers and the read multiplexer
+(277 ps). The run bits of ``cfg_gen_i`` reach the address and enable pins of the halfband RAMs without
+a register, through the H6 drop and the arbiter's grant. After global routing that path carries 26 hold
+buffers and still has 285 ps of setup at WC.
+
+The register unit has 43,802 cells from synthesis (8,331 flops), 1,620 port bits and no macro, since
+the group delay table (128 x 24 bits) stays below 4,096 bits. At 40 % the die is 127 um, the pins take
+1,620 of the 2,616 places on the top and bottom edges, and global routing left no overflow. Clock tree
+synthesis added 2,333 hold buffers for 1,357 endpoints. Detailed routing was stopped at 10 % of its
+first pass, at 7.2 GB, for memory, so its row is from global routing. The worst setup path at WC goes
+through the unit, from ``framer_generation_i`` to ``pslverr_o`` (34 ps): the input forms the transition
+flag that refuses a group delay write and sets the APB error in the same cycle.
+
+Port delays and the clock tree
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+In a unit laid out on its own the clock tree starts at the ``clk`` port, and its sinks see the clock
+0.3 to 0.9 ns after it (the final filter's write register 943 ps at WC, the halfband's macros 301 to
+416 ps at BC). The minimum input delay of 122 ps is given against the clock at the port, so a path from
+an input needs about the insertion delay of the tree to meet hold, and the flow's repair puts long
+buffer chains on the inputs: 8,523 buffers in the final filter, 6,434 in the halfband, 2,527 in the
+timebase and 2,333 in the register unit. In the whole design the flop that drives such an input sits
+in a neighbouring unit on the same clock tree, so most of these chains would not be needed there. In
+the unit layouts they cost setup margin and router memory. Referring the port delays of a unit to a
+virtual clock with the insertion delay of its own tree would model this. It changes the constraints of
+every unit, so the units laid out so far would be laid out again, and it has not been done.
+
 Not run
 -------
 
-At full size the present design went through detailed placement (``3_5``). Clock tree synthesis,
+At full size the design before the input buffer's write register went through detailed placement
+(``3_5``). Clock tree synthesis,
 routing and post-layout timing of the whole design have not been run, and the paths between units are
 timed only against the port delays of the constraints.
 
-``btm_droop``, ``btm_test``, ``btm_token_gen``, ``btm_halfband`` and ``btm_regs`` have not been laid out,
-for lack of time on the two cores left to layout. ``btm_droop`` and ``btm_test`` went through the flow's
-synthesis only (table above). A first run of ``btm_token_gen`` at 20 % utilization was stopped in
-placement, to start with smaller units. The timebase has not been run again since it was stopped in
-detailed routing. ``btm_final_fir`` was stopped at the start of detailed routing (Results), so it has
-no finished layout, extracted parasitics or router violation count, and the setup miss of its ``in_i``
-path after global routing has not been dealt with. ``btm_resampler`` and ``btm_pair`` have no size
-whose layout fits the memory left to one layout here. Some trial cell counts in the tables above
-predate the present RTL (the timebase has grown almost fivefold since its trial), so they do not
-predict a layout's size.
+``btm_test`` was started last and stopped in detailed routing. After global routing it has 40,761
+cells and one macro, and no failing endpoint (455 ps of setup at WC, 25 ps of hold at BC, estimated
+parasitics). ``btm_halfband`` and ``btm_regs`` were stopped at the start of detailed routing and the
+final filter's second run lost its router to the out-of-memory handler (Results), so these units have
+no finished layout, extracted parasitics or router violation count. ``btm_token_gen`` is routed but
+keeps four router violations. ``btm_resampler`` at NumChannels 16 (49,672 cells from the flow's
+synthesis) went through global placement and then waited for memory, and ``btm_pair`` has not been
+started, because its smallest size (62,797 cells at NumChannels 2) needs about the whole memory of this
+machine for detailed routing. Some trial cell counts in the tables above predate the present RTL (the
+timebase has grown almost fivefold since its trial), so they do not predict a layout's size.
 
 The gate-level simulation of a routed unit from X in Icarus has not been run. The slacks of the trial
 runs and of the whole design use an ideal clock and either no wires or wires estimated from placement,

@@ -128,10 +128,10 @@ Each figure names the make target that measured it.
 | The same with dropouts and 30 s holdovers | 4.4 ns rms, 18.5 ns peak | 4.04 ns rms, 16.98 ns peak | `make long-servo_dropouts` |
 | The same through a 24 h drift onset up to 0.01 ppm/s | 18.5 ns peak | 18.98 ns (missed) | `make test-servo_onset` |
 | Servo at 1 kHz pulses, the same stimulus | 4.4 ns rms, 18.5 ns peak | 3.85 ns rms, 15.91 ns peak (lock count 32) | `make long-servo_khz` |
-| Worst setup slack at full size, the present design, end of floorplan, WC, ideal clock | 0 ps or more at 2,441 ps | 518 ps | `make synth` |
+| Worst setup slack at full size, the design before the final filter's input write register, end of floorplan, WC, ideal clock | 0 ps or more at 2,441 ps | 518 ps | `make synth` |
 | Standard cells, flops and macros at full size after synthesis, the same design | | 520,598 cells, 83,790 flops, 69 macros | `make synth` |
-| Worst slack at full size, the present design, after detailed placement, ideal clock, estimated parasitics | 0 ps or more | 195 ps setup (WC); -60 ps hold on 256 output ports (missed, left to the repair after clock tree synthesis) | `make synth SYNTH_STAGES="floorplan place"` |
-| Layout unit by unit: every net routed, no router DRC violation, setup and hold slack at WC and BC, extracted parasitics | all routed, 0, 0 ps or more | `btm_local_cfg`, `btm_framer`, `btm_sinc` and `btm_modif` (NumChannels 8) met (worst 21, 26, 19 and 27 ps, hold at BC); `btm_timebase` and `btm_final_fir` stopped in detailed routing, the final filter at -58 ps setup (WC) after global routing; seven units not run (see Layout) | `make pnr UNIT=btm_local_cfg`, `make pnr UNIT=btm_framer`, `make pnr UNIT=btm_sinc`, `make pnr UNIT=btm_modif`, `make pnr UNIT=btm_timebase`, `make pnr UNIT=btm_final_fir` |
+| Worst slack at full size, the same design, after detailed placement, ideal clock, estimated parasitics | 0 ps or more | 195 ps setup (WC); -60 ps hold on 256 output ports (missed, left to the repair after clock tree synthesis) | `make synth SYNTH_STAGES="floorplan place"` |
+| Layout unit by unit: every net routed, no router DRC violation, setup and hold slack at WC and BC, extracted parasitics | all routed, 0, 0 ps or more | `btm_local_cfg`, `btm_framer`, `btm_sinc`, `btm_modif` (NumChannels 8), `btm_droop` and `btm_timebase` met (worst 21, 26, 19, 27, 8 and 25 ps, hold at BC); `btm_token_gen` routed with 4 violations; `btm_final_fir`, `btm_halfband`, `btm_regs` and `btm_test` stopped in detailed routing with no failing endpoint after global routing (estimated parasitics); `btm_resampler` and `btm_pair` not laid out (see Layout) | `make pnr UNIT=<unit>` for each unit named |
 | Coverage of the RTL by `make test`, lines and branches (generated sine table left out), and the checkers' cover properties | 90 %, 90 %, every one | 98.6 %, 93.5 %, 57 of 57 | `make coverage` (in `.ci/run` of the present design on two cores, 55 minutes) |
 | Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | 58 of 60 killed, 2 waived as equivalent (rows 1 to 59 in one run of the whole table on the present design, about 19 minutes on two cores; rows 60 and 61, drawn from the input buffer's write register, run after it) | `make mutants` |
 | Test sine injected after the sinc, 250 Hz, 0.6 of full scale | A times the chain's gain, at the instant of its words | 1.0000001 of it, -0.23 ns | `make long-top_test_sine` |
@@ -165,28 +165,31 @@ and end cap cells. Wall time is that of `make pnr` for the unit on a machine sha
 |---|---|---|---|---|---|---|---|---|---|---|
 | `btm_local_cfg`, first run (repair to 0 ps) | full | 583 | 0 | 1371 ps | 1553 ps | 46 ps | -7 ps | 0 | 13.2 min | missed, five output ports fail hold at BC |
 | `btm_local_cfg` | full | 705 | 0 | 1334 ps | 1536 ps | 49 ps | 21 ps | 0 | 6.2 min | met |
-| `btm_timebase` (with servo) | full | 26,894 after global routing | 0 | 1040 ps | 1407 ps | 40 ps | 28 ps | not finished | 82 min, stopped | stopped in detailed routing, see below |
 | `btm_framer` | full | 6,433 | 4 | 688 ps | 840 ps | 81 ps | 26 ps | 0 | 43.6 min | met |
 | `btm_sinc` | full | 10,664 | 1 | 535 ps | 769 ps | 66 ps | 19 ps | 0 | 58.6 min | met |
 | `btm_modif` | NumChannels 8 | 17,020 | 0 | 1033 ps | 1387 ps | 55 ps | 27 ps | 0 | 124.5 min | met |
-| `btm_final_fir` | full | 27,862 after global routing | 20 | -58 ps | 989 ps | 89 ps | 39 ps | not finished | 70.8 min, stopped | stopped in detailed routing, setup at WC missed from `in_i` into the input buffer's macro (estimated parasitics) |
+| `btm_droop` | full | 21,134 | 3 | 466 ps | 744 ps | 70 ps | 8 ps | 0 | 92.4 min | met |
+| `btm_timebase` (with servo), third run | full | 26,894 | 0 | 1063 ps | 1413 ps | 53 ps | 25 ps | 0 | 101.7 min | met (first run stopped in detailed routing, second ended there by the out-of-memory handler) |
+| `btm_token_gen` | full | 27,294 | 5 | 926 ps | 1339 ps | 67 ps | 26 ps | 4 | 115.1 min | missed, four M4 spacing violations where the stacked macros meet |
+| `btm_final_fir`, second run (input write register) | full | 29,138 after global routing | 20 | 30 ps | 975 ps | 83 ps | 29 ps | not finished | 105.7 min, stopped | detailed routing ended by the out-of-memory handler at 13.3 GB; slacks from the global route |
+| `btm_halfband` | full | 47,087 after global routing | 13 | 277 ps | 881 ps | 85 ps | 39 ps | not finished | 42.0 min, stopped | stopped at the start of detailed routing for memory; slacks from the global route |
+| `btm_regs` | full | 47,986 after global routing | 0 | 34 ps | 526 ps | 71 ps | 33 ps | not finished | 49.2 min, stopped | stopped early in detailed routing for memory; slacks from the global route |
+| `btm_test` | full | 40,761 after global routing | 1 | 455 ps | 1162 ps | 69 ps | 25 ps | not finished | stopped | stopped in detailed routing for time; slacks from the global route |
+| `btm_resampler` | NumChannels 16 | 49,672 after synthesis | | | | | | | stopped | global placement only |
+| `btm_pair` | NumChannels 2 | 62,797 (trial synthesis) | | | | | | | not run | needs about the whole memory of this machine |
 
-The figures are from `make pnr UNIT=<unit>` with `JOBS=4` (local configuration switch, timebase,
-framer), `JOBS=2` (sinc) and `JOBS=1` (modulator interface, final filter), except the slacks of the
-timebase and the final filter (below). No other unit has been laid out: `btm_token_gen`, `btm_test`,
-`btm_droop`, `btm_halfband` and `btm_regs` were left for lack of time, since each layout took one to two
-hours on the two cores left to it, and `btm_resampler` and `btm_pair` have no size that fits the memory
-left to one layout beside a full-size synthesis (49,679 cells for the resampler at NumChannels 16 and
-62,797 for the pair at NumChannels 2). The first `btm_local_cfg` run is kept as the first of its two
-attempts. Its output ports missed hold at BC once the extracted parasitics were read, so the flow's
-repair now leaves a 25 ps margin. The timebase was stopped after 41 minutes of detailed routing, in the
-router's first pass with 3,419 violations, and the final filter after 20 minutes of it, to free memory
-and time. Their slacks were taken from the flow's global route result (`5_1_grt.odb`) by a one-off
-OpenSTA script through the flow's `run` target, with a propagated clock and parasitics estimated from
-the global route, so they are not sign-off figures. The final filter's input buffer writes `in_i` into
-its RAM macro with no register between, and the hold repair of that port against the clock tree's
-latency (527 ps at the macro) put 52 buffers on the path, which then missed setup at WC by 58 ps. The method and the sizes are in
-`doc/synthesis.rst`.
+The figures are from `make pnr UNIT=<unit>`. The first five units ran with `JOBS=1` to `JOBS=4` on a
+few cores beside other work. The others ran with `JOBS=2`, up to seven flows at once, and their detailed
+routers, which take 8.6 to 13.3 GB each, were paused and resumed so that at most two ran together, so
+their wall times include pauses. A stopped row gives the slacks of the flow's global route result,
+timed by OpenSTA with a propagated clock and parasitics estimated from the global route, so they are not
+sign-off figures. Every unit's inputs carry long hold-buffer chains, because the minimum input delay is
+given against the clock at the port while the unit's own clock tree arrives 0.3 to 0.9 ns later
+(`doc/synthesis.rst`, Port delays and the clock tree). The final filter's input buffer now registers
+its write, which removed the setup miss of 58 ps from `in_i` into its RAM macro seen in its first run.
+The first `btm_local_cfg` run is kept as the first of its two attempts: its output ports missed hold
+at BC once the extracted parasitics were read, so the flow's repair now leaves a 25 ps margin. The
+method, the per-unit paths and the sizes are in `doc/synthesis.rst`.
 
 ## Known issues
 
@@ -267,20 +270,32 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   `btm_regs_crc.sv` stay far below them, because they hold constant functions run only at elaboration.
 - The saturation of the clip and instability counts and COUNT_STATUS.LOST are checked only by the test
   unit's own bench.
-- Synthesis and layout: the full-size `make synth` of the present design ran through the floorplan
+- Synthesis and layout: the full-size `make synth` of the design before the final filter's input write
+  register ran through the floorplan
   and detailed placement (195 ps of setup slack at WC with an ideal clock and estimated parasitics,
   and -60 ps of hold on 256 output ports, left to the repair after clock tree synthesis). Clock tree
-  synthesis and routing of the whole design have not been run.
-  Layout is done unit by unit (see Layout). `btm_local_cfg`, `btm_framer`, `btm_sinc` and `btm_modif`
-  (NumChannels 8) have passed `make pnr`. `btm_timebase` and `btm_final_fir` were stopped in detailed
-  routing, with their figures from the global route, and the final filter misses setup at WC by 58 ps
-  there on the path from `in_i` into its input buffer's RAM macro, which has no register in between and
-  takes a long hold-repair chain. `btm_token_gen`, `btm_test`, `btm_droop`, `btm_halfband` and
-  `btm_regs` have not been laid out. `btm_resampler` (49,679 cells at NumChannels 16) and `btm_pair`
-  (62,797 cells at NumChannels 2, the estimator included) have no reduced size that fits the memory of
-  one layout beside other work here, so their layout needs a larger machine or a split of the unit.
-  `make pnr` with every unit therefore fails. The paths between units are timed only against the port
-  delays of the constraints.
+  synthesis and routing of the whole design have not been run, and the paths between units are timed
+  only against the port delays of the constraints. Layout is done unit by unit (see Layout), and `make
+  pnr` with every unit fails:
+  - `btm_token_gen` keeps four M4 spacing violations where its stacked `fakeram7_128x64` tiles meet,
+    because that macro is a whole number of rows high and `syn/macro_place.tcl` leaves no gap. A gap of
+    one row would remove them; it changes the floorplan of the whole design and has not been made.
+  - `btm_final_fir` (second run, with the input write register), `btm_halfband`, `btm_regs` and
+    `btm_test` have no finished layout: their detailed routing was stopped or ended by the host's
+    out-of-memory handler, since each router takes 7 to 13 GB and only two fit at once. After global
+    routing none has a failing endpoint, but `btm_final_fir` has 30 ps and `btm_regs` 34 ps of setup
+    slack at WC (estimated parasitics), which extraction may take away.
+  - `btm_resampler` (49,672 cells at NumChannels 16) went through global placement only, and `btm_pair`
+    (62,797 cells at NumChannels 2) has not been started: its detailed routing needs about the whole
+    memory of this machine.
+  - Every unit's inputs carry hold-buffer chains about as long as the unit's own clock tree (8,523
+    buffers in the final filter), because the minimum input delay is taken against the clock at the
+    port. Port delays referred to a virtual clock with the tree's insertion delay would model the whole
+    design better; that is a change to the constraints of every unit, not made.
+  - Ports that still reach RAM macro pins without a register: the final filter's coefficient port, the
+    run bits of the halfband's `cfg_gen_i` (26 hold buffers, 285 ps of setup left after global routing)
+    and the token generator's context inputs (1,098 ps left). The register unit's `framer_generation_i`
+    reaches `pslverr_o` within the cycle (34 ps after global routing).
 - The gate-level run from X in Icarus (`make gate`) passed on a synthesized, unplaced netlist of
   NumChannels 1, NumModulators 1 and MaxTaps 64 of the present RTL (261,353 cells, 9.4 minutes with
   synthesis): 1,317 cycles of zero-delay simulation with register reads against the specification and
