@@ -468,7 +468,7 @@ Unit                               Size            Cells   Macros  Setup  Setup 
 ``btm_droop``                      full            21,134  3       466    744    70     8      0      92.4 min   8.6 GB
 ``btm_timebase``, third run        full            26,894  0       1063   1413   53     25     0      101.7 min  9.6 GB
 ``btm_token_gen``                  full            27,294  5       926    1339   67     26     4      115.1 min  9.7 GB
-``btm_final_fir``, second, stopped full            29,138  20      30     975    83     29     --     105.7 min  13.3 GB
+``btm_final_fir``, run 2, stopped  full            29,138  20      30     975    83     29     --     105.7 min  13.3 GB
 ``btm_halfband``, stopped          full            47,087  13      277    881    85     39     --     42.0 min   2.3 GB
 ``btm_regs``, stopped              full            47,986  0       34     526    71     33     --     49.2 min   1.4 GB
 =================================  ==============  ======  ======  =====  =====  =====  =====  =====  =========  =======

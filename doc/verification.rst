@@ -1605,6 +1605,34 @@ pair_lms_s256                              pass    13 s (run)      ``make test-p
                                                                    move to the long tier
 =========================================  ======  ==============  =========================================
 
+The final filter's input buffer then gained its write register (``final_fir.rst``), which changes no
+sample and no record but the cycles in which the buffer's RAMs are used. The fast tier ran on the
+present design in ``.ci/run`` (CI time), and 13 runs of the long tier were repeated on it in one ``make
+-k -j4`` over their ``long-NAME`` targets, on four cores beside layouts. All passed, every record was
+equal to the model's, and every figure named below came out as in the tables above:
+
+=======================  ======  =========  ==========================================================
+Run                      Result  Run time   Figures on the present design
+=======================  ======  =========  ==========================================================
+top_timing_m50_r2_l64    pass    421 s      mean -4.50 ns, peak 6.36 ns, chain 0.05 ns mean and 0.90 ns
+                                            peak, 48 records in 6 blocks
+top_holdover_late        pass    277 s      mean 1.94 ns, peak 4.81 ns, chain -0.06 and 0.12 ns
+top_test_sine            pass    109 s      ratio 1.0000001, time error -0.23 ns, 107 records
+top_test_step            pass    133 s      132 records as the model
+top_timepulse            pass    118 s      105 records as the model
+top_unstable             pass    116 s      92 records as the model
+top_stop_protect         pass    108 s      33 records as the model
+top_test_counters        pass    94 s       76 records as the model
+top_crc                  pass    68 s       57 records as the model
+top_c128                 pass    60 s       20 records as the model
+top_c5                   pass    54 s       30 records as the model
+top_reset                pass    46 s       20 records as the model
+top_m1_c3                pass    26 s       30 records as the model
+=======================  ======  =========  ==========================================================
+
+The run time is the one each test prints, without its build. The other long-tier runs have not been
+repeated on the present design.
+
 Simulation speed
 ----------------
 
