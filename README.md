@@ -263,9 +263,13 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   together they would leave too little of the 120 minutes on a slower or shared two-core host. The
   half-hour aim of `make ci` on eight cores is not met: the builds of the suite took about 28 minutes on
   six cores (`doc/verification.rst`, CI time).
-- The long tier was run whole on the final design in two parts with the same RTL, on a host shared with
-  other work (`doc/verification.rst`, Long tier on the final design), and the four runs whose
-  definitions were corrected afterwards were run again on the same design.
+- The long tier was run whole in two parts with the same RTL, on a host shared with other work
+  (`doc/verification.rst`, Long tier on the final design), and the four runs whose definitions were
+  corrected afterwards were run again on the same design. That design is the present one without the
+  write register of the final filter's input buffer, which changes no record. Of the long tier, 13
+  runs were repeated on the present design (`top_timing_m50_r2_l64`, `top_holdover_late`,
+  `top_test_sine` and ten shorter ones) and gave the same figures and records; the other runs, among
+  them every other timing, alias, pair and precision run, were not repeated.
 - Coverage meets its limits in total, but `btm_droop_csa.sv`, `btm_fir_csa_tree.sv` and
   `btm_regs_crc.sv` stay far below them, because they hold constant functions run only at elaboration.
 - The saturation of the clip and instability counts and COUNT_STATUS.LOST are checked only by the test
