@@ -471,6 +471,7 @@ Unit                               Size            Cells   Macros  Setup  Setup 
 ``btm_final_fir``, run 2, stopped  full            29,138  20      30     975    83     29     --     105.7 min  13.3 GB
 ``btm_halfband``, stopped          full            47,087  13      277    881    85     39     --     42.0 min   2.3 GB
 ``btm_regs``, stopped              full            47,986  0       34     526    71     33     --     49.2 min   1.4 GB
+``btm_resampler``, stopped         NumChannels 16  55,436  8       -6     618    74     31     --     28.0 min   1.9 GB
 =================================  ==============  ======  ======  =====  =====  =====  =====  =====  =========  =======
 
 The first run of ``btm_local_cfg`` repaired hold to 0 ps and missed by 7 ps at BC on five output ports.
@@ -577,6 +578,14 @@ first pass, at 7.2 GB, for memory, so its row is from global routing. The worst 
 through the unit, from ``framer_generation_i`` to ``pslverr_o`` (34 ps): the input forms the transition
 flag that refuses a group delay write and sets the APB error in the same cycle.
 
+The resampler at NumChannels 16 has 49,672 cells from synthesis and eight macros. Its flow waited for
+memory after global placement and was stopped before detailed routing, so its row is from global
+routing (28.0 minutes in the stages run). One endpoint fails setup at WC by 6 ps: ``gen_start_period_i``
+enters the prologue's first step, which selects the generation's start period and adds 1 - 512 x 2^r to
+it in the same cycle (``pass_base_hi_q``), after the input's 732 ps and its hold buffers. Registering
+the start periods in the unit, or moving the add into the prologue's second step, would remove the
+miss. The arithmetic stays the same, but it is an RTL change that has not been made.
+
 Port delays and the clock tree
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -604,9 +613,8 @@ cells and one macro, and no failing endpoint (455 ps of setup at WC, 25 ps of ho
 parasitics). ``btm_halfband`` and ``btm_regs`` were stopped at the start of detailed routing and the
 final filter's second run lost its router to the out-of-memory handler (Results), so these units have
 no finished layout, extracted parasitics or router violation count. ``btm_token_gen`` is routed but
-keeps four router violations. ``btm_resampler`` at NumChannels 16 (49,672 cells from the flow's
-synthesis) went through global placement and then waited for memory, and ``btm_pair`` has not been
-started, because its smallest size (62,797 cells at NumChannels 2) needs about the whole memory of this
+keeps four router violations. ``btm_resampler`` at NumChannels 16 went through global routing and
+misses setup there by 6 ps (Results), and ``btm_pair`` has not been started, because its smallest size (62,797 cells at NumChannels 2) needs about the whole memory of this
 machine for detailed routing. Some trial cell counts in the tables above predate the present RTL (the
 timebase has grown almost fivefold since its trial), so they do not predict a layout's size.
 

@@ -131,7 +131,7 @@ Each figure names the make target that measured it.
 | Worst setup slack at full size, the design before the final filter's input write register, end of floorplan, WC, ideal clock | 0 ps or more at 2,441 ps | 518 ps | `make synth` |
 | Standard cells, flops and macros at full size after synthesis, the same design | | 520,598 cells, 83,790 flops, 69 macros | `make synth` |
 | Worst slack at full size, the same design, after detailed placement, ideal clock, estimated parasitics | 0 ps or more | 195 ps setup (WC); -60 ps hold on 256 output ports (missed, left to the repair after clock tree synthesis) | `make synth SYNTH_STAGES="floorplan place"` |
-| Layout unit by unit: every net routed, no router DRC violation, setup and hold slack at WC and BC, extracted parasitics | all routed, 0, 0 ps or more | `btm_local_cfg`, `btm_framer`, `btm_sinc`, `btm_modif` (NumChannels 8), `btm_droop` and `btm_timebase` met (worst 21, 26, 19, 27, 8 and 25 ps, hold at BC); `btm_token_gen` routed with 4 violations; `btm_final_fir`, `btm_halfband`, `btm_regs` and `btm_test` stopped in detailed routing with no failing endpoint after global routing (estimated parasitics); `btm_resampler` and `btm_pair` not laid out (see Layout) | `make pnr UNIT=<unit>` for each unit named |
+| Layout unit by unit: every net routed, no router DRC violation, setup and hold slack at WC and BC, extracted parasitics | all routed, 0, 0 ps or more | `btm_local_cfg`, `btm_framer`, `btm_sinc`, `btm_modif` (NumChannels 8), `btm_droop` and `btm_timebase` met (worst 21, 26, 19, 27, 8 and 25 ps, hold at BC); `btm_token_gen` routed with 4 violations; `btm_final_fir`, `btm_halfband`, `btm_regs` and `btm_test` stopped in detailed routing with no failing endpoint after global routing (estimated parasitics); `btm_resampler` (NumChannels 16) stopped after global routing at -6 ps setup (WC); `btm_pair` not laid out (see Layout) | `make pnr UNIT=<unit>` for each unit named |
 | Coverage of the RTL by `make test`, lines and branches (generated sine table left out), and the checkers' cover properties | 90 %, 90 %, every one | 98.6 %, 93.5 %, 57 of 57 | `make coverage` (in `.ci/run` of the present design on two cores, 55 minutes) |
 | Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | 58 of 60 killed, 2 waived as equivalent (rows 1 to 59 in one run of the whole table on the present design, about 19 minutes on two cores; rows 60 and 61, drawn from the input buffer's write register, run after it) | `make mutants` |
 | Test sine injected after the sinc, 250 Hz, 0.6 of full scale | A times the chain's gain, at the instant of its words | 1.0000001 of it, -0.23 ns | `make long-top_test_sine` |
@@ -175,7 +175,7 @@ and end cap cells. Wall time is that of `make pnr` for the unit on a machine sha
 | `btm_halfband` | full | 47,087 after global routing | 13 | 277 ps | 881 ps | 85 ps | 39 ps | not finished | 42.0 min, stopped | stopped at the start of detailed routing for memory; slacks from the global route |
 | `btm_regs` | full | 47,986 after global routing | 0 | 34 ps | 526 ps | 71 ps | 33 ps | not finished | 49.2 min, stopped | stopped early in detailed routing for memory; slacks from the global route |
 | `btm_test` | full | 40,761 after global routing | 1 | 455 ps | 1162 ps | 69 ps | 25 ps | not finished | stopped | stopped in detailed routing for time; slacks from the global route |
-| `btm_resampler` | NumChannels 16 | 49,672 after synthesis | | | | | | | stopped | global placement only |
+| `btm_resampler` | NumChannels 16 | 55,436 after global routing | 8 | -6 ps | 618 ps | 74 ps | 31 ps | not finished | 28.0 min, stopped | stopped before detailed routing for memory; one endpoint misses setup at WC, slacks from the global route |
 | `btm_pair` | NumChannels 2 | 62,797 (trial synthesis) | | | | | | | not run | needs about the whole memory of this machine |
 
 The figures are from `make pnr UNIT=<unit>`. The first five units ran with `JOBS=1` to `JOBS=4` on a
@@ -289,9 +289,11 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
     out-of-memory handler, since each router takes 7 to 13 GB and only two fit at once. After global
     routing none has a failing endpoint, but `btm_final_fir` has 30 ps and `btm_regs` 34 ps of setup
     slack at WC (estimated parasitics), which extraction may take away.
-  - `btm_resampler` (49,672 cells at NumChannels 16) went through global placement only, and `btm_pair`
-    (62,797 cells at NumChannels 2) has not been started: its detailed routing needs about the whole
-    memory of this machine.
+  - `btm_resampler` at NumChannels 16 went through global routing only and misses setup at WC there by
+    6 ps: `gen_start_period_i` is selected and added to 1 - 512 x 2^r in the first prologue step, in the
+    cycle it arrives. Registering the start periods in the unit would remove it; that RTL change has
+    not been made. `btm_pair` (62,797 cells at NumChannels 2) has not been started: its detailed
+    routing needs about the whole memory of this machine.
   - Every unit's inputs carry hold-buffer chains about as long as the unit's own clock tree (8,523
     buffers in the final filter), because the minimum input delay is taken against the clock at the
     port. Port delays referred to a virtual clock with the tree's insertion delay would model the whole
