@@ -275,5 +275,11 @@ final_fir_t96_c5           5     96     channel count and history not powers of 
 
 "Events" are the bank switch with reload, the stop and restart, and the reset, each in mid-traffic. The
 tone tests also require at least one pre-added pair beyond 24 bits (linear phase) and no clipped
-output. Every test passes, and the longest runs in under 20 s. The unit has not been synthesized on its
-own, so the stage timing above is by construction and not yet confirmed by ``make synth``.
+output. Every test passes, and the longest runs in under 20 s.
+
+The layout of the unit on its own at the default size (``make pnr UNIT=btm_final_fir``) has reached
+global routing but not the end of the flow. Synthesis gives 18,015 cells and 20 RAM macros. Clock-tree
+synthesis delivers the clock to the write register of the input buffer 943 ps late, so the hold repair
+inserts 8,523 buffers on the paths from the input ports, and after global routing the setup slack at WC
+is 30 ps with estimated parasitics. Detailed routing was ended by the host running out of memory at 13 GB, so the
+stage timing above is not yet confirmed by a finished layout.
