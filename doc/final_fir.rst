@@ -267,7 +267,7 @@ final_fir_lin256_tone_c1   1     256    -1 dBFS tone, linear 256 lowpass, then m
 final_fir_min256_tone_c1   1     256    -1 dBFS tone, minimum 256, then linear 64           121,847
 final_fir_budget_c128      128   256    51,200-cycle ticks, linear then minimum 256,        3,096,450
                                         no stall, ``in_ready_o`` never low
-final_fir_stress_c128      128   256    ticks back to back, minimum 256 then linear 64,     2,327,551
+final_fir_stress_c128      128   256    ticks back to back, minimum 256 then linear 64,     2,342,049
                                         60 % ready, events
 final_fir_t64_c1           1     64     lengths 65 and 200 clamp to 64                      30,900
 final_fir_t96_c5           5     96     channel count and history not powers of two         189,850
@@ -281,5 +281,5 @@ The layout of the unit on its own at the default size (``make pnr UNIT=btm_final
 global routing but not the end of the flow. Synthesis gives 18,015 cells and 20 RAM macros. Clock-tree
 synthesis delivers the clock to the write register of the input buffer 943 ps late, so the hold repair
 inserts 8,523 buffers on the paths from the input ports, and after global routing the setup slack at WC
-is 30 ps with estimated parasitics. Detailed routing was ended by the host running out of memory at 13 GB, so the
-stage timing above is not yet confirmed by a finished layout.
+is 30 ps with estimated parasitics. Detailed routing was ended by the host running out of memory at
+13 GB, so the stage timing above is not yet confirmed by a finished layout.
