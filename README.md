@@ -174,7 +174,7 @@ and end cap cells. Wall time is that of `make pnr` for the unit on a machine sha
 | `btm_final_fir`, second run (input write register) | full | 29,138 after global routing | 20 | 30 ps | 975 ps | 83 ps | 29 ps | not finished | 105.7 min, stopped | detailed routing ended by the out-of-memory handler at 13.3 GB; slacks from the global route |
 | `btm_halfband` | full | 47,087 after global routing | 13 | 277 ps | 881 ps | 85 ps | 39 ps | not finished | 42.0 min, stopped | stopped at the start of detailed routing for memory; slacks from the global route |
 | `btm_regs` | full | 47,986 after global routing | 0 | 34 ps | 526 ps | 71 ps | 33 ps | not finished | 49.2 min, stopped | stopped early in detailed routing for memory; slacks from the global route |
-| `btm_test` | full | 40,761 after global routing | 1 | 455 ps | 1162 ps | 69 ps | 25 ps | not finished | stopped | stopped in detailed routing for time; slacks from the global route |
+| `btm_test` | full | 40,761 after global routing | 1 | 455 ps | 1162 ps | 69 ps | 25 ps | not finished | 61.5 min, stopped | stopped in the router's second pass for time; slacks from the global route |
 | `btm_resampler` | NumChannels 16 | 55,436 after global routing | 8 | -6 ps | 618 ps | 74 ps | 31 ps | not finished | 28.0 min, stopped | stopped before detailed routing for memory; one endpoint misses setup at WC, slacks from the global route |
 | `btm_pair` | NumChannels 2 | 62,797 (trial synthesis) | | | | | | | not run | needs about the whole memory of this machine |
 
