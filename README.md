@@ -182,7 +182,7 @@ The figures are from `make pnr UNIT=<unit>`. The first five units ran with `JOBS
 few cores beside other work. The others ran with `JOBS=2`, up to seven flows at once, and their detailed
 routers, which take 8.6 to 13.3 GB each, were paused and resumed so that at most two ran together, so
 their wall times include pauses. A stopped row gives the slacks of the flow's global route result,
-timed by OpenSTA with a propagated clock and parasitics estimated from the global route, so they are not
+timed by a one-off OpenSTA script through the flow's `run` target with a propagated clock and parasitics estimated from the global route, so they are not
 sign-off figures. Every unit's inputs carry long hold-buffer chains, because the minimum input delay is
 given against the clock at the port while the unit's own clock tree arrives 0.3 to 0.9 ns later
 (`doc/synthesis.rst`, Port delays and the clock tree). The final filter's input buffer now registers
