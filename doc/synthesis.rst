@@ -471,7 +471,7 @@ Unit                               Size            Cells   Macros  Setup  Setup 
 ``btm_final_fir``, run 2, stopped  full            29,138  20      30     975    83     29     --     105.7 min  13.3 GB
 ``btm_halfband``, stopped          full            47,087  13      277    881    85     39     --     42.0 min   2.3 GB
 ``btm_regs``, stopped              full            47,986  0       34     526    71     33     --     49.2 min   1.4 GB
-``btm_test``, stopped              full            40,761  1       455    1162   69     25     --     61.5 min   11.4 GB
+``btm_test``                       full            40,761  1       460    1172   43     1      0      51.3 min   14.4 GB
 ``btm_resampler``, stopped         NumChannels 16  55,436  8       -6     618    74     31     --     28.0 min   1.9 GB
 =================================  ==============  ======  ======  =====  =====  =====  =====  =====  =========  =======
 
@@ -580,11 +580,14 @@ through the unit, from ``framer_generation_i`` to ``pslverr_o`` (34 ps): the inp
 flag that refuses a group delay write and sets the APB error in the same cycle.
 
 The test unit's ``fakeram7_256x34`` stands mirrored at the lower left corner of a 116 um die. Clock tree
-synthesis added 920 hold buffers and global routing 21 more, with no overflow. The router's first pass
-left 10,740 violations at 11.2 GB, and routing was stopped in its second pass for lack of time, so its
-row is from global routing. The worst setup path at WC runs from the ``mod_phase_i`` input through
-about 290 ps of input and hold buffers and 25 gates into the DAC phase register (455 ps). The worst hold
-path at BC ends at a write data pin of the macro.
+synthesis added 920 hold buffers and global routing 21 more, with no overflow. A first run of its
+detailed routing, with two threads, was stopped in the second pass for lack of time. It was then run
+again from the global route result with ``JOBS=8`` on the otherwise idle machine (19 minutes, 14.4 GB),
+and the router's passes left 10,740, 885 and 11 violations and the fourth none (40,416 signal nets).
+Its wall time is the sum of the stage logs of the finished run. The worst setup path at WC runs from the
+``mod_phase_i`` input through its input and hold buffers and about 25 gates into the DAC phase register.
+The worst hold path at BC, 1 ps, ends at a write data pin of the macro, whose library asks for 50 ps of
+hold.
 
 The resampler at NumChannels 16 has 49,672 cells from synthesis and eight macros. Its flow waited for
 memory after global placement and was stopped before detailed routing, so its row is from global
@@ -616,7 +619,7 @@ At full size the design before the input buffer's write register went through de
 routing and post-layout timing of the whole design have not been run, and the paths between units are
 timed only against the port delays of the constraints.
 
-``btm_test`` was stopped in the second pass of its detailed routing (Results). ``btm_halfband`` and ``btm_regs`` were stopped at the start of detailed routing and the
+``btm_halfband`` and ``btm_regs`` were stopped at the start of detailed routing and the
 final filter's second run lost its router to the out-of-memory handler (Results), so these units have
 no finished layout, extracted parasitics or router violation count. ``btm_token_gen`` is routed but
 keeps four router violations. ``btm_resampler`` at NumChannels 16 went through global routing and

@@ -131,7 +131,7 @@ Each figure names the make target that measured it.
 | Worst setup slack at full size, the design before the final filter's input write register, end of floorplan, WC, ideal clock | 0 ps or more at 2,441 ps | 518 ps | `make synth` |
 | Standard cells, flops and macros at full size after synthesis, the same design | | 520,598 cells, 83,790 flops, 69 macros | `make synth` |
 | Worst slack at full size, the same design, after detailed placement, ideal clock, estimated parasitics | 0 ps or more | 195 ps setup (WC); -60 ps hold on 256 output ports (missed, left to the repair after clock tree synthesis) | `make synth SYNTH_STAGES="floorplan place"` |
-| Layout unit by unit: every net routed, no router DRC violation, setup and hold slack at WC and BC, extracted parasitics | all routed, 0, 0 ps or more | `btm_local_cfg`, `btm_framer`, `btm_sinc`, `btm_modif` (NumChannels 8), `btm_droop` and `btm_timebase` met (worst 21, 26, 19, 27, 8 and 25 ps, hold at BC); `btm_token_gen` routed with 4 violations; `btm_final_fir`, `btm_halfband`, `btm_regs` and `btm_test` stopped in detailed routing with no failing endpoint after global routing (estimated parasitics); `btm_resampler` (NumChannels 16) stopped after global routing at -6 ps setup (WC); `btm_pair` not laid out (see Layout) | `make pnr UNIT=<unit>` for each unit named |
+| Layout unit by unit: every net routed, no router DRC violation, setup and hold slack at WC and BC, extracted parasitics | all routed, 0, 0 ps or more | `btm_local_cfg`, `btm_framer`, `btm_sinc`, `btm_modif` (NumChannels 8), `btm_droop`, `btm_timebase` and `btm_test` met (worst 21, 26, 19, 27, 8, 25 and 1 ps, hold at BC); `btm_token_gen` routed with 4 violations; `btm_final_fir`, `btm_halfband` and `btm_regs` stopped in detailed routing with no failing endpoint after global routing (estimated parasitics); `btm_resampler` (NumChannels 16) stopped after global routing at -6 ps setup (WC); `btm_pair` not laid out (see Layout) | `make pnr UNIT=<unit>` for each unit named |
 | Coverage of the RTL by `make test`, lines and branches (generated sine table left out), and the checkers' cover properties | 90 %, 90 %, every one | 98.6 %, 93.5 %, 57 of 57 | `make coverage` (in `.ci/run` of the present design on two cores, 55 minutes) |
 | Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | 58 of 60 killed, 2 waived as equivalent (rows 1 to 59 in one run of the whole table on the present design, about 19 minutes on two cores; rows 60 and 61, drawn from the input buffer's write register, run after it) | `make mutants` |
 | Test sine injected after the sinc, 250 Hz, 0.6 of full scale | A times the chain's gain, at the instant of its words | 1.0000001 of it, -0.23 ns | `make long-top_test_sine` |
@@ -174,7 +174,7 @@ and end cap cells. Wall time is that of `make pnr` for the unit on a machine sha
 | `btm_final_fir`, second run (input write register) | full | 29,138 after global routing | 20 | 30 ps | 975 ps | 83 ps | 29 ps | not finished | 105.7 min, stopped | detailed routing ended by the out-of-memory handler at 13.3 GB; slacks from the global route |
 | `btm_halfband` | full | 47,087 after global routing | 13 | 277 ps | 881 ps | 85 ps | 39 ps | not finished | 42.0 min, stopped | stopped at the start of detailed routing for memory; slacks from the global route |
 | `btm_regs` | full | 47,986 after global routing | 0 | 34 ps | 526 ps | 71 ps | 33 ps | not finished | 49.2 min, stopped | stopped early in detailed routing for memory; slacks from the global route |
-| `btm_test` | full | 40,761 after global routing | 1 | 455 ps | 1162 ps | 69 ps | 25 ps | not finished | 61.5 min, stopped | stopped in the router's second pass for time; slacks from the global route |
+| `btm_test` | full | 40,761 | 1 | 460 ps | 1172 ps | 43 ps | 1 ps | 0 | 51.3 min | met (detailed routing run again with `JOBS=8` after a stopped first run) |
 | `btm_resampler` | NumChannels 16 | 55,436 after global routing | 8 | -6 ps | 618 ps | 74 ps | 31 ps | not finished | 28.0 min, stopped | stopped before detailed routing for memory; one endpoint misses setup at WC, slacks from the global route |
 | `btm_pair` | NumChannels 2 | 62,797 (trial synthesis) | | | | | | | not run | needs about the whole memory of this machine |
 
@@ -284,8 +284,8 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   - `btm_token_gen` keeps four M4 spacing violations where its stacked `fakeram7_128x64` tiles meet,
     because that macro is a whole number of rows high and `syn/macro_place.tcl` leaves no gap. A gap of
     one row would remove them; it changes the floorplan of the whole design and has not been made.
-  - `btm_final_fir` (second run, with the input write register), `btm_halfband`, `btm_regs` and
-    `btm_test` have no finished layout: their detailed routing was stopped or ended by the host's
+  - `btm_final_fir` (second run, with the input write register), `btm_halfband` and `btm_regs` have no
+    finished layout: their detailed routing was stopped or ended by the host's
     out-of-memory handler, since each router takes 7 to 13 GB and only two fit at once. After global
     routing none has a failing endpoint, but `btm_final_fir` has 30 ps and `btm_regs` 34 ps of setup
     slack at WC (estimated parasitics), which extraction may take away.
