@@ -26,6 +26,7 @@ Quantity           Width    LSB            Meaning
 position           64 u     2^-32 periods  local position, modulo 2^32 periods (Q32.32)
 tick length v      56 u     2^-48 periods  local length of one base tick (Q8.48)
 drift a            48 s     2^-48 periods  change of v per pulse interval
+drift per tick d   40 s     2^-64 periods  change of v per base tick, a / P
 slew O             48 s     2^-40 periods  remaining slew (grid position minus servo phase)
 slew rate R        32 u     2^-40 periods  slew per base tick (SLEW_RATE)
 slew limit         22 u     2^-32 periods  SLEW_LIMIT, at most 3,518,437 (0.8 ns)
@@ -117,10 +118,21 @@ The lock count holds lock back after every entry into track, from acquisition an
 the transient of the switch to the tracking gains and the jitter of the single pulse that a return
 takes as its phase have decayed. A LOCK_COUNT of 0 reports lock on entry.
 
-**Pulse spacing.** After each event that leaves the mode in track or holdover, the servo gives the front
-end the spacing of its next stand-in, from the context just pushed:
+**Drift per tick.** After each event the servo divides the drift by the base ticks P of the interval
+that the event starts (``base_ticks`` of the context it pushes):
 
-   E = floor(base_ticks x tick_length / 2^16)
+   d = floor(a x 2^16 / P), limited to the range -2^39 to 2^39 - 1
+
+where a is the drift after the update and the floor rounds towards minus infinity. The servo forms d
+with a serial divider of its own, one quotient bit per cycle, because P is a register value. After a
+first pulse d is 0, and in holdover it follows the held drift. After a change of the pulse period d is
+formed with the new P, so the drift that the loop holds per interval is spread over the new interval.
+
+**Pulse spacing.** After each event that leaves the mode in track or holdover, the servo gives the front
+end the spacing of its next stand-in, from the interval-mean tick length vm = v + (a >> 1) after the
+update and the base ticks of the context just pushed:
+
+   E = floor(base_ticks x vm / 2^16)
 
    spacing = 400 x floor(E / 2^32) + floor((E modulo 2^32) x 400 / 2^32) cycles
 
@@ -147,7 +159,8 @@ starts, no later than 2,000 cycles after ``pulse_valid``:
 Field             Value
 ================  =================================================================================
 position          theta after the update
-tick_length       vm = v + (a >> 1) after the update, the interval-mean tick length
+tick_length       v after the update, the tick length at the interval's start
+drift             d after the update
 slew              O after the update
 slew_rate         SLEW_RATE at the push
 slew_limit        SLEW_LIMIT at the push
@@ -160,13 +173,26 @@ holdover          the mode is holdover after the event
 step              the event stepped the grid
 ================  =================================================================================
 
-The local position of base offset k (a number of base ticks, possibly fractional with 16 fraction bits,
-written kf = k x 2^16) within interval j is
+The grid follows the servo's drift within each interval, so the tick length grows by d every base
+tick from ``tick_length`` at the interval's start. For base offset k (a number of base ticks, possibly
+fractional with 16 fraction bits, written kf = k x 2^16, 0 <= kf < 2^30) within interval j, the local
+tick length and the mean tick length from the interval's start are
 
-   G_j(kf) = (position_j + floor(kf x tick_length_j / 2^32) + floor(slew_j(floor(kf / 2^16)) / 2^8))
+   vl_j(kf) = (tick_length_j + floor(kf x drift_j / 2^32)) modulo 2^56
+
+   vc_j(kf) = (tick_length_j + floor(kf x drift_j / 2^33)) modulo 2^56
+
+and the local position is
+
+   G_j(kf) = (position_j + floor(kf x vc_j(kf) / 2^32) + floor(slew_j(floor(kf / 2^16)) / 2^8))
    modulo 2^64
 
-with slew_j(k) = sign(slew_j) x max(abs(slew_j) - k x slew_rate_j, 0).
+with slew_j(k) = sign(slew_j) x max(abs(slew_j) - k x slew_rate_j, 0). Both tick lengths come from one
+signed product kf x drift_j, of at most 70 bits. The position is quadratic in k, position_j + k v +
+k^2 d / 2 in periods, and at the end of the interval (kf = P x 2^16) it reaches the servo's prediction
+theta_p of the next pulse, which uses the mean vm, to within a few units of 2^-32 periods. Before the
+grid followed the drift, it was the chord through the interval's ends with the mean tick length, which
+at 0.01 ppm/s and 1 s pulses lies up to a T^2 / 8 = 1.25 ns off the servo's curve in mid-interval.
 
 Grid tokens
 -----------
@@ -199,9 +225,10 @@ reduced by it and the walk moves to the next context. The token then carries
 
    position = G_j'(bf)
 
-   tick_length = tick_length_j' >> 16 (Q8.32)
+   tick_length = vl_j'(bf) >> 16 (Q8.32)
 
-for the interval j' where the walk ends. A context is popped when the ticks of its interval are done
+for the interval j' where the walk ends, so the token's tick length is the local one at its projected
+instant. A context is popped when the ticks of its interval are done
 and no later tick can project into it.
 
 **Lead.** The projected side runs ahead of the tick side by D0 ticks, and the token waits for the

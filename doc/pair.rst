@@ -157,7 +157,7 @@ the pair's generation:
    trim            clamp(trim + dt, -2^31, 2^31 - 1)
    q               min(floor(e^2 x 2^25 / 2^kp), 2^31 - 1)
    R               R + floor((q - R) / 2^metric_shift)
-   V               V + floor((dt - V) / 2^metric_shift)
+   V               V + floor((dt - V) / 2^metric_shift + 1/2)
    count           min(count + 1, 65535) if \|V\| <= m x update_limit and R <= m x residual_limit,
                    else 0, with m = 2 if the channel was converged before this pair, else 1
    converged       count >= converge_count
