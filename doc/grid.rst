@@ -118,19 +118,26 @@ The lock count holds lock back after every entry into track, from acquisition an
 the transient of the switch to the tracking gains and the jitter of the single pulse that a return
 takes as its phase have decayed. A LOCK_COUNT of 0 reports lock on entry.
 
-**Drift per tick.** After each event the servo divides the drift by the base ticks P of the interval
-that the event starts (``base_ticks`` of the context it pushes):
+**Drift per tick.** The drift a is a change per interval of P_prev base ticks. After each event that
+made a prediction, the servo divides it by P_prev:
 
-   d = floor(a x 2^16 / P), limited to the range -2^39 to 2^39 - 1
+   d = floor(a x 2^16 / P_prev), limited to the range -2^39 to 2^39 - 1
 
-where a is the drift after the update and the floor rounds towards minus infinity. The servo forms d
-with a serial divider of its own, one quotient bit per cycle, because P is a register value. After a
-first pulse d is 0, and in holdover it follows the held drift. After a change of the pulse period d is
-formed with the new P, so the drift that the loop holds per interval is spread over the new interval.
+where a is the drift after the update and the floor rounds towards minus infinity (a = -1 with P_prev =
+16,000 gives d = -5). The servo forms d with a serial divider of its own, one quotient bit per cycle,
+because P_prev is a register value. After a first pulse d is 0, and in holdover it follows the held
+drift. When the context that the event pushes has other base ticks P than P_prev (the pulse period
+changed at this pulse), the servo then rescales its drift to the new interval length:
+
+   a = floor(d x P / 2^16)
+
+so the loop's prediction, its stand-ins and the grid keep the same drift per tick across the change. d is
+within its range while abs(a) stays below 2^23 x P_prev (7.45 ppm/s of drift), which holds after lock
+at every legal pulse period.
 
 **Pulse spacing.** After each event that leaves the mode in track or holdover, the servo gives the front
-end the spacing of its next stand-in, from the interval-mean tick length vm = v + (a >> 1) after the
-update and the base ticks of the context just pushed:
+end the spacing of its next stand-in, from the interval-mean tick length vm = v + (a >> 1), with v and
+a as the event leaves them (after a rescale), and the base ticks of the context just pushed:
 
    E = floor(base_ticks x vm / 2^16)
 
@@ -190,9 +197,10 @@ and the local position is
 with slew_j(k) = sign(slew_j) x max(abs(slew_j) - k x slew_rate_j, 0). Both tick lengths come from one
 signed product kf x drift_j, of at most 70 bits. The position is quadratic in k, position_j + k v +
 k^2 d / 2 in periods, and at the end of the interval (kf = P x 2^16) it reaches the servo's prediction
-theta_p of the next pulse, which uses the mean vm, to within a few units of 2^-32 periods. Before the
-grid followed the drift, it was the chord through the interval's ends with the mean tick length, which
-at 0.01 ppm/s and 1 s pulses lies up to a T^2 / 8 = 1.25 ns off the servo's curve in mid-interval.
+theta_p of the next pulse, which uses the mean vm, to within one unit of 2^-32 periods while d is within
+its range. A grid with the mean tick length alone would be the chord through the interval's ends, up
+to a T^2 / 8 = 1.25 ns off the servo's curve in mid-interval at 0.01 ppm/s and 1 s pulses. The pulse
+period is at most 1,000 ms, so P <= 16,000 and kf < 2^30 after the walk.
 
 Grid tokens
 -----------
@@ -227,8 +235,9 @@ reduced by it and the walk moves to the next context. The token then carries
 
    tick_length = vl_j'(bf) >> 16 (Q8.32)
 
-for the interval j' where the walk ends, so the token's tick length is the local one at its projected
-instant. A context is popped when the ticks of its interval are done
+for the interval j' where the walk ends, so the token's tick length is the servo's local one at its
+projected instant. It leaves out the slew, which changes the length of a grid tick by at most the slew
+rate while SLEWING is flagged. A context is popped when the ticks of its interval are done
 and no later tick can project into it.
 
 **Lead.** The projected side runs ahead of the tick side by D0 ticks, and the token waits for the
