@@ -180,7 +180,8 @@
           power = ((e * e) <<< 25) >>> kp;
           q = (power > wide_t'(Max31)) ? Max31 : longint'(power);
           residual = residual + ((q - residual) >>> cfg.metric_shift);
-          step_mean = step_mean + ((dt - step_mean) >>> cfg.metric_shift);
+          step_mean = step_mean +
+              longint'(round_shift(wide_t'(dt - step_mean), cfg.metric_shift));
           limits_met = (step_mean < 0 ? -step_mean : step_mean) <=
               (converged ? 2 : 1) * cfg.update_limit &&
               residual <= (converged ? 2 : 1) * cfg.residual_limit;

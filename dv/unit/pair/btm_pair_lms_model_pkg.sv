@@ -75,6 +75,12 @@ package btm_pair_lms_model_pkg;
       return state + ((value - state) >>> shift);
     endfunction
 
+    // floor((value - state) / 2^shift + 1/2), unbiased for small steps
+    static function longint smooth_rounded(input longint state, input longint value,
+                                           input int shift);
+      return state + (((value - state) * 2 + (64'sd1 <<< shift)) >>> (shift + 1));
+    endfunction
+
     // floor(p x 2^(pre - t) + 1/2), limited to +/-limit
     static function longint scaled_step(input longint product, input int pre, input int t,
                                         input longint limit);
@@ -158,7 +164,7 @@ package btm_pair_lms_model_pkg;
           st.trim = clamp(st.trim + dt, -(64'sd1 <<< 31), (64'sd1 <<< 31) - 1);
           rv = clamp(longint'((wide_t'(err * err) <<< 25) >>> kp), 0, MetricStart);
           st.residual = smooth(st.residual, rv, cfg.metric_shift);
-          st.update = smooth(st.update, dt, cfg.metric_shift);
+          st.update = smooth_rounded(st.update, dt, cfg.metric_shift);
           limit = longint'(cfg.update_limit);
           residual_limit = longint'(cfg.residual_limit);
           if (st.converged) begin
