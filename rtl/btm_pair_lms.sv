@@ -533,6 +533,7 @@ module btm_pair_lms
     logic signed [TrimStateW:0] trim_sum;
     logic keep_count;
     logic signed [TrimStepW-2:0] trim_round;
+    logic signed [EnergyW:0] update_round;
     logic [EnergyW:0] update_bound;
     logic [EnergyW:0] residual_bound;
     logic [ConvergeCountW-1:0] count;
@@ -632,7 +633,10 @@ module btm_pair_lms
     end else begin
       next[12].trim = trim_sum[TrimStateW-1:0];
     end
-    next[12].update_in = (EnergyW + 1)'(pipe_q[11].trim_step);
+
+    // the filter of the step rounds, so half of its shift goes in with the step
+    update_round = ((EnergyW + 1)'(1) << cfg_q.metric_shift) >> 1;
+    next[12].update_in = (EnergyW + 1)'(pipe_q[11].trim_step) + update_round;
 
     // e12: average trim step
     next[13].diff_update = pipe_q[12].update_in - pipe_q[12].loop.update;
