@@ -388,7 +388,7 @@ e7     kp and energy_ok, Pd, e x s arrives
 e8     gain step scaled, q, kd and slope_ok
 e9     gain step rounded, trim step scaled
 e10    g, R, trim step rounded
-e11    trim
+e11    trim, dt plus the rounding constant of V
 e12    V input
 e13    V
 e14    count, converged and the new loop state
