@@ -95,8 +95,8 @@ implemented as stated and are also the rules of the testbench model.
   closed generation finds its window missing, so the token waits. A token of generation g that follows
   the token with ``last`` set belongs to a later start of g, and it waits until an input of that start
   has arrived.
-* P0 is read from ``gen_start_period_i`` at every check pass, so a pass repeated after the start period
-  changes uses the new value.
+* P0 is read from ``gen_start_period_i`` in the first prologue cycle of every check pass, so a pass
+  repeated after the start period changes uses the new value.
 
 The wait for the first input of a new start is needed in three cases. After a stop and a start that
 bring the same generation bit back, the old counts would place the first tokens of the new start on
@@ -120,10 +120,14 @@ Check pass
 
 A held token is checked as follows. A prologue of four cycles computes the per-token constants
 offset_A = position - Tbase (Tbase has the high word P0 + 1 - 512 x 2^r and the low word 2^31) and
-offset_B = offset_A - phase_offset x ``PhaseToFrac``. Then one stream is issued per cycle, channel by
-channel and A before B, and each issue reads the stream's input count, the channel's group delay (with
-the token's generation) and its trim. A cycle in which an input arrives gives the count port to the
-input, and the pass issues in the next cycle.
+offset_B = offset_A - phase_offset x ``PhaseToFrac``. The start period comes from the modulator
+interface on the far side of the block, so the first prologue cycle only registers P0 of the token's
+generation from ``gen_start_period_i``, together with 512 x 2^r less the borrow of the low word. The
+second cycle forms the high word of offset_A as position + NOT P0 + 512 x 2^r - borrow in one
+carry-save sum, and the last two cycles subtract the phase offset term, low word first. Then one
+stream is issued per cycle, channel by channel and A before B, and each issue reads the stream's input
+count, the channel's group delay (with the token's generation) and its trim. A cycle in which an input
+arrives gives the count port to the input, and the pass issues in the next cycle.
 
 =====  =====================================================================================
 Cycle  Step of the position pipeline

@@ -87,7 +87,8 @@ module btm_resampler
   logic                             pass_incomplete_q;
   logic          [       RateW-1:0] pass_rate_q;
   logic          [            31:0] pass_offset_q;
-  logic          [            31:0] pass_base_hi_q;
+  logic          [            31:0] pass_period_q;
+  logic          [            31:0] pass_chain_q;
   logic          [        PosW-1:0] pass_position_q;
   logic          [        PosW-1:0] offset_a_q;
   logic          [        PosW-1:0] offset_b_q;
@@ -239,7 +240,9 @@ module btm_resampler
     else prologue_q <= prologue_q + 1'b1;
   end
 
-  // Tbase = P0 2^32 + ChainOffset(r), whose high word is P0 + 1 - 512 x 2^r and low word 2^31
+  // Tbase = P0 2^32 + ChainOffset(r), whose high word is P0 + 1 - 512 x 2^r and low word 2^31.
+  // P0 comes from across the block, so it is registered before any arithmetic, and the high word
+  // of position - Tbase is formed in one sum as position + ~P0 + 512 x 2^r - borrow.
   always_ff @(posedge clk) begin
     logic [32:0] low;
     if (pass_q == PassPrologue) begin
@@ -247,12 +250,13 @@ module btm_resampler
         3'd0: begin
           pass_rate_q <= token_rate;
           pass_offset_q <= 32'(token_phase_offset) * PhaseToFrac;
-          pass_base_hi_q  <= gen_start_period_i[token_q.generation] + 32'd1 - (32'd512 << token_rate);
+          pass_period_q <= gen_start_period_i[token_q.generation];
+          pass_chain_q <= (32'd512 << token_rate) - 32'(!token_q.position[31]);
           pass_position_q <= token_q.position;
         end
         3'd1: begin
           offset_a_q[31:0]  <= pass_position_q[31:0] ^ ChainHalfPeriod;
-          offset_a_q[63:32] <= pass_position_q[63:32] - pass_base_hi_q - 32'(!pass_position_q[31]);
+          offset_a_q[63:32] <= pass_position_q[63:32] + ~pass_period_q + pass_chain_q;
         end
         3'd2: begin
           low = {1'b0, offset_a_q[31:0]} - {1'b0, pass_offset_q};
