@@ -108,10 +108,12 @@ Every GROUP_DELAY access also waits while the table is cleared after reset (NumC
 bit 8). Transfers can follow back to back. A refused write has the wait states of its kind, and an
 unmapped read (GROUP_DELAY[c] with c >= C included) has that of a register read.
 
-``pready``, ``pslverr`` and ``prdata`` are low while the unit is in reset. ``pslverr`` is high, with
-``pready``, for an unmapped address (including GROUP_DELAY[c] with c >= C), a write to a read-only register
-and a refused write (`Refused writes`_). Such a transfer has no effect, and a read returns zero. ``pprot``
-is accepted and ignored, and ``pstrb`` must be zero in a read, as APB4 requires.
+``pready``, ``pslverr`` and ``prdata`` are low while the unit is in reset. No input of the unit reaches
+them without passing a flop of the unit, except in the test unit window, where ``prdata`` and
+``pslverr`` come straight from the test unit's response registers. ``pslverr`` is high, with ``pready``,
+for an unmapped address (including GROUP_DELAY[c] with c >= C), a write to a read-only register and a
+refused write (`Refused writes`_). Such a transfer has no effect, and a read returns zero. ``pprot`` is
+accepted and ignored, and ``pstrb`` must be zero in a read, as APB4 requires.
 
 Byte strobes are applied per register type. In RW and SH registers, the bytes whose strobe is low keep
 their value, and every range check applies to the merged value. In W1C and WO registers and in CTRL, the
@@ -453,6 +455,14 @@ A transition is in progress while samples of the previous generation may still b
 * RUN is clear and ``local_run_i`` is high, which is the tail of a stop, while the old generation's
   ticks up to the stop pulse are still computed.
 
+The unit registers ``framer_generation_i``, ``local_run_i`` and ``local_generation_i`` before it uses
+them for the transition and for protection, so these rules take the inputs of the previous cycle. The
+register keeps them off the path to ``pslverr``, which the transition decides in a write's access cycle.
+Only an apply starts a transition, so a transition still starts at the apply edge and ends one cycle
+after the input that ends it. ``local_run_i`` rises only at a local switch that takes a running
+configuration, while RUN already protects the prototype, so the register delays only the end of that
+protection.
+
 The generation is one bit, so an apply whose new generation already equals ``framer_generation_i`` (two
 applies with no record between them, as in a stop followed by a start) counts as in transition until
 ``record_i`` or ``gap_i`` arrives with ``framer_generation_i`` equal to the active generation. An apply
@@ -468,7 +478,7 @@ an engine may read.
 Target     Protected while
 =========  ===========================================================================================================
 Bank n     RUN is active and ACTIVE0 bank is n, or a transition is in progress and the previous generation's bank is n
-Prototype  RUN is active, or ``local_run_i`` is high (the resampler runs every tick of a running generation)
+Prototype  RUN is active, or ``local_run_i`` was high in the previous cycle (the resampler runs every tick of a running generation)
 =========  ===========================================================================================================
 
 
@@ -563,8 +573,8 @@ An engine read of the other generation in the pulse cycle of an apply       It r
 An engine read of the new generation from the first cycle after the pulse   It returns the applied value (the shadow copy at the apply edge).
 An engine read of the old generation from the first cycle after the pulse   It returns the value active before the apply, until the next accepted write of that channel.
 A GROUP_DELAY write and the end of a transition in one cycle                The transition is judged before the edge, so the write is refused.
-``local_run_i`` falling and an apply, a GROUP_DELAY or a protected write    Judged before the edge: the apply and the write are refused in that cycle.
-``record_i`` or ``gap_i`` that ends a transition, and an apply pulse        The apply is judged with the transition still in progress and is refused. A ``framer_generation_i`` that already equals the active generation in the pulse cycle counts as caught up.
+``local_run_i`` falling and an apply, a GROUP_DELAY or a protected write    Judged before the edge on the registered input: the apply and the write are refused in that cycle and in the first cycle with ``local_run_i`` low.
+``record_i`` or ``gap_i`` that ends a transition, and an apply pulse        The apply is judged with the transition still in progress and is refused. A ``framer_generation_i`` that already equalled the active generation in the cycle before the pulse cycle counts as caught up.
 ``step_i`` or ``lock_lost_i`` and a write one to clear of its bit           The bit stays set.
 A coefficient write and an engine read of that bank                         They never meet, see below.
 A CYCLE_LO read and a carry into the upper half                             Both halves are taken at the same edge, so the pair is coherent.
@@ -582,9 +592,9 @@ engine keeps stream order. The prototype is protected while RUN is active or the
 covers every tick that the resampler computes.
 
 A stop protects the stopped generation's bank in the same way as the prototype. From the edge at which
-the stop takes effect until ``local_run_i`` falls, a transition is in progress (STATUS bit 1), and the
-stopped bank n is protected (STATUS bit 5 for bank 0, bit 6 for bank 1) together with the prototype
-(STATUS bit 7). In that window:
+the stop takes effect until the registered ``local_run_i`` falls, a transition is in progress (STATUS
+bit 1), and the stopped bank n is protected (STATUS bit 5 for bank 0, bit 6 for bank 1) together with
+the prototype (STATUS bit 7). In that window:
 
 * BANKn_CFG, BANKn_DELAY, COEF_SELECT with target n, and COEF_DATA or COEF_CHECK while bank n is
   selected complete with ``pslverr`` and have no effect;
@@ -593,8 +603,8 @@ stopped bank n is protected (STATUS bit 5 for bank 0, bit 6 for bank 1) together
   for a run;
 * writes to the other bank are accepted.
 
-The window ends at the edge after ``local_run_i`` falls, and STATUS bits 1 and 5 or 6 read clear from
-then on. The final filter has then long finished with the stopped generation: it drops its buffer,
+The window ends at the second edge after ``local_run_i`` falls, and STATUS bits 1 and 5 or 6 read clear
+from then on. The final filter has then long finished with the stopped generation: it drops its buffer,
 the job in its lane and the samples it receives once RUN is clear, so no read of the stopped bank comes
 later than the cycle after the stop takes effect. A host that polls STATUS can reload the bank as soon
 as its protected bit is clear, with no other wait.

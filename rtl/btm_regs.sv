@@ -207,6 +207,7 @@ module btm_regs #(
   logic                         apply_refused;
   logic      [             4:0] apply_reasons;
   logic                         in_transition;
+  logic                         local_run_seen;
   bank_cfg_t                    bank_cfg                 [2];
   logic      [             1:0] coef_select;
   logic      [            13:0] coef_addr;
@@ -478,6 +479,7 @@ module btm_regs #(
       .pulse_label_i        (pulse_i.label),
       .armed_o              (armed),
       .transition_o         (in_transition),
+      .local_run_o          (local_run_seen),
       .cfg_o                (cfg_o),
       .cfg_gen_o            (cfg_gen_o),
       .epoch_o              (epoch_o),
@@ -506,7 +508,7 @@ module btm_regs #(
       .bank_delay_req_i  (req_bank_delay),
       .refuse_o          (coef_refuse),
       .run_i             (cfg_o.run),
-      .local_run_i       (local_run_i),
+      .local_run_i       (local_run_seen),
       .bank_i            (cfg_o.bank),
       .previous_bank_i   (cfg_gen_o[~cfg_o.generation].bank),
       .transition_i      (in_transition),

@@ -23,6 +23,7 @@ module btm_regs_apply (
 
     output logic                armed_o,
     output logic                transition_o,
+    output logic                local_run_o,
     output btm_pkg::cfg_t       cfg_o,
     output btm_pkg::cfg_t       cfg_gen_o   [2],
     output logic                epoch_o,
@@ -43,10 +44,13 @@ module btm_regs_apply (
 
   logic                        armed_q;
   cfg_t                        cfg_q;
-  cfg_t                        cfg_gen_q        [2];
+  cfg_t                        cfg_gen_q           [2];
   logic                        epoch_q;
   reasons_t                    reasons_q;
   logic                        stale_q;
+  logic                        framer_generation_q;
+  logic                        local_run_q;
+  logic                        local_generation_q;
 
   logic                        armed;
   logic                        label_equal;
@@ -61,13 +65,30 @@ module btm_regs_apply (
 
   assign armed = (armed_q | arm_i) & ~cancel_i;
 
+  // The framer's generation and the local stage state are registered before they form the
+  // transition, because the transition decides pslverr of a write in the same cycle. Only an apply
+  // starts a transition, so the delay only makes its end one cycle later.
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      framer_generation_q <= 1'b0;
+      local_run_q         <= 1'b0;
+      local_generation_q  <= 1'b0;
+    end else begin
+      framer_generation_q <= framer_generation_i;
+      local_run_q         <= local_run_i;
+      local_generation_q  <= local_generation_i;
+    end
+  end
+
+  assign local_run_o = local_run_q;
+
   // the framer's generation is one bit, so after two applies without a record it already shows
   // the new generation. Such an apply waits for a record or gap of that generation instead.
   // After a stop the old generation's ticks still run until the local stages halt, and an apply
   // then would hand their generation bit to a new configuration. The local stages follow an apply
   // only at their next switch point, and an apply before that would never reach them.
-  assign transition_o = (cfg_q.run ? ((framer_generation_i != cfg_q.generation) | stale_q) :
-                                     local_run_i) | (local_generation_i != cfg_q.generation);
+  assign transition_o = (cfg_q.run ? ((framer_generation_q != cfg_q.generation) | stale_q) :
+                                     local_run_q) | (local_generation_q != cfg_q.generation);
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -29,6 +29,9 @@ module btm_regs_chk
     input logic        [        31:0] window_o
 );
 
+  logic       framer_generation_q;
+  logic       local_run_q;
+  logic       local_generation_q;
   logic       transition_seen;
   logic [2:0] protection_seen;
   logic [2:0] protection_seen_q;
@@ -42,14 +45,27 @@ module btm_regs_chk
 
   assign previous_bank = cfg_o.generation ? cfg_gen0.bank : cfg_gen1.bank;
 
+  // the unit judges the framer and the local stages one cycle late
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      framer_generation_q <= 1'b0;
+      local_run_q         <= 1'b0;
+      local_generation_q  <= 1'b0;
+    end else begin
+      framer_generation_q <= framer_generation_i;
+      local_run_q         <= local_run_i;
+      local_generation_q  <= local_generation_i;
+    end
+  end
+
   // protection recomputed from the ports and the transition
-  assign transition_seen = cfg_o.run & (framer_generation_i != cfg_o.generation);
+  assign transition_seen = cfg_o.run & (framer_generation_q != cfg_o.generation);
   always_comb begin
     for (int bank = 0; bank < 2; bank++) begin
       protection_seen[bank] = (cfg_o.run & (cfg_o.bank == 1'(bank))) |
                               (in_transition & (previous_bank == 1'(bank)));
     end
-    protection_seen[2] = cfg_o.run | local_run_i;
+    protection_seen[2] = cfg_o.run | local_run_q;
   end
 
   assign whole_mask = 5'((1 << cfg_o.rate) - 1);
@@ -69,11 +85,11 @@ module btm_regs_chk
   assert property (@(posedge clk) disable iff (!rst_ni) transition_seen |-> in_transition);
 
   a_transition_needs_run :
-  assert property (@(posedge clk) disable iff (!rst_ni) in_transition |-> cfg_o.run || local_run_i ||
-                  (local_generation_i != cfg_o.generation));
+  assert property (@(posedge clk) disable iff (!rst_ni) in_transition |-> cfg_o.run || local_run_q ||
+                  (local_generation_q != cfg_o.generation));
 
   a_stop_tail_is_transition :
-  assert property (@(posedge clk) disable iff (!rst_ni) !cfg_o.run && local_run_i |-> in_transition);
+  assert property (@(posedge clk) disable iff (!rst_ni) !cfg_o.run && local_run_q |-> in_transition);
 
   // configuration
   a_active_is_own_generation :
@@ -160,7 +176,7 @@ module btm_regs_chk
   // the stopped bank stays protected until the local stages halt
   a_stop_bank_protected :
   assert property (@(posedge clk) disable iff (!rst_ni)
-      !cfg_o.run && local_run_i |-> coef_protected[previous_bank] && coef_protected[2]);
+      !cfg_o.run && local_run_q |-> coef_protected[previous_bank] && coef_protected[2]);
 
   a_window_legal :
   assert property (@(posedge clk) disable iff (!rst_ni) window_o <= 32'd131_071);

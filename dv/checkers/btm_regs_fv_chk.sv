@@ -141,6 +141,7 @@ module btm_regs_fv_chk
   cfg_t                    cfg_old;
   logic                    in_flight;
   logic                    in_flight_q;
+  logic                    local_run_q;
   logic [             2:0] protection;
 
   assign label_difference = pulse_i.label - apply_label;
@@ -163,7 +164,7 @@ module btm_regs_fv_chk
       protection[bank] = (cfg_o.run && cfg_o.bank == 1'(bank)) ||
           (in_flight && cfg_old.bank == 1'(bank));
     end
-    protection[2] = cfg_o.run || local_run_i;
+    protection[2] = cfg_o.run || local_run_q;
   end
 
   logic              apply_match_q;
@@ -184,6 +185,7 @@ module btm_regs_fv_chk
       coef_select_q   <= 2'd3;
       maybe_valid_q   <= '0;
       in_flight_q     <= 1'b0;
+      local_run_q     <= 1'b0;
       apply_match_q   <= 1'b0;
       apply_refused_q <= 1'b0;
       protection_q    <= '0;
@@ -198,6 +200,7 @@ module btm_regs_fv_chk
       coef_select_q   <= coef_select;
       maybe_valid_q   <= maybe_valid;
       in_flight_q     <= in_flight;
+      local_run_q     <= local_run_i;
       apply_match_q   <= apply_match;
       apply_refused_q <= apply_late || (apply_match && refuse_rules);
       protection_q    <= protection;

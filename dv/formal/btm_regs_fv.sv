@@ -329,6 +329,7 @@ module btm_regs_fv
   cfg_t cfg_old_q;
   logic in_flight;
   logic in_flight_q;
+  logic local_run_q;
 
   assign in_flight = cfg.run && (framer_generation_q != cfg.generation) &&
       (epoch ? cfg_q.run : in_flight_q);
@@ -359,7 +360,7 @@ module btm_regs_fv
       protection[bank] = (cfg.run && cfg.bank == 1'(bank)) ||
           (in_flight && cfg_old.bank == 1'(bank));
     end
-    protection[2] = cfg.run || local_run;
+    protection[2] = cfg.run || local_run_q;
   end
 
   // group delays as the engines must see them: the old generation reads the value active
@@ -395,6 +396,7 @@ module btm_regs_fv
       delay_active_q     <= '{default: '0};
       delay_previous_q   <= '{default: '0};
       in_flight_q        <= 1'b0;
+      local_run_q        <= 1'b0;
       apply_match_q      <= 1'b0;
       apply_late_q       <= 1'b0;
       refuse_rules_q     <= 1'b0;
@@ -419,6 +421,7 @@ module btm_regs_fv
         delay_previous_q[group_delay_index] <= delay_active[group_delay_index];
       end
       in_flight_q     <= in_flight;
+      local_run_q     <= local_run;
       apply_match_q   <= apply_match;
       apply_late_q    <= apply_late;
       refuse_rules_q  <= refuse_rules;
