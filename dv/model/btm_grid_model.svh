@@ -45,11 +45,32 @@
     return slew < 0 ? -magnitude : magnitude;
   endfunction
 
+  // drift per base tick over an interval of the given base ticks, rounded down, limited to 40 bits
+  function automatic wide_t drift_per_tick(input wide_t drift, input wide_t ticks);
+    wide_t scaled, quotient, bound;
+    scaled = drift <<< 16;
+    quotient = scaled / ticks;
+    if (scaled % ticks != 0 && scaled < 0) quotient -= 1;
+    bound = wide_t'(1) <<< 39;
+    if (quotient >= bound) quotient = bound - 1;
+    if (quotient < -bound) quotient = -bound;
+    return quotient;
+  endfunction
+
+  // the tick length grows by the drift every base tick: the local one at kf (shift 32), and the mean
+  // one from the interval's start (shift 33), modulo 2^56
+  function automatic wide_t drifted_tick(input interval_ctx_t ictx, input wide_t kf,
+                                         input int unsigned shift);
+    wide_t length;
+    length = wide_t'({72'h0, ictx.tick_length}) + ((kf * wide_t'($signed(ictx.drift))) >>> shift);
+    return wide_t'({72'h0, length[TickLenW-1:0]});
+  endfunction
+
   // local position of base offset kf (16 fraction bits) in an interval
   function automatic logic [63:0] grid_position(input interval_ctx_t ictx, input wide_t kf);
     wide_t sum;
     sum = wide_t'({64'h0, ictx.position});
-    sum += (kf * wide_t'({72'h0, ictx.tick_length})) >>> 32;
+    sum += (kf * drifted_tick(ictx, kf, 33)) >>> 32;
     sum += slew_after(ictx.slew, ictx.slew_rate, kf >>> 16) >>> 8;
     return sum[63:0];
   endfunction
@@ -149,7 +170,7 @@
                                    input bit generation, input bit run, input bit epoch,
                                    input int unsigned pulse_period_ms);
       interval_ctx_t ictx, previous;
-      wide_t vm, theta_p, slew_next, error, limited, term, slew_wide, bound;
+      wide_t vm, theta_p, slew_next, error, limited, term, slew_wide, bound, drift_tick, ticks;
       servo_gain_t gain_phase, gain_freq, gain_drift;
       servo_mode_e prior;
       bit step, was_locked;
@@ -246,9 +267,18 @@
       slewing = wide_abs(wide_t'(slew)) > (wide_t'({106'h0, cfg.slew_limit}) <<< 8);
       if (was_locked && !locked) lock_lost++;
 
+      // drift per tick over the interval just ended, rescaled when the pulse period changed
+      ticks = wide_t'(16 * pulse_period_ms);
+      drift_tick = 0;
+      if (prior != ServoIdle && contexts.size() > 0) begin
+        drift_tick = drift_per_tick(wide_t'(a), wide_t'({114'h0, previous.base_ticks}));
+        if (ticks != wide_t'({114'h0, previous.base_ticks}))
+          a = DriftW'((drift_tick * ticks) >>> 16);
+      end
+
       ictx.position = theta;
-      vm = wide_t'({72'h0, v}) + (wide_t'(a) >>> 1);
-      ictx.tick_length = vm[TickLenW-1:0];
+      ictx.tick_length = v;
+      ictx.drift = 40'(drift_tick);
       ictx.slew = slew;
       ictx.slew_rate = cfg.slew_rate;
       ictx.slew_limit = cfg.slew_limit;
@@ -375,7 +405,7 @@
       made_token.setting = setting;
       position = grid_position(contexts[projected], bf);
       made_token.token.position = position;
-      made_token.token.tick_length = TokenTickLenW'(contexts[projected].tick_length >> 16);
+      made_token.token.tick_length = TokenTickLenW'(drifted_tick(contexts[projected], bf, 32) >>> 16);
       made_token.token.generation = ictx.generation;
       made_token.token.last = (tick == ticks - 1) && contexts[interval+1].epoch;
       made_token.token.tag.label = ictx.label;

@@ -1249,7 +1249,7 @@ package btm_model_pkg;
     // pulse period, otherwise the nominal period
     function bit spacing_of(input int unsigned period_ms, output longint periods,
                             output int unsigned phase);
-      wide_t estimate;
+      wide_t estimate, mean;
       interval_ctx_t ictx;
       periods = 1024 * longint'(period_ms);
       phase   = 0;
@@ -1257,7 +1257,8 @@ package btm_model_pkg;
       if (servo.mode != ServoTrack && servo.mode != ServoHoldover) return 0;
       ictx = servo.contexts[$];
       if (int'(ictx.base_ticks) != 16 * int'(period_ms)) return 0;
-      estimate = (wide_t'({114'h0, ictx.base_ticks}) * wide_t'({72'h0, ictx.tick_length})) >>> 16;
+      mean = wide_t'({72'h0, servo.v}) + (wide_t'(servo.a) >>> 1);
+      estimate = (wide_t'({114'h0, ictx.base_ticks}) * mean) >>> 16;
       periods = longint'(estimate >>> 32);
       phase = int'(((estimate & wide_t'(64'hffff_ffff)) * 400) >>> 32);
       return 1;

@@ -224,8 +224,8 @@ function automatic void report_contexts();
     if (!label_gps.exists(ictx.label)) continue;
     gps = label_gps[ictx.label];
     error_ns = (periods_of_position(ictx.position) - local_periods_of_gps(gps)) * 1e9 / ModulatorHz;
-    true_length = (local_periods_of_gps(gps + 0.5 * real'(active_period_ms) * 1e-3) -
-                   local_periods_of_gps(gps)) / (0.5 * real'(active_period_ms) * 16.0);
+    // the context holds the tick length at the start of its interval
+    true_length = (local_periods_of_gps(gps + 1e-3) - local_periods_of_gps(gps)) / 16.0;
     ppm = (real'(ictx.tick_length) / 281474976710656.0 / true_length - 1.0) * 1e6;
     $display("grid: context %0d label %0d position error %.2f ns, tick length error %.4f ppm%s%s",
              k, ictx.label, error_ns, ppm, ictx.locked ? " locked" : "",

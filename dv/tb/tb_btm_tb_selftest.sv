@@ -594,6 +594,54 @@ module tb_btm_tb_selftest;
     end
   endtask
 
+  // drift per tick at the rounding and the limits, and the grid at the interval's end against the
+  // servo's prediction, which must agree to one unit of 2^-32 periods while d is within its range
+  task automatic check_drift();
+    wide_t vectors[9][3];
+    wide_t limit_drift, drift, ticks, vm, predicted, gap;
+    interval_ctx_t ictx;
+    btm_rng rng;
+    int unsigned worst;
+    limit_drift = (wide_t'(1) <<< 23) * 16000;
+    vectors = '{
+        '{-1, 16000, -5},
+        '{1, 16000, 4},
+        '{-16000, 16000, -65536},
+        '{limit_drift - 1, 16000, (wide_t'(1) <<< 39) - 5},
+        '{limit_drift, 16000, (wide_t'(1) <<< 39) - 1},
+        '{limit_drift + 1, 16000, (wide_t'(1) <<< 39) - 1},
+        '{-limit_drift + 1, 16000, -(wide_t'(1) <<< 39) + 4},
+        '{-limit_drift, 16000, -(wide_t'(1) <<< 39)},
+        '{-limit_drift - 1, 16000, -(wide_t'(1) <<< 39)}
+    };
+    foreach (vectors[i])
+      if (drift_per_tick(vectors[i][0], vectors[i][1]) != vectors[i][2])
+        fail($sformatf("drift per tick of %0d over %0d ticks is %0d, expected %0d",
+                       vectors[i][0], vectors[i][1],
+                       drift_per_tick(vectors[i][0], vectors[i][1]), vectors[i][2]));
+
+    rng = new(77);
+    worst = 0;
+    for (int k = 0; k < 20000; k++) begin
+      ticks = wide_t'(16 * (1 + rng.below(1000)));
+      drift = wide_t'($signed(rng.next())) >>> (24 + rng.below(40));
+      if (drift >= (wide_t'(1) <<< 23) * ticks || drift <= -((wide_t'(1) <<< 23) * ticks)) continue;
+      ictx = '0;
+      ictx.position = rng.next();
+      ictx.tick_length = NominalTickLength + TickLenW'(wide_t'($signed(rng.next())) >>> 24);
+      ictx.drift = 40'(drift_per_tick(drift, ticks));
+      ictx.base_ticks = BaseTicksW'(ticks);
+      vm = wide_t'({72'h0, ictx.tick_length}) + (drift >>> 1);
+      predicted = wide_t'({64'h0, ictx.position}) + ((ticks * vm) >>> 16);
+      gap = wide_t'({64'h0, grid_position(ictx, ticks <<< 16)}) - wide_t'({64'h0, predicted[63:0]});
+      gap = wide_t'($signed(gap[63:0]));
+      if (gap < 0) gap = -gap;
+      if (gap > wide_t'(worst)) worst = int'(gap);
+    end
+    $display("drift per tick: grid at the interval's end within %0d units of the prediction", worst);
+    if (worst > 1) fail($sformatf("grid at the interval's end %0d units off the prediction", worst));
+  endtask
+
   // a pure tone through the resampler at 1 +/- 50 ppm comes out at the token positions: a sine fitted
   // to the outputs against their positions has the tone's gain and phase, and the rest is small
   task automatic check_resampler();
@@ -1274,6 +1322,7 @@ module tb_btm_tb_selftest;
     check_chain_offset();
     check_servo();
     check_tokens();
+    check_drift();
     check_resampler();
     check_oscillator();
     check_crc();

@@ -12,6 +12,7 @@ package btm_servo_ref_pkg;
   localparam wide_t Two63 = 128'sd1 << 63;
   localparam wide_t Two64 = 128'sd1 << 64;
   localparam wide_t Two31 = 128'sd1 << 31;
+  localparam wide_t Two39 = 128'sd1 << 39;
 
   // floor division by a power of two, and wraps, written without shifts of signed values
   function automatic wide_t floor_div(wide_t value, int unsigned bits);
@@ -62,10 +63,31 @@ package btm_servo_ref_pkg;
     return floor_div(es * wide_t'(gain.mantissa) * (128'sd1 <<< extra), gain.shift);
   endfunction
 
+  // drift per base tick d = floor(a x 2^16 / P_prev), limited to 40 bits
+  function automatic wide_t drift_per_tick(wide_t a, wide_t ticks);
+    wide_t q;
+    q = (a * Two16) / ticks;
+    if ((a * Two16) % ticks != 0 && a < 0) q = q - 1;
+    return limit(q, -Two39, Two39 - 1);
+  endfunction
+
+  // local tick length at base offset kf, and the mean tick length from the interval's start
+  function automatic wide_t local_tick(interval_ctx_t ctx, wide_t kf);
+    return wrap_unsigned(
+        wide_t'(ctx.tick_length) + floor_div(kf * wide_t'($signed(ctx.drift)), 32), Two56
+    );
+  endfunction
+
+  function automatic wide_t mean_tick(interval_ctx_t ctx, wide_t kf);
+    return wrap_unsigned(
+        wide_t'(ctx.tick_length) + floor_div(kf * wide_t'($signed(ctx.drift)), 33), Two56
+    );
+  endfunction
+
   // grid position of base offset kf (16 fraction bits) in the interval of a context
   function automatic wide_t grid_position(interval_ctx_t ctx, wide_t kf);
     wide_t pos;
-    pos = wide_t'(ctx.position) + floor_div(kf * wide_t'(ctx.tick_length), 32) +
+    pos = wide_t'(ctx.position) + floor_div(kf * mean_tick(ctx, kf), 32) +
         floor_div(slew_at(wide_t'(ctx.slew), floor_div(kf, 16), wide_t'(ctx.slew_rate)), 8);
     return wrap_unsigned(pos, Two64);
   endfunction
@@ -80,6 +102,7 @@ package btm_servo_ref_pkg;
     wide_t bias;
     wide_t ticks_prev;
     wide_t rate_prev;
+    wide_t vm_next;
     int unsigned lock_n;
     bit late_slew;
     bit locked;
@@ -103,6 +126,7 @@ package btm_servo_ref_pkg;
       bias = 0;
       ticks_prev = 0;
       rate_prev = 0;
+      vm_next = 0;
       lock_n = 0;
       late_slew = 0;
       locked = 0;
@@ -145,7 +169,8 @@ package btm_servo_ref_pkg;
 
     function interval_ctx_t process(pulse_t pulse, bit enter, cfg_t cfg, bit epoch, servo_cfg_t sc);
       interval_ctx_t ctx;
-      wide_t t, vm, theta_p, slew_next, e, es, mean;
+      wide_t t, vm, theta_p, slew_next, e, es, d, ticks;
+      bit predicted_made;
       bit tracking;
       servo_gain_t gp, gf, gd;
       bit slewing;
@@ -156,6 +181,7 @@ package btm_servo_ref_pkg;
       step = step_pending;
       step_pending = 0;
       accepted = 0;
+      predicted_made = (mode != ServoIdle);
 
       if (mode == ServoIdle) begin
         theta = t;
@@ -222,7 +248,13 @@ package btm_servo_ref_pkg;
         end
       end
 
-      mean = wrap_unsigned(v + floor_div(a, 1), Two56);
+      // drift per tick over the interval just ended, and the drift rescaled to a new pulse period
+      ticks = wide_t'(16 * cfg.pulse_period_ms);
+      d = predicted_made ? drift_per_tick(a, ticks_prev) : 0;
+      if (predicted_made && ticks != ticks_prev) a = wrap_signed(floor_div(d * ticks, 16), Two48);
+
+      // the pulse spacing uses the interval-mean tick length, the context the one at its start
+      vm_next = v + floor_div(a, 1);
       slewing = absolute(slew) > wide_t'(sc.slew_limit) * 256;
       locked_before = locked;
       locked = (mode == ServoTrack) && lock_n >= int'(sc.lock_count) && !slewing;
@@ -230,11 +262,12 @@ package btm_servo_ref_pkg;
 
       ctx = '0;
       ctx.position = 64'(theta);
-      ctx.tick_length = 56'(mean);
+      ctx.tick_length = 56'(v);
       ctx.slew = 48'(slew);
       ctx.slew_rate = sc.slew_rate;
       ctx.slew_limit = sc.slew_limit;
       ctx.base_ticks = BaseTicksW'(16 * cfg.pulse_period_ms);
+      ctx.drift = 40'(d);
       ctx.label = pulse.label;
       ctx.generation = cfg.generation;
       ctx.run = cfg.run;

@@ -112,13 +112,23 @@ module tb_btm_servo;
   longint unsigned pulse_periods = 64'd1_024_000;
   real pulse_s = 1.0;
 
+  // pulses from label_base on are pulse_ms apart, from ms_base milliseconds of gps time
+  longint ms_base = 0;
+  longint label_base = 0;
+  int new_period_ms = 0;
+
+  function automatic real pulse_time(longint n);
+    return real'(n - label_base) * pulse_s + real'(ms_base) / 1000.0;
+  endfunction
+
   // slot of pulse n, in cycles
   function automatic longint unsigned slot_of(longint n);
     real jit;
     real frac;
     jit  = gauss() * jitter_ns * 1e-9;
-    frac = 400.0 * (start_frac + Nominal * jit + deviation(real'(n) * pulse_s + jit));
-    return 400 * start_int + pulse_cycles * longint'(n) + longint'($ceil(frac));
+    frac = 400.0 * (start_frac + Nominal * jit + deviation(pulse_time(n) + jit));
+    return 400 * start_int + CyclesPerMs * longint'(ms_base) +
+        pulse_cycles * longint'(n - label_base) + longint'($ceil(frac));
   endfunction
 
   // bench state
@@ -161,26 +171,30 @@ module tb_btm_servo;
     if (errors < 20) $display("error: %s", message);
   endtask
 
-  // grid error of every 500th base tick of a locked interval, against true gps time
-  function automatic void measure(interval_ctx_t c);
-    wide_t kf;
+  // grid error in ns at base offset kf (16 fraction bits) of an interval, against true gps time
+  function automatic real grid_error(interval_ctx_t c, wide_t kf);
     wide_t pos;
     wide_t nominal_pos;
     wide_t diff;
-    real   err_ns;
     real   tau;
+    pos = grid_position(c, kf);
+    nominal_pos = (wide_t'(start_int) + wide_t'(PeriodsPerMs) * wide_t'(ms_base) +
+                   wide_t'(pulse_periods) * (wide_t'(c.label) - wide_t'(label_base))) * Two32 +
+        64 * kf * Two16;
+    diff = wrap_signed(pos - nominal_pos, Two64);
+    tau = pulse_time(longint'(c.label)) + real'(kf) / 65536.0 / 16000.0;
+    return ((real'(diff) / 4294967296.0) - start_frac - deviation(tau)) / Nominal * 1e9;
+  endfunction
+
+  // grid error of every 500th base tick of a locked interval
+  function automatic void measure(interval_ctx_t c);
+    real err_ns;
     for (int k = 0; k < int'(c.base_ticks); k += (c.base_ticks >= 500) ? 500 : 1) begin
-      kf = wide_t'(k) * Two16;
       if (absolute(
               slew_at(wide_t'(c.slew), wide_t'(k), wide_t'(c.slew_rate))
           ) > wide_t'(c.slew_limit) * 256)
         continue;
-      pos = grid_position(c, kf);
-      nominal_pos = (wide_t'(start_int) + wide_t'(pulse_periods) * wide_t'(c.label) +
-                     64 * wide_t'(k)) * Two32;
-      diff = wrap_signed(pos - nominal_pos, Two64);
-      tau = real'(c.label) * pulse_s + real'(k) / 16000.0;
-      err_ns = ((real'(diff) / 4294967296.0) - start_frac - deviation(tau)) / Nominal * 1e9;
+      err_ns = grid_error(c, wide_t'(k) * Two16);
       error_sum += err_ns;
       error_square += err_ns * err_ns;
       error_count++;
@@ -200,6 +214,31 @@ module tb_btm_servo;
           steady_peak = (err_ns < 0.0 ? -err_ns : err_ns);
       end
     end
+  endfunction
+
+  // Grid error at BowPoints + 1 points from the start to the end of every locked interval, summed
+  // point by point. Averaged over many intervals, the loop noise and the slot rounding leave the
+  // profile, and what remains is the shape of the grid within the interval.
+  localparam int BowPoints = 32;
+  localparam real BowBudget = 0.1;
+  bit profiling = 0;
+  real profile_sum[BowPoints+1];
+  longint profile_count;
+
+  function automatic void profile(interval_ctx_t c);
+    wide_t kf;
+    for (int i = 0; i <= BowPoints; i++) begin
+      kf = wide_t'(i) * wide_t'(c.base_ticks) * Two16 / BowPoints;
+      if (absolute(
+              slew_at(wide_t'(c.slew), floor_div(kf, 16), wide_t'(c.slew_rate))
+          ) > wide_t'(c.slew_limit) * 256)
+        return;
+    end
+    for (int i = 0; i <= BowPoints; i++) begin
+      kf = wide_t'(i) * wide_t'(c.base_ticks) * Two16 / BowPoints;
+      profile_sum[i] += grid_error(c, kf);
+    end
+    profile_count++;
   endfunction
 
   // The grid must not jump where a return hands over to the next context. After a late return the
@@ -241,11 +280,12 @@ module tb_btm_servo;
           if (int'(cycle_count - sent) > max_latency) max_latency = int'(cycle_count - sent);
           if (ctx !== e) begin
             fail($sformatf(
-                 "context %0d label %0d: position %h tick %h slew %h flags %b%b%b%b, expected %h %h %h %b%b%b%b",
+                 "context %0d label %0d: position %h tick %h drift %h slew %h flags %b%b%b%b, expected %h %h %h %h %b%b%b%b",
                  contexts,
                  ctx.label,
                  ctx.position,
                  ctx.tick_length,
+                 ctx.drift,
                  ctx.slew,
                  ctx.locked,
                  ctx.holdover,
@@ -253,6 +293,7 @@ module tb_btm_servo;
                  ctx.epoch,
                  e.position,
                  e.tick_length,
+                 e.drift,
                  e.slew,
                  e.locked,
                  e.holdover,
@@ -269,6 +310,7 @@ module tb_btm_servo;
           if (ctx.locked && first_lock < 0) first_lock = int'(ctx.label);
           if (ctx.step) steps++;
           if (measuring && ctx.locked) measure(ctx);
+          if (profiling && measuring && ctx.locked) profile(ctx);
         end
       end
     end
@@ -286,7 +328,7 @@ module tb_btm_servo;
       if (spacing_valid !== 1'b0) fail("spacing offered outside track and holdover");
       return;
     end
-    estimate = floor_div(wide_t'(last_ctx.base_ticks) * wide_t'(last_ctx.tick_length), 16);
+    estimate = floor_div(wide_t'(last_ctx.base_ticks) * model.vm_next, 16);
     periods = floor_div(estimate, 32);
     phase = floor_div((estimate - periods * Two32) * 400, 32);
     cycles = longint'(periods * 400 + phase);
@@ -323,6 +365,7 @@ module tb_btm_servo;
     if (apply) begin
       next_cfg.generation = !cfg.generation;
       next_cfg.run = 1'b1;
+      if (new_period_ms != 0) next_cfg.pulse_period_ms = 10'(new_period_ms);
     end
     @(posedge clk);
     pulse <= p;
@@ -479,6 +522,8 @@ module tb_btm_servo;
     start_int = 64'(1000 + $urandom_range(100000, 0));
     start_frac = real'($urandom) / 4294967296.0;
     front = FrontAcquire;
+    ms_base = 0;
+    label_base = 0;
     misses = 0;
     candidate_valid = 0;
     error_sum = 0.0;
@@ -501,6 +546,8 @@ module tb_btm_servo;
     lock_losses = 0;
     strobe_step = 0;
     measuring = 0;
+    foreach (profile_sum[i]) profile_sum[i] = 0.0;
+    profile_count = 0;
   endfunction
 
   // Loop noise is judged on the runs of a test together, because one run holds only a few hundred
@@ -630,6 +677,134 @@ module tb_btm_servo;
     $display("RESULT 1 kHz: lock after %.1f pulses on average, %0d at most, %0d runs",
              lock_sum / real'(runs), lock_max, runs);
     report_pool("1 kHz");
+  endtask
+
+  // Mean grid error at each point of the interval over every locked interval of a run. The grid
+  // follows the servo's drift within the interval, so the profile must be flat to within BowBudget.
+  task automatic run_bow(real offset_ppm, real drift_ppm_s, longint seconds, int seed);
+    real mean;
+    real low;
+    real high;
+    string name;
+    scenario_reset(offset_ppm, drift_ppm_s, 15.0, seed);
+    profiling = 1;
+    reset_dut();
+    for (longint n = 0; n < seconds; n++) begin
+      second(n, 1);
+      if (first_lock >= 0) measuring = 1;
+    end
+    name = $sformatf("bow %0d ppm %s0.01 ppm/s %0d s seed %0d", int'(offset_ppm),
+                     (drift_ppm_s < 0.0) ? "-" : "+", seconds, seed);
+    void'(report(name, 0));
+    low  = 0.0;
+    high = 0.0;
+    for (int i = 0; i <= BowPoints; i++) begin
+      mean = (profile_count > 0) ? profile_sum[i] / real'(profile_count) : 0.0;
+      if (i == 0 || mean < low) low = mean;
+      if (i == 0 || mean > high) high = mean;
+      $display("RESULT %s: tick %0d of %0d, mean error %.3f ns", name,
+               i * int'(last_ctx.base_ticks) / BowPoints, int'(last_ctx.base_ticks), mean);
+    end
+    $display("RESULT %s: %0d locked intervals, profile from %.3f to %.3f ns, spread %.3f ns%s",
+             name, profile_count, low, high, high - low,
+             (high - low > BowBudget) ? "  MISS" : "");
+    if (profile_count < 1000) fail($sformatf("bow: only %0d locked intervals", profile_count));
+    if (high - low > BowBudget)
+      fail($sformatf("bow: profile spread %.3f ns over %.2f ns", high - low, BowBudget));
+    profiling = 0;
+  endtask
+
+  // an apply at pulse n that changes the pulse period, the pulses after it ms apart
+  task automatic change_period(longint n, int ms);
+    new_period_ms = ms;
+    second(n, 1, 1);
+    new_period_ms = 0;
+    ms_base += (n - label_base) * longint'(pulse_ms);
+    label_base = n;
+    pulse_ms = ms;
+    pulse_cycles = CyclesPerMs * longint'(ms);
+    pulse_periods = PeriodsPerMs * longint'(ms);
+    pulse_s = real'(ms) / 1000.0;
+  endtask
+
+  // the pulse period changes while locked, 1 s to 0.5 s and back, so the drift is rescaled twice
+  task automatic run_period();
+    int changes[3] = '{1500, 2500, 3300};
+    int periods[3] = '{500, 1000, 0};
+    longint n;
+    scenario_reset(30.0, 0.01, 15.0, 71);
+    reset_dut();
+    n = 0;
+    foreach (changes[i]) begin
+      for (; n < changes[i]; n++) begin
+        second(n, 1);
+        if (first_lock >= 0) measuring = 1;
+      end
+      if (periods[i] == 0) break;
+      change_period(n, periods[i]);
+      $display("period changed to %0d ms at pulse %0d: drift per tick %h, tick length %h",
+               periods[i], n, last_ctx.drift, last_ctx.tick_length);
+      n++;
+    end
+    if (report("30 ppm +0.01 ppm/s, 1 s, 0.5 s and 1 s pulses", 1)) fail("timing share missed");
+    if (first_lock < 0 || first_lock >= 1500) fail("not locked before the first period change");
+    if (lock_losses != 0) fail($sformatf("%0d lock losses across the period changes", lock_losses));
+    pulse_ms = 1000;
+    pulse_cycles = CyclesPerMs * 1000;
+    pulse_periods = PeriodsPerMs * 1000;
+    pulse_s = 1.0;
+  endtask
+
+  // Drift per tick at the limits of its range, from the rule alone and then from the servo: an
+  // acquisition drift gain far too large for the loop drives a past both limits, with pulse period
+  // changes that rescale it.
+  task automatic run_drift_limit();
+    wide_t vectors[10][3];
+    wide_t limit_ticks;
+    int high;
+    int low;
+    int between;
+    limit_ticks = (128'sd1 <<< 23) * 16000;
+    vectors = '{
+        '{-1, 16000, -5},
+        '{1, 16000, 4},
+        '{-16000, 16000, -65536},
+        '{limit_ticks - 1, 16000, (128'sd1 <<< 39) - 5},
+        '{limit_ticks, 16000, (128'sd1 <<< 39) - 1},
+        '{limit_ticks + 1, 16000, (128'sd1 <<< 39) - 1},
+        '{-limit_ticks + 1, 16000, -(128'sd1 <<< 39) + 4},
+        '{-limit_ticks, 16000, -(128'sd1 <<< 39)},
+        '{-limit_ticks - 1, 16000, -(128'sd1 <<< 39)},
+        '{-3, 16, -12288}
+    };
+    foreach (vectors[i])
+      if (drift_per_tick(vectors[i][0], vectors[i][1]) != vectors[i][2])
+        fail($sformatf("drift per tick of %0d over %0d is %0d, expected %0d", vectors[i][0],
+                       vectors[i][1], drift_per_tick(vectors[i][0], vectors[i][1]),
+                       vectors[i][2]));
+
+    scenario_reset(50.0, 0.01, 15.0, 81);
+    servo_cfg.acq_drift = '{shift: 6'd33, mantissa: 16'd65535};
+    reset_dut();
+    high = 0;
+    low = 0;
+    between = 0;
+    for (longint n = 0; n < 300; n++) begin
+      if (n == 100) change_period(n, 250);
+      else if (n == 200) change_period(n, 1000);
+      else second(n, 1);
+      if (last_ctx.drift == {1'b0, {39{1'b1}}}) high++;
+      else if (last_ctx.drift == {1'b1, 39'h0}) low++;
+      else if (last_ctx.drift != '0) between++;
+    end
+    $display("RESULT drift limit: %0d contexts at the upper limit, %0d at the lower, %0d inside",
+             high, low, between);
+    if (high == 0 || low == 0 || between == 0) fail("drift per tick did not reach both limits");
+    servo_cfg.acq_drift = DefaultAcqDrift;
+    pulse_ms = 1000;
+    pulse_cycles = CyclesPerMs * 1000;
+    pulse_periods = PeriodsPerMs * 1000;
+    pulse_s = 1.0;
   endtask
 
   // The onset rises linearly to 0.01 ppm/s over 24 h. Started at -50 ppm, the offset reaches +50 ppm
@@ -779,6 +954,12 @@ module tb_btm_servo;
       "drift_stop": run_drift_stop();
       "onset": run_onset();
       "khz": run_khz(seed, seeds, 2000);
+      "period": run_period();
+      "drift_limit": run_drift_limit();
+      "bow": begin
+        run_bow(50.0, -0.01, 4000, seed);
+        run_bow(-50.0, 0.01, 4000, seed + 100);
+      end
       default: $fatal(1, "unknown test %s", name);
     endcase
     idle(10);

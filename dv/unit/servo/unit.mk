@@ -45,6 +45,29 @@ servo_onset_BUILD := servo
 servo_onset_ARGS := +test=onset
 servo_onset_CYCLES := 30000000
 
+# mean grid error across the interval at +50 and -50 ppm with 0.01 ppm/s inwards, 4,000 pulses each
+TESTS += servo_bow
+servo_bow_TOP := tb_btm_servo
+servo_bow_SRC := $(SERVO_SRC)
+servo_bow_BUILD := servo
+servo_bow_ARGS := +test=bow +seed=31
+servo_bow_CYCLES := 6000000
+
+# pulse period changes while locked, 1 s to 0.5 s and back, and the drift per tick at its limits
+TESTS += servo_period
+servo_period_TOP := tb_btm_servo
+servo_period_SRC := $(SERVO_SRC)
+servo_period_BUILD := servo
+servo_period_ARGS := +test=period
+servo_period_CYCLES := 2500000
+
+TESTS += servo_drift_limit
+servo_drift_limit_TOP := tb_btm_servo
+servo_drift_limit_SRC := $(SERVO_SRC)
+servo_drift_limit_BUILD := servo
+servo_drift_limit_ARGS := +test=drift_limit
+servo_drift_limit_CYCLES := 300000
+
 # 1 kHz pulses with the top-level gains (register values as the host writes them)
 TESTS += servo_khz
 servo_khz_TOP := tb_btm_servo

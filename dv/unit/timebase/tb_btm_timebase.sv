@@ -271,6 +271,10 @@ module tb_btm_timebase #(
       return;
     end
     if (!tracks) return;
+
+    // every test here runs with zero drift gains, so a and d stay 0 and vm is the context's v
+    if (servo_status.drift !== '0)
+      fail($sformatf("drift readout %h with zero drift gains", servo_status.drift));
     estimate = (128'(c.base_ticks) * 128'(c.tick_length)) >> 16;
     periods = 64'(estimate >> 32);
     phase = 64'(((estimate & 128'hffff_ffff) * 400) >> 32);
@@ -462,6 +466,9 @@ module tb_btm_timebase #(
         end
         if (glitch === 1'b1) glitch_edges.push_back(n);
         if (ctx_valid === 1'b1) contexts.push_back(ctx);
+        if (ctx_valid === 1'b1 && ctx.drift !== '0)
+          fail($sformatf("context of label %0d has drift %h with zero drift gains", ctx.label,
+                         ctx.drift));
         if (step === 1'b1) step_strobes++;
         if (missed === 1'b1) missed_edges.push_back(n);
         if (holdover_enter === 1'b1) enter_edges.push_back(n);

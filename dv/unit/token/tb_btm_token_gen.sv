@@ -128,12 +128,23 @@ module tb_btm_token_gen;
     return (slew < 0) ? -rest : rest;
   endfunction
 
+  // tick length at base offset kf, grown by the drift every base tick: the local one (shift 32) and
+  // the mean from the interval's start (shift 33), modulo 2^56
+  function automatic logic [TickLenW-1:0] drifted_length(interval_ctx_t c, logic [63:0] kf,
+                                                         int shift);
+    logic signed [127:0] product;
+    logic [127:0] sum;
+    product = $signed({64'h0, kf}) * $signed({{88{c.drift[39]}}, c.drift});
+    sum = 128'(c.tick_length) + 128'(product >>> shift);
+    return sum[TickLenW-1:0];
+  endfunction
+
   // local position of base offset kf (16 fraction bits) in an interval
   function automatic logic [63:0] grid_position(interval_ctx_t c, logic [63:0] kf);
     logic [127:0] product;
     logic signed [127:0] slew_term;
     logic [127:0] sum;
-    product = 128'(kf) * 128'(c.tick_length);
+    product = 128'(kf) * 128'(drifted_length(c, kf, 33));
     slew_term = 128'(slew_after(c, kf >> 16) >>> 8);
     sum = 128'(c.position) + (product >> 32) + 128'(slew_term);
     return sum[63:0];
@@ -182,7 +193,7 @@ module tb_btm_token_gen;
           last = (m == ticks - 1) && ctxs[j+1].epoch;
           e.token = '0;
           e.token.position = grid_position(ctxs[jp], bf);
-          e.token.tick_length = ctxs[jp].tick_length[TickLenW-1:16];
+          e.token.tick_length = TokenTickLenW'(drifted_length(ctxs[jp], bf, 32) >> 16);
           e.token.generation = ctxs[j].generation;
           e.token.last = last;
           e.token.tag.label = ctxs[j].label;
@@ -262,7 +273,8 @@ module tb_btm_token_gen;
         if (index > 0) begin
           logic [127:0] advance;
           logic signed [95:0] decayed;
-          advance = (128'(previous.base_ticks) * 128'(previous.tick_length)) >> 16;
+          advance = 128'(previous.base_ticks) * 128'(previous.tick_length + TickLenW'(drift / 2));
+          advance = advance >> 16;
           position = position + advance[63:0] + 64'(random_range(-60_000_000, 60_000_000));
           decayed = slew_after(previous, 64'(previous.base_ticks));
           slew = decayed[SlewW-1:0];
@@ -281,6 +293,12 @@ module tb_btm_token_gen;
         end
         c.position = position;
         c.tick_length = tick_length;
+
+        // drift per base tick of a servo, now and then any 40-bit value and both limits
+        c.drift = 40'(drift * 65536 / longint'(16 * segments[s].period_ms));
+        if ($urandom_range(7) == 0) c.drift = 40'(random64());
+        if (index == 5) c.drift = {1'b1, 39'h0};
+        if (index == 6) c.drift = {1'b0, {39{1'b1}}};
         c.slew = slew;
         c.slew_rate = slew_rate;
         c.slew_limit = DefaultSlewLimit;
@@ -564,12 +582,14 @@ module tb_btm_token_gen;
           if (token !== e.token) begin
             errors++;
             if (errors < 20) begin
-              $error("token %0d (interval %0d tick of label %0d, projected into %0d) differs",
-                     accepted, e.interval, e.token.tag.label, e.projected);
+              $display("  context  pos %h len %h drift %h", ctxs[e.projected].position,
+                       ctxs[e.projected].tick_length, ctxs[e.projected].drift);
               $display("  got      pos %h len %h gen %b last %b tag %p", token.position,
                        token.tick_length, token.generation, token.last, token.tag);
               $display("  expected pos %h len %h gen %b last %b tag %p", e.token.position,
                        e.token.tick_length, e.token.generation, e.token.last, e.token.tag);
+              $error("token %0d (interval %0d tick of label %0d, projected into %0d) differs",
+                     accepted, e.interval, e.token.tag.label, e.projected);
             end
           end
         end
