@@ -23,6 +23,7 @@ Module                   Contents
 ``btm_servo_sequencer``  step order, issue and completion of the servo's steps
 ``btm_servo_operands``   operand selection, mode gains and signs of each step
 ``btm_servo_alu``        limb-serial adder and shift-add multiplier of the servo
+``btm_servo_divider``    restoring divider of the drift per tick
 =======================  ===================================================================
 
 Ports
@@ -246,12 +247,22 @@ fraction, 16 for a gain mantissa, 14 for the base tick count). Shifts, limits an
 multiplexers in front of the adder. The steps for an accepted pulse in track are the slot position
 t (the phase product, then the subtraction of ``HalfCycleFrac`` across the period), the error e and its
 magnitude, the three gain products and the updates of theta, v and a, the bias
-filter and its limit, the interval-mean tick length, the slew magnitude and the lock decision, which
-pushes the context. The prediction for the next event (theta_p and O_next from P and R of the context
+filter and its limit, the drift per tick d, the interval-mean tick length, the slew magnitude and the
+lock decision, which pushes the context. The prediction for the next event (theta_p and O_next from P and R of the context
 just pushed) and the frequency readout follow the push, so the next event starts from ready values. In
 track and holdover the pulse spacing comes last: the fraction of theta_p - theta times 400 gives the
 phase in cycles, the integer part times 400 plus that phase gives the spacing, and the spacing outputs
 change together when the sum is done. In idle and acquire the spacing is withdrawn at the push.
+
+The drift per tick is the one step that does not use the adder. ``btm_servo_divider`` takes a and the
+base ticks P_prev of the previous context and forms one quotient bit a cycle by restoring division
+over 39 cycles. A negative a is divided as its complement, a x 2^16 - 1 in magnitude, and the quotient
+is complemented again, which rounds towards minus infinity with no correction step. A quotient of 2^39
+or more is seen before the first step, from the bits of the dividend above the 39 quotient bits, and
+gives the limit of its sign. After a first pulse d is set to 0 without the divider. When the base
+ticks of the context to be pushed differ from P_prev, one more multiply follows the division, d times
+the new base ticks, and its product shifted right by 16 becomes a before the interval-mean tick length
+is formed.
 
 A late return in holdover takes the slot position, e = t - theta against the position of the stand-in's
 interval, and its magnitude, then sets theta = t, clears b and the lock count and changes the mode to
@@ -280,10 +291,11 @@ acquisition like a pulse.
 Latency
 ^^^^^^^
 
-The context of an accepted pulse in track is pushed 309 cycles after ``pulse_valid_o`` (measured),
-against the specification's bound of 2,000. The prediction for the next event is ready about 140 cycles
-later and the spacing about 90 cycles after that. Events closer than about 550 cycles wait in the
-inbox, so a second event pushes its context later, still inside the 2,000-cycle bound that the checker
+The context of an accepted pulse in track is pushed 350 cycles after ``pulse_valid_o`` (measured),
+against the specification's bound of 2,000. The division takes 41 of them, and a change of the pulse
+period adds the rescale multiply, about 60 cycles. The prediction for the next event is ready about
+140 cycles after the push and the spacing about 90 cycles after that. Events closer than about 590
+cycles wait in the inbox, so a second event pushes its context later, still inside the 2,000-cycle bound that the checker
 asserts.
 
 The status readouts change with the context (``phase_error`` only for an accepted pulse after the first,

@@ -6,8 +6,8 @@ defined in Grid time (sections Interval context and Grid tokens). The contexts w
 ``ContextDepth`` = 128 entries (``btm_ctx_fifo``). Two pointers walk over them: the tick side holds
 the interval whose ticks are being made, and the projected side holds the interval in which the
 current tick's projected instant lies, together with the base offset ``bf`` of that instant. Each tick
-is issued from these registers into a seven-stage datapath (``btm_token_datapath``) that forms the
-position, the slewing flag and the rest of the token, and the last stage is the token register seen
+is issued from these registers into a nine-stage datapath (``btm_token_datapath``) that forms the
+position, the local tick length, the slewing flag and the rest of the token, and the last stage is the token register seen
 at the port.
 
 A context is written once and read at most twice, once by each side, so the walks never search the
@@ -36,14 +36,14 @@ overrun_o         out  logic                 design-error strobe, a push into a 
 Context FIFO
 ------------
 
-Each entry is the 274-bit context together with the rate of its generation and the delay and length
-of that generation's bank, 310 bits in all. These three are looked up in ``cfg_gen_i`` and
+Each entry is the 314-bit context together with the rate of its generation and the delay and length
+of that generation's bank, 350 bits in all. These three are looked up in ``cfg_gen_i`` and
 ``bank_cfg_i`` in the cycle of the push. A generation number is used again two applies later, and the
 host may reload a bank once it is no longer selected, while ticks of the old generation can still be
 up to 72 intervals behind the servo. Taking the settings with the context keeps them for as long as
 its ticks are made.
 
-The entries are held in one ``btm_ram_sp`` of 128 x 310 bits (five 128 x 64 macros on ASAP7). Its
+The entries are held in one ``btm_ram_sp`` of 128 x 350 bits (six 128 x 64 macros on ASAP7). Its
 single port is shared in time:
 
 * a push takes the port in its own cycle, because the servo cannot wait;
@@ -97,26 +97,43 @@ overwrites another. The walker issues at most one tick per cycle, and only in a 
 =====  ==============================================================================================
 Stage  Work
 =====  ==============================================================================================
-1      ``bf`` x ``tick_length`` and the position at 2^32 as 31 carry-save rows, reduced to six. Slew
-       and slew rate x k of the projected side, and of the tick side with the slew limit x 2^8
-       folded in, each as 17 rows reduced to two.
-2      product rows reduced to two. Both slew sums, low 32 bits.
-3      product rows held. Both slew sums, high 18 bits.
-4      projected slew clamped at zero and shifted right by 8, merged with the product as a third row.
-       Sign of the tick-side sum gives ``slewing`` and ``locked``.
-5      carry out of bits 31:0
-6      bits 63:32 with that carry
-7      bits 95:64 with the next carry, token register
+1      ``bf`` x ``drift`` (p) as 30 sign-extended rows of 70 bits, reduced to six. ``bf`` x
+       ``tick_length`` and the position at 2^32 as 31 rows of 96 bits, reduced to six. Slew and slew
+       rate x k of the projected side, and of the tick side with the slew limit x 2^8 folded in, each
+       as 17 rows reduced to two.
+2      both products reduced to two rows. Both slew sums, low 32 bits.
+3      carry out of bits 31:0 of p. Product rows held. Both slew sums, high 18 bits.
+4      bits 63:32 of p. Projected slew clamped at zero and shifted right by 8, held as a row. Sign of
+       the tick-side sum gives ``slewing`` and ``locked``.
+5      bits 69:64 of p. ``bf`` x s_low as 31 rows, merged with the two product rows and the slew row
+       and reduced to six. Carry of ``tick_length`` + s_low out of bit 30. Bits 31:16 of the local
+       tick length.
+6      ``bf`` x s_high as six rows (the top one negated), the wrap row and the constant row, merged
+       with the six rows and reduced to two. Bits 55:32 of the local tick length, into the token.
+7      carry out of bits 31:0
+8      bits 63:32 with that carry
+9      bits 95:64 with the next carry, token register
 =====  ==============================================================================================
 
-The slew of either side is formed as slew plus or minus k x slew rate, towards zero, so no absolute
-value is taken. A negated product row needs a +1, and the 14 of them are added as one constant row.
-The tick side subtracts the scaled limit plus one for a positive slew and adds the limit for a
-negative one, so the sign of the sum alone tells whether the tick is slewing. Every carry-propagate
-add spans at most 32 bits and the two multiplies are carry-save trees over two stages.
+The mean tick length vc = (``tick_length`` + s) modulo 2^56, with s = floor(p / 2^33), is never formed.
+Since p has at most 70 bits, s has 37 bits with sign, and it is split into s_low (bits 63:33 of p,
+unsigned) and s_high (bits 69:64 of p, signed), which arrive one stage apart. The product ``bf`` x vc
+is built as ``bf`` x ``tick_length`` + ``bf`` x s_low + 2^31 x ``bf`` x s_high, less ``bf`` x 2^56
+when ``tick_length`` + s reaches 2^56 and plus ``bf`` x 2^56 when it falls below 0. Either wrap needs
+bits 55:37 of ``tick_length`` all ones (s positive) or all zeros (s negative), and is then told by the
+carry out of bit 36 of ``tick_length`` + s, which stage 5 starts at bit 30 and stage 6 finishes. The
+local tick length of the token is ``tick_length`` + floor(p / 2^32), bits 55:16, added in two steps
+beside the product.
 
-A generic Yosys synthesis of the unit without ABC gives about 3,000 flops and 26,000 two-input gates
-besides the five RAM macros. The unit has not been through the ASAP7 flow, so its timing is not
+The slew of either side is formed as slew plus or minus k x slew rate, towards zero, so no absolute
+value is taken. A negated product row needs a +1, and the 14 of them are added as one constant row,
+as are the +1 of the negated s_high row and of the wrap row that subtracts. The tick side subtracts
+the scaled limit plus one for a positive slew and adds the limit for a negative one, so the sign of
+the sum alone tells whether the tick is slewing. Every carry-propagate add spans at most 32 bits, and
+every multiply is a carry-save tree reduced over two stages or more.
+
+A generic Yosys synthesis of the unit without ABC (``synth -flatten -noabc`` with the macros as black
+boxes) gives about 4,600 flops and 47,000 simple gates besides the six RAM macros. The unit has not been through the ASAP7 flow, so its timing is not
 known.
 
 Throughput and latency
@@ -127,18 +144,18 @@ Event                                                    Cycles
 =======================================================  ===========================================
 tick issue                                               1
 context load (tick side, or one step of the walk)        3
-issue to ``token_valid_o``                               7
+issue to ``token_valid_o``                               9
 non-running context dropped                              3 each
 longest pause of the issue within a generation           7 (new tick interval and projected move)
-push of the last needed context to ``token_valid_o``     up to 14
-walk restart over W intervals to ``token_valid_o``       about 3 W + 14
+push of the last needed context to ``token_valid_o``     up to 16
+walk restart over W intervals to ``token_valid_o``       about 3 W + 16
 =======================================================  ===========================================
 
 Within a generation the walker issues one tick per cycle and pauses for at most seven cycles at an
 interval end, so it sustains far more than the one token per 16 cycles that the resampler can take at
 S = 1. A push that meets a read delays that read by one cycle. The longest time ``token_valid_o``
-stays low while every context the token needs is held is therefore 14 cycles within a generation and
-about 215 cycles after a restart at the deepest lead (W = 67). A restart comes only at an epoch or a
+stays low while every context the token needs is held is therefore 16 cycles within a generation and
+about 217 cycles after a restart at the deepest lead (W = 67). A restart comes only at an epoch or a
 start, where the resampler waits far longer for inputs of the new generation. The testbench measured
 11 and 200 cycles.
 

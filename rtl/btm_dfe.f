@@ -57,6 +57,7 @@ rtl/btm_reset_sync.sv
 rtl/btm_sinc.sv
 rtl/btm_sync.sv
 rtl/btm_servo_alu.sv
+rtl/btm_servo_divider.sv
 rtl/btm_servo_inbox.sv
 rtl/btm_servo_operands.sv
 rtl/btm_servo_sequencer.sv

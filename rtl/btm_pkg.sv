@@ -123,6 +123,7 @@ package btm_pkg;
   localparam int unsigned TickLenFracW = 48;
   localparam int unsigned TokenTickLenW = 40;
   localparam int unsigned DriftW = 48;
+  localparam int unsigned DriftTickW = 40;
   localparam int unsigned SlewW = 48;
   localparam int unsigned SlewRateW = 32;
   localparam int unsigned SlewLimitW = 22;
@@ -137,19 +138,20 @@ package btm_pkg;
 
   // interval context, one per accepted or predicted pulse
   typedef struct packed {
-    logic [GridPosW-1:0]     position;
-    logic [TickLenW-1:0]     tick_length;
-    logic signed [SlewW-1:0] slew;
-    logic [SlewRateW-1:0]    slew_rate;
-    logic [SlewLimitW-1:0]   slew_limit;
-    logic [BaseTicksW-1:0]   base_ticks;
-    logic [LabelW-1:0]       label;
-    logic                    generation;
-    logic                    run;
-    logic                    epoch;
-    logic                    locked;
-    logic                    holdover;
-    logic                    step;
+    logic [GridPosW-1:0]          position;
+    logic [TickLenW-1:0]          tick_length;
+    logic signed [DriftTickW-1:0] drift;
+    logic signed [SlewW-1:0]      slew;
+    logic [SlewRateW-1:0]         slew_rate;
+    logic [SlewLimitW-1:0]        slew_limit;
+    logic [BaseTicksW-1:0]        base_ticks;
+    logic [LabelW-1:0]            label;
+    logic                         generation;
+    logic                         run;
+    logic                         epoch;
+    logic                         locked;
+    logic                         holdover;
+    logic                         step;
   } interval_ctx_t;
 
   // grid token, one per tick at 4 fs

@@ -53,6 +53,7 @@ module btm_servo
   logic [GridPosW-1:0] theta_q;
   logic [TickLenW-1:0] tick_q;
   logic [DriftW-1:0] drift_q;
+  logic [DriftTickW-1:0] drift_tick_q;
   logic [SlewW-1:0] slew_q;
   logic [DriftW-1:0] bias_q;
   logic [GridPosW-1:0] theta_pred_q;
@@ -85,6 +86,11 @@ module btm_servo
   operand_t alu_result;
   logic step_done;
   logic result_negative;
+  logic divide_start;
+  logic divide_done;
+  logic [DriftTickW-1:0] divide_quotient;
+  logic [BaseTicksW-1:0] event_ticks;
+  logic rescale;
 
   logic error_in_range;
   logic [ClampW-1:0] error_clamped;
@@ -155,6 +161,10 @@ module btm_servo
 
   assign spacing_wanted = (mode_q == ServoTrack) || (mode_q == ServoHoldover);
 
+  // a change of the pulse period at this pulse rescales the drift to the new interval
+  assign event_ticks = BaseTicksW'(event_period_ms_q) << 4;
+  assign rescale = event_ticks != ticks_q;
+
   btm_servo_operands u_operands (
       .step_i              (step_state_q),
       .mode_i              (mode_q),
@@ -171,6 +181,8 @@ module btm_servo
       .theta_pred_i        (theta_pred_q),
       .tick_i              (tick_q),
       .drift_i             (drift_q),
+      .drift_tick_i        (drift_tick_q),
+      .event_ticks_i       (event_ticks),
       .slew_i              (slew_q),
       .bias_i              (bias_q),
       .slew_next_i         (slew_next_q),
@@ -194,10 +206,13 @@ module btm_servo
       .predicted_i      (event_predicted_q),
       .mode_i           (mode_q),
       .spacing_wanted_i (spacing_wanted),
+      .rescale_i        (rescale),
+      .divide_done_i    (divide_done),
       .result_negative_i(result_negative),
       .alu_done_i       (alu_done),
       .step_o           (step_state_q),
       .alu_start_o      (alu_start),
+      .divide_start_o   (divide_start),
       .step_done_o      (step_done)
   );
 
@@ -217,6 +232,17 @@ module btm_servo
       .count_i     (alu_count),
       .done_o      (alu_done),
       .result_o    (alu_result)
+  );
+
+  // drift per tick, divided by the base ticks of the interval the event ends
+  btm_servo_divider u_divider (
+      .clk       (clk),
+      .rst_ni    (rst_ni),
+      .start_i   (divide_start),
+      .drift_i   (drift_q),
+      .ticks_i   (ticks_q),
+      .done_o    (divide_done),
+      .quotient_o(divide_quotient)
   );
 
   // event temporaries
@@ -255,6 +281,7 @@ module btm_servo
       theta_q <= '0;
       tick_q <= '0;
       drift_q <= '0;
+      drift_tick_q <= '0;
       slew_q <= '0;
       bias_q <= '0;
       step_q <= 1'b0;
@@ -263,13 +290,14 @@ module btm_servo
       unique case (step_state_q)
         StepStamp: accepted_q <= !event_predicted_q && (mode_q != ServoIdle);
         StepInit: begin
-          theta_q  <= stamp_q;
-          tick_q   <= NominalTickLength;
-          drift_q  <= '0;
-          slew_q   <= '0;
-          bias_q   <= '0;
+          theta_q <= stamp_q;
+          tick_q <= NominalTickLength;
+          drift_q <= '0;
+          drift_tick_q <= '0;
+          slew_q <= '0;
+          bias_q <= '0;
           settle_q <= '0;
-          mode_q   <= ServoAcquire;
+          mode_q <= ServoAcquire;
         end
         StepStandIn: begin
           theta_q <= theta_pred_q;
@@ -306,6 +334,8 @@ module btm_servo
           end
         end
         StepBias: bias_q <= alu_result[DriftW-1:0];
+        StepDriftTick: drift_tick_q <= divide_quotient;
+        StepRescale: drift_q <= alu_result[DriftW+GainPreShift-1:GainPreShift];
         StepBiasCheck: begin
           if (result_negative) begin
             mode_q   <= ServoAcquire;
@@ -343,7 +373,7 @@ module btm_servo
     end else if (step_done) begin
       unique case (step_state_q)
         StepLock: begin
-          ticks_q <= BaseTicksW'(event_period_ms_q) << 4;
+          ticks_q <= event_ticks;
           slew_rate_q <= event_servo_cfg_q.slew_rate;
         end
         StepThreshold: begin
@@ -387,11 +417,12 @@ module btm_servo
       ctx_q <= '0;
     end else if (step_done && (step_state_q == StepLock)) begin
       ctx_q.position <= theta_q;
-      ctx_q.tick_length <= mean_q;
+      ctx_q.tick_length <= tick_q;
+      ctx_q.drift <= drift_tick_q;
       ctx_q.slew <= slew_q;
       ctx_q.slew_rate <= event_servo_cfg_q.slew_rate;
       ctx_q.slew_limit <= event_servo_cfg_q.slew_limit;
-      ctx_q.base_ticks <= BaseTicksW'(event_period_ms_q) << 4;
+      ctx_q.base_ticks <= event_ticks;
       ctx_q.label <= event_label_q;
       ctx_q.generation <= event_generation_q;
       ctx_q.run <= event_run_q;

@@ -17,6 +17,8 @@ module btm_servo_operands
     input  logic        [   GridPosW-1:0] theta_pred_i,
     input  logic        [   TickLenW-1:0] tick_i,
     input  logic        [     DriftW-1:0] drift_i,
+    input  logic        [ DriftTickW-1:0] drift_tick_i,
+    input  logic        [ BaseTicksW-1:0] event_ticks_i,
     input  logic        [      SlewW-1:0] slew_i,
     input  logic        [     DriftW-1:0] bias_i,
     input  logic        [      SlewW-1:0] slew_next_i,
@@ -199,6 +201,12 @@ module btm_servo_operands
       StepPredict: begin
         alu_x = zext(OperandW'(theta_i));
         alu_y = product_i >> GainPreShift;
+      end
+      StepRescale: begin
+        alu_multiply = 1'b1;
+        alu_x = sext40(drift_tick_i);
+        alu_multiplier = MultiplierW'(event_ticks_i);
+        alu_count = TickBits;
       end
       StepSlewProduct: begin
         alu_multiply = 1'b1;

@@ -29,6 +29,8 @@ package btm_servo_pkg;
     StepBias,
     StepBiasMagnitude,
     StepBiasCheck,
+    StepDriftTick,
+    StepRescale,
     StepReturn,
     StepThreshold,
     StepSlewIn,
@@ -57,6 +59,10 @@ package btm_servo_pkg;
 
   function automatic operand_t sext48(input logic [47:0] value);
     return {{(OperandW - 48) {value[47]}}, value};
+  endfunction
+
+  function automatic operand_t sext40(input logic [39:0] value);
+    return {{(OperandW - 40) {value[39]}}, value};
   endfunction
 
   function automatic operand_t sext44(input logic [ClampW-1:0] value);

@@ -9,10 +9,13 @@ module btm_servo_sequencer
     input  logic        predicted_i,
     input  servo_mode_e mode_i,
     input  logic        spacing_wanted_i,
+    input  logic        rescale_i,
+    input  logic        divide_done_i,
     input  logic        result_negative_i,
     input  logic        alu_done_i,
     output step_e       step_o,
     output logic        alu_start_o,
+    output logic        divide_start_o,
     output logic        step_done_o
 );
 
@@ -21,12 +24,16 @@ module btm_servo_sequencer
   step_e after_slew;
   logic  issued_q;
   logic  alu_start;
+  logic  divide_start;
   logic  step_done;
 
   assign after_slew = spacing_wanted_i ? StepSpacingPhase : StepIdle;
 
-  assign alu_start  = !issued_q && (step_state_q != StepIdle) && (step_state_q != StepInit);
-  assign step_done  = alu_done_i || (step_state_q == StepInit);
+  // the drift per tick runs on the divider, every other step but the first pulse on the alu
+  assign alu_start = !issued_q && !(step_state_q inside {StepIdle, StepInit, StepDriftTick});
+  assign divide_start = !issued_q && (step_state_q == StepDriftTick);
+  assign step_done = alu_done_i || (step_state_q == StepInit) ||
+      ((step_state_q == StepDriftTick) && divide_done_i);
 
   // step order
   always_comb begin
@@ -41,7 +48,7 @@ module btm_servo_sequencer
         else step_next = StepError;
       end
       StepInit: step_next = StepMean;
-      StepStandIn: step_next = StepMean;
+      StepStandIn: step_next = StepDriftTick;
       StepError, StepLateError: step_next = StepMagnitude;
       StepMagnitude: begin
         if (late_i) step_next = StepThreshold;
@@ -55,18 +62,20 @@ module btm_servo_sequencer
       StepFreq: step_next = StepDriftProduct;
       StepDriftProduct: step_next = StepDrift;
       StepDrift: step_next = (mode_i == ServoTrack) ? StepBiasDiff : StepSettle;
-      StepSettle: step_next = StepMean;
+      StepSettle: step_next = StepDriftTick;
       StepBiasDiff: step_next = StepBias;
       StepBias: step_next = StepBiasMagnitude;
       StepBiasMagnitude: step_next = StepBiasCheck;
-      StepBiasCheck: step_next = StepMean;
+      StepBiasCheck: step_next = StepDriftTick;
       StepReturn: step_next = StepThreshold;
       StepThreshold: begin
         if (!result_negative_i) step_next = StepSlewIn;
         else if (late_i) step_next = StepPredictProduct;
-        else step_next = StepMean;
+        else step_next = StepDriftTick;
       end
-      StepSlewIn: step_next = late_i ? StepPredictProduct : StepMean;
+      StepSlewIn: step_next = late_i ? StepPredictProduct : StepDriftTick;
+      StepDriftTick: step_next = rescale_i ? StepRescale : StepMean;
+      StepRescale: step_next = StepMean;
       StepMean: step_next = StepSlewMagnitude;
       StepSlewMagnitude: step_next = StepLock;
       StepLock: step_next = StepFreqError;
@@ -93,13 +102,14 @@ module btm_servo_sequencer
     end else if (step_done) begin
       step_state_q <= step_next;
       issued_q <= 1'b0;
-    end else if (alu_start) begin
+    end else if (alu_start || divide_start) begin
       issued_q <= 1'b1;
     end
   end
 
   assign step_o = step_state_q;
   assign alu_start_o = alu_start;
+  assign divide_start_o = divide_start;
   assign step_done_o = step_done;
 
 endmodule

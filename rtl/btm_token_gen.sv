@@ -43,12 +43,13 @@ module btm_token_gen
 
   // projected side context, the interval where the tick's instant lands
   typedef struct packed {
-    logic [GridPosW-1:0]     position;
-    logic [TickLenW-1:0]     tick_length;
-    logic signed [SlewW-1:0] slew;
-    logic [SlewRateW-1:0]    slew_rate;
-    logic [BaseTicksW-1:0]   base_ticks;
-    logic                    step;
+    logic [GridPosW-1:0]          position;
+    logic [TickLenW-1:0]          tick_length;
+    logic signed [DriftTickW-1:0] drift;
+    logic signed [SlewW-1:0]      slew;
+    logic [SlewRateW-1:0]         slew_rate;
+    logic [BaseTicksW-1:0]        base_ticks;
+    logic                         step;
   } proj_ctx_t;
 
   // context FIFO
@@ -242,6 +243,7 @@ module btm_token_gen
     if (proj_capture) begin
       proj_q.position    <= read_ctx.position;
       proj_q.tick_length <= read_ctx.tick_length;
+      proj_q.drift       <= read_ctx.drift;
       proj_q.slew        <= read_ctx.slew;
       proj_q.slew_rate   <= read_ctx.slew_rate;
       proj_q.base_ticks  <= read_ctx.base_ticks;
@@ -278,7 +280,6 @@ module btm_token_gen
 
   always_comb begin
     job_token              = '0;
-    job_token.tick_length  = proj_q.tick_length[TickLenW-1:FracW];
     job_token.generation   = tick_q.generation;
     job_token.last         = tick_last & next_epoch;
     job_token.tag.label    = tick_q.label;
@@ -301,6 +302,7 @@ module btm_token_gen
       .job_fraction_i      (fraction_q[JobFractionW-1:0]),
       .job_position_i      (proj_q.position),
       .job_tick_length_i   (proj_q.tick_length),
+      .job_drift_i         (proj_q.drift),
       .job_slew_i          (proj_q.slew),
       .job_slew_rate_i     (proj_q.slew_rate),
       .job_tick_slew_i     (tick_q.slew),

@@ -16,7 +16,8 @@ module btm_servo_chk
     input logic                 take_i,
     input logic                 event_run_i,
     input logic                 lock_ready_i,
-    input logic          [15:0] lock_count_i
+    input logic          [15:0] lock_count_i,
+    input logic                 divider_busy_i
 );
 
   localparam int unsigned CountW = 8;
@@ -136,6 +137,14 @@ module btm_servo_chk
     (ctx_valid_o && (mode_q == ServoHoldover) && !late_seen_q) |->
       (status_o.mode inside {ServoHoldover, ServoTrack}));
 
+  // drift per tick
+  drift_tick_complete :
+  assert property (@(posedge clk) disable iff (!rst_ni) ctx_valid_o |-> !divider_busy_i);
+
+  drift_tick_sign :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    ctx_valid_o |-> (ctx_o.drift[DriftTickW-1] == status_o.drift[31]));
+
   slewing_is_unlocked :
   assert property (@(posedge clk) disable iff (!rst_ni) status_o.slewing |-> !status_o.locked);
 
@@ -181,5 +190,6 @@ bind btm_servo btm_servo_chk u_servo_chk (
     .take_i          (event_take),
     .event_run_i     (event_run_q),
     .lock_ready_i    (lock_ready),
-    .lock_count_i    (event_servo_cfg_q.lock_count)
+    .lock_count_i    (event_servo_cfg_q.lock_count),
+    .divider_busy_i  (u_divider.busy_q)
 );

@@ -18,7 +18,7 @@ module btm_token_fv
   localparam int unsigned SlotW = $clog2(ContextDepth);
   localparam int unsigned PtrW = SlotW + 1;
   localparam int unsigned TicksW = $clog2(MaxBaseTicks + 1);
-  localparam int unsigned FlightDepth = 8;
+  localparam int unsigned FlightDepth = 16;
   localparam int unsigned FlightW = $clog2(FlightDepth);
   localparam int unsigned ShadowW = 5;
   localparam int unsigned ShadowDepth = 1 << ShadowW;
