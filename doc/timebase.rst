@@ -344,7 +344,8 @@ w0 (settle)                 (all runs)   (pulses)    lock + 300
 
 Narrower tracking lowers the loop noise, and 0.045 keeps the 24 h onset error at 1.28 ns (0.93 ns at
 0.05). Narrower acquisition (0.1) stops the bias trips at the cost of a settle time of up to about 230
-pulses. The table was taken with lock declared on entry into track. The switch to the tracking gains
+pulses. The table was taken with lock declared on entry into track, while the grid still used the
+interval-mean tick length. The switch to the tracking gains
 then leaves a transient of up to 33 ns in the first 300 pulses, which a stricter settle criterion does
 not shorten, because it comes from the state that the acquisition loop hands over. Lock is therefore
 held back for LOCK_COUNT accepted pulses in track (256 by default), which also covers the jitter of the
@@ -432,19 +433,22 @@ Servo testbench
 model (offset, drift from the start or a linear onset, a drift that stops, a phase jump) and a GPS model
 with 15 ns rms Gaussian jitter give each pulse's instant, which is quantized to the slot as the front end
 does. A pulse-level copy of the front-end rules makes the stand-ins (the anchor plus the spacing that
-the bench computes from the last context, holdover entry at the miss limit), confirms returns by spacing
-and reports a confirmation that comes after the stand-in of its interval as a late return. The spacing
-outputs of the servo are compared with that spacing at every pulse. Every context and the status are compared bit-exactly with a reference of
-the Grid time arithmetic written in the testbench on 128-bit integers, and ``btm_servo_chk`` checks the
-strobes, one context per event, the 2,000-cycle push bound and the mode transitions. For every locked
+the bench computes from the servo's interval-mean tick length, holdover entry at the miss limit),
+confirms returns by spacing and reports a confirmation that comes after the stand-in of its interval as
+a late return. The spacing outputs of the servo are compared with that spacing at every pulse. Every
+context and the status are compared bit-exactly with a reference of the Grid time arithmetic written in
+the testbench on 128-bit integers, and ``btm_servo_chk`` checks the strobes, one context per event, the
+2,000-cycle push bound, the mode transitions, and that d is complete at the push and has the sign of
+the drift. The checker notes a late return when the servo takes it from the inbox, because the
+context of the stand-in before it can be pushed after the late strobe. For every locked
 interval the grid position of every 500th base tick (every tick at 1 kHz) is converted to GPS time with
 the true oscillator and compared with the true grid. Register values can be overridden by plusargs
 (``+track_phase=`` and so on, in hexadecimal) for gain studies.
 
 The long runs keep the oscillator inside +/-50 ppm with a drift of 0.01 ppm/s: from -50 ppm rising and
 from +50 ppm falling for 9,900 s, and from 0 ppm in either direction for 4,900 s. Loop noise is judged
-on all runs of a test together (rms about each run's mean, since the mean is the in-interval drift
-curvature of +/-0.8 ns, a fixed bound), because one run holds only a few hundred loop time constants.
+on all runs of a test together (rms about each run's mean), because one run holds only a few hundred
+loop time constants.
 The peak is judged on every run.
 
 ===================  ====================================================================  =========
@@ -462,6 +466,13 @@ servo_drift_stop     drift stops during a 600 s holdover, return stepped (R2, at
                      level, not through the front end)
 servo_onset          linear drift onset to 0.01 ppm/s over 24 h from -50 ppm, 41,500       29 M
                      pulses, where the offset reaches +50 ppm (R3)
+servo_bow            +50 ppm with -0.01 ppm/s and -50 ppm with +0.01 ppm/s, 4,000 pulses    6 M
+                     each, mean grid error at 33 points across the interval
+servo_period         30 ppm and +0.01 ppm/s, the pulse period changed while locked from     2.5 M
+                     1 s to 0.5 s and back, so the drift is rescaled twice
+servo_drift_limit    the drift per tick of ten vectors at and around its limits, then an    0.3 M
+                     acquisition drift gain far too large, which drives d past both limits
+                     with two pulse period changes
 servo_khz            1 kHz pulses with the top-level gains and a lock count of 32, -50,    28 M
                      -25, 0, 25 and 50 ppm, 0.01 ppm/s either way, 2,000 pulses, seeds 1
                      and 2 (20 runs)
@@ -471,25 +482,33 @@ Results
 ^^^^^^^
 
 Every context agrees bit-exactly with the reference in every run, every spacing agrees with the
-context it came from, and the longest push took 309 cycles. All runs use the defaults of ``btm_pkg``
-(tracking w0 = 0.045, acquisition w0 = 0.1, settle limit 60 ns and count 32, lock count 256) unless
-stated. The grid error is in ns over every locked interval after the first lock. The mean holds the
-in-interval drift curvature (+/-0.8 ns at 0.01 ppm/s), sigma is the loop noise about it, and the share is
-4.4 ns of loop noise and an 18.5 ns peak.
+servo's interval-mean tick length and the context it came from, and the longest push took 350 cycles
+(408 cycles at a change of the pulse period in ``servo_period``). All runs use the defaults of
+``btm_pkg`` (tracking w0 = 0.045, acquisition w0 = 0.1, settle limit 60 ns and count 32, lock count
+256) unless stated. The grid error is in ns over every locked interval after the first lock, mean and
+sigma are taken about zero and about the run's mean, and the share is 4.4 ns of loop noise and an
+18.5 ns peak.
 
 ==========================  ======================================  ================================================
 Test (make target)          Outcome                                 Figures
 ==========================  ======================================  ================================================
-``long-servo_noise``        passes                                  loop noise 4.03 ns over all runs, peak 18.01 ns
-``long-servo_dropouts``     passes                                  loop noise 4.04 ns, peak 16.98 ns, one holdover
+``long-servo_noise``        passes                                  loop noise 4.01 ns over all runs, peak 18.16 ns
+``long-servo_dropouts``     passes                                  loop noise 4.02 ns, peak 15.95 ns, one holdover
                                                                     per 30 s gap and none after two missed pulses
 ``test-servo_return``       passes                                  9.9 us slewed in 91 intervals, 10.1 us stepped,
                                                                     no jump at the return
 ``test-servo_late_return``  passes                                  the same as late returns, grid jump of -2.68 ns
                                                                     at the next pulse (its tracking correction)
 ``test-servo_drift_stop``   passes                                  R2 prediction error -0.019 ms, one step
-``test-servo_onset``        fails (peak)                            lock at 452, sigma 3.97 ns, mean -1.06 ns, peak
-                                                                    18.98 ns, no lock loss
+``test-servo_onset``        fails (peak)                            lock at 452, sigma 3.97 ns, mean -1.26 ns, peak
+                                                                    19.03 ns, no lock loss
+``test-servo_bow``          passes                                  mean error flat across the interval within
+                                                                    0.001 ns in both runs (-0.16 ns and -0.05 ns),
+                                                                    peaks 13.94 ns and 13.22 ns
+``test-servo_period``       passes                                  no lock loss across both changes, loop noise
+                                                                    3.97 ns, peak 13.25 ns
+``test-servo_drift_limit``  passes                                  every vector, 149 contexts at the upper limit
+                                                                    and 148 at the lower
 ``long-servo_khz``          passes                                  lock after 56.9 pulses on average, 65 at most,
                                                                     loop noise 3.85 ns, peak 15.91 ns
 ==========================  ======================================  ================================================
@@ -499,18 +518,18 @@ Test (make target)          Outcome                                 Figures
 ======================  ====  ====  =====  ====  =====  =====  ===========
 Profile                 Seed  Lock  Mean   Rms   Sigma  Peak   Lock losses
 ======================  ====  ====  =====  ====  =====  =====  ===========
--50 ppm, +0.01, 9900 s  11    451   1.22   4.11  3.93   14.68  0
-50 ppm, -0.01, 9900 s   111   483   -0.83  3.94  3.85   13.98  0
-0 ppm, +0.01, 4900 s    211   349   1.08   4.42  4.28   15.80  0
-0 ppm, -0.01, 4900 s    311   333   -0.72  3.83  3.76   13.83  0
--50 ppm, +0.01, 9900 s  12    452   0.71   4.16  4.10   14.75  0
-50 ppm, -0.01, 9900 s   112   453   -1.03  4.38  4.26   15.29  0
-0 ppm, +0.01, 4900 s    212   350   0.88   4.09  4.00   15.21  0
-0 ppm, -0.01, 4900 s    312   333   -0.62  3.84  3.79   14.91  0
--50 ppm, +0.01, 9900 s  13    458   0.78   4.13  4.06   18.01  0
-50 ppm, -0.01, 9900 s   113   452   -0.66  4.20  4.15   16.66  0
-0 ppm, +0.01, 4900 s    213   351   0.96   4.24  4.13   15.30  0
-0 ppm, -0.01, 4900 s    313   332   -0.58  3.89  3.84   17.66  0
+-50 ppm, +0.01, 9900 s  11    451   0.39   3.93  3.91   14.39  0
+50 ppm, -0.01, 9900 s   111   483   0.00   3.83  3.83   12.94  0
+0 ppm, +0.01, 4900 s    211   349   0.25   4.27  4.27   14.82  0
+0 ppm, -0.01, 4900 s    311   333   0.11   3.74  3.74   12.79  0
+-50 ppm, +0.01, 9900 s  12    452   -0.12  4.09  4.08   14.90  0
+50 ppm, -0.01, 9900 s   112   453   -0.20  4.25  4.24   15.16  0
+0 ppm, +0.01, 4900 s    212   350   0.04   3.98  3.98   15.24  0
+0 ppm, -0.01, 4900 s    312   333   0.21   3.78  3.77   15.06  0
+-50 ppm, +0.01, 9900 s  13    458   -0.05  4.04  4.04   18.16  0
+50 ppm, -0.01, 9900 s   113   452   0.17   4.13  4.13   16.81  0
+0 ppm, +0.01, 4900 s    213   351   0.13   4.12  4.11   14.29  0
+0 ppm, -0.01, 4900 s    313   332   0.26   3.83  3.83   16.65  0
 ======================  ====  ====  =====  ====  =====  =====  ===========
 
 ``servo_dropouts``, every run (holdovers counts the holdover entries, one for each 30 s gap, and
@@ -519,18 +538,18 @@ returns the confirmed returns, none of them late):
 ======================  ====  ====  =====  ====  =====  =====  =========  =======  ===========
 Profile                 Seed  Lock  Mean   Rms   Sigma  Peak   Holdovers  Returns  Lock losses
 ======================  ====  ====  =====  ====  =====  =====  =========  =======  ===========
--50 ppm, +0.01, 9900 s  21    452   0.69   4.23  4.18   16.98  8          8        8
-50 ppm, -0.01, 9900 s   121   454   -0.98  3.98  3.86   14.59  8          8        8
-0 ppm, +0.01, 4900 s    221   353   0.89   4.18  4.08   16.68  4          4        4
-0 ppm, -0.01, 4900 s    321   358   -0.30  4.20  4.19   14.73  4          4        4
--50 ppm, +0.01, 9900 s  22    451   0.77   4.02  3.94   13.01  8          8        8
-50 ppm, -0.01, 9900 s   122   454   -0.85  4.03  3.94   15.33  8          8        8
-0 ppm, +0.01, 4900 s    222   343   0.36   3.93  3.92   13.44  4          4        4
-0 ppm, -0.01, 4900 s    322   354   -1.07  4.22  4.08   14.60  4          4        4
--50 ppm, +0.01, 9900 s  23    453   0.79   4.24  4.17   15.39  8          8        8
-50 ppm, -0.01, 9900 s   123   455   -0.74  4.07  4.01   16.07  8          8        8
-0 ppm, +0.01, 4900 s    223   331   0.72   4.09  4.03   13.88  4          4        4
-0 ppm, -0.01, 4900 s    323   438   -0.47  4.26  4.23   15.21  4          4        4
+-50 ppm, +0.01, 9900 s  21    452   -0.15  4.16  4.16   15.95  8          8        8
+50 ppm, -0.01, 9900 s   121   454   -0.14  3.84  3.84   13.56  8          8        8
+0 ppm, +0.01, 4900 s    221   353   0.06   4.06  4.06   15.65  4          4        4
+0 ppm, -0.01, 4900 s    321   358   0.53   4.21  4.17   13.99  4          4        4
+-50 ppm, +0.01, 9900 s  22    451   -0.07  3.93  3.92   12.33  8          8        8
+50 ppm, -0.01, 9900 s   122   454   -0.02  3.92  3.92   14.34  8          8        8
+0 ppm, +0.01, 4900 s    222   343   -0.47  3.93  3.90   13.55  4          4        4
+0 ppm, -0.01, 4900 s    322   354   -0.24  4.07  4.07   14.09  4          4        4
+-50 ppm, +0.01, 9900 s  23    453   -0.05  4.15  4.15   15.23  8          8        8
+50 ppm, -0.01, 9900 s   123   455   0.09   3.99  3.99   15.07  8          8        8
+0 ppm, +0.01, 4900 s    223   331   -0.11  4.01  4.01   14.03  4          4        4
+0 ppm, -0.01, 4900 s    323   438   0.36   4.23  4.22   14.11  4          4        4
 ======================  ====  ====  =====  ====  =====  =====  =========  =======  ===========
 
 Every lock loss in ``servo_dropouts`` is a holdover entry, and no run steps. With the stand-ins at the
@@ -539,8 +558,8 @@ lock count keeps lock off for 256 pulses, which covers the jitter of the pulse t
 its phase, so no locked interval falls within 200 pulses of a return.
 
 The R3 onset run ends at 41,500 pulses, where the offset reaches +50 ppm. Its peak lies in steady
-tracking, where the onset error of about 1.3 ns and the curvature add to the loop noise. Two other
-settings were tried on this run and rejected. A doubled drift gain (gamma = 2 w0^3) lowers the mean to
+tracking, where the onset error of about 1.3 ns adds to the loop noise. Two other settings were tried
+on this run, while the grid still used the interval-mean tick length, and rejected. A doubled drift gain (gamma = 2 w0^3) lowers the mean to
 -0.45 ns but raises sigma to 4.86 ns and the peak to 20.78 ns. Tracking at w0 = 0.04 gives a peak of
 18.37 ns, but its onset error of about 1.8 ns exceeds the 1.5 ns bias limit, so the bias filter clears
 lock 25 times during the run.

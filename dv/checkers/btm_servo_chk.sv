@@ -17,7 +17,8 @@ module btm_servo_chk
     input logic                 event_run_i,
     input logic                 lock_ready_i,
     input logic          [15:0] lock_count_i,
-    input logic                 divider_busy_i
+    input logic                 divider_busy_i,
+    input logic                 inbox_late_i
 );
 
   localparam int unsigned CountW = 8;
@@ -49,11 +50,12 @@ module btm_servo_chk
     end
   end
 
-  // a late return changes the mode without a context
+  // A late return changes the mode without a context. It is noted when the servo takes it, because
+  // the context of the stand-in before it can still be pushed after the late strobe.
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       late_seen_q <= 1'b0;
-    end else if (late_valid_i) begin
+    end else if (take_i && inbox_late_i) begin
       late_seen_q <= 1'b1;
     end else if (ctx_valid_o) begin
       late_seen_q <= 1'b0;
@@ -191,5 +193,6 @@ bind btm_servo btm_servo_chk u_servo_chk (
     .event_run_i     (event_run_q),
     .lock_ready_i    (lock_ready),
     .lock_count_i    (event_servo_cfg_q.lock_count),
-    .divider_busy_i  (u_divider.busy_q)
+    .divider_busy_i  (u_divider.busy_q),
+    .inbox_late_i    (u_inbox.inbox_late_q)
 );
