@@ -291,7 +291,8 @@ acquisition like a pulse.
 Latency
 ^^^^^^^
 
-The context of an accepted pulse in track is pushed 350 cycles after ``pulse_valid_o`` (measured),
+The context of an accepted pulse in track is pushed 350 cycles after ``pulse_valid_o`` (measured by
+``make test-servo_return``),
 against the specification's bound of 2,000. The division takes 41 of them, and a change of the pulse
 period adds the rescale multiply, about 60 cycles. The prediction for the next event is ready about
 140 cycles after the push and the spacing about 90 cycles after that. Events closer than about 590
