@@ -6,8 +6,8 @@ defined in Grid time (sections Interval context and Grid tokens). The contexts w
 ``ContextDepth`` = 128 entries (``btm_ctx_fifo``). Two pointers walk over them: the tick side holds
 the interval whose ticks are being made, and the projected side holds the interval in which the
 current tick's projected instant lies, together with the base offset ``bf`` of that instant. Each tick
-is issued from these registers into a seven-stage datapath (``btm_token_datapath``) that forms the
-position, the slewing flag and the rest of the token, and the last stage is the token register seen
+is issued from these registers into a nine-stage datapath (``btm_token_datapath``) that forms the
+position, the local tick length, the slewing flag and the rest of the token, and the last stage is the token register seen
 at the port.
 
 A context is written once and read at most twice, once by each side, so the walks never search the
@@ -36,14 +36,14 @@ overrun_o         out  logic                 design-error strobe, a push into a 
 Context FIFO
 ------------
 
-Each entry is the 274-bit context together with the rate of its generation and the delay and length
-of that generation's bank, 310 bits in all. These three are looked up in ``cfg_gen_i`` and
+Each entry is the 314-bit context together with the rate of its generation and the delay and length
+of that generation's bank, 350 bits in all. These three are looked up in ``cfg_gen_i`` and
 ``bank_cfg_i`` in the cycle of the push. A generation number is used again two applies later, and the
 host may reload a bank once it is no longer selected, while ticks of the old generation can still be
 up to 72 intervals behind the servo. Taking the settings with the context keeps them for as long as
 its ticks are made.
 
-The entries are held in one ``btm_ram_sp`` of 128 x 310 bits (five 128 x 64 macros on ASAP7). Its
+The entries are held in one ``btm_ram_sp`` of 128 x 350 bits (six 128 x 64 macros on ASAP7). Its
 single port is shared in time:
 
 * a push takes the port in its own cycle, because the servo cannot wait;
@@ -97,26 +97,43 @@ overwrites another. The walker issues at most one tick per cycle, and only in a 
 =====  ==============================================================================================
 Stage  Work
 =====  ==============================================================================================
-1      ``bf`` x ``tick_length`` and the position at 2^32 as 31 carry-save rows, reduced to six. Slew
-       and slew rate x k of the projected side, and of the tick side with the slew limit x 2^8
-       folded in, each as 17 rows reduced to two.
-2      product rows reduced to two. Both slew sums, low 32 bits.
-3      product rows held. Both slew sums, high 18 bits.
-4      projected slew clamped at zero and shifted right by 8, merged with the product as a third row.
-       Sign of the tick-side sum gives ``slewing`` and ``locked``.
-5      carry out of bits 31:0
-6      bits 63:32 with that carry
-7      bits 95:64 with the next carry, token register
+1      ``bf`` x ``drift`` (p) as 30 sign-extended rows of 70 bits, reduced to six. ``bf`` x
+       ``tick_length`` and the position at 2^32 as 31 rows of 96 bits, reduced to six. Slew and slew
+       rate x k of the projected side, and of the tick side with the slew limit x 2^8 folded in, each
+       as 17 rows reduced to two.
+2      both products reduced to two rows. Both slew sums, low 32 bits.
+3      carry out of bits 31:0 of p. Product rows held. Both slew sums, high 18 bits.
+4      bits 63:32 of p. Projected slew clamped at zero and shifted right by 8, held as a row. Sign of
+       the tick-side sum gives ``slewing`` and ``locked``.
+5      bits 69:64 of p. ``bf`` x s_low as 31 rows, merged with the two product rows and the slew row
+       and reduced to six. Carry of ``tick_length`` + s_low out of bit 30. Bits 31:16 of the local
+       tick length.
+6      ``bf`` x s_high as six rows (the top one negated), the wrap row and the constant row, merged
+       with the six rows and reduced to two. Bits 55:32 of the local tick length, into the token.
+7      carry out of bits 31:0
+8      bits 63:32 with that carry
+9      bits 95:64 with the next carry, token register
 =====  ==============================================================================================
 
-The slew of either side is formed as slew plus or minus k x slew rate, towards zero, so no absolute
-value is taken. A negated product row needs a +1, and the 14 of them are added as one constant row.
-The tick side subtracts the scaled limit plus one for a positive slew and adds the limit for a
-negative one, so the sign of the sum alone tells whether the tick is slewing. Every carry-propagate
-add spans at most 32 bits and the two multiplies are carry-save trees over two stages.
+The mean tick length vc = (``tick_length`` + s) modulo 2^56, with s = floor(p / 2^33), is never formed.
+Since p has at most 70 bits, s has 37 bits with sign, and it is split into s_low (bits 63:33 of p,
+unsigned) and s_high (bits 69:64 of p, signed), which arrive one stage apart. The product ``bf`` x vc
+is built as ``bf`` x ``tick_length`` + ``bf`` x s_low + 2^31 x ``bf`` x s_high, less ``bf`` x 2^56
+when ``tick_length`` + s reaches 2^56 and plus ``bf`` x 2^56 when it falls below 0. Either wrap needs
+bits 55:37 of ``tick_length`` all ones (s positive) or all zeros (s negative), and is then told by the
+carry out of bit 36 of ``tick_length`` + s, which stage 5 starts at bit 30 and stage 6 finishes. The
+local tick length of the token is ``tick_length`` + floor(p / 2^32), bits 55:16, added in two steps
+beside the product.
 
-A generic Yosys synthesis of the unit without ABC gives about 3,000 flops and 26,000 two-input gates
-besides the five RAM macros. The unit has not been through the ASAP7 flow, so its timing is not
+The slew of either side is formed as slew plus or minus k x slew rate, towards zero, so no absolute
+value is taken. A negated product row needs a +1, and the 14 of them are added as one constant row,
+as are the +1 of the negated s_high row and of the wrap row that subtracts. The tick side subtracts
+the scaled limit plus one for a positive slew and adds the limit for a negative one, so the sign of
+the sum alone tells whether the tick is slewing. Every carry-propagate add spans at most 32 bits, and
+every multiply is a carry-save tree reduced over two stages or more.
+
+A generic Yosys synthesis of the unit without ABC (``synth -flatten -noabc`` with the macros as black
+boxes) gives about 4,600 flops and 47,000 simple gates besides the six RAM macros. The unit has not been through the ASAP7 flow, so its timing is not
 known.
 
 Throughput and latency
@@ -127,20 +144,20 @@ Event                                                    Cycles
 =======================================================  ===========================================
 tick issue                                               1
 context load (tick side, or one step of the walk)        3
-issue to ``token_valid_o``                               7
+issue to ``token_valid_o``                               9
 non-running context dropped                              3 each
 longest pause of the issue within a generation           7 (new tick interval and projected move)
-push of the last needed context to ``token_valid_o``     up to 14
-walk restart over W intervals to ``token_valid_o``       about 3 W + 14
+push of the last needed context to ``token_valid_o``     up to 16
+walk restart over W intervals to ``token_valid_o``       about 3 W + 16
 =======================================================  ===========================================
 
 Within a generation the walker issues one tick per cycle and pauses for at most seven cycles at an
 interval end, so it sustains far more than the one token per 16 cycles that the resampler can take at
 S = 1. A push that meets a read delays that read by one cycle. The longest time ``token_valid_o``
-stays low while every context the token needs is held is therefore 14 cycles within a generation and
-about 215 cycles after a restart at the deepest lead (W = 67). A restart comes only at an epoch or a
+stays low while every context the token needs is held is therefore 16 cycles within a generation and
+about 217 cycles after a restart at the deepest lead (W = 67). A restart comes only at an epoch or a
 start, where the resampler waits far longer for inputs of the new generation. The testbench measured
-11 and 200 cycles.
+13 and 190 cycles.
 
 Checkers
 --------
@@ -162,9 +179,10 @@ Tests
 -----
 
 The testbench ``dv/unit/token/tb_btm_token_gen.sv`` builds a stream of contexts as a servo would push
-them at 1 ms to 1 s pulses: a tick length within +/-50 ppm with a small drift per pulse, positions
-advanced by base ticks x tick length with about 15 ns of jitter, slews of 2 to 3 x 10^9 (2^-40
-periods) decaying pulse by pulse at the slew rate, a step with a position jump, holdover flags, lock
+them at 1 ms to 1 s pulses: a tick length within +/-50 ppm with a small drift per pulse and its drift
+per tick (any 40-bit value in about one context of eight, and both limits in two contexts of every
+run), positions advanced by base ticks x the interval-mean tick length with about 15 ns of jitter,
+slews of 2 to 3 x 10^9 (2^-40 periods) decaying pulse by pulse at the slew rate, a step with a position jump, holdover flags, lock
 flags from the slew, labels counting up with one host-written jump, and one generation toggle and
 epoch flag per segment. An independent model of Grid time in wide ``logic`` arithmetic computes every
 token from the whole stream, and each token taken is compared field by field. Contexts are pushed at
@@ -182,22 +200,22 @@ noted.
 ================  ===================================================  ======  ====  ====  ======
 Test              Content                                              Tokens  Peak  Wait  Result
 ================  ===================================================  ======  ====  ====  ======
-token_rate0       r = 0 at 1 ms, bank change, 3 ms, stop, position     2,720   19    11    pass
+token_rate0       r = 0 at 1 ms, bank change, 3 ms, stop, position     2,720   19    13    pass
                   wrap
-token_rate1       r = 1 at 1 ms, bank change, 3 ms, stop               1,360   37    11    pass
-token_rate2       r = 2 at 1 ms, bank change, 3 ms, stop               680     50    11    pass
-token_rate3       r = 3 at 2 ms, bank change, 6 ms, stop               680     51    11    pass
-token_rate4       r = 4 at 4 ms, bank change, 12 ms, stop              680     50    11    pass
-token_epochs      rate changes 0, 2, 4, 1, 3 with bank changes, a      1,520   70    11    pass
+token_rate1       r = 1 at 1 ms, bank change, 3 ms, stop               1,360   37    13    pass
+token_rate2       r = 2 at 1 ms, bank change, 3 ms, stop               680     50    13    pass
+token_rate3       r = 3 at 2 ms, bank change, 6 ms, stop               680     50    13    pass
+token_rate4       r = 4 at 4 ms, bank change, 12 ms, stop              680     50    13    pass
+token_epochs      rate changes 0, 2, 4, 1, 3 with bank changes, a      1,520   71    13    pass
                   stop and a restart
-token_deep        r = 2 at 1 ms, epoch into delay 0xFFFFFF with every  880     118   7     pass
-                  context of the walk held (restart wait 200 cycles)
-token_idle        300 non-running contexts, a run, 300 more            400     73    11    pass
-token_late        every context pushed only after the generator waits  800     39    11    pass
-token_throughput  ready always high, two steps 256 contexts apart      3,600   79    11    pass
-token_reset       reset in mid-stream, push in the first cycle after   880     71    11    pass
+token_deep        r = 2 at 1 ms, epoch into delay 0xFFFFFF with every  880     119   5     pass
+                  context of the walk held (restart wait 190 cycles)
+token_idle        300 non-running contexts, a run, 300 more            400     74    8     pass
+token_late        every context pushed only after the generator waits  800     39    13    pass
+token_throughput  ready always high, two steps 256 contexts apart      3,600   78    12    pass
+token_reset       reset in mid-stream, push in the first cycle after   880     72    13    pass
                   it
-token_overrun     push into a full FIFO (assertions off), then reset   2,720   128   11    pass
+token_overrun     push into a full FIFO (assertions off), then reset   2,720   128   13    pass
                   and a full r = 0 stream
 token_field       1 s pulses at r = 0 (16,000 ticks) and r = 4, slew   50,000  3     4     pass
                   at the default rate, step, holdover
@@ -214,5 +232,6 @@ contexts for the rest of every stop, with pushes 3 to 12 cycles apart. Each test
 ``make test-token_NAME`` and takes under a second, and the cycle budgets are in
 ``dv/unit/token/unit.mk``.
 
-Not run: the ASAP7 flow on the unit, coverage, and any test at the top level. The unit is not yet
-connected in ``btm_dfe``.
+The unit also runs at the top level in every ``btm_dfe`` test, for example
+``make test-top_timing_p50_r0_l64``, which passes. Not run on the unit alone: the ASAP7 flow and
+coverage.

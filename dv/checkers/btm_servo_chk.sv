@@ -16,7 +16,9 @@ module btm_servo_chk
     input logic                 take_i,
     input logic                 event_run_i,
     input logic                 lock_ready_i,
-    input logic          [15:0] lock_count_i
+    input logic          [15:0] lock_count_i,
+    input logic                 divider_busy_i,
+    input logic                 inbox_late_i
 );
 
   localparam int unsigned CountW = 8;
@@ -48,11 +50,12 @@ module btm_servo_chk
     end
   end
 
-  // a late return changes the mode without a context
+  // A late return changes the mode without a context. It is noted when the servo takes it, because
+  // the context of the stand-in before it can still be pushed after the late strobe.
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       late_seen_q <= 1'b0;
-    end else if (late_valid_i) begin
+    end else if (take_i && inbox_late_i) begin
       late_seen_q <= 1'b1;
     end else if (ctx_valid_o) begin
       late_seen_q <= 1'b0;
@@ -136,6 +139,14 @@ module btm_servo_chk
     (ctx_valid_o && (mode_q == ServoHoldover) && !late_seen_q) |->
       (status_o.mode inside {ServoHoldover, ServoTrack}));
 
+  // drift per tick
+  drift_tick_complete :
+  assert property (@(posedge clk) disable iff (!rst_ni) ctx_valid_o |-> !divider_busy_i);
+
+  drift_tick_sign :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    ctx_valid_o |-> (ctx_o.drift[DriftTickW-1] == status_o.drift[31]));
+
   slewing_is_unlocked :
   assert property (@(posedge clk) disable iff (!rst_ni) status_o.slewing |-> !status_o.locked);
 
@@ -181,5 +192,7 @@ bind btm_servo btm_servo_chk u_servo_chk (
     .take_i          (event_take),
     .event_run_i     (event_run_q),
     .lock_ready_i    (lock_ready),
-    .lock_count_i    (event_servo_cfg_q.lock_count)
+    .lock_count_i    (event_servo_cfg_q.lock_count),
+    .divider_busy_i  (u_divider.busy_q),
+    .inbox_late_i    (u_inbox.inbox_late_q)
 );
