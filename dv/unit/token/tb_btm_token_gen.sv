@@ -299,6 +299,16 @@ module tb_btm_token_gen;
         if ($urandom_range(7) == 0) c.drift = 40'(random64());
         if (index == 5) c.drift = {1'b1, 39'h0};
         if (index == 6) c.drift = {1'b0, {39{1'b1}}};
+
+        // tick lengths that wrap past 2^56 and below 0 within the interval
+        if (index == 7) begin
+          c.tick_length = ~TickLenW'(1 << 16);
+          c.drift = {1'b0, {39{1'b1}}};
+        end
+        if (index == 8) begin
+          c.tick_length = TickLenW'(1 << 10);
+          c.drift = {1'b1, 39'h0};
+        end
         c.slew = slew;
         c.slew_rate = slew_rate;
         c.slew_limit = DefaultSlewLimit;
