@@ -420,9 +420,19 @@ timebase_wrap          counter started 3,000 cycles below 2^32, stamp 2^32 - 1, 
                        the carry, stamp 2^32
 =====================  ==============================================================================  ===========
 
-Every test passes (``make BUILD=build-servo test-timebase_NAME``). The bench simulates about 0.4 to
-0.7 M cycles per second, so ``timebase_servo_glitch`` and ``timebase_servo_return`` take 60 to 90 s
-and the others at most 20 s.
+Every test ran with ``make test-timebase_NAME`` or ``make long-timebase_NAME`` on the design with
+the drift per tick. Every test except ``timebase_return`` passes. ``timebase_return`` stops at the
+assertion ``leaves_holdover_to_track`` of ``btm_servo_chk`` at the pulse after its late return. Its
+contexts agree with the Servo section: the late return sets track, and the next pulse, an accepted
+pulse in track with zero gains and a zero bias limit, leaves the servo in acquire with the step
+flag on its context. The checker
+clears its record of the late return at the next context push, which is now the push of the stand-in
+that the late return followed (107 cycles after its strobe, the late return 76 cycles after it), so
+it judges the next pulse as an event in holdover. The checker, not the servo, is at fault, and the test
+stays failing until the checker is fixed. The bench checks that every context carries a drift per tick
+of 0 and that the DRIFT readout is 0, as the drift gains are zero in every test. The bench simulates
+about 0.4 to 0.7 M cycles per second, so ``timebase_servo_glitch`` and ``timebase_servo_return`` take
+60 to 150 s and the others at most 60 s.
 
 Servo testbench
 ^^^^^^^^^^^^^^^
@@ -438,14 +448,23 @@ outputs of the servo are compared with that spacing at every pulse. Every contex
 the Grid time arithmetic written in the testbench on 128-bit integers, and ``btm_servo_chk`` checks the
 strobes, one context per event, the 2,000-cycle push bound and the mode transitions. For every locked
 interval the grid position of every 500th base tick (every tick at 1 kHz) is converted to GPS time with
-the true oscillator and compared with the true grid. Register values can be overridden by plusargs
-(``+track_phase=`` and so on, in hexadecimal) for gain studies.
+the true oscillator and compared with the true grid. The positions come from the servo's own contexts
+through the quadratic of the Interval context section, so the grid error includes the shape of the grid
+within the interval. Register values can be overridden by plusargs (``+track_phase=`` and so on, in
+hexadecimal) for gain studies. An apply at a pulse can change the pulse period, and the pulses after it
+follow the new period in GPS time.
 
 The long runs keep the oscillator inside +/-50 ppm with a drift of 0.01 ppm/s: from -50 ppm rising and
 from +50 ppm falling for 9,900 s, and from 0 ppm in either direction for 4,900 s. Loop noise is judged
-on all runs of a test together (rms about each run's mean, since the mean is the in-interval drift
-curvature of +/-0.8 ns, a fixed bound), because one run holds only a few hundred loop time constants.
-The peak is judged on every run.
+on all runs of a test together (rms about each run's mean, which is a tracking bias and not noise),
+because one run holds only a few hundred loop time constants. The peak is judged on every run.
+
+The bow of the grid within the interval is measured apart from the noise. ``servo_bow`` takes the grid
+error at 33 points, every 1/32 of the interval from its start to its end, in every locked interval of a
+run, and averages each point over the run. The loop noise and the slot rounding average out, and the
+profile that remains is the grid's shape against the oscillator within the interval. The test fails when
+the profile spreads over more than 0.1 ns. A grid that drew the chord with the interval-mean tick
+length bows by 0.01 ppm/s x T^2 / 8, 1.25 ns at T = 1 s.
 
 ===================  ====================================================================  =========
 Test                 Scenario                                                              Cycles
@@ -465,33 +484,51 @@ servo_onset          linear drift onset to 0.01 ppm/s over 24 h from -50 ppm, 41
 servo_khz            1 kHz pulses with the top-level gains and a lock count of 32, -50,    28 M
                      -25, 0, 25 and 50 ppm, 0.01 ppm/s either way, 2,000 pulses, seeds 1
                      and 2 (20 runs)
+servo_bow            +50 ppm falling and -50 ppm rising at 0.01 ppm/s, 4,000 pulses each,  5.7 M
+                     seeds 31 and 131, mean grid error at 33 points of the interval
+servo_period         +30 ppm, +0.01 ppm/s, the pulse period changed at pulse 1,500 from    2.4 M
+                     1 s to 0.5 s and at pulse 2,500 back to 1 s (two drift rescales),
+                     3,300 pulses, no lock loss and the peak within 18.5 ns
+servo_drift_limit    the drift-per-tick rule on the rounding and limit values (a = -1     0.2 M
+                     over 16,000 ticks gives -5, a = +/-2^23 P_prev and one either
+                     side), then 300 pulses at +50 ppm with an acquisition drift gain of
+                     65,535 x 2^-33, which drives d to both limits, and period changes to
+                     0.25 s and back
 ===================  ====================================================================  =========
 
 Results
 ^^^^^^^
 
-Every context agrees bit-exactly with the reference in every run, every spacing agrees with the
-context it came from, and the longest push took 309 cycles. All runs use the defaults of ``btm_pkg``
-(tracking w0 = 0.045, acquisition w0 = 0.1, settle limit 60 ns and count 32, lock count 256) unless
-stated. The grid error is in ns over every locked interval after the first lock. The mean holds the
-in-interval drift curvature (+/-0.8 ns at 0.01 ppm/s), sigma is the loop noise about it, and the share is
-4.4 ns of loop noise and an 18.5 ns peak.
+Every context agrees bit-exactly with the reference in every run, drift per tick included, every
+spacing agrees with the servo's interval-mean tick length, and the longest push took 350 cycles (408
+cycles where the pulse period changes). All runs use the defaults of ``btm_pkg`` (tracking w0 = 0.045,
+acquisition w0 = 0.1, settle limit 60 ns and count 32, lock count 256) unless stated. The grid error is
+in ns over every locked interval after the first lock. The mean is the run's tracking bias, sigma is the
+loop noise about it, and the share is 4.4 ns of loop noise and an 18.5 ns peak.
 
 ==========================  ======================================  ================================================
 Test (make target)          Outcome                                 Figures
 ==========================  ======================================  ================================================
-``long-servo_noise``        passes                                  loop noise 4.03 ns over all runs, peak 18.01 ns
-``long-servo_dropouts``     passes                                  loop noise 4.04 ns, peak 16.98 ns, one holdover
+``long-servo_noise``        passes                                  loop noise 4.01 ns over all runs, peak 18.16 ns,
+                                                                    run means within +/-0.39 ns
+``long-servo_dropouts``     passes                                  loop noise 4.02 ns, peak 15.95 ns, one holdover
                                                                     per 30 s gap and none after two missed pulses
 ``test-servo_return``       passes                                  9.9 us slewed in 91 intervals, 10.1 us stepped,
                                                                     no jump at the return
 ``test-servo_late_return``  passes                                  the same as late returns, grid jump of -2.68 ns
                                                                     at the next pulse (its tracking correction)
 ``test-servo_drift_stop``   passes                                  R2 prediction error -0.019 ms, one step
-``test-servo_onset``        fails (peak)                            lock at 452, sigma 3.97 ns, mean -1.06 ns, peak
-                                                                    18.98 ns, no lock loss
+``test-servo_onset``        fails (peak)                            lock at 452, sigma 3.97 ns, mean -1.26 ns, peak
+                                                                    19.03 ns, no lock loss
 ``long-servo_khz``          passes                                  lock after 56.9 pulses on average, 65 at most,
                                                                     loop noise 3.85 ns, peak 15.91 ns
+``test-servo_bow``          passes                                  profile spread 0.001 ns at +50 and at -50 ppm
+                                                                    (3,541 and 3,542 locked intervals), loop peaks
+                                                                    13.94 and 13.22 ns
+``test-servo_period``       passes                                  lock at 453, no lock loss across both changes,
+                                                                    sigma 3.97 ns, mean 0.22 ns, peak 13.25 ns
+``test-servo_drift_limit``  passes                                  every rule value as stated, 149 contexts at the
+                                                                    upper limit of d and 148 at the lower
 ==========================  ======================================  ================================================
 
 ``servo_noise``, every run (every peak lies at least 300 pulses after the first lock):
@@ -499,18 +536,18 @@ Test (make target)          Outcome                                 Figures
 ======================  ====  ====  =====  ====  =====  =====  ===========
 Profile                 Seed  Lock  Mean   Rms   Sigma  Peak   Lock losses
 ======================  ====  ====  =====  ====  =====  =====  ===========
--50 ppm, +0.01, 9900 s  11    451   1.22   4.11  3.93   14.68  0
-50 ppm, -0.01, 9900 s   111   483   -0.83  3.94  3.85   13.98  0
-0 ppm, +0.01, 4900 s    211   349   1.08   4.42  4.28   15.80  0
-0 ppm, -0.01, 4900 s    311   333   -0.72  3.83  3.76   13.83  0
--50 ppm, +0.01, 9900 s  12    452   0.71   4.16  4.10   14.75  0
-50 ppm, -0.01, 9900 s   112   453   -1.03  4.38  4.26   15.29  0
-0 ppm, +0.01, 4900 s    212   350   0.88   4.09  4.00   15.21  0
-0 ppm, -0.01, 4900 s    312   333   -0.62  3.84  3.79   14.91  0
--50 ppm, +0.01, 9900 s  13    458   0.78   4.13  4.06   18.01  0
-50 ppm, -0.01, 9900 s   113   452   -0.66  4.20  4.15   16.66  0
-0 ppm, +0.01, 4900 s    213   351   0.96   4.24  4.13   15.30  0
-0 ppm, -0.01, 4900 s    313   332   -0.58  3.89  3.84   17.66  0
+-50 ppm, +0.01, 9900 s  11    451   0.39   3.93  3.91   14.39  0
+50 ppm, -0.01, 9900 s   111   483   0.00   3.83  3.83   12.94  0
+0 ppm, +0.01, 4900 s    211   349   0.25   4.27  4.27   14.82  0
+0 ppm, -0.01, 4900 s    311   333   0.11   3.74  3.74   12.79  0
+-50 ppm, +0.01, 9900 s  12    452   -0.12  4.09  4.08   14.90  0
+50 ppm, -0.01, 9900 s   112   453   -0.20  4.25  4.24   15.16  0
+0 ppm, +0.01, 4900 s    212   350   0.04   3.98  3.98   15.24  0
+0 ppm, -0.01, 4900 s    312   333   0.21   3.78  3.77   15.06  0
+-50 ppm, +0.01, 9900 s  13    458   -0.05  4.04  4.04   18.16  0
+50 ppm, -0.01, 9900 s   113   452   0.17   4.13  4.13   16.81  0
+0 ppm, +0.01, 4900 s    213   351   0.13   4.12  4.11   14.29  0
+0 ppm, -0.01, 4900 s    313   332   0.26   3.83  3.83   16.65  0
 ======================  ====  ====  =====  ====  =====  =====  ===========
 
 ``servo_dropouts``, every run (holdovers counts the holdover entries, one for each 30 s gap, and
@@ -519,18 +556,18 @@ returns the confirmed returns, none of them late):
 ======================  ====  ====  =====  ====  =====  =====  =========  =======  ===========
 Profile                 Seed  Lock  Mean   Rms   Sigma  Peak   Holdovers  Returns  Lock losses
 ======================  ====  ====  =====  ====  =====  =====  =========  =======  ===========
--50 ppm, +0.01, 9900 s  21    452   0.69   4.23  4.18   16.98  8          8        8
-50 ppm, -0.01, 9900 s   121   454   -0.98  3.98  3.86   14.59  8          8        8
-0 ppm, +0.01, 4900 s    221   353   0.89   4.18  4.08   16.68  4          4        4
-0 ppm, -0.01, 4900 s    321   358   -0.30  4.20  4.19   14.73  4          4        4
--50 ppm, +0.01, 9900 s  22    451   0.77   4.02  3.94   13.01  8          8        8
-50 ppm, -0.01, 9900 s   122   454   -0.85  4.03  3.94   15.33  8          8        8
-0 ppm, +0.01, 4900 s    222   343   0.36   3.93  3.92   13.44  4          4        4
-0 ppm, -0.01, 4900 s    322   354   -1.07  4.22  4.08   14.60  4          4        4
--50 ppm, +0.01, 9900 s  23    453   0.79   4.24  4.17   15.39  8          8        8
-50 ppm, -0.01, 9900 s   123   455   -0.74  4.07  4.01   16.07  8          8        8
-0 ppm, +0.01, 4900 s    223   331   0.72   4.09  4.03   13.88  4          4        4
-0 ppm, -0.01, 4900 s    323   438   -0.47  4.26  4.23   15.21  4          4        4
+-50 ppm, +0.01, 9900 s  21    452   -0.15  4.16  4.16   15.95  8          8        8
+50 ppm, -0.01, 9900 s   121   454   -0.14  3.84  3.84   13.56  8          8        8
+0 ppm, +0.01, 4900 s    221   353   0.06   4.06  4.06   15.65  4          4        4
+0 ppm, -0.01, 4900 s    321   358   0.53   4.21  4.17   13.99  4          4        4
+-50 ppm, +0.01, 9900 s  22    451   -0.07  3.93  3.92   12.33  8          8        8
+50 ppm, -0.01, 9900 s   122   454   -0.02  3.92  3.92   14.34  8          8        8
+0 ppm, +0.01, 4900 s    222   343   -0.47  3.93  3.90   13.55  4          4        4
+0 ppm, -0.01, 4900 s    322   354   -0.24  4.07  4.07   14.09  4          4        4
+-50 ppm, +0.01, 9900 s  23    453   -0.05  4.15  4.15   15.23  8          8        8
+50 ppm, -0.01, 9900 s   123   455   0.09   3.99  3.99   15.07  8          8        8
+0 ppm, +0.01, 4900 s    223   331   -0.11  4.01  4.01   14.03  4          4        4
+0 ppm, -0.01, 4900 s    323   438   0.36   4.23  4.22   14.11  4          4        4
 ======================  ====  ====  =====  ====  =====  =====  =========  =======  ===========
 
 Every lock loss in ``servo_dropouts`` is a holdover entry, and no run steps. With the stand-ins at the
@@ -538,9 +575,19 @@ servo's spacing the two missed pulses stay inside the window at every offset. Af
 lock count keeps lock off for 256 pulses, which covers the jitter of the pulse that the return takes as
 its phase, so no locked interval falls within 200 pulses of a return.
 
+The mean error of ``servo_bow`` at the 33 points of the interval lies between -0.156 and -0.155 ns
+at +50 ppm and between -0.051 and -0.049 ns at -50 ppm, so the grid follows the oscillator's curvature
+within the interval. The same test on the design before the grid followed the drift (contexts with the
+interval-mean tick length) gave a spread of 1.251 ns at both offsets, with the largest error in
+mid-interval, as the chord predicts. The run means of ``servo_noise`` and ``servo_dropouts``, which
+lay 0.30 to 1.22 ns from zero with the sign of the drift, now lie within +/-0.53 ns for the same
+reason.
+
 The R3 onset run ends at 41,500 pulses, where the offset reaches +50 ppm. Its peak lies in steady
-tracking, where the onset error of about 1.3 ns and the curvature add to the loop noise. Two other
-settings were tried on this run and rejected. A doubled drift gain (gamma = 2 w0^3) lowers the mean to
+tracking, where the onset error of about 1.3 ns adds to the loop noise. The grid's curvature used to
+offset part of that error during the rising drift (mean -1.06 ns, peak 18.98 ns), and without it the
+mean is the onset error alone (-1.26 ns) and the peak 19.03 ns. Two other settings were tried on this
+run, before the grid followed the drift, and rejected. A doubled drift gain (gamma = 2 w0^3) lowers the mean to
 -0.45 ns but raises sigma to 4.86 ns and the peak to 20.78 ns. Tracking at w0 = 0.04 gives a peak of
 18.37 ns, but its onset error of about 1.8 ns exceeds the 1.5 ns bias limit, so the bias filter clears
 lock 25 times during the run.
@@ -556,7 +603,7 @@ at 1 s pulses.
 
 Not run: R2 through ``btm_timebase`` at full scale, the glitch case at 1 s pulses, and synthesis.
 
-The only known failure listed in ``dv/unit/servo/unit.mk`` is ``servo_onset`` (18.98 ns peak in steady
+The only known failure listed in ``dv/unit/servo/unit.mk`` is ``servo_onset`` (19.03 ns peak in steady
 tracking).
 
 A trial synthesis of the unit alone (Yosys with the flow's speed script for ABC, ASAP7 RVT cells at the

@@ -157,7 +157,7 @@ S = 1. A push that meets a read delays that read by one cycle. The longest time 
 stays low while every context the token needs is held is therefore 16 cycles within a generation and
 about 217 cycles after a restart at the deepest lead (W = 67). A restart comes only at an epoch or a
 start, where the resampler waits far longer for inputs of the new generation. The testbench measured
-11 and 200 cycles.
+13 and 190 cycles.
 
 Checkers
 --------
@@ -179,11 +179,14 @@ Tests
 -----
 
 The testbench ``dv/unit/token/tb_btm_token_gen.sv`` builds a stream of contexts as a servo would push
-them at 1 ms to 1 s pulses: a tick length within +/-50 ppm with a small drift per pulse, positions
-advanced by base ticks x tick length with about 15 ns of jitter, slews of 2 to 3 x 10^9 (2^-40
-periods) decaying pulse by pulse at the slew rate, a step with a position jump, holdover flags, lock
-flags from the slew, labels counting up with one host-written jump, and one generation toggle and
-epoch flag per segment. An independent model of Grid time in wide ``logic`` arithmetic computes every
+them at 1 ms to 1 s pulses: a tick length within +/-50 ppm with a small drift per pulse and the drift
+per tick that goes with it, positions advanced by base ticks x the interval-mean tick length with about
+15 ns of jitter, slews of 2 to 3 x 10^9 (2^-40 periods) decaying pulse by pulse at the slew rate, a
+step with a position jump, holdover flags, lock flags from the slew, labels counting up with one
+host-written jump, and one generation toggle and epoch flag per segment. One context in eight carries
+a drift per tick drawn from the whole 40-bit range, and two carry its limits. Where a test has more
+than eight contexts, two more have a tick length that the drift takes past 2^56 and below 0 within the
+interval. An independent model of Grid time in wide ``logic`` arithmetic computes every
 token from the whole stream, and each token taken is compared field by field. Contexts are pushed at
 the time the model gives: before the first token that needs them by a random margin of tokens, or, for
 a share of them, only after every earlier token has been taken and the generator has waited 15 to 60
@@ -199,22 +202,22 @@ noted.
 ================  ===================================================  ======  ====  ====  ======
 Test              Content                                              Tokens  Peak  Wait  Result
 ================  ===================================================  ======  ====  ====  ======
-token_rate0       r = 0 at 1 ms, bank change, 3 ms, stop, position     2,720   19    11    pass
+token_rate0       r = 0 at 1 ms, bank change, 3 ms, stop, position     2,720   19    13    pass
                   wrap
-token_rate1       r = 1 at 1 ms, bank change, 3 ms, stop               1,360   37    11    pass
-token_rate2       r = 2 at 1 ms, bank change, 3 ms, stop               680     50    11    pass
-token_rate3       r = 3 at 2 ms, bank change, 6 ms, stop               680     51    11    pass
-token_rate4       r = 4 at 4 ms, bank change, 12 ms, stop              680     50    11    pass
-token_epochs      rate changes 0, 2, 4, 1, 3 with bank changes, a      1,520   70    11    pass
+token_rate1       r = 1 at 1 ms, bank change, 3 ms, stop               1,360   37    13    pass
+token_rate2       r = 2 at 1 ms, bank change, 3 ms, stop               680     50    13    pass
+token_rate3       r = 3 at 2 ms, bank change, 6 ms, stop               680     50    13    pass
+token_rate4       r = 4 at 4 ms, bank change, 12 ms, stop              680     50    13    pass
+token_epochs      rate changes 0, 2, 4, 1, 3 with bank changes, a      1,520   71    13    pass
                   stop and a restart
-token_deep        r = 2 at 1 ms, epoch into delay 0xFFFFFF with every  880     118   7     pass
-                  context of the walk held (restart wait 200 cycles)
-token_idle        300 non-running contexts, a run, 300 more            400     73    11    pass
-token_late        every context pushed only after the generator waits  800     39    11    pass
-token_throughput  ready always high, two steps 256 contexts apart      3,600   79    11    pass
-token_reset       reset in mid-stream, push in the first cycle after   880     71    11    pass
+token_deep        r = 2 at 1 ms, epoch into delay 0xFFFFFF with every  880     119   5     pass
+                  context of the walk held (restart wait 190 cycles)
+token_idle        300 non-running contexts, a run, 300 more            400     74    8     pass
+token_late        every context pushed only after the generator waits  800     39    13    pass
+token_throughput  ready always high, two steps 256 contexts apart      3,600   78    12    pass
+token_reset       reset in mid-stream, push in the first cycle after   880     72    13    pass
                   it
-token_overrun     push into a full FIFO (assertions off), then reset   2,720   128   11    pass
+token_overrun     push into a full FIFO (assertions off), then reset   2,720   128   13    pass
                   and a full r = 0 stream
 token_field       1 s pulses at r = 0 (16,000 ticks) and r = 4, slew   50,000  3     4     pass
                   at the default rate, step, holdover

@@ -59,7 +59,7 @@ servo_period_TOP := tb_btm_servo
 servo_period_SRC := $(SERVO_SRC)
 servo_period_BUILD := servo
 servo_period_ARGS := +test=period
-servo_period_CYCLES := 2500000
+servo_period_CYCLES := 2600000
 
 TESTS += servo_drift_limit
 servo_drift_limit_TOP := tb_btm_servo

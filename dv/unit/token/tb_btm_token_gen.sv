@@ -258,7 +258,8 @@ module tb_btm_token_gen;
     ctx_length.delete();
     ctx_segment.delete();
     position = start_position;
-    tick_length = NominalTickLength + TickLenW'(random_range(-900_000_000_000, 900_000_000_000));
+    tick_length = NominalTickLength +
+        TickLenW'(random_range(-64'sd900_000_000_000, 64'sd900_000_000_000));
     drift = random_range(-2_000_000, 2_000_000);
     slew = '0;
     label = 32'd1_000 + $urandom_range(5000);
@@ -289,7 +290,7 @@ module tb_btm_token_gen;
         foreach (step_at[n]) c.step |= (step_at[n] == index);
         if (c.step) begin
           slew = '0;
-          position = position + 64'(random_range(-3_000_000_000, 3_000_000_000)) * 7;
+          position = position + 64'(random_range(-64'sd3_000_000_000, 64'sd3_000_000_000)) * 7;
         end
         c.position = position;
         c.tick_length = tick_length;
@@ -377,7 +378,7 @@ module tb_btm_token_gen;
       segments.push_back('{1'b1, r, 1'b0, 3 * shortest, 30});
       segments.push_back('{1'b0, r, 1'b0, shortest, 80});
       slew_at = '{4, 44};
-      slew_value = '{longint'(3_100_000_000), -longint'(2_700_000_000)};
+      slew_value = '{64'sd3_100_000_000, -64'sd2_700_000_000};
       step_at = '{26, 100};
       holdover_from = 20;
       holdover_to = 23;
@@ -394,7 +395,7 @@ module tb_btm_token_gen;
       segments.push_back('{1'b1, 3, 1'b0, 2, 30});
       segments.push_back('{1'b0, 0, 1'b0, 1, 80});
       slew_at = '{10, 150};
-      slew_value = '{-longint'(1_900_000_000), longint'(2_500_000_000)};
+      slew_value = '{-64'sd1_900_000_000, 64'sd2_500_000_000};
       step_at = '{215};
       holdover_from = 100;
       holdover_to = 104;
@@ -407,7 +408,7 @@ module tb_btm_token_gen;
       segments.push_back('{1'b1, 2, 1'b1, 1, 160});
       segments.push_back('{1'b0, 2, 1'b1, 1, 90});
       slew_at = '{30, 130};
-      slew_value = '{longint'(2_000_000_000), -longint'(2_400_000_000)};
+      slew_value = '{64'sd2_000_000_000, -64'sd2_400_000_000};
       step_at = '{150};
       label_jump_at = 60;
     end else if (name == "idle") begin
@@ -421,7 +422,7 @@ module tb_btm_token_gen;
       segments.push_back('{1'b1, 3, 1'b0, 2, 40});
       segments.push_back('{1'b0, 0, 1'b0, 1, 40});
       slew_at = '{8};
-      slew_value = '{longint'(2_000_000_000)};
+      slew_value = '{64'sd2_000_000_000};
       step_at = '{65};
     end else if (name == "throughput") begin
       segments.push_back('{1'b1, 0, 1'b0, 1, 40});
@@ -430,7 +431,7 @@ module tb_btm_token_gen;
       segments.push_back('{1'b1, 0, 1'b1, 1, 150});
       segments.push_back('{1'b0, 0, 1'b0, 1, 80});
       slew_at = '{5};
-      slew_value = '{longint'(3_000_000_000)};
+      slew_value = '{64'sd3_000_000_000};
       // two steps one pointer wrap apart
       step_at = '{20, 276};
     end else if (name == "field") begin
@@ -439,7 +440,7 @@ module tb_btm_token_gen;
       segments.push_back('{1'b1, 4, 1'b0, 1000, 2});
       segments.push_back('{1'b0, 0, 1'b0, 1000, 2});
       slew_at = '{1};
-      slew_value = '{-longint'(90_000_000_000)};
+      slew_value = '{-64'sd90_000_000_000};
       step_at = '{2};
       holdover_from = 4;
       holdover_to = 4;
@@ -451,7 +452,7 @@ module tb_btm_token_gen;
       segments.push_back('{1'b1, 0, 1'b0, 1, 40});
       segments.push_back('{1'b0, 0, 1'b0, 1, 80});
       slew_at = '{7};
-      slew_value = '{-longint'(2_200_000_000)};
+      slew_value = '{-64'sd2_200_000_000};
       step_at = '{70};
     end else begin
       $fatal(1, "unknown test %s", name);
