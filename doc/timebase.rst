@@ -489,7 +489,7 @@ servo_bow            +50 ppm falling and -50 ppm rising at 0.01 ppm/s, 4,000 pul
 servo_period         +30 ppm, +0.01 ppm/s, the pulse period changed at pulse 1,500 from    2.4 M
                      1 s to 0.5 s and at pulse 2,500 back to 1 s (two drift rescales),
                      3,300 pulses, no lock loss and the peak within 18.5 ns
-servo_drift_limit    the drift-per-tick rule on the rounding and limit values (a = -1     0.2 M
+servo_drift_limit    the drift-per-tick rule on the rounding and limit values (a = -1      0.2 M
                      over 16,000 ticks gives -5, a = +/-2^23 P_prev and one either
                      side), then 300 pulses at +50 ppm with an acquisition drift gain of
                      65,535 x 2^-33, which drives d to both limits, and period changes to

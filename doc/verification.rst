@@ -119,9 +119,11 @@ Transaction-level model
   residual of the averaged records;
 * final filter (``final_fir.rst``): exact 56-bit accumulation, linear phase from the loaded half, rounding
   with ties upward, saturation, flags over the window, and the bank of the input's generation;
-* grid time (``grid.rst``): the servo per pulse event with the programmed gains, the interval
-  contexts, the token walk with its projected instants, and the resampler's positions, prototype
-  interpolation, rounding and flags. Its input index starts at the LOCAL_START of each generation;
+* grid time (``grid.rst``): the servo per pulse event with the programmed gains, the drift per tick
+  and its rescale at a change of the pulse period, the interval contexts, the token walk with its
+  projected instants, the quadratic position and local tick length of each token, and the resampler's
+  positions, prototype interpolation, rounding and flags. Its input index starts at the LOCAL_START of
+  each generation;
 * framer (``framer.rst``): the tag and the LOCKED, HOLDOVER, SLEWING and STEP flags from the tick, and
   SETTLING from the first record of a generation up to the first record without INVALID;
 * test unit (``test.rst``, ``dv/model/btm_test_model.svh``): the sinc output of word k of a selected
@@ -988,17 +990,18 @@ error, with either sign (-11.1 to +10.7 ns in the runs above, the largest in
 bench (timebase.rst), which follows the grid over hours of 1 s pulses.
 
 At 1 s pulses the record error is bounded by the grid's peak from the servo bench plus the chain's peak
-from the runs above, because the chain's arithmetic does not depend on the pulse period. The servo's
-worst peak is 18.98 ns through the 24 h drift onset (``make test-servo_onset``, a listed failure against
-its 18.5 ns share), with 18.01 ns in noise (``make long-servo_noise``) and 16.98 ns with dropouts
-(``make long-servo_dropouts``). With the chain's 0.90 ns (``make long-top_timing_m50_r2_l64``) the sum
-is 19.88 ns, within the +/-20 ns target, and 0.12 ns are left for the pair. The pair residual moves the
-combined instant by half of B's residual delay. At the top level that is 0.02 ns at r = 0 (``make
-long-top_pair_target_r0``) and 0.34 ns at r = 4 (half of the 0.685 ns of the record fit of ``make
-long-top_pair_target_r4``, left by the quick steps), and 0.20 ns from the 0.39 ns of ``make
-test-pair_lms_rate4`` in the estimator's bench at the r = 4 settings of mu_delay 14 (0.43 ns from 0.85 ns
-at the former mu_delay 12). These bring the sum to 19.90, 20.22 and 20.08 ns, the last two over the
-target. The
+from the runs above, because the chain's arithmetic does not depend on the pulse period. With the grid
+following the servo's drift within each interval, the servo's worst peak is 19.03 ns through the 24 h
+drift onset (``make test-servo_onset``, a listed failure against its 18.5 ns share), with 18.16 ns in
+noise (``make long-servo_noise``) and 15.95 ns with dropouts (``make long-servo_dropouts``). With the
+chain's 0.90 ns (``make long-top_timing_m50_r2_l64``) the sum is 19.93 ns, within the +/-20 ns target,
+and 0.07 ns are left for the pair. The pair residual moves the combined instant by half of B's residual
+delay. At the top level that is 0.02 ns at r = 0 (``make long-top_pair_target_r0``) and 0.34 ns at
+r = 4 (half of the 0.685 ns of the record fit of ``make long-top_pair_target_r4``, left by the quick
+steps), and 0.20 ns from the 0.39 ns of ``make test-pair_lms_rate4`` in the estimator's bench at the
+r = 4 settings of mu_delay 14 (0.43 ns from 0.85 ns at the former mu_delay 12). These bring the sum to
+19.95, 20.27 and 20.13 ns, the last two over the target. Before the grid followed the drift the servo's
+peaks were 18.98, 18.01 and 16.98 ns and the sums 19.90, 20.22 and 20.08 ns. The
 chain's peak comes from the first block after lock in that run (grid -5.49 ns, record -4.59 ns). Before
 the long-tier pass it was 0.61 ns (sums of 19.59 and 20.02 ns). The timing runs do not measure the
 pair's share themselves. grid.rst states the split.
@@ -1060,6 +1063,45 @@ long-top_rate_epoch_none``, 45.6 M cycles).
 flagged 44 records STEP and none SLEWING. The model agreed on
 every record and flag in both. With the halved gains the records of the first lock had lain 40 to 48 ns
 off and those after the step 25 to 29 ns off.
+
+Grid within the interval
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+Each context carries the tick length at the start of its interval and the drift per tick, and the
+token positions follow the quadratic of grid.rst. The model follows it, and ``tb_selftest`` checks the
+model's drift per tick on the rounding and limit values of grid.rst and, over 20,000 random contexts
+with d within its range, that the grid at the end of the interval lies within one unit of 2^-32
+periods of the servo's prediction. The servo bench measures the bow directly: ``servo_bow`` averages
+the grid error at 33 points of the interval over every locked interval of a run (timebase.rst).
+
+The runs below were made on the design with the drift per tick. Figures are in ns.
+
+==============================  ======  ====================================================================
+Run (make target)               Result  Figures
+==============================  ======  ====================================================================
+``test-servo_bow``              pass    profile spread 0.001 at +50 ppm and at -50 ppm (1.251 on the grid
+                                        before the change), loop peaks 13.94 and 13.22
+``test-servo_period``           pass    pulse period 1 s, 0.5 s and 1 s with two drift rescales, no lock
+                                        loss, peak 13.25
+``test-servo_drift_limit``      pass    d at both limits (149 and 148 contexts), rule values as grid.rst
+``long-servo_noise``            pass    loop noise 4.01, peak 18.16, run means within +/-0.39
+``long-servo_dropouts``         pass    loop noise 4.02, peak 15.95
+``test-servo_onset``            fail    peak 19.03 against 18.5 (listed), mean -1.26, sigma 3.97
+``long-servo_khz``              pass    loop noise 3.85, peak 15.91, as before (no drift gain at 1 kHz)
+``test-servo_return``,          pass    every context bit-exact, longest push 350 cycles
+``test-servo_late_return``,
+``test-servo_drift_stop``
+``test-token_*`` (13 tests)     pass    every token field by field, drift per tick over its whole range
+``test-timebase_*`` (10 tests)  9 pass  ``timebase_return`` stops at a checker assertion (timebase.rst)
+``long-timebase_servo_*`` (3)   pass    0 errors
+``test-top_timing_p50_r0_l64``  pass    record 2.11 mean and 4.75 peak, grid 2.12 and 4.83, chain -0.01
+                                        and 0.23, 240 records equal to the model, 27.2 M cycles
+``test-tb_selftest``            pass    drift per tick and the end of the interval as above
+==============================  ======  ====================================================================
+
+``top_timing_p50_r0_l64`` gives the figures it gave before, because the 1 ms gains of the top-level
+tests have no drift gain, so a and d stay 0 and the grid is the same. No other top-level test was run
+on this design.
 
 Test unit
 ---------
@@ -2148,6 +2190,7 @@ design with 80 records in each phase, the test passed with six blocks per channe
 ten after it, all within 6.79 ns, and it now takes 80 records a phase.
 
 ``servo_onset`` is the one listed failure (``make known-issues``). Through a 24 h drift onset up to
-0.01 ppm/s the servo's error peaks at 18.98 ns in steady tracking, against its 18.5 ns share of the
-timing target. A doubled drift gain (20.78 ns) and narrower tracking (18.37 ns, but 25 trips of the bias
+0.01 ppm/s the servo's error peaks at 19.03 ns in steady tracking, against its 18.5 ns share of the
+timing target. It was 18.98 ns before the grid followed the drift within the interval, where the
+chord's curvature happened to offset part of the onset's tracking error (timebase.rst). A doubled drift gain (20.78 ns) and narrower tracking (18.37 ns, but 25 trips of the bias
 limit) were tried and not kept.
