@@ -291,8 +291,7 @@ acquisition like a pulse.
 Latency
 ^^^^^^^
 
-The context of an accepted pulse in track is pushed 350 cycles after ``pulse_valid_o`` (measured by
-``make test-servo_return``),
+The context of an accepted pulse in track is pushed 350 cycles after ``pulse_valid_o`` (measured),
 against the specification's bound of 2,000. The division takes 41 of them, and a change of the pulse
 period adds the rescale multiply, about 60 cycles. The prediction for the next event is ready about
 140 cycles after the push and the spacing about 90 cycles after that. Events closer than about 590
@@ -345,8 +344,7 @@ w0 (settle)                 (all runs)   (pulses)    lock + 300
 
 Narrower tracking lowers the loop noise, and 0.045 keeps the 24 h onset error at 1.28 ns (0.93 ns at
 0.05). Narrower acquisition (0.1) stops the bias trips at the cost of a settle time of up to about 230
-pulses. The table was taken with lock declared on entry into track, while the grid still used the
-interval-mean tick length. The switch to the tracking gains
+pulses. The table was taken with lock declared on entry into track. The switch to the tracking gains
 then leaves a transient of up to 33 ns in the first 300 pulses, which a stricter settle criterion does
 not shorten, because it comes from the state that the acquisition loop hands over. Lock is therefore
 held back for LOCK_COUNT accepted pulses in track (256 by default), which also covers the jitter of the
@@ -422,9 +420,19 @@ timebase_wrap          counter started 3,000 cycles below 2^32, stamp 2^32 - 1, 
                        the carry, stamp 2^32
 =====================  ==============================================================================  ===========
 
-Every test passes (``make BUILD=build-servo test-timebase_NAME``). The bench simulates about 0.4 to
-0.7 M cycles per second, so ``timebase_servo_glitch`` and ``timebase_servo_return`` take 60 to 90 s
-and the others at most 20 s.
+Every test ran with ``make test-timebase_NAME`` or ``make long-timebase_NAME`` on the design with
+the drift per tick. Every test except ``timebase_return`` passes. ``timebase_return`` stops at the
+assertion ``leaves_holdover_to_track`` of ``btm_servo_chk`` at the pulse after its late return. Its
+contexts agree with the Servo section: the late return sets track, and the next pulse, an accepted
+pulse in track with zero gains and a zero bias limit, leaves the servo in acquire with the step
+flag on its context. The checker
+clears its record of the late return at the next context push, which is now the push of the stand-in
+that the late return followed (107 cycles after its strobe, the late return 76 cycles after it), so
+it judges the next pulse as an event in holdover. The checker, not the servo, is at fault, and the test
+stays failing until the checker is fixed. The bench checks that every context carries a drift per tick
+of 0 and that the DRIFT readout is 0, as the drift gains are zero in every test. The bench simulates
+about 0.4 to 0.7 M cycles per second, so ``timebase_servo_glitch`` and ``timebase_servo_return`` take
+60 to 150 s and the others at most 60 s.
 
 Servo testbench
 ^^^^^^^^^^^^^^^
@@ -434,23 +442,29 @@ Servo testbench
 model (offset, drift from the start or a linear onset, a drift that stops, a phase jump) and a GPS model
 with 15 ns rms Gaussian jitter give each pulse's instant, which is quantized to the slot as the front end
 does. A pulse-level copy of the front-end rules makes the stand-ins (the anchor plus the spacing that
-the bench computes from the servo's interval-mean tick length, holdover entry at the miss limit),
-confirms returns by spacing and reports a confirmation that comes after the stand-in of its interval as
-a late return. The spacing outputs of the servo are compared with that spacing at every pulse. Every
-context and the status are compared bit-exactly with a reference of the Grid time arithmetic written in
-the testbench on 128-bit integers, and ``btm_servo_chk`` checks the strobes, one context per event, the
-2,000-cycle push bound, the mode transitions, and that d is complete at the push and has the sign of
-the drift. The checker notes a late return when the servo takes it from the inbox, because the
-context of the stand-in before it can be pushed after the late strobe. For every locked
+the bench computes from the last context, holdover entry at the miss limit), confirms returns by spacing
+and reports a confirmation that comes after the stand-in of its interval as a late return. The spacing
+outputs of the servo are compared with that spacing at every pulse. Every context and the status are compared bit-exactly with a reference of
+the Grid time arithmetic written in the testbench on 128-bit integers, and ``btm_servo_chk`` checks the
+strobes, one context per event, the 2,000-cycle push bound and the mode transitions. For every locked
 interval the grid position of every 500th base tick (every tick at 1 kHz) is converted to GPS time with
-the true oscillator and compared with the true grid. Register values can be overridden by plusargs
-(``+track_phase=`` and so on, in hexadecimal) for gain studies.
+the true oscillator and compared with the true grid. The positions come from the servo's own contexts
+through the quadratic of the Interval context section, so the grid error includes the shape of the grid
+within the interval. Register values can be overridden by plusargs (``+track_phase=`` and so on, in
+hexadecimal) for gain studies. An apply at a pulse can change the pulse period, and the pulses after it
+follow the new period in GPS time.
 
 The long runs keep the oscillator inside +/-50 ppm with a drift of 0.01 ppm/s: from -50 ppm rising and
 from +50 ppm falling for 9,900 s, and from 0 ppm in either direction for 4,900 s. Loop noise is judged
-on all runs of a test together (rms about each run's mean), because one run holds only a few hundred
-loop time constants.
-The peak is judged on every run.
+on all runs of a test together (rms about each run's mean, which is a tracking bias and not noise),
+because one run holds only a few hundred loop time constants. The peak is judged on every run.
+
+The bow of the grid within the interval is measured apart from the noise. ``servo_bow`` takes the grid
+error at 33 points, every 1/32 of the interval from its start to its end, in every locked interval of a
+run, and averages each point over the run. The loop noise and the slot rounding average out, and the
+profile that remains is the grid's shape against the oscillator within the interval. The test fails when
+the profile spreads over more than 0.1 ns. A grid that drew the chord with the interval-mean tick
+length bows by 0.01 ppm/s x T^2 / 8, 1.25 ns at T = 1 s.
 
 ===================  ====================================================================  =========
 Test                 Scenario                                                              Cycles
@@ -467,33 +481,36 @@ servo_drift_stop     drift stops during a 600 s holdover, return stepped (R2, at
                      level, not through the front end)
 servo_onset          linear drift onset to 0.01 ppm/s over 24 h from -50 ppm, 41,500       29 M
                      pulses, where the offset reaches +50 ppm (R3)
-servo_bow            +50 ppm with -0.01 ppm/s and -50 ppm with +0.01 ppm/s, 4,000 pulses    6 M
-                     each, mean grid error at 33 points across the interval
-servo_period         30 ppm and +0.01 ppm/s, the pulse period changed while locked from     2.5 M
-                     1 s to 0.5 s and back, so the drift is rescaled twice
-servo_drift_limit    the drift per tick of ten vectors at and around its limits, then an    0.3 M
-                     acquisition drift gain far too large, which drives d past both limits
-                     with two pulse period changes
 servo_khz            1 kHz pulses with the top-level gains and a lock count of 32, -50,    28 M
                      -25, 0, 25 and 50 ppm, 0.01 ppm/s either way, 2,000 pulses, seeds 1
                      and 2 (20 runs)
+servo_bow            +50 ppm falling and -50 ppm rising at 0.01 ppm/s, 4,000 pulses each,  5.7 M
+                     seeds 31 and 131, mean grid error at 33 points of the interval
+servo_period         +30 ppm, +0.01 ppm/s, the pulse period changed at pulse 1,500 from    2.4 M
+                     1 s to 0.5 s and at pulse 2,500 back to 1 s (two drift rescales),
+                     3,300 pulses, no lock loss and the peak within 18.5 ns
+servo_drift_limit    the drift-per-tick rule on the rounding and limit values (a = -1      0.2 M
+                     over 16,000 ticks gives -5, a = +/-2^23 P_prev and one either
+                     side), then 300 pulses at +50 ppm with an acquisition drift gain of
+                     65,535 x 2^-33, which drives d to both limits, and period changes to
+                     0.25 s and back
 ===================  ====================================================================  =========
 
 Results
 ^^^^^^^
 
-Every context agrees bit-exactly with the reference in every run, every spacing agrees with the
-servo's interval-mean tick length and the context it came from, and the longest push took 350 cycles
-(408 cycles at a change of the pulse period in ``servo_period``). All runs use the defaults of
-``btm_pkg`` (tracking w0 = 0.045, acquisition w0 = 0.1, settle limit 60 ns and count 32, lock count
-256) unless stated. The grid error is in ns over every locked interval after the first lock, mean and
-sigma are taken about zero and about the run's mean, and the share is 4.4 ns of loop noise and an
-18.5 ns peak.
+Every context agrees bit-exactly with the reference in every run, drift per tick included, every
+spacing agrees with the servo's interval-mean tick length, and the longest push took 350 cycles (408
+cycles where the pulse period changes). All runs use the defaults of ``btm_pkg`` (tracking w0 = 0.045,
+acquisition w0 = 0.1, settle limit 60 ns and count 32, lock count 256) unless stated. The grid error is
+in ns over every locked interval after the first lock. The mean is the run's tracking bias, sigma is the
+loop noise about it, and the share is 4.4 ns of loop noise and an 18.5 ns peak.
 
 ==========================  ======================================  ================================================
 Test (make target)          Outcome                                 Figures
 ==========================  ======================================  ================================================
-``long-servo_noise``        passes                                  loop noise 4.01 ns over all runs, peak 18.16 ns
+``long-servo_noise``        passes                                  loop noise 4.01 ns over all runs, peak 18.16 ns,
+                                                                    run means within +/-0.39 ns
 ``long-servo_dropouts``     passes                                  loop noise 4.02 ns, peak 15.95 ns, one holdover
                                                                     per 30 s gap and none after two missed pulses
 ``test-servo_return``       passes                                  9.9 us slewed in 91 intervals, 10.1 us stepped,
@@ -503,15 +520,15 @@ Test (make target)          Outcome                                 Figures
 ``test-servo_drift_stop``   passes                                  R2 prediction error -0.019 ms, one step
 ``test-servo_onset``        fails (peak)                            lock at 452, sigma 3.97 ns, mean -1.26 ns, peak
                                                                     19.03 ns, no lock loss
-``test-servo_bow``          passes                                  mean error flat across the interval within
-                                                                    0.001 ns in both runs (-0.16 ns and -0.05 ns),
-                                                                    peaks 13.94 ns and 13.22 ns
-``test-servo_period``       passes                                  no lock loss across both changes, loop noise
-                                                                    3.97 ns, peak 13.25 ns
-``test-servo_drift_limit``  passes                                  every vector, 149 contexts at the upper limit
-                                                                    and 148 at the lower
 ``long-servo_khz``          passes                                  lock after 56.9 pulses on average, 65 at most,
                                                                     loop noise 3.85 ns, peak 15.91 ns
+``test-servo_bow``          passes                                  profile spread 0.001 ns at +50 and at -50 ppm
+                                                                    (3,541 and 3,542 locked intervals), loop peaks
+                                                                    13.94 and 13.22 ns
+``test-servo_period``       passes                                  lock at 453, no lock loss across both changes,
+                                                                    sigma 3.97 ns, mean 0.22 ns, peak 13.25 ns
+``test-servo_drift_limit``  passes                                  every rule value as stated, 149 contexts at the
+                                                                    upper limit of d and 148 at the lower
 ==========================  ======================================  ================================================
 
 ``servo_noise``, every run (every peak lies at least 300 pulses after the first lock):
@@ -558,9 +575,19 @@ servo's spacing the two missed pulses stay inside the window at every offset. Af
 lock count keeps lock off for 256 pulses, which covers the jitter of the pulse that the return takes as
 its phase, so no locked interval falls within 200 pulses of a return.
 
+The mean error of ``servo_bow`` at the 33 points of the interval lies between -0.156 and -0.155 ns
+at +50 ppm and between -0.051 and -0.049 ns at -50 ppm, so the grid follows the oscillator's curvature
+within the interval. The same test on the design before the grid followed the drift (contexts with the
+interval-mean tick length) gave a spread of 1.251 ns at both offsets, with the largest error in
+mid-interval, as the chord predicts. The run means of ``servo_noise`` and ``servo_dropouts``, which
+lay 0.30 to 1.22 ns from zero with the sign of the drift, now lie within +/-0.53 ns for the same
+reason.
+
 The R3 onset run ends at 41,500 pulses, where the offset reaches +50 ppm. Its peak lies in steady
-tracking, where the onset error of about 1.3 ns adds to the loop noise. Two other settings were tried
-on this run, while the grid still used the interval-mean tick length, and rejected. A doubled drift gain (gamma = 2 w0^3) lowers the mean to
+tracking, where the onset error of about 1.3 ns adds to the loop noise. The grid's curvature used to
+offset part of that error during the rising drift (mean -1.06 ns, peak 18.98 ns), and without it the
+mean is the onset error alone (-1.26 ns) and the peak 19.03 ns. Two other settings were tried on this
+run, before the grid followed the drift, and rejected. A doubled drift gain (gamma = 2 w0^3) lowers the mean to
 -0.45 ns but raises sigma to 4.86 ns and the peak to 20.78 ns. Tracking at w0 = 0.04 gives a peak of
 18.37 ns, but its onset error of about 1.8 ns exceeds the 1.5 ns bias limit, so the bias filter clears
 lock 25 times during the run.
@@ -576,7 +603,7 @@ at 1 s pulses.
 
 Not run: R2 through ``btm_timebase`` at full scale, the glitch case at 1 s pulses, and synthesis.
 
-The only known failure listed in ``dv/unit/servo/unit.mk`` is ``servo_onset`` (18.98 ns peak in steady
+The only known failure listed in ``dv/unit/servo/unit.mk`` is ``servo_onset`` (19.03 ns peak in steady
 tracking).
 
 A trial synthesis of the unit alone (Yosys with the flow's speed script for ABC, ASAP7 RVT cells at the

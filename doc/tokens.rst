@@ -179,12 +179,14 @@ Tests
 -----
 
 The testbench ``dv/unit/token/tb_btm_token_gen.sv`` builds a stream of contexts as a servo would push
-them at 1 ms to 1 s pulses: a tick length within +/-50 ppm with a small drift per pulse and its drift
-per tick (any 40-bit value in about one context of eight, and both limits in two contexts of every
-run), positions advanced by base ticks x the interval-mean tick length with about 15 ns of jitter,
-slews of 2 to 3 x 10^9 (2^-40 periods) decaying pulse by pulse at the slew rate, a step with a position jump, holdover flags, lock
-flags from the slew, labels counting up with one host-written jump, and one generation toggle and
-epoch flag per segment. An independent model of Grid time in wide ``logic`` arithmetic computes every
+them at 1 ms to 1 s pulses: a tick length within +/-50 ppm with a small drift per pulse and the drift
+per tick that goes with it, positions advanced by base ticks x the interval-mean tick length with about
+15 ns of jitter, slews of 2 to 3 x 10^9 (2^-40 periods) decaying pulse by pulse at the slew rate, a
+step with a position jump, holdover flags, lock flags from the slew, labels counting up with one
+host-written jump, and one generation toggle and epoch flag per segment. One context in eight carries
+a drift per tick drawn from the whole 40-bit range, and two carry its limits. Where a test has more
+than eight contexts, two more have a tick length that the drift takes past 2^56 and below 0 within the
+interval. An independent model of Grid time in wide ``logic`` arithmetic computes every
 token from the whole stream, and each token taken is compared field by field. Contexts are pushed at
 the time the model gives: before the first token that needs them by a random margin of tokens, or, for
 a share of them, only after every earlier token has been taken and the generator has waited 15 to 60
@@ -232,6 +234,5 @@ contexts for the rest of every stop, with pushes 3 to 12 cycles apart. Each test
 ``make test-token_NAME`` and takes under a second, and the cycle budgets are in
 ``dv/unit/token/unit.mk``.
 
-The unit also runs at the top level in every ``btm_dfe`` test, for example
-``make test-top_timing_p50_r0_l64``, which passes. Not run on the unit alone: the ASAP7 flow and
-coverage.
+Not run: the ASAP7 flow on the unit, coverage, and any test at the top level. The unit is not yet
+connected in ``btm_dfe``.

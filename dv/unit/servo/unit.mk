@@ -1,5 +1,5 @@
 # servo, fed with pulse events from an oscillator and gps model at 1 s pulses
-SERVO_SRC := rtl/btm_pkg.sv rtl/btm_servo_pkg.sv rtl/btm_servo_alu.sv rtl/btm_servo_inbox.sv \
+SERVO_SRC := rtl/btm_pkg.sv rtl/btm_servo_pkg.sv rtl/btm_servo_divider.sv rtl/btm_servo_alu.sv rtl/btm_servo_inbox.sv \
 	rtl/btm_servo_operands.sv rtl/btm_servo_sequencer.sv rtl/btm_servo.sv dv/checkers/btm_servo_chk.sv \
 	dv/unit/servo/btm_servo_ref_pkg.sv dv/unit/servo/tb_btm_servo.sv
 
@@ -59,7 +59,7 @@ servo_period_TOP := tb_btm_servo
 servo_period_SRC := $(SERVO_SRC)
 servo_period_BUILD := servo
 servo_period_ARGS := +test=period
-servo_period_CYCLES := 2500000
+servo_period_CYCLES := 2600000
 
 TESTS += servo_drift_limit
 servo_drift_limit_TOP := tb_btm_servo
