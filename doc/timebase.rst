@@ -291,7 +291,8 @@ acquisition like a pulse.
 Latency
 ^^^^^^^
 
-The context of an accepted pulse in track is pushed 350 cycles after ``pulse_valid_o`` (measured),
+The context of an accepted pulse in track is pushed 350 cycles after ``pulse_valid_o`` (measured by
+``make test-servo_return``),
 against the specification's bound of 2,000. The division takes 41 of them, and a change of the pulse
 period adds the rescale multiply, about 60 cycles. The prediction for the next event is ready about
 140 cycles after the push and the spacing about 90 cycles after that. Events closer than about 590
@@ -344,7 +345,8 @@ w0 (settle)                 (all runs)   (pulses)    lock + 300
 
 Narrower tracking lowers the loop noise, and 0.045 keeps the 24 h onset error at 1.28 ns (0.93 ns at
 0.05). Narrower acquisition (0.1) stops the bias trips at the cost of a settle time of up to about 230
-pulses. The table was taken with lock declared on entry into track. The switch to the tracking gains
+pulses. The table was taken with lock declared on entry into track, while the grid still used the
+interval-mean tick length. The switch to the tracking gains
 then leaves a transient of up to 33 ns in the first 300 pulses, which a stricter settle criterion does
 not shorten, because it comes from the state that the acquisition loop hands over. Lock is therefore
 held back for LOCK_COUNT accepted pulses in track (256 by default), which also covers the jitter of the
@@ -420,19 +422,9 @@ timebase_wrap          counter started 3,000 cycles below 2^32, stamp 2^32 - 1, 
                        the carry, stamp 2^32
 =====================  ==============================================================================  ===========
 
-Every test ran with ``make test-timebase_NAME`` or ``make long-timebase_NAME`` on the design with
-the drift per tick. Every test except ``timebase_return`` passes. ``timebase_return`` stops at the
-assertion ``leaves_holdover_to_track`` of ``btm_servo_chk`` at the pulse after its late return. Its
-contexts agree with the Servo section: the late return sets track, and the next pulse, an accepted
-pulse in track with zero gains and a zero bias limit, leaves the servo in acquire with the step
-flag on its context. The checker
-clears its record of the late return at the next context push, which is now the push of the stand-in
-that the late return followed (107 cycles after its strobe, the late return 76 cycles after it), so
-it judges the next pulse as an event in holdover. The checker, not the servo, is at fault, and the test
-stays failing until the checker is fixed. The bench checks that every context carries a drift per tick
-of 0 and that the DRIFT readout is 0, as the drift gains are zero in every test. The bench simulates
+Every test passes (``make test-timebase_NAME`` and ``make long-timebase_NAME``). The bench simulates
 about 0.4 to 0.7 M cycles per second, so ``timebase_servo_glitch`` and ``timebase_servo_return`` take
-60 to 150 s and the others at most 60 s.
+60 to 90 s and the others at most 20 s.
 
 Servo testbench
 ^^^^^^^^^^^^^^^

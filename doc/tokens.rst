@@ -234,5 +234,6 @@ contexts for the rest of every stop, with pushes 3 to 12 cycles apart. Each test
 ``make test-token_NAME`` and takes under a second, and the cycle budgets are in
 ``dv/unit/token/unit.mk``.
 
-Not run: the ASAP7 flow on the unit, coverage, and any test at the top level. The unit is not yet
-connected in ``btm_dfe``.
+The unit also runs at the top level in every ``btm_dfe`` test, for example
+``make test-top_timing_p50_r0_l64``, which passes. Not run on the unit alone: the ASAP7 flow and
+coverage.
