@@ -6,7 +6,9 @@ finding below is a failing case they could show, the fix now in the design, and 
 covers it. A second review of the plan added the cases R1 to R5, the cases R6 to R12 were found while
 the servo, the token generator and the resampler were designed, and R13 to R15 while the pair estimator
 and the test unit were integrated and the servo was tuned. R16 and the rows after it were found while
-the first release was closed. Where the covering test does not exist yet, the row says so.
+the first release was closed. R23 to R27 concern the grid that follows the servo's drift within each
+interval: R23 was found by measurement, and R24 to R27 by a review of the grid document, given only the
+requirements and that document, before the RTL of the change was written. Where the covering test does not exist yet, the row says so.
 
 Severity is High where records would carry wrong data or wrong time without a flag, or the data path
 would hang, and Medium where a target or a budget would be missed.
@@ -320,3 +322,50 @@ would hang, and Medium where a target or a budget would be missed.
        reads two (interface.rst).
      - ``regs_apb_protocol`` (wait states), the registers' bench and proof, ``top_regs_bus``. Timing of
        the change has not been measured by ``make synth``.
+   * - R23
+     - The grid drew each pulse interval as a chord with the interval-mean tick length, while the servo
+       holds a drift. At 0.01 ppm/s and 1 s pulses the grid lay up to 1.25 ns off the servo's curve in
+       mid-interval, which added to every peak of the servo's share.
+     - Medium
+     - Each context carries the tick length at the interval's start and the drift per base tick, formed
+       by a serial divider in the servo. The position of base offset k is quadratic in k, and a token's
+       tick length is the local one at its projected instant (grid.rst, Interval context and Grid
+       tokens).
+     - ``servo_bow`` (the grid error averaged over every locked interval at 33 points of the interval,
+       at +50 and -50 ppm, flat within 0.1 ns, measured 0.001 ns), the token tests with random drift
+       and both limits against their model, every top-level test against the model, the
+       ``top_timing_*`` runs.
+   * - R24
+     - A change of the pulse period while locked kept the drift a, which is a change per interval, so
+       the prediction, the stand-ins and the grid ran a drift P_old / P_new times wrong. From 1 s to
+       1 ms pulses the error reached 20 ns after 63 intervals, and from 1 ms to 1 s it reached -20 ns
+       after 2 s, with lock still reported.
+     - High
+     - d is formed with the base ticks of the interval that the event ends, and at a change of the
+       pulse period the servo rescales a = floor(d x P / 2^16) with its multiplier (grid.rst, Drift per
+       tick).
+     - ``servo_period`` (a period change from 1 s to 0.5 s and back while locked, every context
+       bit-exact against the reference, no lock loss).
+   * - R25
+     - d reaches its 40-bit limit when abs(a) >= 2^23 x P_prev (7.45 ppm/s of drift), which a large
+       acquisition drift gain can cause. The grid then misses the next prediction by more than one
+       unit of 2^-32 periods.
+     - Low
+     - The limit and the floor of d are defined, and the end-of-interval agreement is stated only while
+       d is within its range, which holds after lock.
+     - ``servo_drift_limit`` (the rounding and limit vectors, then an acquisition drift gain that drives
+       d past both limits with two period changes).
+   * - R26
+     - The token's tick length leaves out the slew, so while a slew runs the group delay is converted
+       with a tick length that differs by up to the slew rate.
+     - Low
+     - No change. The document says that the token carries the servo's local tick length, and the
+       records concerned carry SLEWING.
+     - None. The slew rate is at most SLEW_RATE, and the records are flagged.
+   * - R27
+     - The timing budget still held the 1.25 ns of prediction from the interval-mean tick length among
+       its fixed bounds.
+     - Low
+     - The term is dropped and the servo's share is measured again on the grid that follows the drift
+       (grid.rst, Timing budget).
+     - ``servo_onset``, ``servo_noise``, ``servo_dropouts``.
