@@ -47,7 +47,7 @@ CI_MOVED := servo_noise servo_dropouts servo_khz timebase_servo_return timebase_
 TESTS := $(filter-out $(CI_MOVED),$(TESTS))
 LONG_TESTS += $(CI_MOVED)
 
-.PHONY: all ci lint coef-check header-check elab test coverage known-issues mutants synth pnr clean help list-tests
+.PHONY: all ci lint coef-check header-check elab builds test coverage known-issues mutants synth pnr clean help list-tests
 all: lint elab test
 
 # name, build and expected wall time of every test, for scripts
@@ -112,9 +112,12 @@ longest_first = $(shell printf '%s %s %s\n' $(foreach t,$(1),$(t) $(or $($(t)_SE
 
 # every build first, then the longest runs first; with builds still running, make would start
 # whichever run is ready and leave the longest for the end
+builds:
+	@$(MAKE) --no-print-directory -s -k -j $(JOBS) $(addprefix build-,$(call longest_first,$(RUN_TESTS))) || true
+
 test:
 	@mkdir -p $(BUILD)/log; rm -f $(BUILD)/log/*.result
-	@$(MAKE) --no-print-directory -s -k -j $(JOBS) $(addprefix build-,$(call longest_first,$(RUN_TESTS))) || true
+	@$(MAKE) --no-print-directory -s builds
 	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(call longest_first,$(RUN_TESTS))) || true
 	@pass=0; fail=0; \
 	for t in $(RUN_TESTS); do \
@@ -179,9 +182,13 @@ elab: | $(BUILD)
 		script syn/elab.ys"
 	@echo "elab passed"
 
-# one-line mutants from dv/mutants/mutants.tsv, each applied to a copy and run against its tests
+# one-line mutants from dv/mutants/mutants.tsv, each applied to a copy and run against its tests;
+# the copies are built with this make's COVERAGE, so that in CI they find the suite's objects in the
+# compiler cache (MUTANTS_FLAGS=--no-warm there, since the suite has built every unchanged binary)
+MUTANTS_FLAGS ?=
 mutants:
-	$(PYTHON) scripts/btm_mutants.py run --jobs $(JOBS) --build $(BUILD)
+	$(PYTHON) scripts/btm_mutants.py run --jobs $(JOBS) --build $(BUILD) --set COVERAGE=$(COVERAGE) \
+		$(MUTANTS_FLAGS)
 
 # asap7 flow, outside CI: synth at full size, pnr unit by unit (sizes in syn/config.mk)
 # flow stages run at full size after synthesis, for example SYNTH_STAGES="floorplan place cts grt"
@@ -223,18 +230,31 @@ header-check: | $(BUILD)
 	$(PYTHON) scripts/btm_regs_check.py --build $(BUILD)/header
 
 # everything CI runs, in one command; coverage runs the whole suite, so test is not repeated. The
-# checks and proofs run beside the suite, and the known failures then reuse the suite's binaries.
-# The mutants run outside CI (make mutants), since with them CI would not fit a two-core host.
+# checks and proofs run beside the suite's builds. The mutants start once the suite is built and run
+# beside its runs, built with the coverage flags so that their copies hit the suite's compiler cache.
+# The known failures reuse the suite's binaries.
+ccache_hits = if [ -n "$(OBJCACHE)" ]; then $(OBJCACHE) --print-stats | awk '$$1 ~ /^(direct|preprocessed)_cache_hit$$/ \
+	{ hit += $$2 } $$1 == "cache_miss" { miss += $$2 } \
+	END { printf "compiler cache, $(1): %d of %d compilations hit\n", hit, hit + miss }'; $(OBJCACHE) -z > /dev/null; fi
+
 ci: | $(BUILD)
 	@mkdir -p $(BUILD)/log; rm -f $(BUILD)/log/ci_*.rc; start=$$(date +%s); \
+	if [ -n "$(OBJCACHE)" ]; then $(OBJCACHE) -z > /dev/null; fi; \
 	( $(MAKE) --no-print-directory -k lint coef-check header-check elab formal > $(BUILD)/log/ci_checks.log 2>&1; \
 	  echo $$? > $(BUILD)/log/ci_checks.rc ) & \
+	nice -n 10 $(MAKE) --no-print-directory COVERAGE=1 BUILD=$(BUILD)/coverage builds; \
+	echo "suite built at $$(( $$(date +%s) - start )) s"; \
+	$(call ccache_hits,suite builds); \
+	( nice -n 10 $(MAKE) --no-print-directory COVERAGE=1 MUTANTS_FLAGS=--no-warm mutants > $(BUILD)/log/ci_mutants.log 2>&1; \
+	  echo $$? > $(BUILD)/log/ci_mutants.rc; echo "mutants done at $$(( $$(date +%s) - start )) s" >> $(BUILD)/log/ci_mutants.log ) & \
 	nice -n 10 $(MAKE) --no-print-directory coverage; echo $$? > $(BUILD)/log/ci_coverage.rc; \
+	echo "suite done at $$(( $$(date +%s) - start )) s"; \
 	$(MAKE) --no-print-directory COVERAGE=1 BUILD=$(BUILD)/coverage known-issues; \
 	wait; \
-	cat $(BUILD)/log/ci_checks.log; \
+	cat $(BUILD)/log/ci_checks.log $(BUILD)/log/ci_mutants.log; \
+	$(call ccache_hits,mutants); \
 	pass=0; fail=0; \
-	for stage in checks coverage; do \
+	for stage in checks coverage mutants; do \
 		if [ "$$(cat $(BUILD)/log/ci_$$stage.rc 2>/dev/null)" = 0 ]; then pass=$$((pass+1)); \
 		else fail=$$((fail+1)); echo "failed: $$stage"; fi; \
 	done; \

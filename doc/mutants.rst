@@ -75,11 +75,19 @@ the fault and runs the row's tests one after the other, ending the row at the fi
 the fault. Each test is built before it is run, under a limit of its own: every process of the build
 may use 3,600 s of processor time. A build that fails or reaches the limit is reported as a build error
 or a build time-out and counts as no kill. Only the run is timed against the test: every process of it
-may use 900 s of processor time. The limits are in processor time because the mutants were set up to
-run beside the rest of CI at a lower priority, where wall time says little, and a build or run that is
-still going after four hours of wall time is ended as well. They now run outside CI (verification.rst,
-CI time). A run that reaches a limit is a time-out,
-which is no kill.
+may use 900 s of processor time. The limits are in processor time because the mutants run beside the
+rest of CI at a lower priority, where wall time says little, and a build or run that is still going
+after four hours of wall time is ended as well. A run that reaches a limit is a time-out, which is no
+kill.
+
+``make ci`` starts the mutants as soon as the suite's binaries are built, and they run beside the
+suite's runs with every row of the table. Their copies are built with the suite's coverage flags
+(``--set COVERAGE=1``), so every object that the fault leaves unchanged is found in the compiler cache
+that the suite's builds filled, and the build from an unchanged copy is left out (``--no-warm``).
+Verilator writes the same relative file names in every copy, so no base folder needs to be set for the
+cache. ``make ci`` prints the hit rate of the suite's builds and of the mutants, and the result of every
+row goes into its log. A row that survives without a waiver, does not build or times out fails the
+mutant stage, and with it the run.
 
 Each row names the fastest test that kills it, a unit bench in every row. The candidates of each row
 (its unit's tests, and the smaller builds of the same bench) were run shortest first until one killed

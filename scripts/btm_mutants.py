@@ -24,6 +24,8 @@ TABLE = "dv/mutants/mutants.tsv"
 BUILD_LIMIT = 3600
 RUN_LIMIT = 900
 WALL_LIMIT = 14400
+# variables given to every make in a copy, such as COVERAGE=1 to build with the flags of the suite
+MAKE_VARS = []
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "waiver"]
 
 # fixed operator list, tried in this order on a drawn line
@@ -196,7 +198,7 @@ def locate(row, root="."):
 
 # a make in a copy, ended with its whole process group at the limit so no simulation is left behind
 def make(work, goals, limit, cpu_limit=None):
-    cmd = ["make", "-C", work, "--no-print-directory", "BUILD=build"]
+    cmd = ["make", "-C", work, "--no-print-directory", "BUILD=build"] + MAKE_VARS
     cmd += goals if isinstance(goals, list) else [goals]
 
     def limit_cpu():
@@ -351,6 +353,8 @@ def main():
     r.add_argument("--every", action="store_true", help="run every test of a row, to time each")
     r.add_argument("--table", default="")
     r.add_argument("--no-warm", action="store_true", help="leave out the unchanged builds")
+    r.add_argument("--set", action="append", default=[], metavar="VAR=VALUE",
+                   help="make variable for the builds and runs of the copies")
     loc = sub.add_parser("locate")
     loc.add_argument("--table", default="")
     args = p.parse_args()
@@ -361,6 +365,7 @@ def main():
         TABLE = args.table
     if args.cmd == "locate":
         return relocate(args)
+    MAKE_VARS.extend(args.set)
     return run(args)
 
 
