@@ -229,14 +229,15 @@ coef-check: test-sine-table | $(BUILD)
 header-check: | $(BUILD)
 	$(PYTHON) scripts/btm_regs_check.py --build $(BUILD)/header
 
-# everything CI runs, in one command; coverage runs the whole suite, so test is not repeated. The
-# checks and proofs run beside the suite's builds. The mutants start once the suite is built and run
-# beside its runs, built with the coverage flags so that their copies hit the suite's compiler cache.
-# The known failures reuse the suite's binaries.
+# compiler cache hits since the last count, which starts a new one
 ccache_hits = if [ -n "$(OBJCACHE)" ]; then $(OBJCACHE) --print-stats | awk '$$1 ~ /^(direct|preprocessed)_cache_hit$$/ \
 	{ hit += $$2 } $$1 == "cache_miss" { miss += $$2 } \
 	END { printf "compiler cache, $(1): %d of %d compilations hit\n", hit, hit + miss }'; $(OBJCACHE) -z > /dev/null; fi
 
+# everything CI runs, in one command; coverage runs the whole suite, so test is not repeated. The
+# checks and proofs run beside the suite's builds. The mutants start once the suite is built and run
+# beside its runs, built with the coverage flags so that their copies hit the suite's compiler cache.
+# The known failures reuse the suite's binaries.
 ci: | $(BUILD)
 	@mkdir -p $(BUILD)/log; rm -f $(BUILD)/log/ci_*.rc; start=$$(date +%s); \
 	if [ -n "$(OBJCACHE)" ]; then $(OBJCACHE) -z > /dev/null; fi; \
