@@ -83,9 +83,10 @@ kill.
 ``make ci`` starts the mutants as soon as the suite's binaries are built, and they run beside the
 suite's runs with every row of the table. Their copies are built with the suite's coverage flags
 (``--set COVERAGE=1``), so every object that the fault leaves unchanged is found in the compiler cache
-that the suite's builds filled, and the build from an unchanged copy is left out (``--no-warm``).
-Verilator writes the same relative file names in every copy, so no base folder needs to be set for the
-cache. ``make ci`` prints the hit rate of the suite's builds and of the mutants, and the result of every
+that the suite's builds filled, and the build from an unchanged copy is left out (``--no-warm``). In
+the run given in ``verification.rst`` (CI time), 1,087 of the copies' 1,244 compilations hit the cache.
+Verilator writes the same relative file names in every copy, so no base folder (``CCACHE_BASEDIR``)
+needs to be set for the cache. ``make ci`` prints the hit rate of the suite's builds and of the mutants, and the result of every
 row goes into its log. A row that survives without a waiver, does not build or times out fails the
 mutant stage, and with it the run.
 

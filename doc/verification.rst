@@ -1666,61 +1666,69 @@ final design took 95 and 99 minutes on a shared host (``top_pair_target_r4``, 5,
 CI time
 -------
 
-``make ci`` runs two streams side by side. Lint, the coefficient checks, elaboration and the proofs run
-at normal priority, and each proof has a limit of 1,800 s. The suite with coverage runs at nice 10. It
-builds every binary first and then starts the runs longest first, because while builds are still going
-make starts whichever run is ready and leaves the longest for the end. The known failures then run on
-the suite's own binaries. Both streams use ``JOBS`` jobs, the number of cores unless given. The mutants
-run outside CI (``make mutants``), because with them CI does not fit a two-core host.
+``make ci`` runs three streams side by side. Lint, the coefficient and header checks, elaboration and
+the proofs run at normal priority, and each proof has a limit of 1,800 s. The suite with coverage runs
+at nice 10. It builds every binary first and then starts the runs longest first, because while builds
+are still going make starts whichever run is ready and leaves the longest for the end. The mutants start
+at nice 10 once the suite's binaries are built, and run beside its runs. Their copies are built with
+the suite's coverage flags, so that only the files that a fault changes miss the compiler cache
+(``mutants.rst``). The known failures then run on the suite's own binaries. Every stream uses ``JOBS``
+jobs, the number of cores unless given. ``make ci`` prints the time at which each stream ended, the
+compiler cache's hits for the suite's builds and for the mutants, and a closing line with the number
+of the three stages (checks, coverage and mutants) that passed and failed.
 
 A cold run is set by its builds and by the top-level runs. The fast tier has 173 tests and the known
 failure on 53 builds, and the compiler cache (``build/ccache``) starts empty. The tasks of the top-level
 testbench are methods of the class ``btm_top_tests``, since Verilator inlines module tasks into their
-callers. Before that change the whole testbench was one coroutine of about 7 MB of C++, which took one core about 25 minutes to
-compile for each top-level build. Each top-level build now takes about 4 minutes of processor time.
-With line and branch coverage the top-level runs take about 1.2 to 2.2 times their plain wall time.
+callers. Before that change the whole testbench was one coroutine of about 7 MB of C++, which took one
+core about 25 minutes to compile for each top-level build. Each top-level build now takes about 4
+minutes of processor time. With line and branch coverage the top-level runs take about 1.2 to 2.2
+times their plain wall time.
 
-``.ci/run`` was run on a clean clone with an empty home folder and an empty compiler cache, pinned to
-two cores with ``taskset -c 0,1`` (so ``JOBS`` was 2), while the other six cores were busy with other
-work:
+``.ci/run`` of the present design was run on a clean clone with an empty home folder and an empty
+compiler cache (in the clone's ``build/ccache``), pinned to two cores with ``taskset -c 0,1`` (so
+``JOBS`` was 2), while simulations and layouts ran on the other six cores. It passed in 4,442 s (74
+minutes), and ``make ci`` reported 4,434 s and 3 stages passed:
 
-=====================================================  =============================================
-Step                                                   Time from the start
-=====================================================  =============================================
-lint, coefficient checks, elaboration, 11 proofs       about 12 minutes, beside the builds
-every build of the suite                               53 minutes
-suite with coverage, 176 tests passed                  5,454 s (90.9 minutes)
-known failure (``servo_onset``, fails as listed)       5,583 s
-mutants, 57 of 58 killed, row 20 waived                7,508 s (125 minutes)
-=====================================================  =============================================
+==============================================  ==================================
+Step                                            Time from the start of ``make ci``
+==============================================  ==================================
+lint, checks, elaboration and 11 proofs         326 s, beside the builds
+every build of the suite (53 builds)            2,403 s (40 minutes)
+mutants, 58 of 60 rows killed, 2 waived         3,705 s (62 minutes)
+suite with coverage, 173 tests passed           4,353 s (73 minutes)
+known failure ``servo_onset``, still failing    4,434 s (74 minutes)
+==============================================  ==================================
 
-That run still had ``top_rate2``, ``top_lin256_c2`` and ``top_test_dac`` in the fast tier, 925 s of run
-on one core between them, and the mutants after the suite, built with the coverage flags. With the
-mutants it passed the 120 minutes that CI allows, so they now run outside it. Those three runs were then moved to the long
-tier, and the coverage check was run again on the same data without them: 98.6 % of lines, 93.5 % of
-branches and all 57 cover points. Without them the suite ends about 460 s earlier on two cores, about
-83 minutes, and the known failure adds about two minutes on one core. The moved runs, each with the
-test of the suite that covers it, are listed under `Tests`_.
+The suite reached 98.6 % of lines, 93.5 % of branches and 57 of 57 cover points, and the waived
+mutants are rows 20 and 61. The mutants took 1,302 s from the end of the builds, sharing the two cores
+with the suite's runs. Of the copies' compilations 1,087 of 1,244 hit the cache (87 %), against 273 of
+1,090 for the suite's own builds, which share only Verilator's runtime objects. Most rows cost their
+bench's Verilator run, the files that the fault changes and the link. The last two rows, 29 and 55 of
+the registers unit, took about 11 minutes each, because their faults fall into the one file of 15 MB
+of C++ that Verilator writes for the register bench, which took more than 6 minutes of processor time
+and about 1.4 GB of memory to compile. The run ended 46 minutes inside the 120 minutes that CI allows,
+so the rows of later draws fit with room.
 
-``.ci/run`` of the present fast tier was then run whole, again on a clean clone with an empty home folder
-and compiler cache, pinned to six cores (``taskset -c 2-7``, so ``JOBS`` was 6) on a host whose other
-work ran at nice 19. It passed in 2,440 s (40.7 minutes) and used 164 minutes of processor time: the
-checks and 11 proofs, 173 tests of the suite, 98.6 % of lines, 93.5 % of branches, 57 of 57 cover
-points, and ``servo_onset`` still failing as listed. No run was made on eight cores. The half-hour aim on eight cores is not
-shown, because the builds of the suite took about 28 minutes on six cores, beside the proofs.
+Without the mutants, the same ``.ci/run`` on two cores (``taskset -c 0,1``) of an otherwise idle host
+passed in 3,115 s (52 minutes), with the builds done after 36 minutes. The builds of the run above took
+40 minutes on the shared host.
 
-With the register header check added and the longer r = 4 estimator tests, ``.ci/run`` was run again
-on a clean clone with an empty home folder and compiler cache, pinned to five cores (``taskset -c
-0-4``) that it shared with one long simulation. It passed in 2,413 s (40.2 minutes) with the same
-coverage figures and ``servo_onset`` still failing as listed.
+An earlier clean run on two cores with the mutants after the suite, each copy built with the coverage
+flags, took 7,508 s (125 minutes), past the 120 minutes that CI allows. At that time ``top_rate2``,
+``top_lin256_c2`` and ``top_test_dac`` were still in the fast tier, with 925 s of run on one core
+between them. Those three runs were then moved to the long tier, and the coverage check was run again on
+the same data without them: 98.6 % of lines, 93.5 % of branches and all 57 cover points. The moved runs,
+each with the test of the suite that covers it, are listed under `Tests`_. The mutants then ran outside
+CI until they were put back beside the suite's runs.
 
-The present design, with the write register of the final filter's input buffer, was run through
-``.ci/run`` on a clean clone with an empty home folder and compiler cache, pinned to two cores
-(``taskset -c 6,7``, so ``JOBS`` was 2) while layouts ran on the other six cores. It passed in 55
-minutes (``make ci`` reported 3,317 s): lint, the coefficient and header
-checks, elaboration, 11 proofs, 173 tests of the suite, 98.6 % of lines, 93.5 % of branches and 57 of
-57 cover points, with ``servo_onset`` still failing as listed. This is well below the estimate of 82
-minutes drawn from the processor time of the six-core run above, which shared its host.
+Without the mutants, ``.ci/run`` of the fast tier passed in 2,440 s (40.7 minutes) on six cores
+(``taskset -c 2-7``) on a host whose other work ran at nice 19, using 164 minutes of processor time, and
+in 2,413 s (40.2 minutes) on five cores (``taskset -c 0-4``) that it shared with one long simulation.
+With the write register of the final filter's input buffer it passed in 3,317 s (55 minutes) on two
+cores (``taskset -c 6,7``) while layouts ran on the other six. No run was made on eight cores. The
+half-hour aim on eight cores is not shown, because the builds of the suite took about 28 minutes on six
+cores, beside the proofs.
 
 Gate-level run
 --------------
@@ -2043,7 +2051,8 @@ branches               93.5 %                      90 %
 cover properties       57 of 57 hit                every one, or listed
 =====================  ==========================  =============
 
-These figures are from the ``.ci/run`` of the present fast tier on six cores (CI time, above). Every
+These figures, 4,545 of 4,608 lines and 29,189 of 31,217 branches, are from the ``.ci/run`` of the
+present design on two cores (CI time, above), as were those of the earlier run on six cores. Every
 cover property was hit, and ``COVERAGE_KNOWN_POINTS`` is empty. An earlier run gave 98.6 % of lines
 (4,528 of 4,591), 93.8 % of branches (32,120 of 34,237) and 54 of 57 cover properties. The three it
 missed were the droop's ``cover_sched_full`` (a full queue under an output stall),

@@ -90,12 +90,14 @@ register tables of `doc/interface.rst` and `doc/test.rst`, and the header compil
 (Yosys reads the whole design and finds no latch, loop, undriven or multiply driven net), `formal`
 (SymbiYosys proofs at small sizes, see `doc/formal.rst`), `coverage` (the unit and fast top-level tests,
 fixed seeds, assertions on, random RAM and flop contents at time zero, built with line, branch and
-cover-point coverage, then 90 % of the RTL's lines and branches and every cover point) and
-`known-issues` (the listed failing tests, which do not fail the run). `make test` runs the same tests
-without coverage. Single tests run as `make test-NAME` in the fast tier and `make long-NAME` in the
-long tier, and `make test-long` runs the whole long tier. The mutants (`make mutants`, deliberate test
-bugs applied to copies of the RTL) run outside CI, because CI must fit a two-core host (see
-`doc/verification.rst`, CI time).
+cover-point coverage, then 90 % of the RTL's lines and branches and every cover point), `mutants`
+(every row of `dv/mutants/mutants.tsv`, a deliberate test bug applied to a copy of the RTL and run
+against its test, started once the suite is built and run beside its runs) and `known-issues` (the
+listed failing tests, which do not fail the run). It ends with a line giving how many of its three
+stages (checks, coverage, mutants) passed and failed. `make test` runs the same tests without
+coverage. Single tests run as `make test-NAME` in the fast tier and `make long-NAME` in the long tier,
+and `make test-long` runs the whole long tier. From a clean clone on two cores `.ci/run` took 74
+minutes (`doc/verification.rst`, CI time).
 Tools: Verilator 5.052, gcc, slang, Yosys with read_slang, SymbiYosys with Yices, Verible, lcov, ccache
 (optional) and Python 3 with NumPy and SciPy. The OpenROAD flow targets `synth` and `pnr` need
 `FLOW_HOME` and run outside CI.
@@ -132,8 +134,9 @@ Each figure names the make target that measured it.
 | Standard cells, flops and macros at full size after synthesis, the same design | | 520,598 cells, 83,790 flops, 69 macros | `make synth` |
 | Worst slack at full size, the same design, after detailed placement, ideal clock, estimated parasitics | 0 ps or more | 195 ps setup (WC); -60 ps hold on 256 output ports (missed, left to the repair after clock tree synthesis) | `make synth SYNTH_STAGES="floorplan place"` |
 | Layout unit by unit: every net routed, no router DRC violation, setup and hold slack at WC and BC, extracted parasitics | all routed, 0, 0 ps or more | `btm_local_cfg`, `btm_framer`, `btm_sinc`, `btm_modif` (NumChannels 8), `btm_droop`, `btm_timebase` and `btm_test` met (worst 21, 26, 19, 27, 8, 25 and 1 ps, hold at BC); `btm_token_gen` routed with 4 violations; `btm_final_fir`, `btm_halfband` and `btm_regs` stopped in detailed routing with no failing endpoint after global routing (estimated parasitics); `btm_resampler` (NumChannels 16) stopped after global routing at -6 ps setup (WC); `btm_pair` not laid out (see Layout) | `make pnr UNIT=<unit>` for each unit named |
-| Coverage of the RTL by `make test`, lines and branches (generated sine table left out), and the checkers' cover properties | 90 %, 90 %, every one | 98.6 %, 93.5 %, 57 of 57 | `make coverage` (in `.ci/run` of the present design on two cores, 55 minutes) |
-| Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | 58 of 60 killed, 2 waived as equivalent (rows 1 to 59 in one run of the whole table on the present design, about 19 minutes on two cores; rows 60 and 61, drawn from the input buffer's write register, run after it) | `make mutants` |
+| Coverage of the RTL by `make test`, lines and branches (generated sine table left out), and the checkers' cover properties | 90 %, 90 %, every one | 98.6 %, 93.5 %, 57 of 57 | `make coverage` (in `.ci/run` of the present design on two cores, 74 minutes with the mutants) |
+| Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | 58 of 60 killed, rows 20 and 61 waived as equivalent, the whole table in `.ci/run` of the present design on two cores, 1,302 s beside the suite's runs | `make mutants` (in `make ci`) |
+| Wall time of `.ci/run` from a clean clone with an empty compiler cache, two cores (`taskset -c 0,1`) beside other work | 120 minutes allowed | 4,442 s (74 minutes): builds 40 minutes, mutants done at 62 minutes, suite at 73 minutes | `make ci` |
 | Test sine injected after the sinc, 250 Hz, 0.6 of full scale | A times the chain's gain, at the instant of its words | 1.0000001 of it, -0.23 ns | `make long-top_test_sine` |
 | Test DAC looped into a modulator input, 250 Hz, 0.5 of full scale | A times the final bank's gain | 1.0000095 of it, -0.01 ns, every bit as the model's | `make long-top_test_dac` |
 | Pair residual, B 300 ns late with 0.5 % gain mismatch, band-limited noise at -20 dBFS, r = 0 | 2 ns, 0.01 % | 0.023 ns and 0.00002 % worst over 32 readouts after convergence, 0.001 ns and 0.00000 % fitted on the records | `make long-top_pair_target_r0` |
@@ -257,12 +260,8 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   trim value free, so stops, restarts and several channels rest on the checker in simulation. Of the
   scheduler proofs only the local switch and the sinc's always-ready task are unbounded; the others are
   bounded at the depths in `doc/formal.rst`.
-- The mutants run outside CI, with `make mutants`. The present `.ci/run` passed in 55 minutes on two
-  cores (`taskset -c 6,7`, clean clone, empty home folder and compiler cache) while layouts ran on the
-  other six, and the mutants took about 32 minutes on two cores when they still ran after the suite, so
-  together they would leave too little of the 120 minutes on a slower or shared two-core host. The
-  half-hour aim of `make ci` on eight cores is not met: the builds of the suite took about 28 minutes on
-  six cores (`doc/verification.rst`, CI time).
+- The half-hour aim of `make ci` on eight cores is not met: the builds of the suite took about 28
+  minutes on six cores (`doc/verification.rst`, CI time).
 - The long tier was run whole in two parts with the same RTL, on a host shared with other work
   (`doc/verification.rst`, Long tier on the final design), and the four runs whose definitions were
   corrected afterwards were run again on the same design. That design is the present one without the
