@@ -325,7 +325,7 @@ endtask
 // the pair target at a slow rate, brought in as a host would: quick steps with a short start-up
 // hold and a short count until the channel converges, then the rate's own settings from the
 // interface document, and the residuals once the last quick updates have reached the resampler.
-// the count of 2,048 clears the converged bit again, but the combiner keeps the average
+// the count of 16,384 clears the converged bit again, but the combiner keeps the average
 task automatic test_pair_slow();
   pair_setting_t setting;
   longint tick;
@@ -340,11 +340,11 @@ task automatic test_pair_slow();
   check_pair_readouts("quick steps");
 
   setting.mu_gain = 6;
-  setting.mu_delay = plusarg_int("mu_delay", 12);
+  setting.mu_delay = plusarg_int("mu_delay", 14);
   setting.energy_shift = 6;
   setting.metric_shift = plusarg_int("metric_shift", 8);
-  setting.update_limit = plusarg_int("update_limit", 512);
-  setting.converge_count = plusarg_int("converge_count", 2048);
+  setting.update_limit = plusarg_int("update_limit", 128);
+  setting.converge_count = plusarg_int("converge_count", 16384);
   write_pair_settings(setting);
   $display("pair: rate settings from pair tick %0d", model.pair_ticks);
   repeat (plusarg_int("settle_ticks", 32)) pair_sync(tick);

@@ -205,8 +205,8 @@ PAIR_MORE_LONG := top_pair_target_r4 top_pair_c4 top_pair_fallback_b
 # r = 4 is brought in with the quick steps, a hold of 16 ticks and a count of 32, then runs at the
 # settings that the interface document gives for r = 4
 PAIR_R4 := +test=pair_slow +rate=4 +minimum=1 +quick_energy_shift=4 +quick_metric_shift=3 \
-	+quick_count=32 +crossfade=16 +mu_delay=14 +metric_shift=8 +update_limit=384 \
-	+converge_count=32768 +settle_ticks=32 +checks=16 +spacing=8 +trace_every=4
+	+quick_count=32 +crossfade=16 +mu_delay=14 +metric_shift=8 +update_limit=128 \
+	+converge_count=16384 +settle_ticks=32 +checks=16 +spacing=8 +trace_every=4
 $(eval $(call top_test,top_pair_rate4_short,top_c1_m2,$(C1M2),+test=pair_rate +rate=4 +minimum=1 +energy_shift=2 +checks=4 +ticks=2 +seed=70,26000000))
 $(eval $(call top_test,top_pair_target_r4,top_c1_m2,$(C1M2),$(PAIR_R4) +seed=71,420000000))
 $(eval $(call top_test,top_pair_c4,top_c4_m2,$(C4M2),+test=pair_channels +seed=72,60000000))

@@ -49,16 +49,16 @@ pair_lms_converge_PARAMS := -GNumChannels=2
 pair_lms_converge_ARGS := +test=converge +seed=11 +max_cycles=$(pair_lms_converge_CYCLES)
 
 # slowest rate: the trim step carries the 2^r shift, and a sample is 16 times longer, so the delay
-# step is 2^-14 to keep the trim noise within the target. the smoothed step sits about 2^7 below
-# zero from its floor at metric_shift 8, so the update limit is 384, and the count spans four time
-# constants of the slower loop
+# step is 2^-14 to keep the trim noise within the target, and the update limit scales with it. the
+# limit is then about three standard deviations of the smoothed step, so a count of 32,768 is often
+# broken by noise, and 16,384 is used
 TESTS += pair_lms_rate4
 pair_lms_rate4_CYCLES := 15300000
 pair_lms_rate4_TOP := tb_btm_pair_lms
 pair_lms_rate4_SRC := $(PAIR_LMS_SRC)
 pair_lms_rate4_BUILD := pair_lms
-pair_lms_rate4_ARGS := +test=converge +seed=12 +rate=4 +mu_delay=14 +update_limit=384 +metric_shift=8 \
-	+converge_count=32768 \
+pair_lms_rate4_ARGS := +test=converge +seed=12 +rate=4 +mu_delay=14 +update_limit=128 +metric_shift=8 \
+	+converge_count=16384 \
 	+settle_ticks=100000 +max_cycles=$(pair_lms_rate4_CYCLES)
 
 # start-up and restart: the trim must not pass the skew by more than a tenth
@@ -74,8 +74,8 @@ pair_lms_startup_rate4_CYCLES := 21200000
 pair_lms_startup_rate4_TOP := tb_btm_pair_lms
 pair_lms_startup_rate4_SRC := $(PAIR_LMS_SRC)
 pair_lms_startup_rate4_BUILD := pair_lms
-pair_lms_startup_rate4_ARGS := +test=startup +seed=25 +rate=4 +mu_delay=14 +update_limit=384 \
-	+metric_shift=8 +converge_count=32768 +settle_ticks=100000 +restart_ticks=40000 \
+pair_lms_startup_rate4_ARGS := +test=startup +seed=25 +rate=4 +mu_delay=14 +update_limit=128 \
+	+metric_shift=8 +converge_count=16384 +settle_ticks=100000 +restart_ticks=40000 \
 	+max_cycles=$(pair_lms_startup_rate4_CYCLES)
 
 # twice the H6 delay between the resampler and the estimator
