@@ -73,11 +73,21 @@ module tb_btm_dfe #(
   longint unsigned record_timeout = 64'd0;
   longint unsigned last_progress = 0;
 
+  // last record of each channel, for the watchdog report
+  bit [31:0] last_label[C] = '{default: 0};
+  bit [31:0] last_index[C] = '{default: 0};
+  bit seen_channel[C] = '{default: 0};
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > cycle_budget) $fatal(1, "watchdog: cycle budget of %0d exceeded", cycle_budget);
-    if (record_timeout != 0 && cycle > last_progress + record_timeout)
+    if (cycle > cycle_budget) begin
+      report_progress();
+      $fatal(1, "watchdog: cycle budget of %0d exceeded", cycle_budget);
+    end
+    if (record_timeout != 0 && cycle > last_progress + record_timeout) begin
+      report_progress();
       $fatal(1, "watchdog: no record for %0d cycles at cycle %0d", record_timeout, cycle);
+    end
   end
 
   function automatic longint unsigned cycle_now();
@@ -96,6 +106,33 @@ module tb_btm_dfe #(
   btm_chain_model model;
   btm_rng rng;
   int unsigned seed;
+
+  // a run stopped by its budget shows records up to the stop, a stalled stream shows its last
+  // record long before it and the model's channels ahead of it
+  function automatic void report_progress();
+    $display("watchdog: %0d records received, %0d checked by the scoreboard, %0d by the model",
+             (sink == null) ? 0 : sink.records, (board == null) ? 0 : board.records,
+             (model == null) ? 0 : model.checked);
+    $display("watchdog: last record at cycle %0d, %0d cycles before cycle %0d", last_progress,
+             cycle - last_progress, cycle);
+    for (int c = 0; c < C; c++) begin
+      string pending;
+      pending = "none pending in the model";
+      if (model != null)
+        for (int i = model.expected.size() - 1; i >= 0; i--)
+        if (model.expected[i].filled[c]) begin
+          pending = $sformatf("model ahead to label %0d index %0d", model.expected[i].tag.label,
+                              model.expected[i].tag.index);
+          break;
+        end
+      if (seen_channel[c])
+        $display("watchdog: channel %0d (streams %0d to %0d) last record label %0d index %0d, %s",
+                 c, c * M, c * M + M - 1, last_label[c], last_index[c], pending);
+      else
+        $display("watchdog: channel %0d (streams %0d to %0d) no record, %s", c, c * M,
+                 c * M + M - 1, pending);
+    end
+  endfunction
 
   // records for the double-precision reference script, the model keeps the inputs and positions
   bit dump_enabled = 0;
@@ -258,6 +295,12 @@ module tb_btm_dfe #(
     virtual function void take(input btm_record record);
       string line;
       board.take(record);
+      foreach (record.sample[c])
+      if (c < C) begin
+        last_label[c] = record.label;
+        last_index[c] = record.index;
+        seen_channel[c] = 1;
+      end
       time_record(record);
       pair_record(record);
       alias_record(record);
