@@ -77,6 +77,7 @@ module tb_btm_dfe #(
   bit [31:0] last_label[C] = '{default: 0};
   bit [31:0] last_index[C] = '{default: 0};
   bit seen_channel[C] = '{default: 0};
+  longint unsigned last_record_cycle = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -113,24 +114,45 @@ module tb_btm_dfe #(
     $display("watchdog: %0d records received, %0d checked by the scoreboard, %0d by the model",
              (sink == null) ? 0 : sink.records, (board == null) ? 0 : board.records,
              (model == null) ? 0 : model.checked);
-    $display("watchdog: last record at cycle %0d, %0d cycles before cycle %0d", last_progress,
-             cycle - last_progress, cycle);
+    if (sink != null && sink.records != 0)
+      $display(
+          "watchdog: last record at cycle %0d, %0d cycles before cycle %0d",
+          last_record_cycle,
+          cycle - last_record_cycle,
+          cycle
+      );
+    else $display("watchdog: no record by cycle %0d", cycle);
     for (int c = 0; c < C; c++) begin
       string pending;
       pending = "none pending in the model";
       if (model != null)
         for (int i = model.expected.size() - 1; i >= 0; i--)
         if (model.expected[i].filled[c]) begin
-          pending = $sformatf("model ahead to label %0d index %0d", model.expected[i].tag.label,
-                              model.expected[i].tag.index);
+          pending = $sformatf(
+              "model ahead to label %0d index %0d",
+              model.expected[i].tag.label,
+              model.expected[i].tag.index
+          );
           break;
         end
       if (seen_channel[c])
-        $display("watchdog: channel %0d (streams %0d to %0d) last record label %0d index %0d, %s",
-                 c, c * M, c * M + M - 1, last_label[c], last_index[c], pending);
+        $display(
+            "watchdog: channel %0d (streams %0d to %0d) last record label %0d index %0d, %s",
+            c,
+            c * M,
+            c * M + M - 1,
+            last_label[c],
+            last_index[c],
+            pending
+        );
       else
-        $display("watchdog: channel %0d (streams %0d to %0d) no record, %s", c, c * M,
-                 c * M + M - 1, pending);
+        $display(
+            "watchdog: channel %0d (streams %0d to %0d) no record, %s",
+            c,
+            c * M,
+            c * M + M - 1,
+            pending
+        );
     end
   endfunction
 
@@ -297,8 +319,8 @@ module tb_btm_dfe #(
       board.take(record);
       foreach (record.sample[c])
       if (c < C) begin
-        last_label[c] = record.label;
-        last_index[c] = record.index;
+        last_label[c]   = record.label;
+        last_index[c]   = record.index;
         seen_channel[c] = 1;
       end
       time_record(record);
@@ -316,7 +338,7 @@ module tb_btm_dfe #(
 
   // the sink samples at the rising edge and drives tready for the next one
   event record_done;
-  bit sink_live = 0;
+  bit   sink_live = 0;
 
   initial axis.tready = 1'b0;
 
@@ -328,6 +350,7 @@ module tb_btm_dfe #(
       axis.tready <= sink.next_ready();
       if (sink.records != records_before) begin
         last_progress = cycle;
+        last_record_cycle = cycle;
         ->record_done;
       end
     end
