@@ -238,8 +238,8 @@ Pair estimator registers
 The PAIR_LMS registers drive ``lms_cfg_o`` (``btm_pair_pkg::lms_cfg_t``) directly, like the combiner's
 settings, and the estimator uses a change from its next pair. Their fields and the arithmetic they
 enter are defined in the pair unit's document. The settings apply to every channel and every rate. At
-r = 4 a smaller trim step is needed (mu_delay 14 with PAIR_LMS_UPD_LIMIT 384, metric_shift 8 and
-PAIR_LMS_COUNT 32768).
+r = 4 a smaller trim step is needed, and the update limit scales with it (mu_delay 14 with
+PAIR_LMS_UPD_LIMIT 128, metric_shift 8 and PAIR_LMS_COUNT 16384).
 
 A write to PAIR_READ reads the estimator in its access cycle (``pair_read_en_o``), with the channel and
 select of the written value, so byte lanes 0 and 1 must be strobed. PAIR_READ_DATA shows the answer

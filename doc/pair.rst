@@ -266,8 +266,8 @@ without the rule.
 
 The trim noise from the modulators' own noise, in periods, grows with the length of a sample, so at
 slow rates the step must be smaller. Every halving of mu gives about 1.4 times less noise. The
-values tested are mu_delay = 8 at r = 0 and mu_delay = 14 at r = 4, where the loop then needs about
-60,000 to 66,000 ticks (2 minutes) to converge from 300 ns.
+values tested are mu_delay = 8 at r = 0 and mu_delay = 14 at r = 4, where a channel reports
+convergence from 300 ns after 56,000 to 92,000 ticks (2 to 3 minutes, Convergence below).
 
 At r = 4 the residual is loop noise with a correlation time of about 1 / G ticks (1,300 to 2,200
 ticks at mu_delay 12, 3,200 to 8,300 at mu_delay 14), so the mean over a window of 2,000 ticks is
@@ -285,9 +285,10 @@ mu_delay    Standard deviation  Median window worst   Largest window worst
 15          0.09 to 0.15 ns     0.10 to 0.17 ns       0.25 to 0.43 ns
 ==========  ==================  ====================  ====================
 
-With mu_delay 15, update_limit 256 and converge_count 32,768, channel 0 reported convergence at
-tick 78,339 with -2.3 ns and at tick 77,074 with -2.9 ns (seeds 12 and 31), outside the pair target.
-A longer count would come close to the count's limit of 65,535, so r = 4 uses mu_delay 14.
+With mu_delay 15 and the limit scaled to 64 (metric_shift 8 and converge_count 16,384), no channel
+had converged by tick 102,000 in the binary of ``make test-pair_lms_rate4`` run by hand with seeds 12
+and 31, and with a count of 8,192 the traced V would have converged three of the four channels, after
+tick 91,000. So r = 4 uses mu_delay 14.
 
 At slow rates the host therefore brings the loop in with larger steps and writes the rate's own
 settings once the channel has converged. The largest steps that keep G x L within the stability bound
@@ -297,7 +298,7 @@ ticks at any rate, after an overshoot of a few percent (311.5 ns at tick 136 at 
 ``make long-top_pair_target_r4``), because these steps exceed the bound for a monotonic approach. The
 channel then converges, and a crossfade of 16 samples takes it into the average. The host then writes the
 settings that the interface document gives for the rate (at r = 4 mu_gain 6, mu_delay 14,
-energy_shift 6, metric_shift 8, update_limit 384 and converge_count 32,768). g, the trim and the
+energy_shift 6, metric_shift 8, update_limit 128 and converge_count 16,384). g, the trim and the
 history are kept, and the updates made with the larger steps reach the resampler within 32 ticks. Note
 that a converge_count above the channel's count clears the converged bit at the next pair until the
 count has run out again. The combiner keeps the average meanwhile, because ``conv`` only decides the
@@ -309,21 +310,38 @@ Convergence
 V is the running mean of the signed trim steps. While the loop still moves the trim, V is about G x
 (remaining error), while its noise averages out, so update_limit sets the remaining error at which
 counting starts: update_limit = G x E with E the acceptable remaining error in 2^-28 periods. The
-default 8,192 corresponds to about 6 ns at mu_delay = 8. With a smaller mu the limit shrinks by the
-same factor, but never to the bias of V. The floor in its update leaves V about (2^metric_shift - 1) /
-2 below the mean step, whatever the step size. With metric_shift 8 and mu_delay 14, V settles at -126
-to -130 with a standard deviation of 37 to 39 (``make test-pair_lms_startup_rate4`` run by hand with
-+trace_every, seeds 25 and 32). The scaled limit of 128 then equals the bias, and with it (and a count
-of 8,192) no channel of ``make test-pair_lms_rate4`` was converged after 300,000 ticks with seeds 12
-and 31 (one converged at tick 41,588 and lost the flag again). A limit of 256 converged, but V passed
--256 about 9,700 ticks after the restart in ``make test-pair_lms_startup_rate4`` (seed 25, a count of
-16,384) and cleared the count. The limit at r = 4 is therefore 384, so counting starts once G x E lies
-between -256 and +512. R is the error power relative to the signal power, in units of about 2^-40. It
-rejects a gain mismatch and a gross delay error, and it keeps a channel whose gain is held at a limit
-from ever converging. The count then has to outlast the loop's settling, so converge_count should be
-several times 1 / G (1,024 by default, 32,768 at mu_delay = 14, where the count runs for about four
-time constants). Once converged, a channel keeps counting while V and R stay within twice their limits,
-so noise near a limit does not toggle the flag.
+default 8,192 corresponds to about 6 ns at mu_delay = 8, and with a smaller mu the limit shrinks by
+the same factor (128 at mu_delay 14). The update of V is rounded, so V follows the mean step without a
+bias of its own, but its noise does not shrink with the step. With metric_shift 8 and mu_delay 14, V
+settles at a mean of -3.3 to 4.7 with a standard deviation of 34 to 41 between ticks 60,000 and
+100,000, so the limit of 128 lies about three standard deviations out, and noise still clears a
+running count now and then (one to six counts of more than 1,000 ticks per channel before it
+converged at 16,384). This was measured in 18 channels, with the binaries of ``make
+test-pair_lms_rate4`` (seeds 12, 31, 41, 42 and 43) and ``make test-pair_lms_startup_rate4`` (seeds
+25, 32, 44 and 45) run by hand with +trace_every=1. The count and the flag follow from V and R alone,
+so each count below was evaluated on the traced values of these runs up to tick 100,000, and the runs
+made with a count of 16,384 reported the same ticks.
+
+==============  =========  =================  ================
+converge_count  Converged  Converged at tick  Residual then
+==============  =========  =================  ================
+8,192           18 of 18   46,109 to 57,911   -1.37 to 0.96 ns
+16,384          18 of 18   55,926 to 91,729   -0.34 to 0.57 ns
+32,768          12 of 18   72,310 to 99,498   -0.36 to 0.31 ns
+==============  =========  =================  ================
+
+After convergence \|V\| stayed below 180, within the limit of 256 that applies to a converged
+channel (below), and no channel lost the flag. The settings at r = 4 are therefore update_limit 128
+and converge_count 16,384, so counting starts once G x E lies within 128. A count of 32,768 is not
+reached by a third of the channels within 100,000 ticks, and one of 8,192 lets a channel report
+convergence up to 1.4 ns from the skew.
+
+R is the error power relative to the signal power, in units of about 2^-40. It rejects a gain mismatch
+and a gross delay error, and it keeps a channel whose gain is held at a limit from ever converging.
+The count then has to outlast the loop's settling, so converge_count should be several times 1 / G
+(1,024 by default, 16,384 at mu_delay = 14, where the count runs for two to five time constants). Once
+converged, a channel keeps counting while V and R stay within twice their limits, so noise near a
+limit does not toggle the flag.
 
 Instability and restart
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -657,8 +675,8 @@ pair_lms_converge       0        tick 1,072    0.02 ns         0.33 ns          
 pair_lms_converge       1        tick 1,071    0.16 ns         0.40 ns          -0.054 ns     0.0004 %
 pair_lms_latency        0        tick 1,072    0.15 ns         0.33 ns          0.046 ns      0.0003 %
 pair_lms_latency        1        tick 1,071    -0.07 ns        0.32 ns          -0.003 ns     0.0003 %
-pair_lms_rate4          0        tick 59,520   -0.06 ns        0.22 ns          -0.143 ns     0.0004 %
-pair_lms_rate4          1        tick 65,276   0.15 ns         0.39 ns          0.242 ns      0.0004 %
+pair_lms_rate4          0        tick 62,245   -0.05 ns        0.22 ns          -0.143 ns     0.0004 %
+pair_lms_rate4          1        tick 60,712   0.31 ns         0.39 ns          0.242 ns      0.0004 %
 pair_lms_back_to_back   0 to 2   tick 1,072    -0.08 to 0.04   0.30 to 0.41 ns  below 0.09    0.0004 %
 pair_lms_backpressure   0 to 2   tick 1,072    -0.22 to 0.04   0.29 to 0.37 ns  below 0.07    0.0004 %
 pair_lms_c1             0        tick 1,072    0.11 ns         0.31 ns          0.015 ns      0.0003 %
@@ -675,7 +693,7 @@ pair_lms_s256           all 128  ticks 1,071   -0.30 to 0.28   0.17 to 0.49 ns  
 
 The pair target (under 2 ns and 0.01 %) is met in every test. The binaries of the two r = 4 tests, run
 by hand with a second seed, give the same picture. pair_lms_rate4 with seed 31 converges at ticks
-58,623 and 66,143 (residuals -0.32 and -0.15 ns then), with worst delays of 0.24 and 0.30 ns and means
+79,957 and 64,001 (residuals -0.24 and -0.19 ns then), with worst delays of 0.24 and 0.30 ns and means
 of 0.040 and -0.162 ns. pair_lms_startup_rate4 with seed 32 peaks at 300.3 and -300.1 ns, stays within
 0.40 and 0.38 ns of the skew after the restart and ends with worst delays of 0.10 and 0.28 ns. In
 pair_lms_unstable, leaving the average for A alone when B is lost after convergence changes the output

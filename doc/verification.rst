@@ -167,7 +167,15 @@ least significant byte first), GLITCH_COUNT, MISSED_COUNT, INSTABILITY_COUNT and
 ERROR_INFO at the end of every test.
 
 Two watchdogs end a run with ``$fatal``: the cycle budget of the test, and a record timeout of 4 M cycles
-while records are awaited.
+while records are awaited. Before the failure message the testbench prints the records received, those
+checked by the scoreboard and by the model, and the cycle of the last record. For every channel it
+prints the channel and stream numbers, the label and index of the channel's last record, and the last
+label and index that the model still holds for the channel. A budget that runs out while records
+still arrive shows the last record within a record interval of the stop, and a stalled stream shows
+no recent record and the model ahead of it. In the binary of ``make test-top_smoke`` run by hand with
++cycles=3000000 the stop showed 3 records, the last 81,484 cycles before it, and a run of
+``+test=run`` with the sink never ready (+ready=0) showed no record and the model at label 1010
+index 1.
 
 Reset checks
 ^^^^^^^^^^^^
@@ -583,7 +591,7 @@ final design`_, taken with about 8 jobs on the 8 cores.
      - pair target at r = 4 with a 64-tap minimum-phase bank: quick settings with energy_shift 4,
        metric_shift 3, converge_count 32 and a crossfade of 16 until converged (status read every
        4 pair ticks), then the r = 4 settings of the interface document (mu_gain 6, mu_delay 14,
-       energy_shift 6, metric_shift 8, update_limit 384, converge_count 32,768); after 32 pair ticks
+       energy_shift 6, metric_shift 8, update_limit 128, converge_count 16,384); after 32 pair ticks
        the channel must still average, then 16 readout checks 8 pair ticks apart and the record fit
      - 420 M
      - 5,723 s (5,190 s of CPU)
@@ -2113,8 +2121,8 @@ each (`Timing target`_).
 
 ``top_rate4_settled``, ``top_alias_r4`` and ``top_rate3_settled`` (long tier) stopped at the cycle
 watchdog of the budgets they had in the long-tier pass, 112 M, 140 M and 180 M cycles, on the final
-design. No log shows a failed check before the stop, but the testbench prints no record count at a
-watchdog stop, and the record watchdog allows 4 M + 7.68 M x 2^r cycles (127 M at r = 4), so a stalled
+design. No log shows a failed check before the stop, but the testbench of that pass printed no record
+count at a watchdog stop, and the record watchdog allows 4 M + 7.68 M x 2^r cycles (127 M at r = 4), so a stalled
 stream cannot be told apart by the log alone. The cycles that the tests need follow from the other runs
 on the same design. A linear bank of L taps holds the first record back by its lead of 11 + L ticks of
 25,600 x 2^r cycles, the records follow at 102,400 x 2^r cycles, and the start-up before the first tick

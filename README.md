@@ -204,8 +204,8 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   cycle budgets short of the lead and lock of the present grid (they pass with 260 M and 220 M),
   `top_bank_shorten` had too few locked records before its bank change (it passes with 80 records a
   phase), and `top_alias_r4` fitted too few records to tell 130 dB from the floor of its fit (it passes with 64).
-  The testbench prints no record count at a cycle watchdog stop, so such a stop cannot be told from a
-  stalled stream by the log alone.
+  The testbench of that pass printed no record count at a cycle watchdog stop, so their logs alone
+  cannot tell such a stop from a stalled stream.
 - The timing runs measure 4 to 8 blocks each, over the first 20 to 45 locked pulses at 1 to 4 ms
   pulses, so their means hold the servo's lock transient at those rates (2 to 11 ns) and not its
   long-run error, and the chain's bound of 0.90 ns rests on 103 blocks in all. At r = 3 and 4 the four
@@ -232,17 +232,12 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   the 75 records, so the average of A and gB is compared at r = 0 only. On the loaded shared host
   top_precision_r4_min took 5,931 s of wall time, over the hour, for 134 M cycles that take 28 minutes
   at 80,000 cycles a second.
-- At r = 4 the pair loop takes about 60,000 pair ticks (2 minutes) to converge from 300 ns at the
-  settings of the interface document (mu_delay 14, PAIR_LMS_UPD_LIMIT 384, PAIR_LMS_COUNT 32,768), the
-  price of keeping its noise within the timing budget. `top_pair_target_r4` therefore brings the loop in
+- At r = 4 the pair loop takes 56,000 to 92,000 pair ticks (2 to 3 minutes) to converge from 300 ns at
+  the settings of the interface document (mu_delay 14, PAIR_LMS_UPD_LIMIT 128, PAIR_LMS_COUNT 16,384),
+  the price of keeping its noise within the timing budget. `top_pair_target_r4` therefore brings the loop in
   with the quick steps first (364 M cycles, 5,190 s of processor time, above the 60-minute aim); the
   quick steps overshoot at r = 4 as at r = 0 (311.3 ns for 300 ns) and leave 0.55 ns that the slow loop
   removes only over thousands of ticks.
-- The smoothed step V of the pair's convergence test is updated with a floor, which biases it by about
-  (2^metric_shift - 1) / 2 below the mean step whatever the step size. At small steps the update limit
-  must therefore stay above that bias (384 at r = 4, where the limit scaled with the step would be 128
-  and a channel never converges). Rounding in that update would remove the bias; it is a change to the
-  RTL and the model not made for this release.
 - After a disagreement fallback the estimator keeps updating on the stream that disagrees, because
   only a flagged pair holds it (in `top_pair_fallback_b` the trim of the channel moved by 60 ns and G
   by 0.076 %). The channel stays on B alone, and the loop has to converge again once A is repaired.
