@@ -325,9 +325,9 @@ made with a count of 16,384 reported the same ticks.
 ==============  =========  =================  ================
 converge_count  Converged  Converged at tick  Residual then
 ==============  =========  =================  ================
-8,192           18 of 18   46,109 to 57,911   -1.37 to 0.96 ns
-16,384          18 of 18   55,926 to 91,729   -0.34 to 0.57 ns
-32,768          12 of 18   72,310 to 99,498   -0.36 to 0.31 ns
+8,192           18 of 18   46,108 to 57,910   -1.37 to 0.96 ns
+16,384          18 of 18   55,925 to 91,728   -0.34 to 0.57 ns
+32,768          12 of 18   72,309 to 99,497   -0.36 to 0.31 ns
 ==============  =========  =================  ================
 
 After convergence \|V\| stayed below 180, within the limit of 256 that applies to a converged
