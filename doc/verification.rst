@@ -1189,7 +1189,7 @@ largest over the records watched.
 =====================  =======  =========  =====================  =====================  ===============
 Test                   Channel  Converged  Readout residual       Record fit             Departure
 =====================  =======  =========  =====================  =====================  ===============
-top_pair_target_r0     0        tick 994   0.023 ns, 0.00002 %    0.001 ns, 0.00000 %
+top_pair_target_r0     0        tick 994   0.038 ns, 0.00003 %    0.006 ns, -0.00001 %
 top_pair_target_r1     0        tick 962   0.043 ns, 0.00002 %    -0.031 ns, 0.00000 %
 top_pair_target_r4     0        tick 267   0.552 ns, 0.00002 %    0.685 ns, -0.00002 %
 top_pair_crossfade     0, 1     tick 480   0.018, 0.013 ns                               0.151, 0.137 ns
@@ -1198,8 +1198,10 @@ top_pair_unstable      0, 1     tick 549   0.045, 0.040 ns                      
 
 The pair target (2 ns and 0.01 %) is met at r = 4 (below) and at r = 0 and r = 1 with a wide margin,
 both in the readouts (``make long-top_pair_target_r0`` and ``make long-top_pair_target_r1``, mean delay
-residuals of 0.003 and 0.017 ns) and in the records. These runs are on the design with the start-up rule
-(79.7 M and 142.8 M cycles). The hold of 64 pair ticks takes most of the quick phase at r = 1, so the
+residuals of 0.020 and 0.017 ns) and in the records. The r = 1 run is on the design with the start-up
+rule (142.8 M cycles). The r = 0 run (79.7 M cycles, 753 records, 1,594 s of wall time and 681 s of
+processor time) is on the present design with the rounded V, and on the design with the start-up rule
+it had given 0.023 ns and 0.00002 % in the readouts (mean 0.003 ns) and 0.001 ns on the records. The hold of 64 pair ticks takes most of the quick phase at r = 1, so the
 trim stood at 60 ns when the default steps were written and the default steps did most of the work. At
 r = 0 the quick steps had taken the trim past the skew to 358 ns by pair tick 161. Before the rule the two
 runs converged at pair ticks 1,026 and 1,010 with readout residuals of 0.046 and 0.039 ns. The departure

@@ -136,7 +136,7 @@ Each figure names the make target that measured it.
 | Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | 58 of 60 killed, 2 waived as equivalent (rows 1 to 59 in one run of the whole table on the present design, about 19 minutes on two cores; rows 60 and 61, drawn from the input buffer's write register, run after it) | `make mutants` |
 | Test sine injected after the sinc, 250 Hz, 0.6 of full scale | A times the chain's gain, at the instant of its words | 1.0000001 of it, -0.23 ns | `make long-top_test_sine` |
 | Test DAC looped into a modulator input, 250 Hz, 0.5 of full scale | A times the final bank's gain | 1.0000095 of it, -0.01 ns, every bit as the model's | `make long-top_test_dac` |
-| Pair residual, B 300 ns late with 0.5 % gain mismatch, band-limited noise at -20 dBFS, r = 0 | 2 ns, 0.01 % | 0.023 ns and 0.00002 % worst over 32 readouts after convergence, 0.001 ns and 0.00000 % fitted on the records | `make long-top_pair_target_r0` |
+| Pair residual, B 300 ns late with 0.5 % gain mismatch, band-limited noise at -20 dBFS, r = 0 | 2 ns, 0.01 % | 0.038 ns and 0.00003 % worst over 32 readouts after convergence, 0.006 ns and -0.00001 % fitted on the records | `make long-top_pair_target_r0` |
 | The same at r = 1 | 2 ns, 0.01 % | 0.043 ns and 0.00002 %, -0.031 ns and 0.00000 % on the records | `make long-top_pair_target_r1` |
 | The same at r = 4, brought in with the quick steps, then the r = 4 settings | 2 ns, 0.01 % | 0.552 ns and 0.00002 % worst over 16 readouts, 0.685 ns and 0.00002 % on the records (mu_delay 14) | `make long-top_pair_target_r4` |
 | The same in the estimator's own bench at r = 0 and r = 4 | 2 ns, 0.01 % | 0.40 ns and 0.0004 %, 0.39 ns and 0.0004 % (mu_delay 14) | `make test-pair_lms_converge`, `make test-pair_lms_rate4` |
