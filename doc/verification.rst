@@ -1275,9 +1275,9 @@ pair tick at r = 4 comes about 12 M cycles into the run. With energy_shift 6 the
 also keep the trim still for 64 pair ticks (52 M cycles), hence energy_shift 2 and 26 M cycles.
 
 ``top_pair_start`` (``make test-top_pair_start``) reads the trim after each of the first 240 pair
-ticks. On the design with the start-up rule every readout equals the model's, the trim holds at zero
-until the age reaches 64 and peaks at 301.0 ns for the 300 ns skew, against the bound of 330 ns, and the
-residual is -0.1 ns at the last check. Against the design before the rule the same test saw the trim
+ticks. On the present design every readout equals the model's, the trim holds at zero until the age
+reaches 64 and peaks at 300.9 ns for the 300 ns skew (301.0 ns on the design with the start-up rule),
+against the bound of 330 ns, and the residual is -0.1 ns at the last check. Against the design before the rule the same test saw the trim
 move from pair tick 9 and peak at 737.5 ns at tick 41.
 
 In ``top_pair_short`` (``make long-top_pair_short``) the trim readouts rise to 148, 271, 293 and 299.5 ns
