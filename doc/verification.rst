@@ -594,7 +594,7 @@ final design`_, taken with about 8 jobs on the 8 cores.
        energy_shift 6, metric_shift 8, update_limit 128, converge_count 16,384); after 32 pair ticks
        the channel must still average, then 16 readout checks 8 pair ticks apart and the record fit
      - 420 M
-     - 5,723 s (5,190 s of CPU)
+     - 3,964 s (3,031 s of CPU)
      - long
    * - top_pair_c4
      - C4 M2
@@ -1254,10 +1254,12 @@ simulation had a quarter to half of a core. The processor times are what an idle
 67,000 cycles per second at C = 1 and C = 2 and 65,000 at C = 4.
 
 ``top_pair_target_r4`` follows the bring-up that the pair document gives for slow rates, with the r = 4
-settings mu_gain 6, mu_delay 14, energy_shift 6, metric_shift 8, update_limit 384 and converge_count
-32,768 after the quick steps. On the final design it passed (``make long-top_pair_target_r4``, 364.1 M
-cycles, 5,723 s of wall time and 5,190 s of processor time, run on two cores of the shared host). The
-trim readouts printed every 17 pair ticks while it converged with the quick steps show the trim at
+settings mu_gain 6, mu_delay 14, energy_shift 6, metric_shift 8, update_limit 128 and converge_count
+16,384 after the quick steps. On the present design, with the rounded V, it passed (``make
+long-top_pair_target_r4``, 364.1 M cycles, 3,964 s of wall time and 3,031 s of processor time on the
+shared host). Its readouts, checks and record fit below are the same as in the run on the final design
+with update_limit 384 and converge_count 32,768 (5,723 s of wall time), because both counts keep the
+converged bit clear after the change of settings, and the trim does not depend on V. The trim readouts printed every 17 pair ticks while it converged with the quick steps show the trim at
 63.0 ns at pair tick 34, 273.8 ns at tick 85, a peak of 311.3 ns at tick 136, 301.7 ns at tick 204 and
 299.9 ns at tick 238, with G within 0.0003 % from tick 102, and every readout equal to the model's.
 The channel converged at pair tick 267, the r = 4 settings took effect from tick 269, and at tick 302,

@@ -234,10 +234,10 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   at 80,000 cycles a second.
 - At r = 4 the pair loop takes 56,000 to 92,000 pair ticks (2 to 3 minutes) to converge from 300 ns at
   the settings of the interface document (mu_delay 14, PAIR_LMS_UPD_LIMIT 128, PAIR_LMS_COUNT 16,384),
-  the price of keeping its noise within the timing budget. `top_pair_target_r4` therefore brings the loop in
-  with the quick steps first (364 M cycles, 5,190 s of processor time, above the 60-minute aim); the
-  quick steps overshoot at r = 4 as at r = 0 (311.3 ns for 300 ns) and leave 0.55 ns that the slow loop
-  removes only over thousands of ticks.
+  the price of keeping its noise within the timing budget. `top_pair_target_r4` therefore brings the
+  loop in with the quick steps first (364 M cycles, 3,964 s of wall time on a shared host, above the
+  60-minute aim, and 3,031 s of processor time); the quick steps overshoot at r = 4 as at r = 0 (311.3
+  ns for 300 ns) and leave 0.55 ns that the slow loop removes only over thousands of ticks.
 - After a disagreement fallback the estimator keeps updating on the stream that disagrees, because
   only a flagged pair holds it (in `top_pair_fallback_b` the trim of the channel moved by 60 ns and G
   by 0.076 %). The channel stays on B alone, and the loop has to converge again once A is repaired.
