@@ -294,7 +294,7 @@ At slow rates the host therefore brings the loop in with larger steps and writes
 settings once the channel has converged. The largest steps that keep G x L within the stability bound
 are mu_delay 7 and mu_gain 4. With energy_shift 4 (a start-up hold of 16 ticks), metric_shift 3,
 update_limit 16,384 and converge_count 32 the trim comes within 1.5 ns of a 300 ns skew in about 200
-ticks at any rate, after an overshoot of a few percent (311.5 ns at tick 136 at r = 4 in
+ticks at any rate, after an overshoot of a few percent (311.3 ns at tick 136 at r = 4 in
 ``make long-top_pair_target_r4``), because these steps exceed the bound for a monotonic approach. The
 channel then converges, and a crossfade of 16 samples takes it into the average. The host then writes the
 settings that the interface document gives for the rate (at r = 4 mu_gain 6, mu_delay 14,
