@@ -169,7 +169,15 @@ least significant byte first), GLITCH_COUNT, MISSED_COUNT, INSTABILITY_COUNT and
 ERROR_INFO at the end of every test.
 
 Two watchdogs end a run with ``$fatal``: the cycle budget of the test, and a record timeout of 4 M cycles
-while records are awaited.
+while records are awaited. Before the failure message the testbench prints the records received, those
+checked by the scoreboard and by the model, and the cycle of the last record. For every channel it
+prints the channel and stream numbers, the label and index of the channel's last record, and the last
+label and index that the model still holds for the channel. A budget that runs out while records
+still arrive shows the last record within a record interval of the stop, and a stalled stream shows
+no recent record and the model ahead of it. In the binary of ``make test-top_smoke`` run by hand with
++cycles=3000000 the stop showed 3 records, the last 81,484 cycles before it, and a run of
+``+test=run`` with the sink never ready (+ready=0) showed no record and the model at label 1010
+index 1.
 
 Reset checks
 ^^^^^^^^^^^^
@@ -585,10 +593,10 @@ final design`_, taken with about 8 jobs on the 8 cores.
      - pair target at r = 4 with a 64-tap minimum-phase bank: quick settings with energy_shift 4,
        metric_shift 3, converge_count 32 and a crossfade of 16 until converged (status read every
        4 pair ticks), then the r = 4 settings of the interface document (mu_gain 6, mu_delay 14,
-       energy_shift 6, metric_shift 8, update_limit 384, converge_count 32,768); after 32 pair ticks
+       energy_shift 6, metric_shift 8, update_limit 128, converge_count 16,384); after 32 pair ticks
        the channel must still average, then 16 readout checks 8 pair ticks apart and the record fit
      - 420 M
-     - 5,723 s (5,190 s of CPU)
+     - 3,964 s (3,031 s of CPU)
      - long
    * - top_pair_c4
      - C4 M2
@@ -1223,7 +1231,7 @@ largest over the records watched.
 =====================  =======  =========  =====================  =====================  ===============
 Test                   Channel  Converged  Readout residual       Record fit             Departure
 =====================  =======  =========  =====================  =====================  ===============
-top_pair_target_r0     0        tick 994   0.023 ns, 0.00002 %    0.001 ns, 0.00000 %
+top_pair_target_r0     0        tick 994   0.038 ns, 0.00003 %    0.006 ns, -0.00001 %
 top_pair_target_r1     0        tick 962   0.043 ns, 0.00002 %    -0.031 ns, 0.00000 %
 top_pair_target_r4     0        tick 267   0.552 ns, 0.00002 %    0.685 ns, -0.00002 %
 top_pair_crossfade     0, 1     tick 480   0.018, 0.013 ns                               0.151, 0.137 ns
@@ -1232,8 +1240,10 @@ top_pair_unstable      0, 1     tick 549   0.045, 0.040 ns                      
 
 The pair target (2 ns and 0.01 %) is met at r = 4 (below) and at r = 0 and r = 1 with a wide margin,
 both in the readouts (``make long-top_pair_target_r0`` and ``make long-top_pair_target_r1``, mean delay
-residuals of 0.003 and 0.017 ns) and in the records. These runs are on the design with the start-up rule
-(79.7 M and 142.8 M cycles). The hold of 64 pair ticks takes most of the quick phase at r = 1, so the
+residuals of 0.020 and 0.017 ns) and in the records. The r = 1 run is on the design with the start-up
+rule (142.8 M cycles). The r = 0 run (79.7 M cycles, 753 records, 1,594 s of wall time and 681 s of
+processor time) is on the present design with the rounded V, and on the design with the start-up rule
+it had given 0.023 ns and 0.00002 % in the readouts (mean 0.003 ns) and 0.001 ns on the records. The hold of 64 pair ticks takes most of the quick phase at r = 1, so the
 trim stood at 60 ns when the default steps were written and the default steps did most of the work. At
 r = 0 the quick steps had taken the trim past the skew to 358 ns by pair tick 161. Before the rule the two
 runs converged at pair ticks 1,026 and 1,010 with readout residuals of 0.046 and 0.039 ns. The departure
@@ -1286,10 +1296,12 @@ simulation had a quarter to half of a core. The processor times are what an idle
 67,000 cycles per second at C = 1 and C = 2 and 65,000 at C = 4.
 
 ``top_pair_target_r4`` follows the bring-up that the pair document gives for slow rates, with the r = 4
-settings mu_gain 6, mu_delay 14, energy_shift 6, metric_shift 8, update_limit 384 and converge_count
-32,768 after the quick steps. On the final design it passed (``make long-top_pair_target_r4``, 364.1 M
-cycles, 5,723 s of wall time and 5,190 s of processor time, run on two cores of the shared host). The
-trim readouts printed every 17 pair ticks while it converged with the quick steps show the trim at
+settings mu_gain 6, mu_delay 14, energy_shift 6, metric_shift 8, update_limit 128 and converge_count
+16,384 after the quick steps. On the present design, with the rounded V, it passed (``make
+long-top_pair_target_r4``, 364.1 M cycles, 3,964 s of wall time and 3,031 s of processor time on the
+shared host). Its readouts, checks and record fit below are the same as in the run on the final design
+with update_limit 384 and converge_count 32,768 (5,723 s of wall time), because both counts keep the
+converged bit clear after the change of settings, and the trim does not depend on V. The trim readouts printed every 17 pair ticks while it converged with the quick steps show the trim at
 63.0 ns at pair tick 34, 273.8 ns at tick 85, a peak of 311.3 ns at tick 136, 301.7 ns at tick 204 and
 299.9 ns at tick 238, with G within 0.0003 % from tick 102, and every readout equal to the model's.
 The channel converged at pair tick 267, the r = 4 settings took effect from tick 269, and at tick 302,
@@ -1307,9 +1319,9 @@ pair tick at r = 4 comes about 12 M cycles into the run. With energy_shift 6 the
 also keep the trim still for 64 pair ticks (52 M cycles), hence energy_shift 2 and 26 M cycles.
 
 ``top_pair_start`` (``make test-top_pair_start``) reads the trim after each of the first 240 pair
-ticks. On the design with the start-up rule every readout equals the model's, the trim holds at zero
-until the age reaches 64 and peaks at 301.0 ns for the 300 ns skew, against the bound of 330 ns, and the
-residual is -0.1 ns at the last check. Against the design before the rule the same test saw the trim
+ticks. On the present design every readout equals the model's, the trim holds at zero until the age
+reaches 64 and peaks at 300.9 ns for the 300 ns skew (301.0 ns on the design with the start-up rule),
+against the bound of 330 ns, and the residual is -0.1 ns at the last check. Against the design before the rule the same test saw the trim
 move from pair tick 9 and peak at 737.5 ns at tick 41.
 
 In ``top_pair_short`` (``make long-top_pair_short``) the trim readouts rise to 148, 271, 293 and 299.5 ns
@@ -2164,8 +2176,8 @@ each (`Timing target`_).
 
 ``top_rate4_settled``, ``top_alias_r4`` and ``top_rate3_settled`` (long tier) stopped at the cycle
 watchdog of the budgets they had in the long-tier pass, 112 M, 140 M and 180 M cycles, on the final
-design. No log shows a failed check before the stop, but the testbench prints no record count at a
-watchdog stop, and the record watchdog allows 4 M + 7.68 M x 2^r cycles (127 M at r = 4), so a stalled
+design. No log shows a failed check before the stop, but the testbench of that pass printed no record
+count at a watchdog stop, and the record watchdog allows 4 M + 7.68 M x 2^r cycles (127 M at r = 4), so a stalled
 stream cannot be told apart by the log alone. The cycles that the tests need follow from the other runs
 on the same design. A linear bank of L taps holds the first record back by its lead of 11 + L ticks of
 25,600 x 2^r cycles, the records follow at 102,400 x 2^r cycles, and the start-up before the first tick

@@ -139,7 +139,7 @@ Each figure names the make target that measured it.
 | Wall time of `.ci/run` from a clean clone with an empty compiler cache, two cores (`taskset -c 0,1`) beside other work | 120 minutes allowed | 4,442 s (74 minutes): builds 40 minutes, mutants done at 62 minutes, suite at 73 minutes | `make ci` |
 | Test sine injected after the sinc, 250 Hz, 0.6 of full scale | A times the chain's gain, at the instant of its words | 1.0000001 of it, -0.23 ns | `make long-top_test_sine` |
 | Test DAC looped into a modulator input, 250 Hz, 0.5 of full scale | A times the final bank's gain | 1.0000095 of it, -0.01 ns, every bit as the model's | `make long-top_test_dac` |
-| Pair residual, B 300 ns late with 0.5 % gain mismatch, band-limited noise at -20 dBFS, r = 0 | 2 ns, 0.01 % | 0.023 ns and 0.00002 % worst over 32 readouts after convergence, 0.001 ns and 0.00000 % fitted on the records | `make long-top_pair_target_r0` |
+| Pair residual, B 300 ns late with 0.5 % gain mismatch, band-limited noise at -20 dBFS, r = 0 | 2 ns, 0.01 % | 0.038 ns and 0.00003 % worst over 32 readouts after convergence, 0.006 ns and -0.00001 % fitted on the records | `make long-top_pair_target_r0` |
 | The same at r = 1 | 2 ns, 0.01 % | 0.043 ns and 0.00002 %, -0.031 ns and 0.00000 % on the records | `make long-top_pair_target_r1` |
 | The same at r = 4, brought in with the quick steps, then the r = 4 settings | 2 ns, 0.01 % | 0.552 ns and 0.00002 % worst over 16 readouts, 0.685 ns and 0.00002 % on the records (mu_delay 14) | `make long-top_pair_target_r4` |
 | The same in the estimator's own bench at r = 0 and r = 4 | 2 ns, 0.01 % | 0.40 ns and 0.0004 %, 0.39 ns and 0.0004 % (mu_delay 14) | `make test-pair_lms_converge`, `make test-pair_lms_rate4` |
@@ -207,8 +207,8 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   cycle budgets short of the lead and lock of the present grid (they pass with 260 M and 220 M),
   `top_bank_shorten` had too few locked records before its bank change (it passes with 80 records a
   phase), and `top_alias_r4` fitted too few records to tell 130 dB from the floor of its fit (it passes with 64).
-  The testbench prints no record count at a cycle watchdog stop, so such a stop cannot be told from a
-  stalled stream by the log alone.
+  The testbench of that pass printed no record count at a cycle watchdog stop, so their logs alone
+  cannot tell such a stop from a stalled stream.
 - The timing runs measure 4 to 8 blocks each, over the first 20 to 45 locked pulses at 1 to 4 ms
   pulses, so their means hold the servo's lock transient at those rates (2 to 11 ns) and not its
   long-run error, and the chain's bound of 0.90 ns rests on 103 blocks in all. At r = 3 and 4 the four
@@ -235,17 +235,12 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   the 75 records, so the average of A and gB is compared at r = 0 only. On the loaded shared host
   top_precision_r4_min took 5,931 s of wall time, over the hour, for 134 M cycles that take 28 minutes
   at 80,000 cycles a second.
-- At r = 4 the pair loop takes about 60,000 pair ticks (2 minutes) to converge from 300 ns at the
-  settings of the interface document (mu_delay 14, PAIR_LMS_UPD_LIMIT 384, PAIR_LMS_COUNT 32,768), the
-  price of keeping its noise within the timing budget. `top_pair_target_r4` therefore brings the loop in
-  with the quick steps first (364 M cycles, 5,190 s of processor time, above the 60-minute aim); the
-  quick steps overshoot at r = 4 as at r = 0 (311.3 ns for 300 ns) and leave 0.55 ns that the slow loop
-  removes only over thousands of ticks.
-- The smoothed step V of the pair's convergence test is updated with a floor, which biases it by about
-  (2^metric_shift - 1) / 2 below the mean step whatever the step size. At small steps the update limit
-  must therefore stay above that bias (384 at r = 4, where the limit scaled with the step would be 128
-  and a channel never converges). Rounding in that update would remove the bias; it is a change to the
-  RTL and the model not made for this release.
+- At r = 4 the pair loop takes 56,000 to 92,000 pair ticks (2 to 3 minutes) to converge from 300 ns at
+  the settings of the interface document (mu_delay 14, PAIR_LMS_UPD_LIMIT 128, PAIR_LMS_COUNT 16,384),
+  the price of keeping its noise within the timing budget. `top_pair_target_r4` therefore brings the
+  loop in with the quick steps first (364 M cycles, 3,964 s of wall time on a shared host, above the
+  60-minute aim, and 3,031 s of processor time); the quick steps overshoot at r = 4 as at r = 0 (311.3
+  ns for 300 ns) and leave 0.55 ns that the slow loop removes only over thousands of ticks.
 - After a disagreement fallback the estimator keeps updating on the stream that disagrees, because
   only a flagged pair holds it (in `top_pair_fallback_b` the trim of the channel moved by 60 ns and G
   by 0.076 %). The channel stays on B alone, and the loop has to converge again once A is repaired.
