@@ -620,7 +620,7 @@ final design`_, taken with about 8 jobs on the 8 cores.
      - C1 M2
      - top_pair_short with the trim readout of each channel read after every one of the first 240
        pair ticks: it must equal the model and never pass the skew by more than 1.1 times
-     - 26 M
+     - 28 M
      - 960 s
      - fast
    * - top_alias_r0

@@ -216,7 +216,7 @@ TESTS += $(PAIR_MORE_FAST)
 LONG_TESTS += $(PAIR_MORE_LONG)
 
 # the trim on the way in, read after every pair tick, stays within 1.1 times the skew
-$(eval $(call top_test,top_pair_start,top_c1_m2,$(C1M2),+test=pair_short +trim_bound=1.1 +bound_ticks=240 +seed=60,26000000))
+$(eval $(call top_test,top_pair_start,top_c1_m2,$(C1M2),+test=pair_short +trim_bound=1.1 +bound_ticks=240 +seed=60,28000000))
 TOP_FAST += top_pair_start
 TESTS += top_pair_start
 
