@@ -151,9 +151,9 @@ the spacing, and its ``period`` and ``phase`` are those of the anchor plus floor
 the spacing's remainder of cycles, with the carry when the phase passes 399.
 
 The gains are stored as ``servo_gain_t`` (mantissa 15:0, shift 21:16). At 1 s pulses the tracking
-defaults place the loop's natural frequency at about 0.045 rad/s (timebase.rst gives the study), where the
+defaults place the loop's natural frequency at about 0.040 rad/s (timebase.rst gives the study), where the
 loop noise from 15 ns rms of jitter stays within the 4.4 ns rms of the timing budget and a drift onset of
-24 h leaves about 1.3 ns of tracking error. Faster pulses need gains scaled for their rate, because every
+24 h leaves about 1.8 ns of tracking error. Faster pulses need gains scaled for their rate, because every
 gain acts per pulse.
 
 Interval context
@@ -414,13 +414,13 @@ chain does not depend on the pulse period.
 ========================  =========  ==============================================================
 Part                      Bound      Measured by
 ========================  =========  ==============================================================
-grid at 1 s pulses        18.98 ns   ``make test-servo_onset`` (18.01 ns in ``make long-servo_noise``,
-                                     16.98 ns in ``make long-servo_dropouts``)
+grid at 1 s pulses        18.28 ns   ``make test-servo_onset`` (16.93 ns in ``make long-servo_noise``,
+                                     15.84 ns in ``make long-servo_dropouts``)
 chain                     0.90 ns    ``make long-top_timing_m50_r2_l64``, the largest of the timing
                                      runs in verification.rst
 pair residual (combined)  0.20 ns    half of B's 0.39 ns at r = 4 in ``make test-pair_lms_rate4``
                                      (0.02 ns in ``make long-top_pair_target_r0``)
-total                     20.08 ns   over the 20 ns by 0.08 ns
+total                     19.38 ns   within the 20 ns by 0.62 ns
 ========================  =========  ==============================================================
 
 The chain's bound is the largest difference between the tone fit of a block of records and the traced
@@ -431,9 +431,9 @@ share at r = 4 comes from the settings of the interface document (mu_delay 14), 
 bring it from 0.43 ns to 0.20 ns. Over longer runs of the estimator's bench the worst 2,000-tick window
 of B reaches 0.45 to 0.68 ns (pair.rst), and at the top level B is 0.69 ns off on the records of
 ``make long-top_pair_target_r4`` shortly after the quick steps hand over to the r = 4 settings. Either
-makes the pair's share 0.34 ns and the total 20.22 ns. The grid alone takes 18.98 ns of the 20 ns, so
-closing the budget needs a change to the servo's loop at 1 s pulses (its tracking after a drift onset,
-timebase.rst). Two tunings of its gains did not bring servo_onset below 18.5 ns.
+makes the pair's share 0.34 ns and the total 19.52 ns. The grid's 18.28 ns comes from the 24 h drift
+onset at the tracking defaults of timebase.rst (w0 = 0.040), whose lower loop noise outweighs the larger
+onset error.
 
 Records and settling
 --------------------

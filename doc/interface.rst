@@ -197,9 +197,9 @@ Offset    Name                 Access   Reset       Fields
 0x144     CONFIG_ERROR_COUNT   RO       0           refused applies, saturating
 0x148     RECORD_COUNT         RO       0           records written into the FIFO, wrapping
 0x14C     COUNTER_CLEAR        WO       0           0 clears every count register
-0x180     GAIN_TRACK_PHASE     RW       0x0013A5E3  21:16 shift, 15:0 mantissa, see `Time base and servo registers`_
-0x184     GAIN_TRACK_FREQ      RW       0x0026CBD7  as GAIN_TRACK_PHASE
-0x188     GAIN_TRACK_DRIFT     RW       0x002BC3B0  as GAIN_TRACK_PHASE
+0x180     GAIN_TRACK_PHASE     RW       0x00139375  21:16 shift, 15:0 mantissa, see `Time base and servo registers`_
+0x184     GAIN_TRACK_FREQ      RW       0x0026A110  as GAIN_TRACK_PHASE
+0x188     GAIN_TRACK_DRIFT     RW       0x002B8970  as GAIN_TRACK_PHASE
 0x18C     GAIN_ACQ_PHASE       RW       0x0012CCCD  as GAIN_TRACK_PHASE
 0x190     GAIN_ACQ_FREQ        RW       0x0023A7C6  as GAIN_TRACK_PHASE
 0x194     GAIN_ACQ_DRIFT       RW       0x00278638  as GAIN_TRACK_PHASE
@@ -208,7 +208,7 @@ Offset    Name                 Access   Reset       Fields
 0x1A0     STEP_THRESHOLD       RW       671089      31:0 largest error slewed at a return, 2^-16 periods
 0x1A4     SLEW_RATE            RW       7036874     31:0 slew per base tick, 2^-40 periods
 0x1A8     SLEW_LIMIT           RW       3518437     21:0 slew above which records are SLEWING, 2^-32 periods, at most 3,518,437
-0x1AC     BIAS_LIMIT           RW       6596820     31:0 tracking bias bound, 2^-32 periods
+0x1AC     BIAS_LIMIT           RW       13194140    31:0 tracking bias bound, 2^-32 periods
 0x1B0     LOCK_COUNT           RW       256         15:0 pulses in track before lock is reported
 0x400+4c  GROUP_DELAY[c]       SH, RAM  0           23:0 group delay of channel c < C in ticks, 16 fraction bits, at most 0x07FFFF
 ========  ===================  =======  ==========  ============================================================================================
@@ -275,9 +275,9 @@ pulse.
 ==================  ==========================================  ===============================  ==================================================================
 Register            Unit of the value                           Default                          Meaning
 ==================  ==========================================  ===============================  ==================================================================
-GAIN_TRACK_PHASE    mantissa x 2^-shift                         42467 x 2^-19 (0.0810)           fraction of e added to the phase estimate in track
-GAIN_TRACK_FREQ     periods per base tick, per period of e      52183 x 2^-38 (1.90e-7)          change of the tick length in track
-GAIN_TRACK_DRIFT    periods per base tick and interval,         50096 x 2^-43 (5.70e-9)          change of the drift in track
+GAIN_TRACK_PHASE    mantissa x 2^-shift                         37749 x 2^-19 (0.0720)           fraction of e added to the phase estimate in track
+GAIN_TRACK_FREQ     periods per base tick, per period of e      41232 x 2^-38 (1.50e-7)          change of the tick length in track
+GAIN_TRACK_DRIFT    periods per base tick and interval,         35184 x 2^-43 (4.00e-9)          change of the drift in track
                     per period of e
 GAIN_ACQ_PHASE      as GAIN_TRACK_PHASE                         52429 x 2^-18 (0.200)            as GAIN_TRACK_PHASE, in acquire
 GAIN_ACQ_FREQ       as GAIN_TRACK_FREQ                          42950 x 2^-35 (1.25e-6)          as GAIN_TRACK_FREQ, in acquire
@@ -288,7 +288,7 @@ STEP_THRESHOLD      2^-16 periods                               671,089 (10.0 us
 SLEW_RATE           2^-40 periods per base tick                 7,036,874 (6.25 ps a tick,       rate at which a slewed error is removed
                                                                 100 ns/s)
 SLEW_LIMIT          2^-32 periods                               3,518,437 (0.80 ns)              remaining slew above which the time base is slewing, not locked
-BIAS_LIMIT          2^-32 periods                               6,596,820 (1.50 ns)              largest filtered error in track before the servo returns to acquire
+BIAS_LIMIT          2^-32 periods                               13,194,140 (3.00 ns)             largest filtered error in track before the servo returns to acquire
 LOCK_COUNT          pulses                                      256                              accepted pulses in track, after acquisition or a return, before lock
 ==================  ==========================================  ===============================  ==================================================================
 

@@ -316,18 +316,21 @@ j / gamma, where gamma is the per-pulse drift gain (w0^3 in the standard form). 
 linear onset of the 0.01 ppm/s drift over 24 h. Note that such an onset moves the offset by 432 ppm, so
 inside the +/-50 ppm range it can only be followed for about 41,500 s (from -50 to +50 ppm). Lock is
 cleared, and the loop goes back to the
-acquisition gains, when the bias filter (first order, weight 2^-10 per pulse) exceeds the bias limit,
-1.5 ns by default, about 4.5 times the filtered jitter.
+acquisition gains, when the bias filter (first order, weight 2^-10 per pulse) exceeds the bias limit.
+The limit defaults to 3.0 ns. It must lie above the onset error at the tracking gains (1.8 ns for 24 h),
+with room for the filtered jitter around it, because a 24 h onset is a normal condition and not a fault.
+In the onset run a limit of 2.0 ns cleared lock once and 2.5 ns never, so 3.0 ns leaves 1.2 ns above
+the onset error, while a real bias of that size still takes only 3 ns of the 20 ns budget.
 
 **Slew limit.** Lock is reported and the slewing flag is cleared only when the remaining slew is within
 the slew limit. The limit must fit in what the 20 ns budget leaves after the fixed bounds (3.75 ns) and
 3.5 sigma of loop noise (15.4 ns), which is 0.85 ns. It defaults to 0.8 ns and must not be set above it.
 
-**Gains at 1 s pulses.** The tracking defaults place w0 at 0.045 rad per pulse with alpha = 1.8 w0,
+**Gains at 1 s pulses.** The tracking defaults place w0 at 0.040 rad per pulse with alpha = 1.8 w0,
 beta = 1.5 w0^2 and gamma = w0^3, and the acquisition defaults use w0 = 0.1 in the standard form
 (alpha = 2 w0, beta = 2 w0^2, gamma = w0^3) with a settle limit of 60 ns and a settle count of 32. The
 choice was made on the 12 runs of ``servo_noise`` (3 seeds of the four drift profiles), with every
-other setting at its default:
+other setting at its default at the time (tracking bias limit 1.5 ns):
 
 ==========================  ===========  ==========  ================  =================  ===========
 Tracking, acquisition       Loop noise   Lock        Peak from         Peak after lock    Bias trips
@@ -342,23 +345,50 @@ w0 (settle)                 (all runs)   (pulses)    lock + 300
 0.045, 0.15 (40 ns, 64)     4.44 ns      92-680      18.0 ns           47 ns              3
 ==========================  ===========  ==========  ================  =================  ===========
 
-Narrower tracking lowers the loop noise, and 0.045 keeps the 24 h onset error at 1.28 ns (0.93 ns at
-0.05). Narrower acquisition (0.1) stops the bias trips at the cost of a settle time of up to about 230
-pulses. The table was taken with lock declared on entry into track. The switch to the tracking gains
+Narrower tracking lowers the loop noise, and 0.045, the choice of that study, kept the 24 h onset error
+at 1.28 ns (0.93 ns at 0.05). Narrower acquisition (0.1) stops the bias trips at the cost of a settle
+time of up to about 230 pulses. The table was taken with lock declared on entry into track. The switch to the tracking gains
 then leaves a transient of up to 33 ns in the first 300 pulses, which a stricter settle criterion does
 not shorten, because it comes from the state that the acquisition loop hands over. Lock is therefore
 held back for LOCK_COUNT accepted pulses in track (256 by default), which also covers the jitter of the
 single pulse that a return takes as its phase. The first lock then comes after 330 to 490 pulses.
 
+Once the grid followed the drift within the interval, the 24 h onset run peaked at 19.03 ns with
+w0 = 0.045, against its 18.5 ns share. The tracking w0 was therefore chosen again on ``servo_onset``,
+where the peak is the onset error plus the largest excursion of the loop noise. A narrower loop has more
+onset error (about j / w0^3) and less noise (about the square root of w0). A linear model of the loop
+with white jitter, which gave the onset error and sigma of every run below within 0.02 ns, puts the sum
+nearly flat below w0 = 0.040, while the onset error, and with it the bias limit needed, keeps growing.
+The model found no other split of alpha, beta and gamma at the same damping ratio (about 0.3 for the
+complex poles) and an onset error below 2 ns that gains more than 0.16 ns, and the best of them
+(0.039 in the table) did worse on the bench. Every setting was run with plusargs on the same bench,
+acquisition at its default:
+
+============================  ====================  ===================  ===============  ===========
+Tracking w0 (alpha, beta,     Onset peak, mean,     Noise loop noise,    Dropouts loop    Lock losses
+gamma), bias limit            sigma (ns)            peak (ns)            noise, peak      in onset
+============================  ====================  ===================  ===============  ===========
+0.045 (1.8, 1.5, 1), 1.5 ns   19.03, -1.26, 3.97    4.01, 18.16          4.02, 15.95      0
+0.042 (1.8, 1.5, 1), 2.5 ns   18.56, -1.55, 3.82    not run              not run          0
+0.040 (1.8, 1.5, 1), 2.5 ns   18.28, -1.79, 3.73    3.77, 16.93          3.78, 15.84      0
+0.040 (1.8, 1.5, 1), 2.0 ns   18.28, -1.78, 3.73    not run              not run          1
+0.039 (2.0, 1.4, 1), 2.5 ns   18.56, -1.92, 3.67    not run              not run          0
+============================  ====================  ===================  ===============  ===========
+
+The 0.040 setting keeps the damping of the earlier defaults, lowers the loop noise of ``servo_noise``
+and ``servo_dropouts`` with the same lock times and one holdover per gap, and is the default. Before
+the grid followed the drift, a doubled drift gain (gamma = 2 w0^3) at 0.045 had given a mean of -0.45 ns
+but sigma 4.86 ns and a peak of 20.78 ns on the onset run.
+
 ===================  ===============================  ==============================================
 Setting              Default                          Rule
 ===================  ===============================  ==============================================
-tracking gains       w0 = 0.045 (1.8, 1.5, 1)         loop noise at most 4.4 ns rms at 1 s pulses
+tracking gains       w0 = 0.040 (1.8, 1.5, 1)         loop noise at most 4.4 ns rms at 1 s pulses
 acquisition gains    w0 = 0.1 (2, 2, 1)               track in about 80 to 230 pulses at 1 s
 settle limit, count  60 ns, 32                        four times the jitter, so lock is reached
 lock count           256 pulses                       longer than the transient after entry into track
 slew limit           0.8 ns                           at most 0.8 ns
-tracking bias limit  1.5 ns                           filtered phase error, weight 2^-10 per pulse
+tracking bias limit  3.0 ns                           above the 24 h onset error, weight 2^-10
 drift onset          24 h (bench stimulus)            at least 24 h at the tracking gains
 ===================  ===============================  ==============================================
 
@@ -501,7 +531,7 @@ Results
 
 Every context agrees bit-exactly with the reference in every run, drift per tick included, every
 spacing agrees with the servo's interval-mean tick length, and the longest push took 350 cycles (408
-cycles where the pulse period changes). All runs use the defaults of ``btm_pkg`` (tracking w0 = 0.045,
+cycles where the pulse period changes). All runs use the defaults of ``btm_pkg`` (tracking w0 = 0.040,
 acquisition w0 = 0.1, settle limit 60 ns and count 32, lock count 256) unless stated. The grid error is
 in ns over every locked interval after the first lock. The mean is the run's tracking bias, sigma is the
 loop noise about it, and the share is 4.4 ns of loop noise and an 18.5 ns peak.
@@ -509,24 +539,24 @@ loop noise about it, and the share is 4.4 ns of loop noise and an 18.5 ns peak.
 ==========================  ======================================  ================================================
 Test (make target)          Outcome                                 Figures
 ==========================  ======================================  ================================================
-``long-servo_noise``        passes                                  loop noise 4.01 ns over all runs, peak 18.16 ns,
+``long-servo_noise``        passes                                  loop noise 3.77 ns over all runs, peak 16.93 ns,
                                                                     run means within +/-0.39 ns
-``long-servo_dropouts``     passes                                  loop noise 4.02 ns, peak 15.95 ns, one holdover
+``long-servo_dropouts``     passes                                  loop noise 3.78 ns, peak 15.84 ns, one holdover
                                                                     per 30 s gap and none after two missed pulses
 ``test-servo_return``       passes                                  9.9 us slewed in 91 intervals, 10.1 us stepped,
                                                                     no jump at the return
-``test-servo_late_return``  passes                                  the same as late returns, grid jump of -2.68 ns
+``test-servo_late_return``  passes                                  the same as late returns, grid jump of -2.39 ns
                                                                     at the next pulse (its tracking correction)
 ``test-servo_drift_stop``   passes                                  R2 prediction error -0.019 ms, one step
-``test-servo_onset``        fails (peak)                            lock at 452, sigma 3.97 ns, mean -1.26 ns, peak
-                                                                    19.03 ns, no lock loss
+``test-servo_onset``        passes                                  lock at 452, sigma 3.73 ns, mean -1.79 ns, peak
+                                                                    18.28 ns, no lock loss
 ``long-servo_khz``          passes                                  lock after 56.9 pulses on average, 65 at most,
                                                                     loop noise 3.85 ns, peak 15.91 ns
 ``test-servo_bow``          passes                                  profile spread 0.001 ns at +50 and at -50 ppm
                                                                     (3,541 and 3,542 locked intervals), loop peaks
-                                                                    13.94 and 13.22 ns
+                                                                    13.33 and 12.65 ns
 ``test-servo_period``       passes                                  lock at 453, no lock loss across both changes,
-                                                                    sigma 3.97 ns, mean 0.22 ns, peak 13.25 ns
+                                                                    sigma 3.74 ns, mean 0.21 ns, peak 11.57 ns
 ``test-servo_drift_limit``  passes                                  every rule value as stated, 149 contexts at the
                                                                     upper limit of d and 148 at the lower
 ==========================  ======================================  ================================================
@@ -536,18 +566,18 @@ Test (make target)          Outcome                                 Figures
 ======================  ====  ====  =====  ====  =====  =====  ===========
 Profile                 Seed  Lock  Mean   Rms   Sigma  Peak   Lock losses
 ======================  ====  ====  =====  ====  =====  =====  ===========
--50 ppm, +0.01, 9900 s  11    451   0.39   3.93  3.91   14.39  0
-50 ppm, -0.01, 9900 s   111   483   0.00   3.83  3.83   12.94  0
-0 ppm, +0.01, 4900 s    211   349   0.25   4.27  4.27   14.82  0
-0 ppm, -0.01, 4900 s    311   333   0.11   3.74  3.74   12.79  0
--50 ppm, +0.01, 9900 s  12    452   -0.12  4.09  4.08   14.90  0
-50 ppm, -0.01, 9900 s   112   453   -0.20  4.25  4.24   15.16  0
-0 ppm, +0.01, 4900 s    212   350   0.04   3.98  3.98   15.24  0
-0 ppm, -0.01, 4900 s    312   333   0.21   3.78  3.77   15.06  0
--50 ppm, +0.01, 9900 s  13    458   -0.05  4.04  4.04   18.16  0
-50 ppm, -0.01, 9900 s   113   452   0.17   4.13  4.13   16.81  0
-0 ppm, +0.01, 4900 s    213   351   0.13   4.12  4.11   14.29  0
-0 ppm, -0.01, 4900 s    313   332   0.26   3.83  3.83   16.65  0
+-50 ppm, +0.01, 9900 s  11    451   0.39   3.66  3.64   13.01  0
+50 ppm, -0.01, 9900 s   111   483   0.00   3.58  3.58   11.96  0
+0 ppm, +0.01, 4900 s    211   349   0.24   4.01  4.00   13.54  0
+0 ppm, -0.01, 4900 s    311   333   0.12   3.50  3.50   11.56  0
+-50 ppm, +0.01, 9900 s  12    452   -0.12  3.90  3.89   14.36  0
+50 ppm, -0.01, 9900 s   112   453   -0.20  3.97  3.97   14.01  0
+0 ppm, +0.01, 4900 s    212   350   0.04   3.80  3.80   13.32  0
+0 ppm, -0.01, 4900 s    312   333   0.22   3.55  3.54   13.53  0
+-50 ppm, +0.01, 9900 s  13    458   -0.05  3.82  3.81   16.93  0
+50 ppm, -0.01, 9900 s   113   452   0.17   3.89  3.89   15.75  0
+0 ppm, +0.01, 4900 s    213   351   0.13   3.86  3.85   13.02  0
+0 ppm, -0.01, 4900 s    313   332   0.26   3.55  3.54   15.53  0
 ======================  ====  ====  =====  ====  =====  =====  ===========
 
 ``servo_dropouts``, every run (holdovers counts the holdover entries, one for each 30 s gap, and
@@ -556,18 +586,18 @@ returns the confirmed returns, none of them late):
 ======================  ====  ====  =====  ====  =====  =====  =========  =======  ===========
 Profile                 Seed  Lock  Mean   Rms   Sigma  Peak   Holdovers  Returns  Lock losses
 ======================  ====  ====  =====  ====  =====  =====  =========  =======  ===========
--50 ppm, +0.01, 9900 s  21    452   -0.15  4.16  4.16   15.95  8          8        8
-50 ppm, -0.01, 9900 s   121   454   -0.14  3.84  3.84   13.56  8          8        8
-0 ppm, +0.01, 4900 s    221   353   0.06   4.06  4.06   15.65  4          4        4
-0 ppm, -0.01, 4900 s    321   358   0.53   4.21  4.17   13.99  4          4        4
--50 ppm, +0.01, 9900 s  22    451   -0.07  3.93  3.92   12.33  8          8        8
-50 ppm, -0.01, 9900 s   122   454   -0.02  3.92  3.92   14.34  8          8        8
-0 ppm, +0.01, 4900 s    222   343   -0.47  3.93  3.90   13.55  4          4        4
-0 ppm, -0.01, 4900 s    322   354   -0.24  4.07  4.07   14.09  4          4        4
--50 ppm, +0.01, 9900 s  23    453   -0.05  4.15  4.15   15.23  8          8        8
-50 ppm, -0.01, 9900 s   123   455   0.09   3.99  3.99   15.07  8          8        8
-0 ppm, +0.01, 4900 s    223   331   -0.11  4.01  4.01   14.03  4          4        4
-0 ppm, -0.01, 4900 s    323   438   0.36   4.23  4.22   14.11  4          4        4
+-50 ppm, +0.01, 9900 s  21    452   -0.15  3.92  3.91   15.84  8          8        8
+50 ppm, -0.01, 9900 s   121   454   -0.15  3.61  3.61   12.08  8          8        8
+0 ppm, +0.01, 4900 s    221   353   0.05   3.82  3.82   15.13  4          4        4
+0 ppm, -0.01, 4900 s    321   358   0.53   3.98  3.95   13.24  4          4        4
+-50 ppm, +0.01, 9900 s  22    451   -0.06  3.72  3.72   10.98  8          8        8
+50 ppm, -0.01, 9900 s   122   454   -0.03  3.67  3.67   12.78  8          8        8
+0 ppm, +0.01, 4900 s    222   343   -0.49  3.73  3.69   12.87  4          4        4
+0 ppm, -0.01, 4900 s    322   354   -0.25  3.84  3.83   13.55  4          4        4
+-50 ppm, +0.01, 9900 s  23    453   -0.05  3.91  3.91   14.00  8          8        8
+50 ppm, -0.01, 9900 s   123   455   0.09   3.74  3.74   13.77  8          8        8
+0 ppm, +0.01, 4900 s    223   331   -0.14  3.72  3.71   13.05  4          4        4
+0 ppm, -0.01, 4900 s    323   344   0.32   4.00  3.98   13.78  4          4        4
 ======================  ====  ====  =====  ====  =====  =====  =========  =======  ===========
 
 Every lock loss in ``servo_dropouts`` is a holdover entry, and no run steps. With the stand-ins at the
@@ -575,8 +605,8 @@ servo's spacing the two missed pulses stay inside the window at every offset. Af
 lock count keeps lock off for 256 pulses, which covers the jitter of the pulse that the return takes as
 its phase, so no locked interval falls within 200 pulses of a return.
 
-The mean error of ``servo_bow`` at the 33 points of the interval lies between -0.156 and -0.155 ns
-at +50 ppm and between -0.051 and -0.049 ns at -50 ppm, so the grid follows the oscillator's curvature
+The mean error of ``servo_bow`` at the 33 points of the interval lies between -0.154 and -0.153 ns
+at +50 ppm and between -0.042 and -0.041 ns at -50 ppm, so the grid follows the oscillator's curvature
 within the interval. The same test on the design before the grid followed the drift (contexts with the
 interval-mean tick length) gave a spread of 1.251 ns at both offsets, with the largest error in
 mid-interval, as the chord predicts. The run means of ``servo_noise`` and ``servo_dropouts``, which
@@ -584,13 +614,12 @@ lay 0.30 to 1.22 ns from zero with the sign of the drift, now lie within +/-0.53
 reason.
 
 The R3 onset run ends at 41,500 pulses, where the offset reaches +50 ppm. Its peak lies in steady
-tracking, where the onset error of about 1.3 ns adds to the loop noise. The grid's curvature used to
-offset part of that error during the rising drift (mean -1.06 ns, peak 18.98 ns), and without it the
-mean is the onset error alone (-1.26 ns) and the peak 19.03 ns. Two other settings were tried on this
-run, before the grid followed the drift, and rejected. A doubled drift gain (gamma = 2 w0^3) lowers the mean to
--0.45 ns but raises sigma to 4.86 ns and the peak to 20.78 ns. Tracking at w0 = 0.04 gives a peak of
-18.37 ns, but its onset error of about 1.8 ns exceeds the 1.5 ns bias limit, so the bias filter clears
-lock 25 times during the run.
+tracking, where the onset error of about 1.8 ns adds to the loop noise, and stays 0.22 ns inside the
+18.5 ns share. At the former tracking defaults (w0 = 0.045, bias limit 1.5 ns) the same run peaked at
+19.03 ns (mean -1.26 ns), and 18.98 ns before the grid followed the drift, where the chord's curvature
+offset part of the onset error. On that older grid, tracking at w0 = 0.04 with the 1.5 ns bias limit
+cleared lock 25 times, because the onset error exceeded the limit. The settings tried are listed under
+Gains at 1 s pulses.
 
 ``timebase_servo_glitch`` runs the servo through ``btm_timebase`` at 1 kHz pulses with the top-level
 gains and a lock count of 8: lock is reached within the 40 pulses, and glitches 100 us after every third
@@ -603,8 +632,8 @@ at 1 s pulses.
 
 Not run: R2 through ``btm_timebase`` at full scale, the glitch case at 1 s pulses, and synthesis.
 
-The only known failure listed in ``dv/unit/servo/unit.mk`` is ``servo_onset`` (19.03 ns peak in steady
-tracking).
+No servo test is listed as a known failure in ``dv/unit/servo/unit.mk``. ``servo_onset`` was listed
+until the tracking defaults moved to w0 = 0.040.
 
 A trial synthesis of the unit alone (Yosys with the flow's speed script for ABC, ASAP7 RVT cells at the
 slow corner, timed by OpenSTA with ideal clock and no wires) gives 4,943 cells, of which 991 are flops,

@@ -991,17 +991,19 @@ bench (timebase.rst), which follows the grid over hours of 1 s pulses.
 
 At 1 s pulses the record error is bounded by the grid's peak from the servo bench plus the chain's peak
 from the runs above, because the chain's arithmetic does not depend on the pulse period. With the grid
-following the servo's drift within each interval, the servo's worst peak is 19.03 ns through the 24 h
-drift onset (``make test-servo_onset``, a listed failure against its 18.5 ns share), with 18.16 ns in
-noise (``make long-servo_noise``) and 15.95 ns with dropouts (``make long-servo_dropouts``). With the
-chain's 0.90 ns (``make long-top_timing_m50_r2_l64``) the sum is 19.93 ns, within the +/-20 ns target,
-and 0.07 ns are left for the pair. The pair residual moves the combined instant by half of B's residual
+following the servo's drift within each interval and the tracking defaults at w0 = 0.040
+(timebase.rst), the servo's worst peak is 18.28 ns through the 24 h drift onset
+(``make test-servo_onset``, within its 18.5 ns share), with 16.93 ns in noise
+(``make long-servo_noise``) and 15.84 ns with dropouts (``make long-servo_dropouts``). With the
+chain's 0.90 ns (``make long-top_timing_m50_r2_l64``) the sum is 19.18 ns, within the +/-20 ns target,
+and 0.82 ns are left for the pair. The pair residual moves the combined instant by half of B's residual
 delay. At the top level that is 0.02 ns at r = 0 (``make long-top_pair_target_r0``) and 0.34 ns at
 r = 4 (half of the 0.685 ns of the record fit of ``make long-top_pair_target_r4``, left by the quick
 steps), and 0.20 ns from the 0.39 ns of ``make test-pair_lms_rate4`` in the estimator's bench at the
 r = 4 settings of mu_delay 14 (0.43 ns from 0.85 ns at the former mu_delay 12). These bring the sum to
-19.95, 20.27 and 20.13 ns, the last two over the target. Before the grid followed the drift the servo's
-peaks were 18.98, 18.01 and 16.98 ns and the sums 19.90, 20.22 and 20.08 ns. The
+19.20, 19.52 and 19.38 ns. At the former tracking defaults (w0 = 0.045) the servo's peaks were 19.03,
+18.16 and 15.95 ns and the sums 19.95, 20.27 and 20.13 ns, and before the grid followed the drift
+18.98, 18.01 and 16.98 ns. The
 chain's peak comes from the first block after lock in that run (grid -5.49 ns, record -4.59 ns). Before
 the long-tier pass it was 0.61 ns (sums of 19.59 and 20.02 ns). The timing runs do not measure the
 pair's share themselves. grid.rst states the split.
@@ -1084,9 +1086,9 @@ Run (make target)               Result  Figures
 ``test-servo_period``           pass    pulse period 1 s, 0.5 s and 1 s with two drift rescales, no lock
                                         loss, peak 13.25
 ``test-servo_drift_limit``      pass    d at both limits (149 and 148 contexts), rule values as grid.rst
-``long-servo_noise``            pass    loop noise 4.01, peak 18.16, run means within +/-0.39
-``long-servo_dropouts``         pass    loop noise 4.02, peak 15.95
-``test-servo_onset``            fail    peak 19.03 against 18.5 (listed), mean -1.26, sigma 3.97
+``long-servo_noise``            pass    loop noise 3.77, peak 16.93, run means within +/-0.39
+``long-servo_dropouts``         pass    loop noise 3.78, peak 15.84
+``test-servo_onset``            pass    peak 18.28 against 18.5, mean -1.79, sigma 3.73, no lock loss
 ``long-servo_khz``              pass    loop noise 3.85, peak 15.91, as before (no drift gain at 1 kHz)
 ``test-servo_return``,          pass    every context bit-exact, longest push 350 cycles
 ``test-servo_late_return``,
@@ -2189,8 +2191,7 @@ not in the design. The run has no grid trace that would show the pulse of lock. 
 design with 80 records in each phase, the test passed with six blocks per channel before the change and
 ten after it, all within 6.79 ns, and it now takes 80 records a phase.
 
-``servo_onset`` is the one listed failure (``make known-issues``). Through a 24 h drift onset up to
-0.01 ppm/s the servo's error peaks at 19.03 ns in steady tracking, against its 18.5 ns share of the
-timing target. It was 18.98 ns before the grid followed the drift within the interval, where the
-chord's curvature happened to offset part of the onset's tracking error (timebase.rst). A doubled drift gain (20.78 ns) and narrower tracking (18.37 ns, but 25 trips of the bias
-limit) were tried and not kept.
+``servo_onset`` was listed as a failure at the former tracking defaults (w0 = 0.045), where the 24 h
+drift onset peaked at 19.03 ns against the servo's 18.5 ns share. At the present defaults (w0 = 0.040,
+bias limit 3.0 ns) it peaks at 18.28 ns with no lock loss and is no longer listed (timebase.rst gives
+the study).

@@ -203,9 +203,9 @@ package btm_pkg;
   } servo_status_t;
 
   // servo register defaults, for 1 s pulses
-  localparam servo_gain_t DefaultTrackPhase = '{shift: 6'd19, mantissa: 16'd42467};
-  localparam servo_gain_t DefaultTrackFreq = '{shift: 6'd38, mantissa: 16'd52183};
-  localparam servo_gain_t DefaultTrackDrift = '{shift: 6'd43, mantissa: 16'd50096};
+  localparam servo_gain_t DefaultTrackPhase = '{shift: 6'd19, mantissa: 16'd37749};
+  localparam servo_gain_t DefaultTrackFreq = '{shift: 6'd38, mantissa: 16'd41232};
+  localparam servo_gain_t DefaultTrackDrift = '{shift: 6'd43, mantissa: 16'd35184};
   localparam servo_gain_t DefaultAcqPhase = '{shift: 6'd18, mantissa: 16'd52429};
   localparam servo_gain_t DefaultAcqFreq = '{shift: 6'd35, mantissa: 16'd42950};
   localparam servo_gain_t DefaultAcqDrift = '{shift: 6'd39, mantissa: 16'd34360};
@@ -215,7 +215,7 @@ package btm_pkg;
   localparam logic [SlewRateW-1:0] DefaultSlewRate = 32'd7_036_874;
   localparam logic [SlewLimitW-1:0] DefaultSlewLimit = 22'd3_518_437;
   localparam logic [SlewLimitW-1:0] MaxSlewLimit = 22'd3_518_437;
-  localparam logic [31:0] DefaultBiasLimit = 32'd6_596_820;
+  localparam logic [31:0] DefaultBiasLimit = 32'd13_194_140;
   localparam logic [LockCountW-1:0] DefaultLockCount = 16'd256;
   localparam logic [GroupDelayW-1:0] MaxGroupDelay = 24'h07_ffff;
 

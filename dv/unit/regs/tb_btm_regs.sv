@@ -391,9 +391,9 @@ module tb_btm_regs;
     end
     // servo settings: gains are shift in 21:16 and mantissa in 15:0
     case (word)
-      RegGainTrackPhase: return '{1, 0, 1, 32'h3f_ffff, (19 << 16) | 42467};
-      RegGainTrackFreq: return '{1, 0, 1, 32'h3f_ffff, (38 << 16) | 52183};
-      RegGainTrackDrift: return '{1, 0, 1, 32'h3f_ffff, (43 << 16) | 50096};
+      RegGainTrackPhase: return '{1, 0, 1, 32'h3f_ffff, (19 << 16) | 37749};
+      RegGainTrackFreq: return '{1, 0, 1, 32'h3f_ffff, (38 << 16) | 41232};
+      RegGainTrackDrift: return '{1, 0, 1, 32'h3f_ffff, (43 << 16) | 35184};
       RegGainAcqPhase: return '{1, 0, 1, 32'h3f_ffff, (18 << 16) | 52429};
       RegGainAcqFreq: return '{1, 0, 1, 32'h3f_ffff, (35 << 16) | 42950};
       RegGainAcqDrift: return '{1, 0, 1, 32'h3f_ffff, (39 << 16) | 34360};
@@ -402,7 +402,7 @@ module tb_btm_regs;
       RegStepThreshold: return '{1, 0, 1, 32'hffff_ffff, 671_089};
       RegSlewRate: return '{1, 0, 1, 32'hffff_ffff, 7_036_874};
       RegSlewLimit: return '{1, 0, 1, 32'h3f_ffff, 3_518_437};
-      RegBiasLimit: return '{1, 0, 1, 32'hffff_ffff, 6_596_820};
+      RegBiasLimit: return '{1, 0, 1, 32'hffff_ffff, 13_194_140};
       RegLockCount: return '{1, 0, 1, 32'hffff, 256};
       RegLocalStart, RegPhaseError, RegFreqError, RegDrift, RegSlewRemaining:
       return '{1, 1, 0, 0, 0};
@@ -1667,9 +1667,9 @@ module tb_btm_regs;
 
     // defaults on the port, as given in ns and ns/s by the register map
     check(
-        servo_cfg.track_phase == {6'd19, 16'd42467} &&
-          servo_cfg.track_freq == {6'd38, 16'd52183} &&
-          servo_cfg.track_drift == {6'd43, 16'd50096} &&
+        servo_cfg.track_phase == {6'd19, 16'd37749} &&
+          servo_cfg.track_freq == {6'd38, 16'd41232} &&
+          servo_cfg.track_drift == {6'd43, 16'd35184} &&
           servo_cfg.acq_phase == {6'd18, 16'd52429} &&
           servo_cfg.acq_freq == {6'd35, 16'd42950} &&
           servo_cfg.acq_drift == {6'd39, 16'd34360},
@@ -1677,7 +1677,7 @@ module tb_btm_regs;
     check(
         servo_cfg.settle_limit == 32'd263_882_791 && servo_cfg.settle_count == 8'd32 &&
           servo_cfg.step_threshold == 32'd671_089 && servo_cfg.slew_rate == 32'd7_036_874 &&
-          servo_cfg.slew_limit == 22'd3_518_437 && servo_cfg.bias_limit == 32'd6_596_820,
+          servo_cfg.slew_limit == 22'd3_518_437 && servo_cfg.bias_limit == 32'd13_194_140,
         "servo limits after reset");
 
     // every register reaches its field of the port in the cycle after the access

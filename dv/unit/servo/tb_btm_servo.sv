@@ -934,6 +934,7 @@ module tb_btm_servo;
       if ($value$plusargs("settle_limit=%h", value)) servo_cfg.settle_limit = value;
       if ($value$plusargs("settle_count=%h", value)) servo_cfg.settle_count = 8'(value);
       if ($value$plusargs("lock_count=%h", value)) servo_cfg.lock_count = LockCountW'(value);
+      if ($value$plusargs("bias_limit=%h", value)) servo_cfg.bias_limit = value;
     end
     if (!$value$plusargs("test=%s", name)) name = "noise";
     if (!$value$plusargs("seeds=%d", seeds)) seeds = 1;

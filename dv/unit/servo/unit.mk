@@ -78,5 +78,3 @@ servo_khz_ARGS := +test=khz +pulse_ms=1 +seeds=2 +seed=1 +track_phase=0013B852 +
 	+settle_count=10 +lock_count=20
 servo_khz_CYCLES := 29000000
 
-# the 24 h drift onset peaks above the 18.5 ns share in steady tracking, see timebase.rst
-KNOWN_FAIL += servo_onset

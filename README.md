@@ -120,13 +120,13 @@ Each figure names the make target that measured it.
 | The same at r = 3 (2 ms pulses), 64-tap bank, +50 and -50 ppm | +/-20 ns | -11.23 ns, 13.66 ns; -2.88 ns, 4.55 ns | `make long-top_timing_p50_r3_l64`, `make long-top_timing_m50_r3_l64` |
 | The same at r = 4 (4 ms pulses), 64-tap bank, +50 and -50 ppm, seven blocks each | +/-20 ns | -2.25 ns, 4.25 ns; -0.95 ns, 4.25 ns | `make long-top_timing_p50_r4_l64`, `make long-top_timing_m50_r4_l64` |
 | Chain's part of the time error (record less the traced grid error of the same records), every run above | 0.5 ns (the resampler's share) | within +/-0.19 ns mean after the minimum-phase bank's 0.24 ns of register rounding, 0.90 ns peak (r = 2, -50 ppm, missed; at r = 4 the fit resolves steps of 0.61 ns only) | the runs above |
-| Record error bound at 1 s pulses: servo's worst peak plus the chain's peak, plus half the pair residual | +/-20 ns | 18.98 + 0.90 = 19.88 ns; 20.08 ns with the pair's 0.20 ns at r = 4 in its bench, 20.22 ns with its 0.34 ns at r = 4 at the top level (both missed), 19.90 ns with its 0.02 ns at r = 0 | `make test-servo_onset`, `make long-top_timing_m50_r2_l64`, `make test-pair_lms_rate4`, `make long-top_pair_target_r4`, `make long-top_pair_target_r0` |
+| Record error bound at 1 s pulses: servo's worst peak plus the chain's peak, plus half the pair residual | +/-20 ns | 18.28 + 0.90 = 19.18 ns; 19.38 ns with the pair's 0.20 ns at r = 4 in its bench, 19.52 ns with its 0.34 ns at r = 4 at the top level, 19.20 ns with its 0.02 ns at r = 0 | `make test-servo_onset`, `make long-top_timing_m50_r2_l64`, `make test-pair_lms_rate4`, `make long-top_pair_target_r4`, `make long-top_pair_target_r0` |
 | The same after a late holdover return, +20 ppm | +/-20 ns | 1.94 ns mean, 4.81 ns peak | `make long-top_holdover_late` |
 | A and B tone instants at r = 0, phase offsets 0, 1, 200, 399, capture cycles (0, 399), (399, 0), (200, 200), the fit on B alone after A is stuck | within 0.5 ns, trim within 2 ns | 0.003 to 0.073 ns, trim at most 0.067 ns, every record as the model | `make long-top_capture_p0_a0_b399` and the eleven other `top_capture_*` runs |
-| Servo loop noise at 1 s pulses, +/-50 ppm, 0.01 ppm/s, 15 ns rms jitter, all runs together | 4.4 ns rms | 4.03 ns rms | `make long-servo_noise` |
-| Servo share of the time error at 1 s pulses (20 ns less the resampler's 0.5 ns and the pair's 1 ns) | 18.5 ns peak | 18.01 ns from lock | `make long-servo_noise` |
-| The same with dropouts and 30 s holdovers | 4.4 ns rms, 18.5 ns peak | 4.04 ns rms, 16.98 ns peak | `make long-servo_dropouts` |
-| The same through a 24 h drift onset up to 0.01 ppm/s | 18.5 ns peak | 18.98 ns (missed) | `make test-servo_onset` |
+| Servo loop noise at 1 s pulses, +/-50 ppm, 0.01 ppm/s, 15 ns rms jitter, all runs together | 4.4 ns rms | 3.77 ns rms | `make long-servo_noise` |
+| Servo share of the time error at 1 s pulses (20 ns less the resampler's 0.5 ns and the pair's 1 ns) | 18.5 ns peak | 16.93 ns from lock | `make long-servo_noise` |
+| The same with dropouts and 30 s holdovers | 4.4 ns rms, 18.5 ns peak | 3.78 ns rms, 15.84 ns peak | `make long-servo_dropouts` |
+| The same through a 24 h drift onset up to 0.01 ppm/s | 18.5 ns peak | 18.28 ns | `make test-servo_onset` |
 | Servo at 1 kHz pulses, the same stimulus | 4.4 ns rms, 18.5 ns peak | 3.85 ns rms, 15.91 ns peak (lock count 32) | `make long-servo_khz` |
 | Worst setup slack at full size, the design before the final filter's input write register, end of floorplan, WC, ideal clock | 0 ps or more at 2,441 ps | 518 ps | `make synth` |
 | Standard cells, flops and macros at full size after synthesis, the same design | | 520,598 cells, 83,790 flops, 69 macros | `make synth` |
@@ -195,10 +195,6 @@ method, the per-unit paths and the sizes are in `doc/synthesis.rst`.
 
 Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason.
 
-- `servo_onset` fails (run by `make known-issues`): the 24 h drift onset peaks at 18.98 ns in steady
-  tracking against the servo's 18.5 ns share. The onset leaves about 1.3 ns of tracking error on top of
-  the curvature within an interval and 4 ns of loop noise. A doubled drift gain (20.78 ns) and narrower
-  tracking (18.37 ns, but 25 bias trips) were tried and were not kept.
 - Four long-tier runs failed in the pass on the final design on their own definitions, and were
   corrected and run again on the same design: `top_rate3_settled` and `top_rate4_settled` stopped at
   cycle budgets short of the lead and lock of the present grid (they pass with 260 M and 220 M),
@@ -210,13 +206,7 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   pulses, so their means hold the servo's lock transient at those rates (2 to 11 ns) and not its
   long-run error, and the chain's bound of 0.90 ns rests on 103 blocks in all. At r = 3 and 4 the four
   records of a block fall at the same tone phases, so the fit resolves steps of 0.61 ns only there.
-- The record error bound at 1 s pulses is missed: 18.98 ns from the servo's drift onset plus 0.90 ns
-  from the chain (`top_timing_m50_r2_l64`) is 19.88 ns, and half of the pair's residual at r = 4 adds
-  0.20 ns (0.39 ns in the estimator's bench at the new r = 4 settings, mu_delay 14) or 0.34 ns (0.69 ns
-  on the records of `top_pair_target_r4`, left by the quick steps), 20.08 or 20.22 ns in all. The pair's
-  r = 4 settings were changed to bring its share down from 0.43 ns; the rest needs a change to the
-  servo's tracking at 1 s pulses, where two tunings of its gains have not helped (`doc/grid.rst`,
-  Timing budget). The chain's peak of 0.90 ns is also above the 0.5 ns planned for the resampler,
+- The chain's peak of 0.90 ns (`top_timing_m50_r2_l64`) is above the 0.5 ns planned for the resampler,
   though a few tenths of it come from the tone fit's weighting of the records within a block.
 - The windowed-sinc resampler prototype attenuates only 30 dB at 0.61 of the input rate, where the
   earlier least-squares design had 145 dB, and -141.5 dB between the images of the signal band, while
