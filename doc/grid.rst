@@ -402,11 +402,10 @@ Timing budget
 -------------
 
 After lock every record must lie within +/-20 ns of the grid instant of its tag, at oscillator offsets
-up to +/-50 ppm, 0.01 ppm/s of drift and 15 ns rms of timepulse jitter. The budget was planned as fixed
-bounds of 3.75 ns (prediction within an interval from the interval-mean tick length 1.25 ns at 1 s
-pulses, drift tracking after a jerk-limited onset 1 ns, resampler interpolation 0.5 ns, pair residual
-on the combined instant 1 ns) plus 3.5 sigma of loop noise (15.4 ns), which left the servo 18.5 ns. The
-servo's measured peak exceeds that share, so the parts are given below by their measured bounds. The
+up to +/-50 ppm, 0.01 ppm/s of drift and 15 ns rms of timepulse jitter. The servo's share is 18.5 ns,
+the 20 ns less the resampler's 0.5 ns and the pair's 1 ns. It holds the drift tracking after a
+jerk-limited onset and the loop noise. The grid follows the drift within each interval, so no bound is
+kept for a prediction within the interval. The parts are given below by their measured bounds. The
 grid is everything up to the token positions (servo, contexts, token generator), the chain everything
 after them (resampler, ChainOffset, H6, final filter, bank delay register, record alignment), and the
 chain does not depend on the pulse period.
