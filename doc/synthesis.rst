@@ -54,6 +54,7 @@ Setting                         Value                                Reason
 ``GDS_ALLOW_EMPTY``             ``fake.*``                           the fake macros have no layout
 ``ADDER_MAP_FILE``              empty                                adders are left to ABC
 ``PRE_FLOORPLAN_TCL``           ``syn/floorplan_pre.tcl``            see below
+``PRE_CTS_TCL``                 ``syn/cts_pre.tcl``                  port delays of a unit, see Constraints
 ==============================  ===================================  ===================================================
 
 The fakeram macros have one Liberty file each, with a single corner, so the same file is read for both
@@ -74,8 +75,13 @@ then finds every macro placed and skips its own run (MPL-0017). The script sorts
 and then by instance name, so that the tiles of one RAM stay together, and stacks them from the bottom
 of the core in columns. Each column goes to the left or the right core edge, whichever is less full.
 The ``fakeram7`` pins are on the left edge of the cell, so the left columns are mirrored (``MY``) and
-every column has its pins towards the centre of the core. Macros in one column are less than a row
-apart and their halos overlap, so no rows are left between them. Neighbouring columns are 10.8 um apart.
+every column has its pins towards the centre of the core. Macros in one column are planned two rows
+apart. ``place_macro`` then moves each macro by up to a row to align its pins with the routing tracks,
+so the script reads back where it landed and raises the next macro until at least one row (0.27 um)
+separates the two. Without that gap the ``fakeram7_128x64``, which is exactly 80 rows high, stood on the
+macro below with its lowest read data pin within M4 spacing of that macro's blockage (Results). The
+halos of one column still overlap, so no rows are left between its macros. Neighbouring columns are
+10.8 um apart.
 
 The platform's power grid (``grid_strategy-M1-M2-M5-M6.tcl``) has followpin rails on M1 and M2, a VDD
 and VSS pair of M5 straps every 5.4 um and of M6 straps every 5.4 um. It connects the M4 rails of each
@@ -112,16 +118,34 @@ Constraints
 
 The constraints are written once and select their port lists by the design's name (``DESIGN_NAME`` of
 the flow). Every port but ``clk`` has a maximum and a minimum delay, given as a fraction of the period.
-The fractions sit in a table of the file with one default row, so a unit can be given its own budget.
-At present every unit uses the default.
+The fractions sit in a table of the file, with one row for the units and one for the whole design.
 
-=================================================  =========================  =========================
-Ports                                              Max delay                  Min delay
-=================================================  =========================  =========================
-synchronous inputs                                 input, 30 % (732 ps)       input, 5 % (122 ps)
-asynchronous inputs                                input, 30 %, false path    input, 5 %, false path
-all outputs                                        output, 30 % (732 ps)      output, -5 % (-122 ps)
-=================================================  =========================  =========================
+=====================  ===============================  ===============================
+Ports                  Units, max and min               Whole design, max and min
+=====================  ===============================  ===============================
+synchronous inputs     30 % (732 ps), 1 % (24 ps)       30 % (732 ps), 5 % (122 ps)
+asynchronous inputs    as above, false path             as above, false path
+all outputs            30 % (732 ps), -1 % (-24 ps)     30 % (732 ps), -5 % (-122 ps)
+=====================  ===============================  ===============================
+
+In the whole design the ports of a unit are driven and sampled by flops of its neighbours, on the same
+clock tree. A unit laid out on its own therefore takes its port delays from the clock at one of its own
+flops (``-reference_pin`` of ``set_input_delay`` and ``set_output_delay``) and not from the ``clk`` port.
+The analysis adds that flop's clock arrival at each corner and for each check, none while the clock is
+ideal and the propagated arrival once the tree is built. Until clock tree synthesis the reference is
+the first flop by name. ``syn/cts_pre.tcl`` then moves it to the flop of median clock latency at WC,
+after the tree is built and before the flow's repair at clock tree synthesis, so that the hold repair
+already sees the delays of the tree. The later stages read the constraints that the flow writes after
+clock tree synthesis, which keep that reference. This serves as the virtual clock with the tree's
+insertion delay that such a unit would otherwise need. A virtual clock takes one latency for all
+corners and, without ``-source``, loses it once the clocks are propagated, while the reference pin
+gives the tree's own arrival at WC and at BC with no value to keep up to date.
+
+The maximum budgets leave 40 % of the period (976 ps) to the part of a path inside a unit. The two
+minimum budgets are one promise seen from its two sides: an output holds its value for 24 ps after the
+clock, and an input of the neighbour assumes exactly that. A flop and a port buffer take about 70 ps at
+BC, so with the repair margin of 25 ps neither side of a port needs hold buffers. The whole design keeps
+its delays at the ``clk`` pin and its minimum budgets of 5 %, because its ports are pins of the chip.
 
 ============================  =================================================
 Design                        Asynchronous inputs
@@ -135,9 +159,9 @@ other units                   none
 The asynchronous inputs each enter through a two-flop synchronizer (``btm_sync`` or ``btm_reset_sync``),
 so no path from them is timed. This false path is the only timing exception. At a unit's boundary
 ``rst_ni`` comes from the reset synchronizer of the top, so it is synchronous there and its recovery and
-removal checks are timed. A minimum output delay of -122 ps asks for 122 ps of hold at the receiver,
-which a flop driving an output port cannot give while the clock is ideal. The hold repair at clock tree
-synthesis buffers these paths.
+removal checks are timed. In the whole design a minimum output delay of -122 ps asks for 122 ps of hold
+at the receiver, which a flop driving an output port cannot give while the clock is ideal. The hold
+repair at clock tree synthesis buffers these paths.
 
 RAM macros
 ----------
@@ -391,7 +415,9 @@ changes only how far the flow repairs, not what is checked.
 ``syn/corner_report.tcl`` runs after the flow's final report, in the same session, and writes
 ``btm_corners.rpt`` to the unit's report folder: the worst setup and hold slack and the number of failing
 endpoints at each corner, the counts of standard cells (fill, tap and end cap cells left out), macros and
-signal nets, and the number of signal nets with two or more pins and no routed wire. The flow's own
+signal nets, the number of signal nets with two or more pins and no routed wire, and the hold buffers
+of the flow's repair (instances named ``hold``). These are counted in all, in the fan-out of the inputs
+up to the first register or macro, and in the fan-out of the one input that has the most. The flow's own
 ``6_finish.rpt`` takes the worst of both corners. ``scripts/btm_flow_report.py`` reads
 ``btm_corners.rpt``, checks that ``6_finish.rpt`` holds its timing sections, takes the router's last
 violation count from its log and its report ``5_route_drc.rpt``, and adds up the run times of the

@@ -44,6 +44,8 @@ export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
 export PRE_FLOORPLAN_TCL = $(BTM_ROOT)/syn/floorplan_pre.tcl
 export POST_FINAL_REPORT_TCL = $(BTM_ROOT)/syn/corner_report.tcl
+# a unit's port delays move to the flop of median clock latency once the tree is built
+export PRE_CTS_TCL = $(BTM_ROOT)/syn/cts_pre.tcl
 
 # the macro columns fill the left and right core edges, so the pins go on the top and bottom edges
 export PLACE_PINS_ARGS = -exclude left:* -exclude right:*

@@ -33,7 +33,10 @@ set macros [lsort -index 2 $macros]
 set macros [lsort -index 1 $macros]
 set macros [lsort -index 0 -real -decreasing $macros]
 
-# fill columns bottom up
+# Fill columns bottom up, two rows apart. place_macro moves a macro by up to a row to align its pins
+# with the tracks, and stacked macros must keep at least one row between them: the fakeram7_128x64 is
+# a whole number of rows high, and without a gap its lowest read data pin lies within M4 spacing of
+# the blockage of the macro below.
 set columns {}
 set column {}
 set top $core_ly
@@ -45,7 +48,7 @@ foreach entry $macros {
     set top $core_ly
   }
   lappend column [list $inst $top]
-  set top [snap [expr {$top + $height}] $row_height]
+  set top [expr {[snap [expr {$top + $height}] $row_height] + 2 * $row_height}]
 }
 if { [llength $column] > 0 } {
   lappend columns $column
@@ -74,6 +77,7 @@ foreach column $columns {
     set right_x [expr {$x - $channel}]
     set align_right 0
   }
+  set below_top {}
   foreach item $column {
     lassign $item inst y
     lassign [macro_size $inst] width height
@@ -84,7 +88,22 @@ foreach column $columns {
     } else {
       set macro_x $x
     }
-    place_macro -macro_name [$inst getName] -location [list $macro_x $y] -orientation $orientation
+    # raise the macro until the one below is a row away
+    for { set try 0 } { 1 } { incr try } {
+      place_macro -macro_name [$inst getName] -location [list $macro_x $y] -orientation $orientation
+      set bottom [expr {[[$inst getBBox] yMin] / double($dbu)}]
+      if { $below_top eq "" || $bottom >= $below_top + $row_height - 1e-6 } {
+        break
+      }
+      if { $try == 3 } {
+        error "macro [$inst getName] stays within a row of the macro below"
+      }
+      set y [expr {$y + $row_height}]
+    }
+    set below_top [expr {[[$inst getBBox] yMax] / double($dbu)}]
+    if { $below_top > $core_uy } {
+      error "macro [$inst getName] ends above the core"
+    }
   }
 }
 puts "macro columns: [llength $columns], left edge to [format %.1f $left_x], right edge from\
