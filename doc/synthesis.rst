@@ -464,12 +464,46 @@ Unit                Size               Std cells     Macros
 ``btm_timebase``    full               20,063        none
 ==================  =================  ============  =========================
 
-Results
-^^^^^^^
+Results on the present constraints
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Slacks are in ps, with extracted parasitics and a propagated clock. Cells are standard cells without
-fill, tap and end cap cells. The wall time is the sum of the flow's stage logs for ``make pnr
-UNIT=<unit>``, on a machine shared with other jobs, so it is long by an unknown factor. The rows above
+The units below were laid out with the port delays referred to their own clock tree and minimum
+budgets of 1 % (Constraints), and with a row between stacked macros. Slacks are in ps, with extracted
+parasitics and a propagated clock. Cells are standard cells without fill, tap and end cap cells. Hold
+buffers are those of the flow's repair at clock tree synthesis and after global routing, in all and, in
+parentheses, those in the fan-out of the inputs and the most in the fan-out of one input
+(``btm_corners.rpt``). The wall time is the sum of the flow's stage logs for ``make pnr UNIT=<unit>
+JOBS=3``, pinned to six cores beside other jobs, with at most two flows at once, and includes the time a
+flow was paused for memory. Peak memory is the largest of the stage logs.
+
+==================  ======  ======  ==================  ======  =====  =====  =====  =====  ===  =========  ======
+Unit                Size    Cells   Hold buffers        Macros  Setup  Setup  Hold   Hold   DRC  Wall time  Memory
+                                                                WC     BC     WC     BC
+==================  ======  ======  ==================  ======  =====  =====  =====  =====  ===  =========  ======
+``btm_local_cfg``   full    471     0 (0, 0)            0       1276   1506   43     31     0    3.9 min    1.5 GB
+==================  ======  ======  ==================  ======  =====  =====  =====  =====  ===  =========  ======
+
+The local configuration unit's tree reaches its flops 99 to 102 ps after the ``clk`` port at WC, and
+the port delays refer to a flop at 101 ps. The timing report of the routed unit starts every input
+path from that flop's clock arrival, 44 ps at BC and 95 ps at WC for setup (88 ps for the hold check at
+WC), and adds the input delay to it. No path needed a hold buffer, and the unit has 471 cells against 705
+in its earlier layout. The worst hold path at BC runs from a flop to an output port, 31 ps beyond the
+24 ps that the output's minimum delay asks for, and the worst setup path at WC from ``mod_period_i``
+into ``local_run_o``.
+
+The token generator, whose RTL is being changed, was taken through the floorplan only (the flow's
+``floorplan`` target), to check the macro column. Its five ``fakeram7_128x64`` stand at 1.104, 23.232,
+45.360, 67.536 and 89.664 um, 0.528 to 0.576 um (about two rows) apart, where they were stacked with
+0.048 um between them before. Its routed layout with the gap has not been made.
+
+Results on the earlier constraints
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+These layouts were made with every port delay taken from the clock at the ``clk`` port and minimum
+budgets of 5 % (122 ps), and with stacked macros less than a row apart. Slacks are in ps, with extracted
+parasitics and a propagated clock. Cells are standard cells without fill, tap and end cap cells. The
+wall time is the sum of the flow's stage logs for ``make pnr UNIT=<unit>``, on a machine shared with
+other jobs, so it is long by an unknown factor. The rows above
 ``btm_sinc`` ran with ``JOBS=4``. ``btm_sinc`` ran with ``JOBS=2`` on two cores, and the two units after
 it with ``JOBS=1``, side by side on the same two cores. Peak memory is the largest of the stage logs.
 The rows from ``btm_droop`` on ran with ``JOBS=2``, up to seven flows at once on eight cores. Detailed
