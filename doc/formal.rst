@@ -551,11 +551,13 @@ Property                              Statement
 ``token_no_overrun``                  ``overrun_o`` is never raised
 ====================================  ======================================================================
 
-Task ``ticks`` proves all of them with ``abc bmc3`` to depth 20 from reset. The first interval can end
+Task ``ticks`` proves all of them with ``abc bmc3`` to depth 22 from reset. The first interval can end
 at step 15, so the depth covers the ticks and pop of a first interval, the walk of the projected side
-and the first tokens at the port. Task ``reach`` drops a context without ticks at step 5, ends an
-interval at step 15 and offers a token with index 1 at step 20. Both pass, in 142 s and 101 s of wall
-time on the same shared host. A copy of the generator that closed each interval one tick early failed
+and the first tokens at the port, which the nine stages of the datapath (with the drift product) bring
+there two steps later than its earlier seven. Task ``reach`` drops a context without ticks at step 5,
+ends an interval at step 15 and offers a token with index 1 at step 22. Both pass with the drift
+product in the datapath (``make formal FORMAL_PROOFS=token``). Before it, with a depth of 20, they took
+142 s and 101 s of wall time on the same shared host. A copy of the generator that closed each interval one tick early failed
 ``tick_all`` at step 14.
 
 ``make formal FORMAL_PROOFS="resampler token"`` ran both proofs in parallel on that host and passed
