@@ -41,8 +41,11 @@ RTL is SystemVerilog for one 409.6 MHz clock on ASAP7.
   tracking gains, lock only below the slew limit (0.8 ns) and after LOCK_COUNT pulses in tracking, lock
   cleared on a tracking bias, holdover on the frequency and drift estimates, bounded slew or flagged step
   at a return, continuous slew after a late return. Stand-ins and the acceptance window follow the
-  servo's estimate of the pulse period. One interval context per
-  pulse in a 128-entry FIFO, one grid token per tick with the position of the tick's projected instant.
+  servo's estimate of the pulse period. One interval context per pulse in a 128-entry FIFO, one grid
+  token per tick with the position of the tick's projected instant. The grid follows the servo's drift
+  within each interval: a context carries the tick length at the interval's start and the drift per base
+  tick, which a serial divider in the servo forms, so positions are quadratic within the interval and
+  each token carries the local tick length. A change of the pulse period rescales the drift.
 - Resampler: 16-tap, 512-phase polyphase interpolator with linear interpolation between phases, the
   prototype in two RAM banks by index parity, a 32-input history per stream, grid delays (H6, bank delay,
   group delay) converted through the estimated tick length, local delays (chain, B's clock offset, pair
@@ -211,6 +214,14 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   records of a block fall at the same tone phases, so the fit resolves steps of 0.61 ns only there.
 - The chain's peak of 0.90 ns (`top_timing_m50_r2_l64`) is above the 0.5 ns planned for the resampler,
   though a few tenths of it come from the tone fit's weighting of the records within a block.
+- `servo_onset` passes with 18.28 ns against the servo's 18.5 ns share on one seed, and its margin of
+  0.22 ns is about the spread between seeds, so another seed can exceed the share. The tracking defaults
+  (w0 = 0.040) and the bias limit of 3.0 ns were chosen on that run, `servo_noise` and `servo_dropouts`
+  (`doc/timebase.rst`). `servo_khz` uses its own gains.
+- In the test unit's window of the register map, `prdata` and `pslverr` come from the test unit's response
+  registers through the register unit's read multiplexer, without a flop of the register unit, so at
+  the register unit's boundary they are an input-to-output path. A flop there would add a wait state to
+  every window access. Every other input reaches the APB outputs through a flop of the unit.
 - The windowed-sinc resampler prototype attenuates only 30 dB at 0.61 of the input rate, where the
   earlier least-squares design had 145 dB, and -141.5 dB between the images of the signal band, while
   its images (-153.4 dB) and passband (-0.0002 to +0.0001 mdB) are as good or better (all printed by
