@@ -65,6 +65,23 @@ buffer (seed ``input-register``). Row 60 is killed by ``final_fir_min64_c3``. Ro
 value of ``write_q`` and survives every test of its row, and its waiver shows it equivalent: the one
 write it causes after reset goes to a slot that is empty and written again before it is read.
 
+A sixth draw added rows 62 to 66 from the lines added or changed for the grid that follows the drift
+(the servo's divider and the token datapath), the rounded step mean of the pair estimator, the
+registered start period of the resampler and the registered inputs of the register unit's transition
+(``draw --since`` the previous table, seed ``batumi-dfe``), one row each. Rows 62, 63, 65 and 66 are
+killed by ``servo_drift_limit``, ``token_rate0``, ``resampler_generation`` and ``regs_stop_bank``
+within 2 s of run time. Row 64 narrows the cast of the trim step into the step mean from 32 to 30 bits
+and survives ``pair_lms_converge``. Its waiver shows it equivalent: the trim step has 26 bits and the sum
+is signed, so both casts give the same value. eqy proved the changed statement, as a module of its own
+with the trim step and ``metric_shift`` as inputs, equal to the original, and failed, as it should, on
+a cast to 24 bits. An eqy run on the whole estimator had not finished its partitioning after 20 minutes
+and was stopped. With rows 20, 61 and 64 the table has three waived rows, one more than the mutant rules
+allow.
+
+The same changes moved the lines of rows 33, 34, 35, 38, 40, 51, 52 and 58 without changing their text.
+Their line numbers were set to the new lines, because the text of rows 33, 51 and 52 appears more than
+once in its file.
+
 Running
 -------
 
