@@ -430,7 +430,24 @@ share at r = 4 comes from the settings of the interface document (mu_delay 14), 
 bring it from 0.43 ns to 0.20 ns. Over longer runs of the estimator's bench the worst 2,000-tick window
 of B reaches 0.45 to 0.68 ns (pair.rst), and at the top level B is 0.69 ns off on the records of
 ``make long-top_pair_target_r4`` shortly after the quick steps hand over to the r = 4 settings. Either
-makes the pair's share 0.34 ns and the total 19.52 ns. The grid's 18.28 ns comes from the 24 h drift
+makes the pair's share 0.34 ns and the total 19.52 ns.
+
+The bound at each rate takes the grid's 18.28 ns, the largest chain peak of that rate's timing runs and
+half of the pair's residual. The pair's share is 0.20 ns (the estimator's bench at r = 0, the largest
+outside r = 4) up to r = 3, where r = 2 and 3 have no pair measurement of their own, and 0.34 ns at
+r = 4 (the records of ``make long-top_pair_target_r4``). The chain peaks come from the ``top_timing_*``
+runs of the present design (verification.rst).
+
+====  ====================  ===========  ========
+r     Chain peak            Pair share   Total
+====  ====================  ===========  ========
+0     0.43 ns               0.20 ns      18.91 ns
+1     0.44 ns               0.20 ns      18.92 ns
+2     0.90 ns               0.20 ns      19.38 ns
+3     0.58 ns               0.20 ns      19.06 ns
+4     0.83 ns               0.34 ns      19.45 ns
+====  ====================  ===========  ========
+ The grid's 18.28 ns comes from the 24 h drift
 onset at the tracking defaults of timebase.rst (w0 = 0.040), whose lower loop noise outweighs the larger
 onset error.
 
