@@ -1689,6 +1689,33 @@ top_m1_c3                pass    26 s       30 records as the model
 The run time is the one each test prints, without its build. The other long-tier runs have not been
 repeated on the present design.
 
+The grid then came to follow the servo's drift within each interval, the pair's step mean came to be
+rounded, the resampler registered its start period, the register unit registered the inputs of its
+transition, and the servo's tracking defaults and bias limit changed (timebase.rst). Every
+``top_timing_*`` run of the long tier was run again after the first four changes, in one ``make -k
+-j16`` on six cores beside layouts and other runs, and all 16 passed with every record equal to the
+model's and the same figures as in `Timing target`_ (block counts, record, grid and chain means and
+peaks). The top-level tests use the 1 kHz gains, which have no drift gain, so every context's drift per
+tick is 0 there. Six of them were run once more on the present design, with the new servo defaults
+(which the testbench writes), and again gave the same figures:
+
+=========================  ======  =========  ======================================================
+Run                        Result  Run time   Figures on the present design (record, chain)
+=========================  ======  =========  ======================================================
+top_timing_m50_r2_l64      pass    1,464 s    -4.50 and 6.36 ns, chain 0.05 and 0.90 ns, 6 blocks
+top_timing_p50_r2_l64      pass    1,489 s    -3.67 and 10.66 ns, chain -0.03 and 0.61 ns, 7 blocks
+top_timing_p50_r3_l64      pass    1,730 s    -11.23 and 13.66 ns, chain -0.12 and 0.58 ns, 4 blocks
+top_timing_p50_r1_l64      pass    1,221 s    -6.84 and 9.61 ns, chain -0.06 and 0.44 ns, 7 blocks
+top_timing_m50_r0_l256     pass    1,150 s    5.20 and 5.94 ns, chain -0.01 and 0.14 ns, 7 blocks
+top_timing_m50_r0_m64      pass    998 s      10.95 and 13.21 ns, chain 0.27 and 0.43 ns, 8 blocks
+=========================  ======  =========  ======================================================
+
+``top_timing_p50_r0_l64`` runs in the fast tier on every ``make ci``. The r = 4 runs took 6,166 and
+6,183 s of wall time on the loaded host. ``long-servo_khz`` also passed on the present design with
+the figures of timebase.rst (3.85 ns rms, 15.91 ns peak). Of the rest of the long tier, only the pair
+target runs at r = 0 and r = 4 were run again (with the rounded step mean, before the grid change; Pair
+loop), and the others have not been repeated on the present design.
+
 Simulation speed
 ----------------
 
@@ -1909,7 +1936,13 @@ compiler after eight minutes and was dropped.
 Results
 ^^^^^^^
 
-``make gate`` passed on the netlist of ``gate_synth.tcl`` from the present RTL, and the same run passed
+``make gate`` passed again on the netlist of ``gate_synth.tcl`` from the RTL with the grid that
+follows the drift, the rounded step mean, the registered start period and the registered transition
+inputs (283,737 cells, synthesis 878 s and the run 591 s of wall time on a shared host): 1,317 cycles,
+214 reads and 108 writes, every control output X before the reset and known from the first cycle after
+``rst_n`` fell. The figures below are from its run on the RTL before those changes.
+
+``make gate`` passed on the netlist of ``gate_synth.tcl`` from that RTL, and the same run passed
 earlier on the flow's own netlist of the RTL before the input buffer's write register, written by the flow's ``synth`` target with ``syn/config.mk`` and ``VERILOG_TOP_PARAMS`` of the
 same size. ``GATE_FROM`` runs such a netlist as it is (``make gate GATE_FROM=<flow
 folder>/results/asap7/btm_dfe/base/1_2_yosys.v``), and its size must match ``GATE_PARAMS``. In both runs,
