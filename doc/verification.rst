@@ -1712,9 +1712,12 @@ top_timing_m50_r0_m64      pass    998 s      10.95 and 13.21 ns, chain 0.27 and
 
 ``top_timing_p50_r0_l64`` runs in the fast tier on every ``make ci``. The r = 4 runs took 6,166 and
 6,183 s of wall time on the loaded host. ``long-servo_khz`` also passed on the present design with
-the figures of timebase.rst (3.85 ns rms, 15.91 ns peak). Of the rest of the long tier, only the pair
-target runs at r = 0 and r = 4 were run again (with the rounded step mean, before the grid change; Pair
-loop), and the others have not been repeated on the present design.
+the figures of timebase.rst (3.85 ns rms, 15.91 ns peak), as did ``long-servo_noise``,
+``long-servo_dropouts`` and the three ``long-timebase_servo_*`` runs (timebase.rst). Of the rest of the
+long tier, ``top_holdover_late``, ``top_holdover_over`` and ``top_holdover_under`` passed with the same
+figures after the grid change, before the servo defaults changed, and the pair target runs at r = 0 and
+r = 4 passed with the rounded step mean, before the grid change (Pair loop). The other long-tier runs
+have not been repeated since the first four changes.
 
 Simulation speed
 ----------------
