@@ -261,10 +261,14 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
 - The long tier was run whole in two parts with the same RTL, on a host shared with other work
   (`doc/verification.rst`, Long tier on the final design), and the four runs whose definitions were
   corrected afterwards were run again on the same design. That design is the present one without the
-  write register of the final filter's input buffer, which changes no record. Of the long tier, 13
-  runs were repeated on the present design (`top_timing_m50_r2_l64`, `top_holdover_late`,
-  `top_test_sine` and ten shorter ones) and gave the same figures and records; the other runs, among
-  them every other timing, alias, pair and precision run, were not repeated.
+  write register of the final filter's input buffer, which changes no record. Since then the grid
+  follows the drift within each interval, the pair's step mean is rounded, the resampler and register
+  unit register their start period and transition inputs, and the servo's tracking defaults changed.
+  After those changes every `top_timing_*` run, the servo and time base long runs, the three
+  `top_holdover_*` runs and `top_pair_target_r0` and `top_pair_target_r4` were run again and passed,
+  the timing runs with the same figures; six timing runs were repeated once more on the present design
+  with the new servo defaults (`doc/verification.rst`, Long tier on the final design). The other
+  long-tier runs, among them the alias, precision, capture and the other pair runs, were not repeated.
 - Coverage meets its limits in total, but `btm_droop_csa.sv`, `btm_fir_csa_tree.sv` and
   `btm_regs_crc.sv` stay far below them, because they hold constant functions run only at elaboration.
 - The saturation of the clip and instability counts and COUNT_STATUS.LOST are checked only by the test
@@ -298,10 +302,11 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
     and the token generator's context inputs (1,098 ps left). The register unit's `framer_generation_i`
     reaches `pslverr_o` within the cycle (34 ps after global routing).
 - The gate-level run from X in Icarus (`make gate`) passed on a synthesized, unplaced netlist of
-  NumChannels 1, NumModulators 1 and MaxTaps 64 of the present RTL (261,353 cells, 9.4 minutes with
-  synthesis): 1,317 cycles of zero-delay simulation with register reads against the specification and
-  every control output known from the first cycle after `rst_n` falls. It passed from flops and RAM words
-  at 0 and at 1 as well (`make gate-init0`, `make gate-init1`). Its netlist comes from a Yosys script with
+  NumChannels 1, NumModulators 1 and MaxTaps 64 of the present RTL (283,737 cells, 24 minutes with
+  synthesis on a shared host): 1,317 cycles of zero-delay simulation with register reads against the
+  specification and every control output known from the first cycle after `rst_n` falls. On the RTL
+  before the drift, pair, resampler and register changes it also passed from flops and RAM words at 0
+  and at 1 (`make gate-init0`, `make gate-init1`), which were not repeated. Its netlist comes from a Yosys script with
   the flow's settings and an untimed ABC mapping, and the flow's own netlist passed the same run on the
   RTL before the final filter's write register. It sets no RUN and checks no record, and no routed
   netlist has been simulated (`doc/verification.rst`, Gate-level run).
