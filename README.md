@@ -125,7 +125,7 @@ Each figure names the make target that measured it.
 | The same at r = 3 (2 ms pulses), 64-tap bank, +50 and -50 ppm | +/-20 ns | -11.23 ns, 13.66 ns; -2.88 ns, 4.55 ns | `make long-top_timing_p50_r3_l64`, `make long-top_timing_m50_r3_l64` |
 | The same at r = 4 (4 ms pulses), 64-tap bank, +50 and -50 ppm, seven blocks each | +/-20 ns | -2.25 ns, 4.25 ns; -0.95 ns, 4.25 ns | `make long-top_timing_p50_r4_l64`, `make long-top_timing_m50_r4_l64` |
 | Chain's part of the time error (record less the traced grid error of the same records), every run above | 0.5 ns (the resampler's share) | within +/-0.19 ns mean after the minimum-phase bank's 0.24 ns of register rounding, 0.90 ns peak (r = 2, -50 ppm, missed; at r = 4 the fit resolves steps of 0.61 ns only) | the runs above |
-| Record error bound at 1 s pulses: servo's worst peak plus the chain's peak, plus half the pair residual | +/-20 ns | 18.28 + 0.90 = 19.18 ns; 19.38 ns with the pair's 0.20 ns at r = 4 in its bench, 19.52 ns with its 0.34 ns at r = 4 at the top level, 19.20 ns with its 0.02 ns at r = 0 | `make test-servo_onset`, `make long-top_timing_m50_r2_l64`, `make test-pair_lms_rate4`, `make long-top_pair_target_r4`, `make long-top_pair_target_r0` |
+| Record error bound at 1 s pulses: servo's worst peak plus the chain's peak, plus half the pair residual | +/-20 ns | 18.28 + 0.90 = 19.18 ns; 19.38 ns with the pair's 0.20 ns at r = 4 in its bench, 19.52 ns with its 0.34 ns at r = 4 at the top level, 19.20 ns with its 0.02 ns at r = 0; with each rate's own chain peak 18.91 to 19.45 ns (`doc/grid.rst`, Timing budget) | `make test-servo_onset`, `make long-top_timing_m50_r2_l64`, `make test-pair_lms_rate4`, `make long-top_pair_target_r4`, `make long-top_pair_target_r0` |
 | The same after a late holdover return, +20 ppm | +/-20 ns | 1.94 ns mean, 4.81 ns peak | `make long-top_holdover_late` |
 | A and B tone instants at r = 0, phase offsets 0, 1, 200, 399, capture cycles (0, 399), (399, 0), (200, 200), the fit on B alone after A is stuck | within 0.5 ns, trim within 2 ns | 0.003 to 0.073 ns, trim at most 0.067 ns, every record as the model | `make long-top_capture_p0_a0_b399` and the eleven other `top_capture_*` runs |
 | Servo loop noise at 1 s pulses, +/-50 ppm, 0.01 ppm/s, 15 ns rms jitter, all runs together | 4.4 ns rms | 3.77 ns rms | `make long-servo_noise` |
