@@ -417,7 +417,8 @@ changes only how far the flow repairs, not what is checked.
 endpoints at each corner, the counts of standard cells (fill, tap and end cap cells left out), macros and
 signal nets, the number of signal nets with two or more pins and no routed wire, and the hold buffers
 of the flow's repair (instances named ``hold``). These are counted in all, in the fan-out of the inputs
-up to the first register or macro, and in the fan-out of the one input that has the most. The flow's own
+up to the first register or macro, and on the one path from an input that has the most, among the worst
+hold paths at BC from the inputs into each endpoint (with the input's name). The flow's own
 ``6_finish.rpt`` takes the worst of both corners. ``scripts/btm_flow_report.py`` reads
 ``btm_corners.rpt``, checks that ``6_finish.rpt`` holds its timing sections, takes the router's last
 violation count from its log and its report ``5_route_drc.rpt``, and adds up the run times of the
@@ -471,7 +472,7 @@ The units below were laid out with the port delays referred to their own clock t
 budgets of 1 % (Constraints), and with a row between stacked macros. Slacks are in ps, with extracted
 parasitics and a propagated clock. Cells are standard cells without fill, tap and end cap cells. Hold
 buffers are those of the flow's repair at clock tree synthesis and after global routing, in all and, in
-parentheses, those in the fan-out of the inputs and the most in the fan-out of one input
+parentheses, those in the fan-out of the inputs and the most on one hold path from an input
 (``btm_corners.rpt``). The wall time is the sum of the flow's stage logs for ``make pnr UNIT=<unit>
 JOBS=3``, pinned to six cores beside other jobs, with at most two flows at once, and includes the time a
 flow was paused for memory. Peak memory is the largest of the stage logs.
@@ -481,7 +482,16 @@ Unit                Size    Cells   Hold buffers        Macros  Setup  Setup  Ho
                                                                 WC     BC     WC     BC
 ==================  ======  ======  ==================  ======  =====  =====  =====  =====  ===  =========  ======
 ``btm_local_cfg``   full    471     0 (0, 0)            0       1276   1506   43     31     0    3.9 min    1.5 GB
+``btm_final_fir``   full    22,993  2,434 (1,855, 28)   20      514    1224   49     25     --   97.2 min   19.9 GB
+``btm_halfband``    full    41,786  1,262 (143, 6)      13      515    1109   35     25     --   77.6 min   1.4 GB
 ==================  ======  ======  ==================  ======  =====  =====  =====  =====  ===  =========  ======
+
+The rows of ``btm_final_fir`` and ``btm_halfband`` are not from finished layouts. The final filter's is
+from its global route result and the halfband's from its clock tree result, timed by a one-off OpenSTA
+script through the flow's ``run`` target (``load_design``, ``set_propagated_clock``,
+``estimate_parasitics`` from the global route or the placement, then ``syn/corner_report.tcl``), so
+their slacks rest on estimated parasitics. Their cells are counted at that stage, their wall time and
+memory are those of the stages run, the stopped one included.
 
 The local configuration unit's tree reaches its flops 99 to 102 ps after the ``clk`` port at WC, and
 the port delays refer to a flop at 101 ps. The timing report of the routed unit starts every input
@@ -495,6 +505,38 @@ The token generator, whose RTL is being changed, was taken through the floorplan
 ``floorplan`` target), to check the macro column. Its five ``fakeram7_128x64`` stand at 1.104, 23.232,
 45.360, 67.536 and 89.664 um, 0.528 to 0.576 um (about two rows) apart, where they were stacked with
 0.048 um between them before. Its routed layout with the gap has not been made.
+
+The final filter's tree reaches its flops 703 to 934 ps after the ``clk`` port at WC (placement
+parasitics), and the port delays refer to a flop at 733 ps. Clock tree synthesis added 2,397 hold
+buffers for 431 endpoints and the repair after global routing 37 more, against 8,523 with the earlier
+constraints. The cells fell from 29,138 to 22,993 after global routing, and the worst setup slack at WC
+rose from 30 to 514 ps. After global routing no endpoint fails at either corner. The inputs still
+carry long chains in one place. The write register of the input buffer (``u_buffer.write_data_q``)
+stands near the buffer's macros, and its clock comes through a long wire and a late leaf buffer, 463 ps
+at BC for ``write_data_q[89]`` where the reference flop has 361 ps and most flops 351 to 382 ps. At WC
+the latest flops see the clock about 200 ps after the reference. The hold repair covers that skew of the unit's own tree with
+up to 28 buffers on each ``in_i`` bit (140 of the 164 input bits with a hold path carry more than ten
+on their worst one). Referring the port delays to the tree does not remove chains that the tree's
+skew inside the unit calls for, and a tree that reaches that register with the others, or a reference
+per input at the flop it feeds, would be needed for that. Neither has been tried. The worst setup
+path at WC has 514 ps.
+
+The final filter's detailed router grew to 19.9 GB during its second pass (the first optimization
+iteration, 40 % done after 70 minutes in all), with the halfband's global routing paused beside it,
+and the host's out-of-memory handler ended it. The new constraints did not cut the router's memory,
+which was 13.3 GB in the first pass of the earlier run with two threads and reached 18.5 GB at the end
+of this run's first pass with three, although the unit has 6,000 fewer cells. The die (390 um) and its
+20 macros are the same as before. This unit still has no finished layout.
+
+The halfband's tree reaches its flops 635 to 753 ps after the port at WC, and the port delays refer to
+a flop at 664 ps. Clock tree synthesis added 1,262 hold buffers for 505 endpoints, against 6,434 with
+the earlier constraints. Of the 154 inputs with a hold path at BC, 68 carry no hold buffer, 49 one to
+three and 37 four to six. The six are on ``rst_ni`` (removal checks) and on the run bit
+``cfg_gen_i[56]``, which reaches the address pins of a halfband RAM without a register, as before. Its
+global routing was paused for memory beside the final filter's router and, when the free memory fell
+below 1 GB, ended to keep that router alive, so its row is from clock tree synthesis, with the 36
+minutes of that paused stage in its wall time. The worst setup slack at WC is 515 ps (277 ps after
+global routing with the earlier constraints).
 
 Results on the earlier constraints
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

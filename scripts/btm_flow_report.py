@@ -48,7 +48,7 @@ def main(flow_dir, unit):
             raise ReportError(f"unparsed line in btm_corners.rpt: {line!r}")
         corners[fields[0]] = fields[1]
     required = CORNER_KEYS + ["standard_cells", "macros", "unrouted_nets", "signal_nets", "hold_buffers",
-                              "hold_buffers_input_fanout", "hold_buffers_one_input_max"]
+                              "hold_buffers_input_fanout", "hold_buffers_input_path_max"]
     for key in required:
         if key not in corners:
             raise ReportError(f"btm_corners.rpt has no {key}")
@@ -90,7 +90,7 @@ def main(flow_dir, unit):
           f"setup WC {slacks['setup_slack_WC']} BC {slacks['setup_slack_BC']} ps | "
           f"hold WC {slacks['hold_slack_WC']} BC {slacks['hold_slack_BC']} ps | "
           f"hold buffers {corners['hold_buffers']} (inputs {corners['hold_buffers_input_fanout']}, "
-          f"one input at most {corners['hold_buffers_one_input_max']}) | "
+          f"one input path at most {corners['hold_buffers_input_path_max']}) | "
           f"DRC {drc} | unrouted {unrouted} of {corners['signal_nets']} | "
           f"{wall / 60:.1f} min | {peak_kb / 1e6:.1f} GB")
 

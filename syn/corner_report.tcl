@@ -54,7 +54,8 @@ puts $report "signal_nets $signal_nets"
 puts $report "unrouted_nets $unrouted"
 
 # hold buffers of the repair (named hold*): all of them, those in the fan-out of the inputs up to the
-# first register or macro, and the most in the fan-out of one input
+# first register or macro, and the most on one hold path from an input (the worst at BC into each
+# endpoint)
 set hold_total 0
 foreach inst [[ord::get_db_block] getInsts] {
   if { [string match hold* [$inst getName]] } { incr hold_total }
@@ -64,43 +65,54 @@ foreach cell [all_registers -cells] {
   dict set register_masters [get_property $cell ref_name] 1
 }
 
-# hold buffers among the cells driven from nets, through logic up to registers and macros
-proc fanout_holds {nets register_masters} {
-  set visited [dict create]
-  set holds 0
-  for { set index 0 } { $index < [llength $nets] } { incr index } {
-    foreach iterm [[lindex $nets $index] getITerms] {
-      if { ![$iterm isInputSignal] } { continue }
-      set inst [$iterm getInst]
-      set name [$inst getName]
-      set master [$inst getMaster]
-      if { [dict exists $visited $name] || [dict exists $register_masters [$master getName]] ||
-           [$master isBlock] } {
-        continue
-      }
-      dict set visited $name 1
-      if { [string match hold* $name] } { incr holds }
-      foreach output [$inst getITerms] {
-        if { [$output isOutputSignal] && [$output getNet] ne "NULL" } { lappend nets [$output getNet] }
-      }
+set nets {}
+set visited [dict create]
+set cone_holds 0
+foreach bterm [[ord::get_db_block] getBTerms] {
+  if { [$bterm getIoType] eq "INPUT" && [$bterm getName] ne "clk" && [$bterm getNet] ne "NULL" } {
+    lappend nets [$bterm getNet]
+  }
+}
+for { set index 0 } { $index < [llength $nets] } { incr index } {
+  foreach iterm [[lindex $nets $index] getITerms] {
+    if { ![$iterm isInputSignal] } { continue }
+    set inst [$iterm getInst]
+    set name [$inst getName]
+    set master [$inst getMaster]
+    if { [dict exists $visited $name] || [dict exists $register_masters [$master getName]] ||
+         [$master isBlock] } {
+      continue
+    }
+    dict set visited $name 1
+    if { [string match hold* $name] } { incr cone_holds }
+    foreach output [$inst getITerms] {
+      if { [$output isOutputSignal] && [$output getNet] ne "NULL" } { lappend nets [$output getNet] }
     }
   }
-  return $holds
 }
 
-set input_nets {}
-set port_holds_max 0
-foreach bterm [[ord::get_db_block] getBTerms] {
-  if { [$bterm getIoType] ne "INPUT" || [$bterm getName] eq "clk" || [$bterm getNet] eq "NULL" } {
-    continue
-  }
-  lappend input_nets [$bterm getNet]
-  set port_holds_max [expr {max($port_holds_max, [fanout_holds [list [$bterm getNet]] $register_masters])}]
+set inputs {}
+foreach port [all_inputs] {
+  if { [get_full_name $port] ne "clk" } { lappend inputs $port }
 }
-set cone_holds [fanout_holds $input_nets $register_masters]
+set path_holds_max 0
+set path_holds_port none
+foreach path_end [find_timing_paths -path_delay min -scenes BC -from $inputs -group_path_count 1000000 \
+                    -endpoint_path_count 1] {
+  set holds 0
+  foreach pin [[$path_end path] pins] {
+    set inst [$pin instance]
+    if { $inst ne "NULL" && [string match hold* [get_full_name $inst]] } { incr holds }
+  }
+  if { $holds > $path_holds_max } {
+    set path_holds_max $holds
+    set path_holds_port [get_full_name [get_property $path_end startpoint]]
+  }
+}
 puts $report "hold_buffers $hold_total"
 puts $report "hold_buffers_input_fanout $cone_holds"
-puts $report "hold_buffers_one_input_max $port_holds_max"
+puts $report "hold_buffers_input_path_max $path_holds_max"
+puts $report "hold_buffers_input_path_max_port [string map {" " _} $path_holds_port]"
 close $report
 
 report_checks -path_delay max -scenes WC -group_path_count 5 -digits 0 \
