@@ -482,6 +482,8 @@ Unit                Size    Cells   Hold buffers        Macros  Setup  Setup  Ho
                                                                 WC     BC     WC     BC
 ==================  ======  ======  ==================  ======  =====  =====  =====  =====  ===  =========  ======
 ``btm_local_cfg``   full    471     0 (0, 0)            0       1276   1506   43     31     0    3.9 min    1.5 GB
+``btm_framer``      full    5,193   163 (11, 10)        4       727    896    47     29     0    34.3 min   9.7 GB
+``btm_sinc``        full    10,579  50 (14, 4)          1       586    790    39     16     0    31.4 min   4.9 GB
 ``btm_final_fir``   full    22,993  2,434 (1,855, 28)   20      514    1224   49     25     --   97.2 min   19.9 GB
 ``btm_halfband``    full    41,786  1,262 (143, 6)      13      515    1109   35     25     --   77.6 min   1.4 GB
 ==================  ======  ======  ==================  ======  =====  =====  =====  =====  ===  =========  ======
@@ -500,6 +502,21 @@ WC), and adds the input delay to it. No path needed a hold buffer, and the unit 
 in its earlier layout. The worst hold path at BC runs from a flop to an output port, 31 ps beyond the
 24 ps that the output's minimum delay asks for, and the worst setup path at WC from ``mod_period_i``
 into ``local_run_o``.
+
+The sinc's tree reaches its flops 222 to 266 ps after the port at WC, and the port delays refer to a
+flop at 238 ps. In the routed unit the input paths start from that flop's clock, 102 ps at BC and
+185 ps at WC (172 ps for the hold check at WC). Clock tree synthesis added 14 hold buffers and the
+repair after global routing 36, and the unit has 10,579 cells against 10,664 in its earlier layout.
+The most on one input path are four, on ``word_i[15]``. The worst setup
+path at WC again runs through the unit from ``word_i`` to ``word_ready_o`` (586 ps), and the worst hold
+path at BC ends at a write data pin of the macro (16 ps), whose library asks for 50 ps of hold.
+
+The framer's tree reaches its flops 348 to 469 ps after the port at WC, and the port delays refer to a
+flop at 368 ps. Clock tree synthesis added 163 hold buffers, 11 of them in the fan-out of the inputs.
+The most on one input path are ten, on ``rst_ni`` into a removal check, so the other inputs carry at
+most one between them. The worst setup path at WC runs from ``cfg_i`` into the gap counter (727 ps, 688 ps with
+the earlier constraints), and the worst hold path at BC ends at a write data pin of a record FIFO
+macro (29 ps).
 
 The token generator, whose RTL is being changed, was taken through the floorplan only (the flow's
 ``floorplan`` target), to check the macro column. Its five ``fakeram7_128x64`` stand at 1.104, 23.232,
@@ -525,7 +542,7 @@ The final filter's detailed router grew to 19.9 GB during its second pass (the f
 iteration, 40 % done after 70 minutes in all), with the halfband's global routing paused beside it,
 and the host's out-of-memory handler ended it. The new constraints did not cut the router's memory,
 which was 13.3 GB in the first pass of the earlier run with two threads and reached 18.5 GB at the end
-of this run's first pass with three, although the unit has 6,000 fewer cells. The die (390 um) and its
+of this run's first pass with three, although the unit has about 6,100 fewer cells. The die (390 um) and its
 20 macros are the same as before. This unit still has no finished layout.
 
 The halfband's tree reaches its flops 635 to 753 ps after the port at WC, and the port delays refer to
