@@ -720,15 +720,28 @@ Port delays and the clock tree
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 In a unit laid out on its own the clock tree starts at the ``clk`` port, and its sinks see the clock
-0.3 to 0.9 ns after it (the final filter's write register 943 ps at WC, the halfband's macros 301 to
-416 ps at BC). The minimum input delay of 122 ps is given against the clock at the port, so a path from
-an input needs about the insertion delay of the tree to meet hold, and the flow's repair puts long
-buffer chains on the inputs: 8,523 buffers in the final filter, 6,434 in the halfband, 2,527 in the
-timebase and 2,333 in the register unit. In the whole design the flop that drives such an input sits
-in a neighbouring unit on the same clock tree, so most of these chains would not be needed there. In
-the unit layouts they cost setup margin and router memory. Referring the port delays of a unit to a
-virtual clock with the insertion delay of its own tree would model this. It changes the constraints of
-every unit, so the units laid out so far would be laid out again, and it has not been done.
+0.1 to 0.9 ns after it. With the earlier constraints the minimum input delay of 122 ps was given against
+the clock at the port, so a path from an input needed about the insertion delay of the tree to meet
+hold, and the flow's repair put long buffer chains on the inputs: 8,523 buffers in the final filter,
+6,434 in the halfband, 2,527 in the timebase and 2,333 in the register unit. In the whole design the flop
+that drives such an input sits in a neighbouring unit on the same clock tree, so most of these chains
+would not be needed there. The present constraints refer the port delays to the unit's own tree
+(Constraints), and the repair added the hold buffers below.
+
+==================  ===========================  ==========================  ===========================
+Unit                Earlier constraints          Present constraints         Most on one input path
+==================  ===========================  ==========================  ===========================
+``btm_local_cfg``   705 cells in all             0                           0
+``btm_sinc``        10,664 cells in all          50                          4 (``word_i``)
+``btm_framer``      6,433 cells in all           163                         10 (``rst_ni``)
+``btm_final_fir``   8,523                        2,434                       28 (``in_i``)
+``btm_halfband``    6,434                        1,262 (clock tree only)     6 (``rst_ni``, ``cfg_gen_i``)
+==================  ===========================  ==========================  ===========================
+
+The earlier layouts of the three small units did not count their hold buffers, so their cell counts
+are given. The chains that remain come from skew inside a unit's tree, which the reference flop cannot
+cover, and from ports that reach a macro pin without a register, whose clock arrives later than a
+flop's. The units not named here have been laid out only with the earlier constraints.
 
 Not run
 -------
@@ -738,11 +751,16 @@ At full size the design before the input buffer's write register went through de
 routing and post-layout timing of the whole design have not been run, and the paths between units are
 timed only against the port delays of the constraints.
 
-``btm_halfband`` and ``btm_regs`` were stopped at the start of detailed routing and the
-final filter's second run lost its router to the out-of-memory handler (Results), so these units have
-no finished layout, extracted parasitics or router violation count. ``btm_token_gen`` is routed but
-keeps four router violations. ``btm_resampler`` at NumChannels 16 went through global routing and
-misses setup there by 6 ps (Results), and ``btm_pair`` has not been started, because its smallest size (62,797 cells at NumChannels 2) needs about the whole memory of this
+On the present constraints ``btm_final_fir`` lost its detailed router to the out-of-memory handler
+and ``btm_halfband`` was stopped in global routing for memory (Results on the present constraints).
+With the earlier constraints ``btm_halfband`` and ``btm_regs`` were stopped at the start of detailed
+routing. These units have no finished layout, extracted parasitics or router violation count.
+``btm_token_gen`` was routed with stacked macros less than a row apart and keeps four router
+violations, and with the row between its macros it has been taken through the floorplan only.
+``btm_droop``, ``btm_modif``, ``btm_test``, ``btm_timebase``, ``btm_token_gen``, ``btm_regs`` and
+``btm_resampler`` have been laid out only with the earlier constraints. ``btm_resampler`` at
+NumChannels 16 went through global routing and misses setup there by 6 ps (Results on the earlier
+constraints), and ``btm_pair`` has not been started, because its smallest size (62,797 cells at NumChannels 2) needs about the whole memory of this
 machine for detailed routing. Some trial cell counts in the tables above predate the present RTL (the
 timebase has grown almost fivefold since its trial), so they do not predict a layout's size.
 
