@@ -131,7 +131,7 @@ Each figure names the make target that measured it.
 | Worst setup slack at full size, the design before the final filter's input write register, end of floorplan, WC, ideal clock | 0 ps or more at 2,441 ps | 518 ps | `make synth` |
 | Standard cells, flops and macros at full size after synthesis, the same design | | 520,598 cells, 83,790 flops, 69 macros | `make synth` |
 | Worst slack at full size, the same design, after detailed placement, ideal clock, estimated parasitics | 0 ps or more | 195 ps setup (WC); -60 ps hold on 256 output ports (missed, left to the repair after clock tree synthesis) | `make synth SYNTH_STAGES="floorplan place"` |
-| Layout unit by unit: every net routed, no router DRC violation, setup and hold slack at WC and BC, extracted parasitics | all routed, 0, 0 ps or more | `btm_local_cfg`, `btm_framer`, `btm_sinc`, `btm_modif` (NumChannels 8), `btm_droop`, `btm_timebase` and `btm_test` met (worst 21, 26, 19, 27, 8, 25 and 1 ps, hold at BC); `btm_token_gen` routed with 4 violations; `btm_final_fir`, `btm_halfband` and `btm_regs` stopped in detailed routing with no failing endpoint after global routing (estimated parasitics); `btm_resampler` (NumChannels 16) stopped after global routing at -6 ps setup (WC); `btm_pair` not laid out (see Layout) | `make pnr UNIT=<unit>` for each unit named |
+| Layout unit by unit: every net routed, no router DRC violation, setup and hold slack at WC and BC, extracted parasitics | all routed, 0, 0 ps or more | On the present constraints (port delays referred to the unit's own clock tree): `btm_local_cfg`, `btm_sinc` and `btm_framer` met (worst 31, 16 and 29 ps, hold at BC); `btm_final_fir` lost its detailed router to the out-of-memory handler at 19.9 GB (no failing endpoint after global routing, estimated parasitics); `btm_halfband` stopped in global routing for memory (no failing endpoint after clock tree synthesis). On the earlier constraints only: `btm_modif` (NumChannels 8), `btm_droop`, `btm_timebase` and `btm_test` met (worst 27, 8, 25 and 1 ps, hold at BC); `btm_token_gen` routed with 4 violations; `btm_regs` stopped in detailed routing; `btm_resampler` (NumChannels 16) stopped after global routing at -6 ps setup (WC); `btm_pair` not laid out (see Layout) | `make pnr UNIT=<unit>` for each unit named |
 | Coverage of the RTL by `make test`, lines and branches (generated sine table left out), and the checkers' cover properties | 90 %, 90 %, every one | 98.6 %, 93.5 %, 57 of 57 | `make coverage` (in `.ci/run` of the present design on two cores, 55 minutes) |
 | Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | 58 of 60 killed, 2 waived as equivalent (rows 1 to 59 in one run of the whole table on the present design, about 19 minutes on two cores; rows 60 and 61, drawn from the input buffer's write register, run after it) | `make mutants` |
 | Test sine injected after the sinc, 250 Hz, 0.6 of full scale | A times the chain's gain, at the instant of its words | 1.0000001 of it, -0.23 ns | `make long-top_test_sine` |
@@ -161,6 +161,21 @@ negative setup or hold slack at WC (SS, 0.63 V, 100 C) or BC (FF, 0.77 V, 25 C),
 parasitics and a propagated clock. Cells are the standard cells of the routed netlist without fill, tap
 and end cap cells. Wall time is that of `make pnr` for the unit on a machine shared with other jobs.
 
+On the present constraints, whose port delays start from the clock at a flop of the unit's own tree
+(`doc/synthesis.rst`, Constraints), five units were run with `make pnr UNIT=<unit> JOBS=3`. Hold
+buffers are those of the flow's repair in all, and the most on one hold path from an input.
+
+| Unit | Size | Cells | Hold buffers | Macros | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Wall time | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `btm_local_cfg` | full | 471 | 0, 0 | 0 | 1276 ps | 1506 ps | 43 ps | 31 ps | 0 | 3.9 min | met |
+| `btm_framer` | full | 5,193 | 163, 10 | 4 | 727 ps | 896 ps | 47 ps | 29 ps | 0 | 34.3 min | met |
+| `btm_sinc` | full | 10,579 | 50, 4 | 1 | 586 ps | 790 ps | 39 ps | 16 ps | 0 | 31.4 min | met |
+| `btm_final_fir` | full | 22,993 after global routing | 2,434, 28 | 20 | 514 ps | 1224 ps | 49 ps | 25 ps | not finished | 97.2 min, stopped | detailed routing ended by the out-of-memory handler at 19.9 GB; slacks from the global route |
+| `btm_halfband` | full | 41,786 after clock tree synthesis | 1,262, 6 | 13 | 515 ps | 1109 ps | 35 ps | 25 ps | not finished | 77.6 min, stopped | global routing paused and stopped for memory; slacks from clock tree synthesis |
+
+The rows below were laid out on the earlier constraints, with every port delay taken from the clock at
+the `clk` port and minimum delays of 5 %, and with stacked macros less than a row apart.
+
 | Unit | Size | Cells | Macros | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Wall time | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `btm_local_cfg`, first run (repair to 0 ps) | full | 583 | 0 | 1371 ps | 1553 ps | 46 ps | -7 ps | 0 | 13.2 min | missed, five output ports fail hold at BC |
@@ -183,9 +198,9 @@ few cores beside other work. The others ran with `JOBS=2`, up to seven flows at 
 routers, which take 8.6 to 13.3 GB each, were paused and resumed so that at most two ran together, so
 their wall times include pauses. A stopped row gives the slacks of the flow's global route result,
 timed by a one-off OpenSTA script through the flow's `run` target with a propagated clock and parasitics estimated from the global route, so they are not
-sign-off figures. Every unit's inputs carry long hold-buffer chains, because the minimum input delay is
-given against the clock at the port while the unit's own clock tree arrives 0.3 to 0.9 ns later
-(`doc/synthesis.rst`, Port delays and the clock tree). The final filter's input buffer now registers
+sign-off figures. On the earlier constraints every unit's inputs carry long hold-buffer chains, because
+the minimum input delay is given against the clock at the port while the unit's own clock tree arrives
+0.3 to 0.9 ns later (`doc/synthesis.rst`, Port delays and the clock tree). The final filter's input buffer now registers
 its write, which removed the setup miss of 58 ps from `in_i` into its RAM macro seen in its first run.
 The first `btm_local_cfg` run is kept as the first of its two attempts: its output ports missed hold
 at BC once the extracted parasitics were read, so the flow's repair now leaves a 25 ps margin. The
@@ -281,25 +296,30 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   synthesis and routing of the whole design have not been run, and the paths between units are timed
   only against the port delays of the constraints. Layout is done unit by unit (see Layout), and `make
   pnr` with every unit fails:
-  - `btm_token_gen` keeps four M4 spacing violations where its stacked `fakeram7_128x64` tiles meet,
-    because that macro is a whole number of rows high and `syn/macro_place.tcl` leaves no gap. A gap of
-    one row would remove them; it changes the floorplan of the whole design and has not been made.
-  - `btm_final_fir` (second run, with the input write register), `btm_halfband` and `btm_regs` have no
-    finished layout: their detailed routing was stopped or ended by the host's
-    out-of-memory handler, since each router takes 7 to 13 GB and only two fit at once. After global
-    routing none has a failing endpoint, but `btm_final_fir` has 30 ps and `btm_regs` 34 ps of setup
-    slack at WC (estimated parasitics), which extraction may take away.
+  - `btm_token_gen` kept four M4 spacing violations where its stacked `fakeram7_128x64` tiles meet,
+    because that macro is a whole number of rows high and `syn/macro_place.tcl` left no gap. The script
+    now keeps at least a row between stacked macros (0.53 to 0.58 um in the unit's floorplan), but the
+    unit has not been routed with the gap, so the removal of the violations is not checked.
+  - `btm_final_fir`, `btm_halfband` and `btm_regs` have no finished layout. On the present
+    constraints the final filter's detailed router grew to 19.9 GB in its second pass and was ended by
+    the host's out-of-memory handler (514 ps of setup slack at WC and no failing endpoint after global
+    routing, estimated parasitics), and the halfband's global routing was paused and stopped for memory
+    beside it (no failing endpoint after clock tree synthesis). `btm_regs` was stopped in detailed
+    routing on the earlier constraints, with 34 ps of setup slack at WC after global routing.
   - `btm_resampler` at NumChannels 16 went through global routing only and misses setup at WC there by
     6 ps: `gen_start_period_i` is selected and added to 1 - 512 x 2^r in the first prologue step, in the
     cycle it arrives. Registering the start periods in the unit would remove it; that RTL change has
     not been made. `btm_pair` (62,797 cells at NumChannels 2) has not been started: its detailed
     routing needs about the whole memory of this machine.
-  - Every unit's inputs carry hold-buffer chains about as long as the unit's own clock tree (8,523
-    buffers in the final filter), because the minimum input delay is taken against the clock at the
-    port. Port delays referred to a virtual clock with the tree's insertion delay would model the whole
-    design better; that is a change to the constraints of every unit, not made.
+  - A unit's port delays now start from the clock at a flop of its own tree, which cut the hold
+    buffers of the final filter from 8,523 to 2,434 and of the halfband from 6,434 to 1,262. The
+    final filter's `in_i` still carries up to 28 hold buffers per bit into the input buffer's write
+    register, whose clock arrives about 100 ps (BC) after the reference flop's. `btm_droop`,
+    `btm_modif`, `btm_test`, `btm_timebase`, `btm_token_gen`, `btm_regs` and `btm_resampler` were laid
+    out only on the earlier constraints and keep their input chains there.
   - Ports that still reach RAM macro pins without a register: the final filter's coefficient port, the
-    run bits of the halfband's `cfg_gen_i` (26 hold buffers, 285 ps of setup left after global routing)
+    run bits of the halfband's `cfg_gen_i` (26 hold buffers and 285 ps of setup left after global routing
+    on the earlier constraints, 6 hold buffers after clock tree synthesis on the present ones)
     and the token generator's context inputs (1,098 ps left). The register unit's `framer_generation_i`
     reaches `pslverr_o` within the cycle (34 ps after global routing).
 - The gate-level run from X in Icarus (`make gate`) passed on a synthesized, unplaced netlist of
