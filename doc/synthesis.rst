@@ -485,15 +485,15 @@ Unit                Size    Cells   Hold buffers        Macros  Setup  Setup  Ho
 ``btm_framer``      full    5,193   163 (11, 10)        4       727    896    47     29     0    34.3 min   9.7 GB
 ``btm_sinc``        full    10,579  50 (14, 4)          1       586    790    39     16     0    31.4 min   4.9 GB
 ``btm_final_fir``   full    22,993  2,434 (1,855, 28)   20      514    1224   49     25     --   97.2 min   19.9 GB
-``btm_halfband``    full    41,786  1,262 (143, 6)      13      515    1109   35     25     --   77.6 min   1.4 GB
+``btm_halfband``    full    41,810  1,275 (143, 6)      13      503    1105   29     25     --   49.8 min   2.3 GB
 ==================  ======  ======  ==================  ======  =====  =====  =====  =====  ===  =========  ======
 
-The rows of ``btm_final_fir`` and ``btm_halfband`` are not from finished layouts. The final filter's is
-from its global route result and the halfband's from its clock tree result, timed by a one-off OpenSTA
-script through the flow's ``run`` target (``load_design``, ``set_propagated_clock``,
-``estimate_parasitics`` from the global route or the placement, then ``syn/corner_report.tcl``), so
-their slacks rest on estimated parasitics. Their cells are counted at that stage, their wall time and
-memory are those of the stages run, the stopped one included.
+The rows of ``btm_final_fir`` and ``btm_halfband`` are not from finished layouts. They are from the
+global route result, timed by a one-off OpenSTA script through the flow's ``run`` target
+(``load_design``, ``set_propagated_clock``, ``estimate_parasitics -global_routing``, then
+``syn/corner_report.tcl``), so their slacks rest on estimated parasitics. Their cells are counted at
+that stage. The final filter's wall time and memory are those of the stages run, its stopped detailed
+routing included, and the halfband's those of the stages through global routing.
 
 The local configuration unit's tree reaches its flops 99 to 102 ps after the ``clk`` port at WC, and
 the port delays refer to a flop at 101 ps. The timing report of the routed unit starts every input
@@ -550,10 +550,11 @@ a flop at 664 ps. Clock tree synthesis added 1,262 hold buffers for 505 endpoint
 the earlier constraints. Of the 154 inputs with a hold path at BC, 68 carry no hold buffer, 49 one to
 three and 37 four to six. The six are on ``rst_ni`` (removal checks) and on the run bit
 ``cfg_gen_i[56]``, which reaches the address pins of a halfband RAM without a register, as before. Its
-global routing was paused for memory beside the final filter's router and, when the free memory fell
-below 1 GB, ended to keep that router alive, so its row is from clock tree synthesis, with the 36
-minutes of that paused stage in its wall time. The worst setup slack at WC is 515 ps (277 ps after
-global routing with the earlier constraints).
+first global routing was paused for memory beside the final filter's router and, when the free memory
+fell below 1 GB, ended to keep that router alive (36 minutes, not in the wall time). Run again after
+the final filter had stopped, global routing added 13 hold buffers and left no failing endpoint. The
+worst setup slack at WC is 503 ps after global routing, against 277 ps with the earlier constraints.
+Its detailed routing was started at 03:29 UTC and had not finished when these figures were written.
 
 Results on the earlier constraints
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -735,7 +736,7 @@ Unit                Earlier constraints          Present constraints         Mos
 ``btm_sinc``        10,664 cells in all          50                          4 (``word_i``)
 ``btm_framer``      6,433 cells in all           163                         10 (``rst_ni``)
 ``btm_final_fir``   8,523                        2,434                       28 (``in_i``)
-``btm_halfband``    6,434                        1,262 (clock tree only)     6 (``rst_ni``, ``cfg_gen_i``)
+``btm_halfband``    6,434                        1,275                       6 (``rst_ni``, ``cfg_gen_i``)
 ==================  ===========================  ==========================  ===========================
 
 The earlier layouts of the three small units did not count their hold buffers, so their cell counts
@@ -751,8 +752,8 @@ At full size the design before the input buffer's write register went through de
 routing and post-layout timing of the whole design have not been run, and the paths between units are
 timed only against the port delays of the constraints.
 
-On the present constraints ``btm_final_fir`` lost its detailed router to the out-of-memory handler
-and ``btm_halfband`` was stopped in global routing for memory (Results on the present constraints).
+On the present constraints ``btm_final_fir`` lost its detailed router to the out-of-memory handler,
+and the detailed routing of ``btm_halfband`` had not finished (Results on the present constraints).
 With the earlier constraints ``btm_halfband`` and ``btm_regs`` were stopped at the start of detailed
 routing. These units have no finished layout, extracted parasitics or router violation count.
 ``btm_token_gen`` was routed with stacked macros less than a row apart and keeps four router

@@ -131,7 +131,7 @@ Each figure names the make target that measured it.
 | Worst setup slack at full size, the design before the final filter's input write register, end of floorplan, WC, ideal clock | 0 ps or more at 2,441 ps | 518 ps | `make synth` |
 | Standard cells, flops and macros at full size after synthesis, the same design | | 520,598 cells, 83,790 flops, 69 macros | `make synth` |
 | Worst slack at full size, the same design, after detailed placement, ideal clock, estimated parasitics | 0 ps or more | 195 ps setup (WC); -60 ps hold on 256 output ports (missed, left to the repair after clock tree synthesis) | `make synth SYNTH_STAGES="floorplan place"` |
-| Layout unit by unit: every net routed, no router DRC violation, setup and hold slack at WC and BC, extracted parasitics | all routed, 0, 0 ps or more | On the present constraints (port delays referred to the unit's own clock tree): `btm_local_cfg`, `btm_sinc` and `btm_framer` met (worst 31, 16 and 29 ps, hold at BC); `btm_final_fir` lost its detailed router to the out-of-memory handler at 19.9 GB (no failing endpoint after global routing, estimated parasitics); `btm_halfband` stopped in global routing for memory (no failing endpoint after clock tree synthesis). On the earlier constraints only: `btm_modif` (NumChannels 8), `btm_droop`, `btm_timebase` and `btm_test` met (worst 27, 8, 25 and 1 ps, hold at BC); `btm_token_gen` routed with 4 violations; `btm_regs` stopped in detailed routing; `btm_resampler` (NumChannels 16) stopped after global routing at -6 ps setup (WC); `btm_pair` not laid out (see Layout) | `make pnr UNIT=<unit>` for each unit named |
+| Layout unit by unit: every net routed, no router DRC violation, setup and hold slack at WC and BC, extracted parasitics | all routed, 0, 0 ps or more | On the present constraints (port delays referred to the unit's own clock tree): `btm_local_cfg`, `btm_sinc` and `btm_framer` met (worst 31, 16 and 29 ps, hold at BC); `btm_final_fir` lost its detailed router to the out-of-memory handler at 19.9 GB (no failing endpoint after global routing, estimated parasitics); `btm_halfband` through global routing, its detailed routing not finished (no failing endpoint after global routing, estimated parasitics). On the earlier constraints only: `btm_modif` (NumChannels 8), `btm_droop`, `btm_timebase` and `btm_test` met (worst 27, 8, 25 and 1 ps, hold at BC); `btm_token_gen` routed with 4 violations; `btm_regs` stopped in detailed routing; `btm_resampler` (NumChannels 16) stopped after global routing at -6 ps setup (WC); `btm_pair` not laid out (see Layout) | `make pnr UNIT=<unit>` for each unit named |
 | Coverage of the RTL by `make test`, lines and branches (generated sine table left out), and the checkers' cover properties | 90 %, 90 %, every one | 98.6 %, 93.5 %, 57 of 57 | `make coverage` (in `.ci/run` of the present design on two cores, 55 minutes) |
 | Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | 58 of 60 killed, 2 waived as equivalent (rows 1 to 59 in one run of the whole table on the present design, about 19 minutes on two cores; rows 60 and 61, drawn from the input buffer's write register, run after it) | `make mutants` |
 | Test sine injected after the sinc, 250 Hz, 0.6 of full scale | A times the chain's gain, at the instant of its words | 1.0000001 of it, -0.23 ns | `make long-top_test_sine` |
@@ -171,7 +171,7 @@ buffers are those of the flow's repair in all, and the most on one hold path fro
 | `btm_framer` | full | 5,193 | 163, 10 | 4 | 727 ps | 896 ps | 47 ps | 29 ps | 0 | 34.3 min | met |
 | `btm_sinc` | full | 10,579 | 50, 4 | 1 | 586 ps | 790 ps | 39 ps | 16 ps | 0 | 31.4 min | met |
 | `btm_final_fir` | full | 22,993 after global routing | 2,434, 28 | 20 | 514 ps | 1224 ps | 49 ps | 25 ps | not finished | 97.2 min, stopped | detailed routing ended by the out-of-memory handler at 19.9 GB; slacks from the global route |
-| `btm_halfband` | full | 41,786 after clock tree synthesis | 1,262, 6 | 13 | 515 ps | 1109 ps | 35 ps | 25 ps | not finished | 77.6 min, stopped | global routing paused and stopped for memory; slacks from clock tree synthesis |
+| `btm_halfband` | full | 41,810 after global routing | 1,275, 6 | 13 | 503 ps | 1105 ps | 29 ps | 25 ps | not finished | 49.8 min to global routing | detailed routing not finished; slacks from the global route |
 
 The rows below were laid out on the earlier constraints, with every port delay taken from the clock at
 the `clk` port and minimum delays of 5 %, and with stacked macros less than a row apart.
@@ -303,8 +303,8 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   - `btm_final_fir`, `btm_halfband` and `btm_regs` have no finished layout. On the present
     constraints the final filter's detailed router grew to 19.9 GB in its second pass and was ended by
     the host's out-of-memory handler (514 ps of setup slack at WC and no failing endpoint after global
-    routing, estimated parasitics), and the halfband's global routing was paused and stopped for memory
-    beside it (no failing endpoint after clock tree synthesis). `btm_regs` was stopped in detailed
+    routing, estimated parasitics), and the halfband's detailed routing has not finished (no failing
+    endpoint after global routing). `btm_regs` was stopped in detailed
     routing on the earlier constraints, with 34 ps of setup slack at WC after global routing.
   - `btm_resampler` at NumChannels 16 went through global routing only and misses setup at WC there by
     6 ps: `gen_start_period_i` is selected and added to 1 - 512 x 2^r in the first prologue step, in the
@@ -312,7 +312,7 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
     not been made. `btm_pair` (62,797 cells at NumChannels 2) has not been started: its detailed
     routing needs about the whole memory of this machine.
   - A unit's port delays now start from the clock at a flop of its own tree, which cut the hold
-    buffers of the final filter from 8,523 to 2,434 and of the halfband from 6,434 to 1,262. The
+    buffers of the final filter from 8,523 to 2,434 and of the halfband from 6,434 to 1,275. The
     final filter's `in_i` still carries up to 28 hold buffers per bit into the input buffer's write
     register, whose clock arrives about 100 ps (BC) after the reference flop's. `btm_droop`,
     `btm_modif`, `btm_test`, `btm_timebase`, `btm_token_gen`, `btm_regs` and `btm_resampler` were laid
