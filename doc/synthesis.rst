@@ -554,7 +554,7 @@ first global routing was paused for memory beside the final filter's router and,
 fell below 1 GB, ended to keep that router alive (36 minutes, not in the wall time). Run again after
 the final filter had stopped, global routing added 13 hold buffers and left no failing endpoint. The
 worst setup slack at WC is 503 ps after global routing, against 277 ps with the earlier constraints.
-Its detailed routing was started at 03:29 UTC and had not finished when these figures were written.
+Its detailed routing was still running when these figures were written.
 
 Results on the earlier constraints
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
