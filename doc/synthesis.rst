@@ -417,7 +417,8 @@ changes only how far the flow repairs, not what is checked.
 endpoints at each corner, the counts of standard cells (fill, tap and end cap cells left out), macros and
 signal nets, the number of signal nets with two or more pins and no routed wire, and the hold buffers
 of the flow's repair (instances named ``hold``). These are counted in all, in the fan-out of the inputs
-up to the first register or macro, and in the fan-out of the one input that has the most. The flow's own
+up to the first register or macro, and on the one path from an input that has the most, among the worst
+hold paths at BC from the inputs into each endpoint (with the input's name). The flow's own
 ``6_finish.rpt`` takes the worst of both corners. ``scripts/btm_flow_report.py`` reads
 ``btm_corners.rpt``, checks that ``6_finish.rpt`` holds its timing sections, takes the router's last
 violation count from its log and its report ``5_route_drc.rpt``, and adds up the run times of the
@@ -471,7 +472,7 @@ The units below were laid out with the port delays referred to their own clock t
 budgets of 1 % (Constraints), and with a row between stacked macros. Slacks are in ps, with extracted
 parasitics and a propagated clock. Cells are standard cells without fill, tap and end cap cells. Hold
 buffers are those of the flow's repair at clock tree synthesis and after global routing, in all and, in
-parentheses, those in the fan-out of the inputs and the most in the fan-out of one input
+parentheses, those in the fan-out of the inputs and the most on one hold path from an input
 (``btm_corners.rpt``). The wall time is the sum of the flow's stage logs for ``make pnr UNIT=<unit>
 JOBS=3``, pinned to six cores beside other jobs, with at most two flows at once, and includes the time a
 flow was paused for memory. Peak memory is the largest of the stage logs.
@@ -481,7 +482,18 @@ Unit                Size    Cells   Hold buffers        Macros  Setup  Setup  Ho
                                                                 WC     BC     WC     BC
 ==================  ======  ======  ==================  ======  =====  =====  =====  =====  ===  =========  ======
 ``btm_local_cfg``   full    471     0 (0, 0)            0       1276   1506   43     31     0    3.9 min    1.5 GB
+``btm_framer``      full    5,193   163 (11, 10)        4       727    896    47     29     0    34.3 min   9.7 GB
+``btm_sinc``        full    10,579  50 (14, 4)          1       586    790    39     16     0    31.4 min   4.9 GB
+``btm_final_fir``   full    22,993  2,434 (1,855, 28)   20      514    1224   49     25     --   97.2 min   19.9 GB
+``btm_halfband``    full    41,810  1,275 (143, 6)      13      503    1105   29     25     --   49.8 min   2.3 GB
 ==================  ======  ======  ==================  ======  =====  =====  =====  =====  ===  =========  ======
+
+The rows of ``btm_final_fir`` and ``btm_halfband`` are not from finished layouts. They are from the
+global route result, timed by a one-off OpenSTA script through the flow's ``run`` target
+(``load_design``, ``set_propagated_clock``, ``estimate_parasitics -global_routing``, then
+``syn/corner_report.tcl``), so their slacks rest on estimated parasitics. Their cells are counted at
+that stage. The final filter's wall time and memory are those of the stages run, its stopped detailed
+routing included, and the halfband's those of the stages through global routing.
 
 The local configuration unit's tree reaches its flops 99 to 102 ps after the ``clk`` port at WC, and
 the port delays refer to a flop at 101 ps. The timing report of the routed unit starts every input
@@ -491,10 +503,58 @@ in its earlier layout. The worst hold path at BC runs from a flop to an output p
 24 ps that the output's minimum delay asks for, and the worst setup path at WC from ``mod_period_i``
 into ``local_run_o``.
 
+The sinc's tree reaches its flops 222 to 266 ps after the port at WC, and the port delays refer to a
+flop at 238 ps. In the routed unit the input paths start from that flop's clock, 102 ps at BC and
+185 ps at WC (172 ps for the hold check at WC). Clock tree synthesis added 14 hold buffers and the
+repair after global routing 36, and the unit has 10,579 cells against 10,664 in its earlier layout.
+The most on one input path are four, on ``word_i[15]``. The worst setup
+path at WC again runs through the unit from ``word_i`` to ``word_ready_o`` (586 ps), and the worst hold
+path at BC ends at a write data pin of the macro (16 ps), whose library asks for 50 ps of hold.
+
+The framer's tree reaches its flops 348 to 469 ps after the port at WC, and the port delays refer to a
+flop at 368 ps. Clock tree synthesis added 163 hold buffers, 11 of them in the fan-out of the inputs.
+The most on one input path are ten, on ``rst_ni`` into a removal check, so the other inputs carry at
+most one between them. The worst setup path at WC runs from ``cfg_i`` into the gap counter (727 ps, 688 ps with
+the earlier constraints), and the worst hold path at BC ends at a write data pin of a record FIFO
+macro (29 ps).
+
 The token generator, whose RTL is being changed, was taken through the floorplan only (the flow's
 ``floorplan`` target), to check the macro column. Its five ``fakeram7_128x64`` stand at 1.104, 23.232,
 45.360, 67.536 and 89.664 um, 0.528 to 0.576 um (about two rows) apart, where they were stacked with
 0.048 um between them before. Its routed layout with the gap has not been made.
+
+The final filter's tree reaches its flops 703 to 934 ps after the ``clk`` port at WC (placement
+parasitics), and the port delays refer to a flop at 733 ps. Clock tree synthesis added 2,397 hold
+buffers for 431 endpoints and the repair after global routing 37 more, against 8,523 with the earlier
+constraints. The cells fell from 29,138 to 22,993 after global routing, and the worst setup slack at WC
+rose from 30 to 514 ps. After global routing no endpoint fails at either corner. The inputs still
+carry long chains in one place. The write register of the input buffer (``u_buffer.write_data_q``)
+stands near the buffer's macros, and its clock comes through a long wire and a late leaf buffer, 463 ps
+at BC for ``write_data_q[89]`` where the reference flop has 361 ps and most flops 351 to 382 ps. At WC
+the latest flops see the clock about 200 ps after the reference. The hold repair covers that skew of the unit's own tree with
+up to 28 buffers on each ``in_i`` bit (140 of the 164 input bits with a hold path carry more than ten
+on their worst one). Referring the port delays to the tree does not remove chains that the tree's
+skew inside the unit calls for, and a tree that reaches that register with the others, or a reference
+per input at the flop it feeds, would be needed for that. Neither has been tried. The worst setup
+path at WC has 514 ps.
+
+The final filter's detailed router grew to 19.9 GB during its second pass (the first optimization
+iteration, 40 % done after 70 minutes in all), with the halfband's global routing paused beside it,
+and the host's out-of-memory handler ended it. The new constraints did not cut the router's memory,
+which was 13.3 GB in the first pass of the earlier run with two threads and reached 18.5 GB at the end
+of this run's first pass with three, although the unit has about 6,100 fewer cells. The die (390 um) and its
+20 macros are the same as before. This unit still has no finished layout.
+
+The halfband's tree reaches its flops 635 to 753 ps after the port at WC, and the port delays refer to
+a flop at 664 ps. Clock tree synthesis added 1,262 hold buffers for 505 endpoints, against 6,434 with
+the earlier constraints. Of the 154 inputs with a hold path at BC, 68 carry no hold buffer, 49 one to
+three and 37 four to six. The six are on ``rst_ni`` (removal checks) and on the run bit
+``cfg_gen_i[56]``, which reaches the address pins of a halfband RAM without a register, as before. Its
+first global routing was paused for memory beside the final filter's router and, when the free memory
+fell below 1 GB, ended to keep that router alive (36 minutes, not in the wall time). Run again after
+the final filter had stopped, global routing added 13 hold buffers and left no failing endpoint. The
+worst setup slack at WC is 503 ps after global routing, against 277 ps with the earlier constraints.
+Its detailed routing was still running when these figures were written.
 
 Results on the earlier constraints
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -661,15 +721,28 @@ Port delays and the clock tree
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 In a unit laid out on its own the clock tree starts at the ``clk`` port, and its sinks see the clock
-0.3 to 0.9 ns after it (the final filter's write register 943 ps at WC, the halfband's macros 301 to
-416 ps at BC). The minimum input delay of 122 ps is given against the clock at the port, so a path from
-an input needs about the insertion delay of the tree to meet hold, and the flow's repair puts long
-buffer chains on the inputs: 8,523 buffers in the final filter, 6,434 in the halfband, 2,527 in the
-timebase and 2,333 in the register unit. In the whole design the flop that drives such an input sits
-in a neighbouring unit on the same clock tree, so most of these chains would not be needed there. In
-the unit layouts they cost setup margin and router memory. Referring the port delays of a unit to a
-virtual clock with the insertion delay of its own tree would model this. It changes the constraints of
-every unit, so the units laid out so far would be laid out again, and it has not been done.
+0.1 to 0.9 ns after it. With the earlier constraints the minimum input delay of 122 ps was given against
+the clock at the port, so a path from an input needed about the insertion delay of the tree to meet
+hold, and the flow's repair put long buffer chains on the inputs: 8,523 buffers in the final filter,
+6,434 in the halfband, 2,527 in the timebase and 2,333 in the register unit. In the whole design the flop
+that drives such an input sits in a neighbouring unit on the same clock tree, so most of these chains
+would not be needed there. The present constraints refer the port delays to the unit's own tree
+(Constraints), and the repair added the hold buffers below.
+
+==================  ===========================  ==========================  ===========================
+Unit                Earlier constraints          Present constraints         Most on one input path
+==================  ===========================  ==========================  ===========================
+``btm_local_cfg``   705 cells in all             0                           0
+``btm_sinc``        10,664 cells in all          50                          4 (``word_i``)
+``btm_framer``      6,433 cells in all           163                         10 (``rst_ni``)
+``btm_final_fir``   8,523                        2,434                       28 (``in_i``)
+``btm_halfband``    6,434                        1,275                       6 (``rst_ni``, ``cfg_gen_i``)
+==================  ===========================  ==========================  ===========================
+
+The earlier layouts of the three small units did not count their hold buffers, so their cell counts
+are given. The chains that remain come from skew inside a unit's tree, which the reference flop cannot
+cover, and from ports that reach a macro pin without a register, whose clock arrives later than a
+flop's. The units not named here have been laid out only with the earlier constraints.
 
 Not run
 -------
@@ -679,11 +752,16 @@ At full size the design before the input buffer's write register went through de
 routing and post-layout timing of the whole design have not been run, and the paths between units are
 timed only against the port delays of the constraints.
 
-``btm_halfband`` and ``btm_regs`` were stopped at the start of detailed routing and the
-final filter's second run lost its router to the out-of-memory handler (Results), so these units have
-no finished layout, extracted parasitics or router violation count. ``btm_token_gen`` is routed but
-keeps four router violations. ``btm_resampler`` at NumChannels 16 went through global routing and
-misses setup there by 6 ps (Results), and ``btm_pair`` has not been started, because its smallest size (62,797 cells at NumChannels 2) needs about the whole memory of this
+On the present constraints ``btm_final_fir`` lost its detailed router to the out-of-memory handler,
+and the detailed routing of ``btm_halfband`` had not finished (Results on the present constraints).
+With the earlier constraints ``btm_halfband`` and ``btm_regs`` were stopped at the start of detailed
+routing. These units have no finished layout, extracted parasitics or router violation count.
+``btm_token_gen`` was routed with stacked macros less than a row apart and keeps four router
+violations, and with the row between its macros it has been taken through the floorplan only.
+``btm_droop``, ``btm_modif``, ``btm_test``, ``btm_timebase``, ``btm_token_gen``, ``btm_regs`` and
+``btm_resampler`` have been laid out only with the earlier constraints. ``btm_resampler`` at
+NumChannels 16 went through global routing and misses setup there by 6 ps (Results on the earlier
+constraints), and ``btm_pair`` has not been started, because its smallest size (62,797 cells at NumChannels 2) needs about the whole memory of this
 machine for detailed routing. Some trial cell counts in the tables above predate the present RTL (the
 timebase has grown almost fivefold since its trial), so they do not predict a layout's size.
 
