@@ -305,11 +305,14 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
     routing, estimated parasitics), and the halfband's detailed routing has not finished (no failing
     endpoint after global routing). `btm_regs` was stopped in detailed
     routing on the earlier constraints, with 34 ps of setup slack at WC after global routing.
-  - `btm_resampler` at NumChannels 16 went through global routing only and misses setup at WC there by
-    6 ps: `gen_start_period_i` is selected and added to 1 - 512 x 2^r in the first prologue step, in the
-    cycle it arrives. Registering the start periods in the unit would remove it; that RTL change has
-    not been made. `btm_pair` (62,797 cells at NumChannels 2) has not been started: its detailed
-    routing needs about the whole memory of this machine.
+  - `btm_resampler` at NumChannels 16 went through global routing only, on the RTL before its start
+    period was registered, and missed setup at WC there by 6 ps on the path from `gen_start_period_i`.
+    The start period now goes straight into a flop, with only the generation select before it
+    (`doc/resampler.rst`), but the unit has not been laid out again. `btm_pair` (62,797 cells at
+    NumChannels 2) has not been started: its detailed routing needs about the whole memory of this
+    machine. The time base, token generator, pair, resampler and register unit changed with the drift,
+    pair, start period and transition fixes and have not been laid out on their present RTL; the token
+    generator's context FIFO now takes six `fakeram7_128x64` macros.
   - A unit's port delays now start from the clock at a flop of its own tree, which cut the hold
     buffers of the final filter from 8,523 to 2,434 and of the halfband from 6,434 to 1,275. The
     final filter's `in_i` still carries up to 28 hold buffers per bit into the input buffer's write
@@ -320,7 +323,8 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
     run bits of the halfband's `cfg_gen_i` (26 hold buffers and 285 ps of setup left after global routing
     on the earlier constraints, 6 hold buffers after clock tree synthesis on the present ones)
     and the token generator's context inputs (1,098 ps left). The register unit's `framer_generation_i`
-    reaches `pslverr_o` within the cycle (34 ps after global routing).
+    reached `pslverr_o` within the cycle (34 ps after global routing); it and the local stage inputs of
+    the transition are now registered, and only the test unit window remains (above).
 - The gate-level run from X in Icarus (`make gate`) passed on a synthesized, unplaced netlist of
   NumChannels 1, NumModulators 1 and MaxTaps 64 of the present RTL (283,737 cells, 24 minutes with
   synthesis on a shared host): 1,317 cycles of zero-delay simulation with register reads against the
