@@ -180,7 +180,7 @@ Unit                RAM                                                    Macro
 ``btm_halfband``    ``u_datapath.g_hb_ram[0..4]`` (H1 to H5 windows)       ``fakeram7_256x256``        2 each
 ``btm_halfband``    ``u_datapath.u_h6_ram``                                ``fakeram7_256x256``        3
 ``btm_pair``        ``g_pair.u_combiner.u_state_ram``                      ``fakeram7_128x64``         1
-``btm_token_gen``   ``u_fifo.u_ram`` (context FIFO)                        ``fakeram7_128x64``         5
+``btm_token_gen``   ``u_fifo.u_ram`` (context FIFO)                        ``fakeram7_128x64``         6
 ``btm_resampler``   ``u_history.g_bank[0..3]``                             ``fakeram7_2048x39``        1 each
 ``btm_resampler``   ``u_mac.u_even``, ``u_mac.u_odd``                      ``fakeram7_2048x39``        2 each
 ``btm_resampler``   ``g_setup[0..1].u_setup``                              ``fakeram7_256x34``         2 each
@@ -191,8 +191,10 @@ Unit                RAM                                                    Macro
 ``btm_test``        ``u_count.u_ram``                                      ``fakeram7_256x34``         1
 ==================  =====================================================  ==========================  ======
 
-By macro this is 28 ``fakeram7_2048x39``, 17 ``fakeram7_256x256``, 9 ``fakeram7_256x34``, 6
-``fakeram7_128x64`` and 2 ``fakeram7_64x256``. The test unit's sine table (512 x 61 bits) is read by
+By macro this is 28 ``fakeram7_2048x39``, 17 ``fakeram7_256x256``, 9 ``fakeram7_256x34``, 7
+``fakeram7_128x64`` and 2 ``fakeram7_64x256``. The context FIFO took five ``fakeram7_128x64`` until its
+entry grew from 310 to 350 bits with the drift per tick, so the full-size figures below, from the
+earlier RTL, count one macro fewer. The test unit's sine table (512 x 61 bits) is read by
 Yosys as a ROM, so ``SYNTH_MEMORY_MAX_BITS`` is raised to 32,768 in ``syn/config.mk``. Every RAM above
 4,096 bits is a macro through the RAM wrapper, so only constant tables pass the raised limit.
 
@@ -697,7 +699,10 @@ the group delay table (128 x 24 bits) stays below 4,096 bits. At 40 % the die is
 synthesis added 2,333 hold buffers for 1,357 endpoints. Detailed routing was stopped at 10 % of its
 first pass, at 7.2 GB, for memory, so its row is from global routing. The worst setup path at WC goes
 through the unit, from ``framer_generation_i`` to ``pslverr_o`` (34 ps): the input forms the transition
-flag that refuses a group delay write and sets the APB error in the same cycle.
+flag that refuses a group delay write and sets the APB error in the same cycle. The RTL now registers
+``framer_generation_i`` and the local stage inputs before they form the transition, so only the test
+unit window reaches the APB outputs without a flop of the unit (interface.rst). The unit has not been
+laid out since.
 
 The test unit's ``fakeram7_256x34`` stands mirrored at the lower left corner of a 116 um die. Clock tree
 synthesis added 920 hold buffers and global routing 21 more, with no overflow. A first run of its
@@ -713,9 +718,10 @@ The resampler at NumChannels 16 has 49,672 cells from synthesis and eight macros
 memory after global placement and was stopped before detailed routing, so its row is from global
 routing (28.0 minutes in the stages run). One endpoint fails setup at WC by 6 ps: ``gen_start_period_i``
 enters the prologue's first step, which selects the generation's start period and adds 1 - 512 x 2^r to
-it in the same cycle (``pass_base_hi_q``), after the input's 732 ps and its hold buffers. Registering
-the start periods in the unit, or moving the add into the prologue's second step, would remove the
-miss. The arithmetic stays the same, but it is an RTL change that has not been made.
+it in the same cycle (``pass_base_hi_q``), after the input's 732 ps and its hold buffers. The RTL now
+takes the start period straight into a flop in the prologue's first step, with only the generation
+select before it, and forms the sum in the second (resampler.rst). The unit has not been laid out
+since.
 
 Port delays and the clock tree
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
