@@ -149,7 +149,8 @@ coverage:
 
 known-issues:
 	@mkdir -p $(BUILD)/log
-	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(KNOWN_FAIL)) > /dev/null 2>&1 || true
+	@$(if $(KNOWN_FAIL),$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix test-,$(KNOWN_FAIL)) \
+		> /dev/null 2>&1 || true,echo "no known issue test is listed")
 	@for t in $(KNOWN_FAIL); do \
 		r=$$(cat $(BUILD)/log/$$t.result 2>/dev/null || echo "not run"); \
 		if [ "$$r" = pass ]; then echo "known issue test now passes: $$t"; \
