@@ -1771,8 +1771,10 @@ core about 25 minutes to compile for each top-level build. Each top-level build 
 minutes of processor time. With line and branch coverage the top-level runs take about 1.2 to 2.2
 times their plain wall time.
 
-``.ci/run`` of the present design was run on a clean clone with an empty home folder and an empty
-compiler cache (in the clone's ``build/ccache``), pinned to two cores with ``taskset -c 0,1`` (so
+``.ci/run`` with the mutants in ``make ci``, on the design before the drift within the interval, the
+pair's rounded step mean, the registered resampler and register paths and the mutant rows 62 to 66,
+was run on a clean clone with an empty home folder and an empty compiler cache (in the clone's
+``build/ccache``), pinned to two cores with ``taskset -c 0,1`` (so
 ``JOBS`` was 2), while simulations and layouts ran on the other six cores. It passed in 4,442 s (74
 minutes), and ``make ci`` reported 4,434 s and 3 stages passed:
 
@@ -1795,6 +1797,19 @@ the registers unit, took about 11 minutes each, because their faults fall into t
 of C++ that Verilator writes for the register bench, which took more than 6 minutes of processor time
 and about 1.4 GB of memory to compile. The run ended 46 minutes inside the 120 minutes that CI allows,
 so the rows of later draws fit with room.
+
+The present design has not been timed on two cores to the end. Its ``.ci/run`` was started on a clean
+clone in the same way (``taskset -c 0,1``) while 16 long timing runs, a gate-level synthesis and two
+layouts ran on the other six cores. Its checks and 11 proofs passed, its builds took 3,363 s (56
+minutes, against 40 above), and its first top-level runs took 1.2 to 3.4 times as long as in the run
+above, with the rows of the sixth draw and ``servo_onset``, which now passes and runs in the suite,
+among the work on the two cores. Its mutant stage ran every row of the table and ended at 6,652 s (111
+minutes): 62 rows killed, rows 20 and 61 waived and row 64 surviving, which was then shown equivalent
+and waived (``mutants.rst``). The run was stopped at about 6,700 s with 75 of the suite's tests
+passed and none failed, because the ``known-issues`` step it would have reached then ran the
+Makefile's default goal, the whole ``make test`` again, when no known issue test was listed. That step
+now runs nothing in that case. The present design's two-core time is therefore not measured, and
+the run above, at 74 minutes, does not hold its sixth draw of mutants.
 
 Without the mutants, the same ``.ci/run`` on two cores (``taskset -c 0,1``) of an otherwise idle host
 passed in 3,115 s (52 minutes), with the builds done after 36 minutes. The builds of the run above took
