@@ -1809,7 +1809,11 @@ and waived (``mutants.rst``). The run was stopped at about 6,700 s with 75 of th
 passed and none failed, because the ``known-issues`` step it would have reached then ran the
 Makefile's default goal, the whole ``make test`` again, when no known issue test was listed. That step
 now runs nothing in that case. The present design's two-core time is therefore not measured, and
-the run above, at 74 minutes, does not hold its sixth draw of mutants.
+the run above, at 74 minutes, does not hold its sixth draw of mutants. The 102 tests of the suite that it had not run, and
+the two it was running when stopped, were then run from its coverage binaries on all eight cores of
+the then idle host, and all passed. With the 75 passed before, the 177 tests of the present fast tier
+give 98.7 % of lines (4,652 of 4,715), 93.2 % of branches (29,515 of 31,666) and 57 of 57 cover points,
+by the coverage step of ``make coverage`` run on those results.
 
 Without the mutants, the same ``.ci/run`` on two cores (``taskset -c 0,1``) of an otherwise idle host
 passed in 3,115 s (52 minutes), with the builds done after 36 minutes. The builds of the run above took

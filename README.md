@@ -100,7 +100,8 @@ listed failing tests, which do not fail the run). It ends with a line giving how
 stages (checks, coverage, mutants) passed and failed. `make test` runs the same tests without
 coverage. Single tests run as `make test-NAME` in the fast tier and `make long-NAME` in the long tier,
 and `make test-long` runs the whole long tier. From a clean clone on two cores `.ci/run` took 74
-minutes (`doc/verification.rst`, CI time).
+minutes before the changes of the present design, whose two-core time has not been measured to the end
+(`doc/verification.rst`, CI time).
 Tools: Verilator 5.052, gcc, slang, Yosys with read_slang, SymbiYosys with Yices, Verible, lcov, ccache
 (optional) and Python 3 with NumPy and SciPy. The OpenROAD flow targets `synth` and `pnr` need
 `FLOW_HOME` and run outside CI.
@@ -137,9 +138,9 @@ Each figure names the make target that measured it.
 | Standard cells, flops and macros at full size after synthesis, the same design | | 520,598 cells, 83,790 flops, 69 macros | `make synth` |
 | Worst slack at full size, the same design, after detailed placement, ideal clock, estimated parasitics | 0 ps or more | 195 ps setup (WC); -60 ps hold on 256 output ports (missed, left to the repair after clock tree synthesis) | `make synth SYNTH_STAGES="floorplan place"` |
 | Layout unit by unit: every net routed, no router DRC violation, setup and hold slack at WC and BC, extracted parasitics | all routed, 0, 0 ps or more | On the present constraints (port delays referred to the unit's own clock tree): `btm_local_cfg`, `btm_sinc` and `btm_framer` met (worst 31, 16 and 29 ps, hold at BC); `btm_final_fir` lost its detailed router to the out-of-memory handler at 19.9 GB (no failing endpoint after global routing, estimated parasitics); `btm_halfband` through global routing, its detailed routing not finished (no failing endpoint after global routing, estimated parasitics). On the earlier constraints only: `btm_modif` (NumChannels 8), `btm_droop`, `btm_timebase` and `btm_test` met (worst 27, 8, 25 and 1 ps, hold at BC); `btm_token_gen` routed with 4 violations; `btm_regs` stopped in detailed routing; `btm_resampler` (NumChannels 16) stopped after global routing at -6 ps setup (WC); `btm_pair` not laid out (see Layout) | `make pnr UNIT=<unit>` for each unit named |
-| Coverage of the RTL by `make test`, lines and branches (generated sine table left out), and the checkers' cover properties | 90 %, 90 %, every one | 98.6 %, 93.5 %, 57 of 57 | `make coverage` (in `.ci/run` of the present design on two cores, 74 minutes with the mutants) |
-| Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | 58 of 60 killed, rows 20 and 61 waived as equivalent, the whole table in `.ci/run` of the present design on two cores, 1,302 s beside the suite's runs | `make mutants` (in `make ci`) |
-| Wall time of `.ci/run` from a clean clone with an empty compiler cache, two cores (`taskset -c 0,1`) beside other work | 120 minutes allowed | 4,442 s (74 minutes): builds 40 minutes, mutants done at 62 minutes, suite at 73 minutes | `make ci` |
+| Coverage of the RTL by `make test`, lines and branches (generated sine table left out), and the checkers' cover properties | 90 %, 90 %, every one | 98.7 %, 93.2 %, 57 of 57 (177 tests of the present design, the suite of the stopped two-core `.ci/run` completed on eight cores from its binaries) | `make coverage` |
+| Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | 62 of 65 killed, rows 20, 61 and 64 waived as equivalent (one more than allowed), the whole table on the present design in a two-core `.ci/run` that was stopped after its mutant stage (`doc/verification.rst`, CI time) | `make mutants` (in `make ci`) |
+| Wall time of `.ci/run` from a clean clone with an empty compiler cache, two cores (`taskset -c 0,1`) beside other work | 100 minutes (the aim within the 120 allowed) | 4,442 s (74 minutes) on the design before the drift, pair, resampler and register changes and the sixth mutant draw; the present design not measured to the end | `make ci` |
 | Test sine injected after the sinc, 250 Hz, 0.6 of full scale | A times the chain's gain, at the instant of its words | 1.0000001 of it, -0.23 ns | `make long-top_test_sine` |
 | Test DAC looped into a modulator input, 250 Hz, 0.5 of full scale | A times the final bank's gain | 1.0000095 of it, -0.01 ns, every bit as the model's | `make long-top_test_dac` |
 | Pair residual, B 300 ns late with 0.5 % gain mismatch, band-limited noise at -20 dBFS, r = 0 | 2 ns, 0.01 % | 0.038 ns and 0.00003 % worst over 32 readouts after convergence, 0.006 ns and -0.00001 % fitted on the records | `make long-top_pair_target_r0` |
@@ -271,6 +272,13 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   trim value free, so stops, restarts and several channels rest on the checker in simulation. Of the
   scheduler proofs only the local switch and the sinc's always-ready task are unbounded; the others are
   bounded at the depths in `doc/formal.rst`.
+- The mutant table has three rows waived as equivalent (20, 61 and 64), one more than the mutant rules
+  allow. Row 64 narrows a cast of a 26-bit signed value from 32 to 30 bits inside a signed sum, which
+  changes no value, and eqy proved its statement equal to the original (`doc/mutants.rst`).
+- The two-core time of `.ci/run` on the present design is not measured. The 74 minutes were measured
+  before the changes of the present design. A run of the present design on a shared host ended its
+  mutant stage at 111 minutes and was stopped, and its `known-issues` step would also have run the
+  whole suite a second time, which the Makefile no longer does (`doc/verification.rst`, CI time).
 - The half-hour aim of `make ci` on eight cores is not met: the builds of the suite took about 28
   minutes on six cores (`doc/verification.rst`, CI time).
 - The long tier was run whole in two parts with the same RTL, on a host shared with other work
