@@ -1763,8 +1763,8 @@ jobs, the number of cores unless given. ``make ci`` prints the time at which eac
 compiler cache's hits for the suite's builds and for the mutants, and a closing line with the number
 of the three stages (checks, coverage and mutants) that passed and failed.
 
-A cold run is set by its builds and by the top-level runs. The fast tier has 173 tests and the known
-failure on 53 builds, and the compiler cache (``build/ccache``) starts empty. The tasks of the top-level
+A cold run is set by its builds and by the top-level runs. The fast tier had 173 tests and one known
+failure on 53 builds when the run below was made (177 tests and no known failure now), and the compiler cache (``build/ccache``) starts empty. The tasks of the top-level
 testbench are methods of the class ``btm_top_tests``, since Verilator inlines module tasks into their
 callers. Before that change the whole testbench was one coroutine of about 7 MB of C++, which took one
 core about 25 minutes to compile for each top-level build. Each top-level build now takes about 4
