@@ -1096,12 +1096,16 @@ Run (make target)               Result  Figures
 ``long-timebase_servo_*`` (3)   pass    0 errors
 ``test-top_timing_p50_r0_l64``  pass    record 2.11 mean and 4.75 peak, grid 2.12 and 4.83, chain -0.01
                                         and 0.23, 240 records equal to the model, 27.2 M cycles
+``long-top_holdover_late``      pass    one late return, 38 records SLEWING and none STEP, mean 1.94, peak
+                                        4.81, 289 records equal to the model
+``long-top_holdover_over``,     pass    321 records each equal to the model
+``long-top_holdover_under``
 ``test-tb_selftest``            pass    drift per tick and the end of the interval as above
 ==============================  ======  ====================================================================
 
-``top_timing_p50_r0_l64`` gives the figures it gave before, because the 1 ms gains of the top-level
-tests have no drift gain, so a and d stay 0 and the grid is the same. No other top-level test was run
-on this design.
+The top-level runs give the figures they gave before, because the 1 ms gains of the top-level tests
+have no drift gain, so a and d stay 0 and the grid is the same. They show that the later context push
+of the servo (350 cycles) changes no record. No other top-level test was run on this design.
 
 Test unit
 ---------
