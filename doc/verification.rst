@@ -1098,8 +1098,10 @@ Run (make target)               Result  Figures
                                         and 0.23, 240 records equal to the model, 27.2 M cycles
 ``long-top_holdover_late``      pass    one late return, 38 records SLEWING and none STEP, mean 1.94, peak
                                         4.81, 289 records equal to the model
-``long-top_holdover_over``,     pass    321 records each equal to the model
-``long-top_holdover_under``
+``long-top_holdover_over``      pass    44 records STEP, after the return mean -0.64 and peak 0.72, 321
+                                        records equal to the model
+``long-top_holdover_under``     pass    31 records SLEWING, after the return mean -0.58 and peak 0.66, 321
+                                        records equal to the model
 ``test-tb_selftest``            pass    drift per tick and the end of the interval as above
 ==============================  ======  ====================================================================
 
