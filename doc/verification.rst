@@ -1117,7 +1117,8 @@ Run (make target)               Result  Figures
 
 The top-level runs give the figures they gave before, because the 1 ms gains of the top-level tests
 have no drift gain, so a and d stay 0 and the grid is the same. They show that the later context push
-of the servo (350 cycles) changes no record. No other top-level test was run on this design.
+of the servo (350 cycles) changes no record. The other top-level runs of the present design are under
+`Long tier on the final design`_ and CI time.
 
 Test unit
 ---------
