@@ -56,8 +56,8 @@ list-tests:
 		awk '{ print $$1, $$2, ($$3 == "-" ? $$4 / 100000 : $$3) }'
 
 help:
-	@echo "targets: lint elab test mutants synth pnr model clean"
-	@echo "single test: make test-NAME   tests: $(TESTS)"
+	@echo "targets: ci lint coef-check header-check elab formal test test-long coverage mutants gate synth pnr clean"
+	@echo "single test: make test-NAME (fast tier) or make long-NAME (long tier)   tests: $(TESTS)"
 
 # every test NAME has NAME_TOP, NAME_SRC, optional NAME_BUILD (shared binary),
 # NAME_PARAMS (verilator -G), NAME_ARGS (plusargs), NAME_CYCLES (budget) and NAME_SECONDS (measured

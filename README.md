@@ -25,7 +25,7 @@ RTL is SystemVerilog for one 409.6 MHz clock on ASAP7.
 
 ## Features
 
-- Build parameters: 1 to 128 channels, one or two modulators per channel, final filters up to 64 to
+- Build parameters: 1 to 128 channels, one or two modulators per channel, final filters of 64 to
   256 taps. One clock, one asynchronous reset through a reset synchronizer.
 - Modulator interface: A and B clocks at 1.024 MHz with the B phase offset in 2.44 ns steps and runt-free
   changes, per-group capture cycles counted from each group's own edge, 16-bit packing aligned to
@@ -103,8 +103,9 @@ and `make test-long` runs the whole long tier. From a clean clone on two cores `
 minutes before the changes of the present design, whose two-core time has not been measured to the end
 (`doc/verification.rst`, CI time).
 Tools: Verilator 5.052, gcc, slang, Yosys with read_slang, SymbiYosys with Yices, Verible, lcov, ccache
-(optional) and Python 3 with NumPy and SciPy. The OpenROAD flow targets `synth` and `pnr` need
-`FLOW_HOME` and run outside CI.
+(optional) and Python 3 with NumPy and SciPy. `make gate` also needs Icarus Verilog (run with version
+13.0), and the proof behind the waiver of mutant row 64 was made with eqy. The OpenROAD flow targets
+`synth` and `pnr` need `FLOW_HOME` and run outside CI.
 
 ## Measured results
 
@@ -137,7 +138,7 @@ Each figure names the make target that measured it.
 | Worst setup slack at full size, the design before the final filter's input write register, end of floorplan, WC, ideal clock | 0 ps or more at 2,441 ps | 518 ps | `make synth` |
 | Standard cells, flops and macros at full size after synthesis, the same design | | 520,598 cells, 83,790 flops, 69 macros | `make synth` |
 | Worst slack at full size, the same design, after detailed placement, ideal clock, estimated parasitics | 0 ps or more | 195 ps setup (WC); -60 ps hold on 256 output ports (missed, left to the repair after clock tree synthesis) | `make synth SYNTH_STAGES="floorplan place"` |
-| Layout unit by unit: every net routed, no router DRC violation, setup and hold slack at WC and BC, extracted parasitics | all routed, 0, 0 ps or more | On the present constraints (port delays referred to the unit's own clock tree): `btm_local_cfg`, `btm_sinc` and `btm_framer` met (worst 31, 16 and 29 ps, hold at BC); `btm_final_fir` lost its detailed router to the out-of-memory handler at 19.9 GB (no failing endpoint after global routing, estimated parasitics); `btm_halfband` through global routing, its detailed routing not finished (no failing endpoint after global routing, estimated parasitics). On the earlier constraints only: `btm_modif` (NumChannels 8), `btm_droop`, `btm_timebase` and `btm_test` met (worst 27, 8, 25 and 1 ps, hold at BC); `btm_token_gen` routed with 4 violations; `btm_regs` stopped in detailed routing; `btm_resampler` (NumChannels 16) stopped after global routing at -6 ps setup (WC); `btm_pair` not laid out (see Layout) | `make pnr UNIT=<unit>` for each unit named |
+| Layout unit by unit: every net routed, no router DRC violation, setup and hold slack at WC and BC, extracted parasitics | all routed, 0, 0 ps or more | On the present constraints (port delays referred to the unit's own clock tree): `btm_local_cfg`, `btm_sinc` and `btm_framer` met (worst 31, 16 and 29 ps, hold at BC); `btm_final_fir` lost its detailed router to the out-of-memory handler at 19.9 GB (no failing endpoint after global routing, estimated parasitics); `btm_halfband` through global routing, its detailed routing not finished (no failing endpoint after global routing, estimated parasitics). On the earlier constraints only: `btm_modif` (NumChannels 8), `btm_droop`, `btm_timebase` and `btm_test` met (worst 27, 8, 25 and 1 ps, hold at BC); `btm_token_gen` routed with 4 violations; `btm_regs` stopped in detailed routing; `btm_resampler` (NumChannels 16) stopped after global routing at -6 ps setup (WC); `btm_pair` not laid out (see Layout) | `make pnr UNIT=<unit>` for each unit named, except the slacks of the stopped runs, which come from a one-off OpenSTA run on the global route result that is not kept in the repository |
 | Coverage of the RTL by `make test`, lines and branches (generated sine table left out), and the checkers' cover properties | 90 %, 90 %, every one | 98.7 %, 93.2 %, 57 of 57 (177 tests of the present design, the suite of the stopped two-core `.ci/run` completed on eight cores from its binaries) | `make coverage` |
 | Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | 62 of 65 killed, rows 20, 61 and 64 waived as equivalent (one more than allowed), the whole table on the present design in a two-core `.ci/run` that was stopped after its mutant stage (`doc/verification.rst`, CI time) | `make mutants` (in `make ci`) |
 | Wall time of `.ci/run` from a clean clone with an empty compiler cache, two cores (`taskset -c 0,1`) beside other work | 100 minutes (the aim within the 120 allowed) | 4,442 s (74 minutes) on the design before the drift, pair, resampler and register changes and the sixth mutant draw; the present design not measured to the end | `make ci` |
@@ -145,7 +146,7 @@ Each figure names the make target that measured it.
 | Test DAC looped into a modulator input, 250 Hz, 0.5 of full scale | A times the final bank's gain | 1.0000095 of it, -0.01 ns, every bit as the model's | `make long-top_test_dac` |
 | Pair residual, B 300 ns late with 0.5 % gain mismatch, band-limited noise at -20 dBFS, r = 0 | 2 ns, 0.01 % | 0.038 ns and 0.00003 % worst over 32 readouts after convergence, 0.006 ns and -0.00001 % fitted on the records | `make long-top_pair_target_r0` |
 | The same at r = 1 | 2 ns, 0.01 % | 0.043 ns and 0.00002 %, -0.031 ns and 0.00000 % on the records | `make long-top_pair_target_r1` |
-| The same at r = 4, brought in with the quick steps, then the r = 4 settings | 2 ns, 0.01 % | 0.552 ns and 0.00002 % worst over 16 readouts, 0.685 ns and 0.00002 % on the records (mu_delay 14) | `make long-top_pair_target_r4` |
+| The same at r = 4, brought in with the quick steps, then the r = 4 settings | 2 ns, 0.01 % | 0.552 ns and 0.00002 % worst over 16 readouts, 0.685 ns and -0.00002 % on the records (mu_delay 14) | `make long-top_pair_target_r4` |
 | The same in the estimator's own bench at r = 0 and r = 4 | 2 ns, 0.01 % | 0.40 ns and 0.0004 %, 0.39 ns and 0.0004 % (mu_delay 14) | `make test-pair_lms_converge`, `make test-pair_lms_rate4` |
 | The same with four channels, skews of +300, -300, +170 and -60 ns and B gains of 1.005, 0.995, 0.997 and 1.002, quick settings | 2 ns, 0.01 % | 0.140 ns and 0.00010 % worst over 16 readouts, 0.032 ns and 0.00001 % on the records | `make long-top_pair_c4` |
 | Disagreement fallback decided by modulator health, A offset without its unstable flag | B alone without settling, PAIR_FALLBACK, the other channel averaging | all three, at health 3 for A and 0 for B, every record as the model | `make long-top_pair_fallback_b` |
@@ -217,23 +218,23 @@ method, the per-unit paths and the sizes are in `doc/synthesis.rst`.
 
 Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason.
 
-- Four long-tier runs failed in the pass on the final design on their own definitions, and were
-  corrected and run again on the same design: `top_rate3_settled` and `top_rate4_settled` stopped at
-  cycle budgets short of the lead and lock of the present grid (they pass with 260 M and 220 M),
-  `top_bank_shorten` had too few locked records before its bank change (it passes with 80 records a
-  phase), and `top_alias_r4` fitted too few records to tell 130 dB from the floor of its fit (it passes with 64).
-  The testbench of that pass printed no record count at a cycle watchdog stop, so their logs alone
-  cannot tell such a stop from a stalled stream.
 - The timing runs measure 4 to 8 blocks each, over the first 20 to 45 locked pulses at 1 to 4 ms
   pulses, so their means hold the servo's lock transient at those rates (2 to 11 ns) and not its
   long-run error, and the chain's bound of 0.90 ns rests on 103 blocks in all. At r = 3 and 4 the four
   records of a block fall at the same tone phases, so the fit resolves steps of 0.61 ns only there.
 - The chain's peak of 0.90 ns (`top_timing_m50_r2_l64`) is above the 0.5 ns planned for the resampler,
   though a few tenths of it come from the tone fit's weighting of the records within a block.
+- The timing target is measured at C = 1 only, and a late holdover return that steps has no top-level
+  test. MISS_LIMIT, WINDOW (apart from `top_regs_bus` and `top_holdover_late`) and GROUP_DELAY keep
+  their reset values in every top-level test, so the group delay is checked only in `regs_group_delay`
+  and `resampler_delays`. STEP_THRESHOLD and SLEW_RATE are set by the tests and never run at their reset
+  values at the top level (`doc/verification.rst`, Not covered).
 - `servo_onset` passes with 18.28 ns against the servo's 18.5 ns share on one seed, and its margin of
   0.22 ns is about the spread between seeds, so another seed can exceed the share. The tracking defaults
   (w0 = 0.040) and the bias limit of 3.0 ns were chosen on that run, `servo_noise` and `servo_dropouts`
   (`doc/timebase.rst`). `servo_khz` uses its own gains.
+- R2 of the servo (a drift that stops in a long holdover) runs through `btm_timebase` only at a
+  shortened scale, and the glitch case is not run at 1 s pulses (`doc/timebase.rst`).
 - In the test unit's window of the register map, `prdata` and `pslverr` come from the test unit's response
   registers through the register unit's read multiplexer, without a flop of the register unit, so at
   the register unit's boundary they are an input-to-output path. A flop there would add a wait state to
@@ -247,6 +248,8 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   rounding. With it `top_test_pulse` fits its pulse train 5.35 ns off
   (`make test-top_test_pulse`, 5.91 ns with nearest rounding and 1.87 ns with the least-squares
   prototype), within its 20 ns limit.
+- The chain is compared with double precision at r = 0 and r = 4 only, so the -135 dBFS target is not
+  measured at r = 1 to 3 (`doc/verification.rst`, Double-precision reference).
 - The chain is compared with double precision at r = 4 with the 64-tap banks only, because the 256-tap
   banks settle after 135 records of 1.6 M cycles. In those runs the pair loop does not converge within
   the 75 records, so the average of A and gB is compared at r = 0 only. On the loaded shared host
@@ -265,16 +268,22 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   quarter of the skew (371 ns for 300 ns in the estimator's bench), because its loop gain is above the
   bound for a monotonic approach. At the default steps the peak stays within 1.1 times the skew. Records
   are not affected, since the channel stays on A alone until it has converged.
+- The pair target is not measured at r = 2 and 3, and the estimator's own bench runs r = 1 only inside
+  `pair_lms_generation`. No test makes the loop ring at its stability bound (`doc/pair.rst`).
 - `top_alias_r0` shows each alias band only down to the floor of the records (at least 137.2 dB, with
   the floor 140.4 dB below the tone), so the rejection beyond that rests on the coefficients, and the
   same holds for `top_alias_r4` (at least 139.8 dB, with the floor 144.0 dB below the tone).
 - The pair trim publication is proved unbounded at one channel only, with RUN set from reset and the
   trim value free, so stops, restarts and several channels rest on the checker in simulation. Of the
-  scheduler proofs only the local switch and the sinc's always-ready task are unbounded; the others are
-  bounded at the depths in `doc/formal.rst`.
+  scheduler proofs the local switch, the sinc's always-ready task and the halfband's job tasks are
+  unbounded. The sinc with free backpressure, the droop, the final filter, the halfband's per-stream
+  counts, the resampler and the token generator are proved only to the depths in `doc/formal.rst`.
 - The mutant table has three rows waived as equivalent (20, 61 and 64), one more than the mutant rules
   allow. Row 64 narrows a cast of a 26-bit signed value from 32 to 30 bits inside a signed sum, which
   changes no value, and eqy proved its statement equal to the original (`doc/mutants.rst`).
+- The mutant table is not half control logic, as the mutant rules ask: 39 of its 65 rows are on
+  control lines. The draw gives the odd row of a unit's share to a control line, and most later draws
+  took one or three rows from a unit (`doc/mutants.rst`).
 - The two-core time of `.ci/run` on the present design is not measured. The 74 minutes were measured
   before the changes of the present design. A run of the present design on a shared host ended its
   mutant stage at 111 minutes and was stopped, and its `known-issues` step would also have run the
@@ -294,6 +303,8 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   long-tier runs, among them the alias, precision, capture and the other pair runs, were not repeated.
 - Coverage meets its limits in total, but `btm_droop_csa.sv`, `btm_fir_csa_tree.sv` and
   `btm_regs_crc.sv` stay far below them, because they hold constant functions run only at elaboration.
+- No top-level test with one modulator per channel runs in CI. `top_m1_c3` is in the long tier, and CI
+  covers M = 1 only in the unit benches and the lint build.
 - The saturation of the clip and instability counts and COUNT_STATUS.LOST are checked only by the test
   unit's own bench.
 - Synthesis and layout: the full-size `make synth` of the design before the final filter's input write
