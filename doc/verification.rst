@@ -318,6 +318,12 @@ final design`_, taken with about 8 jobs on the 8 cores.
      - 16 M
      - 109 s (106 s of CPU)
      - long
+   * - top_reset_phase
+     - C1 M2
+     - ``top_reset`` with the check of the counter origin and of the modulator clock phase
+     - 16 M
+     - not recorded
+     - fast
    * - top_timepulse
      - C1 M2
      - four glitches 100 us after true pulses and one dropout, then four dropouts in a row
@@ -466,7 +472,7 @@ final design`_, taken with about 8 jobs on the 8 cores.
    * - top_timing_p50_r2_l256, top_timing_m50_r2_l256
      - C1 M2
      - timing target at r = 2 with 256 taps (lead of 71 intervals, 135 settling records), 180 records
-     - 104 M
+     - 170 M
      - 2,691 s, 2,675 s (1,529 s and 1,524 s of CPU)
      - long
    * - top_timing_p50_r1_l64, top_timing_m50_r1_l64
@@ -666,7 +672,8 @@ final design`_, taken with about 8 jobs on the 8 cores.
 
 The fast tier is what CI can run on a two-core host within its time. The runs below were moved from
 it to the long tier, which ``make test-long`` runs and ``make long-NAME`` runs one at a time. Each is
-covered in CI by the tests named beside it, and none of them is a feature's only test:
+covered in CI by the tests named beside it, except the top-level build with M = 1 (``top_m1_c3``),
+which CI only lints:
 
 =======================  ===============================================================================
 Moved test               Covered in CI by
@@ -968,7 +975,7 @@ context (pulse 50) reaches the records only after the lead of 23 intervals, so 6
 measured ones, and three blocks were fitted (grid -1.17 and 2.01 ns, chain 0.16 and 0.27 ns, record
 -1.01 and 1.82 ns). ``top_timing_p50_r2_l256`` and ``top_timing_m50_r2_l256`` were stopped in the
 long-tier pass before any result and run again on the same design afterwards. They used 102.9 M cycles
-each, within the 104 M budget of the tests, and passed with five blocks each.
+each and passed with five blocks each. Their budget has since been raised from 104 M to 170 M cycles.
 
 The chain's part carries no delay. Its mean lies within +/-0.19 ns in every run, once the 0.24 ns of the
 minimum-phase bank's register rounding is taken off, and its peak is 0.90 ns (r = 2, -50 ppm). An
@@ -1025,21 +1032,14 @@ Test                        Stimulus                                     Blocks 
 top_holdover_late, after    +20 ppm, 15 ns jitter, late return           5       1.94     2.75    4.81    2.01, 4.76    -0.06, 0.12
 top_holdover_over, before   +20 ppm, no jitter, converged                2       1.20     1.22    1.42
 top_holdover_over, after    stepped return, 262.5 ns hit                 7       -0.64    0.64    0.72
+top_holdover_under, after   slewed return                                        -0.58            0.66
 ==========================  ===========================================  ======  =======  ======  ======  ============  ===========
 
-Earlier runs, made with the earlier prototype (time error up to 3.57e-6 input periods) and without the
-split, are kept for the runs not repeated:
-
-==========================  ===========================================  ======  =======  ======  ======  ============
-Test                        Stimulus                                     Blocks  Mean     Rms     Peak    Traced grid
-==========================  ===========================================  ======  =======  ======  ======  ============
-top_holdover_under, before  +20 ppm, no jitter, converged                2       1.11     1.13    1.33
-top_holdover_under, after   slewed return, 237.5 ns hit                  7       -0.55    0.56    0.73
-==========================  ===========================================  ======  =======  ======  ======  ============
-
 Figures are in ns. The traced grid is the mean of the traced grid error over the measured records (with
-its peak over the blocks in the first table), and the chain is the mean and peak of the record less the
-grid. The holdover threshold tests run without the trace.
+its peak over the blocks), and the chain is the mean and peak of the record less the grid. The holdover
+threshold tests run without the trace. The row of ``top_holdover_under`` is from its run after the grid
+change (`Grid within the interval`_). Only the mean and peak after the return are recorded for that
+run, not its block count, its rms or its figures before the hit.
 
 In ``top_holdover_late`` (``make long-top_holdover_late``, 32.2 M cycles) the time base model saw
 exactly one late return behind a window of 64 cycles (156 ns). No STEP interrupt was raised, 38 records
@@ -1048,16 +1048,16 @@ model through the return, so the design hands the next context the slew decayed 
 stand-in's interval as specified. The records measured once lock returned (LOCK_COUNT of 16) lay
 within 4.81 ns, 0.12 ns of it at most from the chain.
 
-``top_bank_shorten`` (C = 2, -30 ppm, 15 ns jitter, ``make long-top_bank_shorten``, 43.0 M cycles) failed
-in the long-tier pass on the final design. With the 256-tap bank it measured one block on each channel (2.72 and 2.19 ns)
-where two are needed, because too few of its 40 records after settling were locked (`Known failures`_).
-After the change to 64 taps it measured five blocks on each channel, 2.89 and 2.93 ns mean and 4.01 and
-4.20 ns peak. After the change 97 records carried SETTLING and INVALID, every interval held its N
-records with contiguous indices, all 394 records agreed with the model, and the tone recurrence held on
-every settled record (worst residual 1.1e-5 of the amplitude). An earlier design measured four blocks on
-each channel with the 256-tap bank (-11.1 ns mean, 14.8 ns peak). ``top_stop_protect`` saw the prototype
-protected for 641 polls (about 2.6 M cycles) after the stop, with every probe of COEF_SELECT and
-BANK0_DELAY refused, and then a reload and restart.
+``top_bank_shorten`` (C = 2, -30 ppm, 15 ns jitter, ``make long-top_bank_shorten``, 43.0 M cycles)
+failed in the long-tier pass on the final design. With the 256-tap bank it measured one block on each
+channel (2.72 and 2.19 ns) where two are needed, because too few of its 40 records after settling were
+locked (`Failures found and fixed`_). After the change to 64 taps it measured five blocks on each
+channel, 2.89 and 2.93 ns mean and 4.01 and 4.20 ns peak. After the change 97 records carried SETTLING
+and INVALID, every interval held its N records with contiguous indices, all 394 records agreed with the
+model, and the tone recurrence held on every settled record (worst residual 1.1e-5 of the amplitude). An
+earlier design measured four blocks on each channel with the 256-tap bank (-11.1 ns mean, 14.8 ns peak).
+``top_stop_protect`` saw the prototype protected for 641 polls (about 2.6 M cycles) after the stop, with
+every probe of COEF_SELECT and BANK0_DELAY refused, and then a reload and restart.
 
 ``top_rate_epoch_two`` placed the first ticks of r = 2 at true input positions 238.999975 and
 240.000025, so tick 1 consumes two inputs (by the true instants, the servo's error of a few
@@ -1102,7 +1102,8 @@ Run (make target)               Result  Figures
 ``test-servo_late_return``,
 ``test-servo_drift_stop``
 ``test-token_*`` (13 tests)     pass    every token field by field, drift per tick over its whole range
-``test-timebase_*`` (10 tests)  9 pass  ``timebase_return`` stops at a checker assertion (timebase.rst)
+``test-timebase_*`` (9 tests)   pass    every strobe, timestamp and label against the slot model
+                                        (timebase.rst)
 ``long-timebase_servo_*`` (3)   pass    0 errors
 ``test-top_timing_p50_r0_l64``  pass    record 2.11 mean and 4.75 peak, grid 2.12 and 4.83, chain -0.01
                                         and 0.23, 240 records equal to the model, 27.2 M cycles
@@ -1385,7 +1386,8 @@ A B bit taken from the wrong edge places B a whole modulator period (976.6 ns) o
 comparison shows directly, and the trim then moves toward it once the estimator's start-up hold of 64
 pair ticks has passed. What remains of a correct design comes from the resampler. B is interpolated
 up to 8 of the 512 prototype phases away from A (399 steps of 2.44 ns against an input period of 64
-modulator periods at r = 0), and the rounded prototype gives each phase a time error of up to 0.22 ns.
+modulator periods at r = 0). The runs below used the earlier prototype, rounded to nearest, which gives
+each phase a time error of up to 0.22 ns at r = 0. The present prototype gives up to 0.015 ns.
 
 .. list-table::
    :header-rows: 1
@@ -1523,7 +1525,7 @@ with ``+skew_ns=976.5625``, which delays B's modulator by one period as a bit fr
 Every record still matched the model, but the trim readouts stood at 100.5 and 118.9 ns at the first
 settled record and 215.8 and 262.6 ns after the fit on A, and the fit on B alone lay 711.0 ns from the
 fit on A (the period less the 265.6 ns of trim that B carried once A was stuck). The run failed with
-eight errors.
+eight errors. It is not a make target, and its command line and log are not kept in the repository.
 
 Every run used 12.72 M cycles for 98 records, of which 39 were settling and 16 were fitted, with the
 first settled record at 6.71 M cycles and the first record on B alone at 11.83 M cycles. A run took
@@ -1542,7 +1544,7 @@ which is the first step of ``make test-long`` with ``JOBS=5``. The host was shar
 each run is given beside it. Figures are those the run prints. Where a test has a section of its own
 the figures are given there in full. Of the 37 runs, 31 passed and 4 failed, and 2 were stopped before
 a result. Three of the failures stop at the cycle watchdog of a budget that is short for the test, and
-``top_bank_shorten`` measures too few locked records with its first bank (`Known failures`_).
+``top_bank_shorten`` measures too few locked records with its first bank (`Failures found and fixed`_).
 
 ========================  ======  ================  ==========  ========  ================================================
 Run                       Result  Wall time         Processor   Cycles    Figures
@@ -1565,14 +1567,15 @@ top_holdover_over         pass    989 s             532 s       35.5 M    STEP o
                                                                           ns) and 7 after (-0.64, 0.72 ns), mean and peak
 top_bank_shorten          fail    1,386 s           699 s       43.0 M    1 block per channel with 256 taps (2.72, 2.19
                                                                           ns) where 2 are needed; 5 per channel after the
-                                                                          change (peaks 4.01, 4.20 ns); see Known failures
+                                                                          change (peaks 4.01, 4.20 ns); see Failures
+                                                                          found and fixed
 top_rate_epoch_two        pass    1,579 s           782 s       45.8 M    ticks 0 and 1 of r = 2 at input positions
                                                                           238.999975 and 240.000025, 208 records
 top_rate_epoch_none       pass    1,561 s           774 s       45.6 M    ticks 0 and 1 of r = 2 at input positions
                                                                           238.000025 and 238.999975, 208 records
 top_alias_r4              fail    2,165 s                       140.0 M   cycle watchdog at the 140 M budget, before the
                                                                           fit of the 28 settled records (about 147 M
-                                                                          needed, see Known failures)
+                                                                          needed, see Failures found and fixed)
 top_pair_crossfade        pass    807 s             454 s       31.4 M    converged at pair tick 480, readout residual
                                                                           0.018 and 0.013 ns, departure 0.151 and 0.137 ns
 top_pair_unstable         pass    896 s             748 s       53.4 M    converged at pair tick 549, readout residual
@@ -1584,11 +1587,11 @@ top_pair_rate4_short      pass    361 s             355 s       21.7 M    trim 6
                                                                           model
 top_rate3                 pass    443 s             438 s       25.4 M    8 records
 top_rate3_settled         fail    2,873 s                       180.0 M   cycle watchdog at the 180 M budget, before the
-                                                                          150 records (about 181 M needed, see Known
-                                                                          failures)
+                                                                          150 records (about 181 M needed, see Failures
+                                                                          found and fixed)
 top_rate4_settled         fail    1,728 s                       112.0 M   cycle watchdog at the 112 M budget, before the
-                                                                          60 records (about 136 M needed, see Known
-                                                                          failures)
+                                                                          60 records (about 136 M needed, see Failures
+                                                                          found and fixed)
 top_c4                    pass    864 s             427 s       24.9 M    170 records, 135 settling, 132 tone checks
                                                                           (worst residual 1.6e-6)
 top_c5                    pass    189 s             93 s        5.7 M     30 records at 50 % ready
@@ -1652,9 +1655,9 @@ top_test_sine                              pass    758 s
 top_ppm_plus                               pass    1,592 s
 top_power7                                 pass    2,587 s
 top_power11                                pass    2,193 s
-top_holdover_under                         pass    536 s
-top_pair_short                             pass    669 s           ``make test-top_pair_short`` before the
-                                                                   move to the long tier
+top_holdover_under                         pass    536 s           earlier run, repeated since
+top_pair_short                             pass    669 s           run before the move to the long tier,
+                                                                   now ``make long-top_pair_short``
 top_pair_target_r4                         pass    5,723 s         with mu_delay 14, update_limit 384 and
                                                                    converge_count 32,768 at r = 4, on two
                                                                    cores; an earlier run with the former
@@ -1664,8 +1667,8 @@ top_rate2, top_lin256_c2, top_test_dac     pass    345, 270,       coverage, two
 top_alias_r0, top_rate4, top_ppm_minus,    pass    288, 458,       coverage, two cores
 top_pair_low_energy                                226, 167 s
 timebase_servo_glitch                      pass    200 s           coverage, two cores
-pair_lms_s256                              pass    13 s (run)      ``make test-pair_lms_s256`` before the
-                                                                   move to the long tier
+pair_lms_s256                              pass    13 s (run)      run before the move to the long tier,
+                                                                   now ``make long-pair_lms_s256``
 =========================================  ======  ==============  =========================================
 
 The final filter's input buffer then gained its write register (``final_fir.rst``), which changes no
@@ -1699,12 +1702,12 @@ repeated on the present design.
 The grid then came to follow the servo's drift within each interval, the pair's step mean came to be
 rounded, the resampler registered its start period, the register unit registered the inputs of its
 transition, and the servo's tracking defaults and bias limit changed (timebase.rst). Every
-``top_timing_*`` run of the long tier was run again after the first four changes, in one ``make -k
--j16`` on six cores beside layouts and other runs, and all 16 passed with every record equal to the
-model's and the same figures as in `Timing target`_ (block counts, record, grid and chain means and
-peaks). The top-level tests use the 1 kHz gains, which have no drift gain, so every context's drift per
-tick is 0 there. Six of them were run once more on the present design, with the new servo defaults
-(which the testbench writes), and again gave the same figures:
+``top_timing_*`` run, the 15 of the long tier and ``top_timing_p50_r0_l64``, was run again after the
+first four changes, in one ``make -k -j16`` on six cores beside layouts and other runs, and all 16
+passed with every record equal to the model's and the same figures as in `Timing target`_ (block counts,
+record, grid and chain means and peaks). The top-level tests use the 1 kHz gains, which have no drift
+gain, so every context's drift per tick is 0 there. Six of them were run once more on the present
+design, with the new servo defaults (which the testbench writes), and again gave the same figures:
 
 =========================  ======  =========  ======================================================
 Run                        Result  Run time   Figures on the present design (record, chain)
@@ -1999,10 +2002,10 @@ edges), which is why the test is kept to about 1,300 cycles. The test DAC check 
 cycles in all) was run on the RTL only (``make gate-rtl``, passed).
 
 With every flop and macro word at 0 (``make gate-init0``) and at 1 (``make gate-init1``) the netlist of
-the present RTL passed as well, with every control output known in every checked cycle, in 65 s and
-77 s of wall time. At 1 the outputs before the reset were high, except ``pready`` and ``pslverr``, and
-the reset brought them low. The stand-ins are one small UDP per flop
-where the library has two, one of them with a notifier input, which is the likely reason.
+the RTL before those changes passed as well, with every control output known in every checked cycle, in
+65 s and 77 s of wall time. At 1 the outputs before the reset were high, except ``pready`` and
+``pslverr``, and the reset brought them low. The stand-ins are one small UDP per flop where the library
+has two, one of them with a notifier input, which is the likely reason.
 
 The gate-level run does not cover:
 
@@ -2104,17 +2107,19 @@ the bank's own phase delay at the tone beyond its nominal delay. The tests progr
 the linear bank's L - 1 ticks and with zero for a minimum-phase bank, so the minimum-phase records
 lead their tags by the bank's phase delay at the tone (-62,499.9 ns at r = 0, -999,889.4 ns at
 r = 4, modulo the tone period), and the table gives the rest. The lags of 0.28 to 0.37 ns are not
-split between the phase error of the rounded prototype (up to 0.22 ns at r = 0 and 3.6 ns at r = 4,
-section Prototype of "Resampler") and the grid's own error, because these tests do not trace the grid.
+split between the phase error of the prototype that these runs used, the earlier one rounded to
+nearest (up to 0.22 ns at r = 0 and 3.6 ns at r = 4, against 0.015 and 0.24 ns for the present one,
+section Prototype of "Resampler"), and the grid's own error, because these tests do not trace the grid.
 
 All four runs pass, at r = 0 with about 9 dB of margin and the combiner averaging over nine tenths of
-the span, at r = 4 with 13 dB. At r = 4 the pair loop had not converged within the 150 pair ticks of the run (G had reached
-0.99500, the inverse of B's gain), so the combiner passed A alone through and the r = 4 figures cover
-the resampler and the combiner's A path, not the average. The unrounded kernel moves the deviation by
-0.7 to 2 dB, which is the prototype's rounding seen by a half-scale tone. A shift of every dumped
-position by 1 ns, applied by hand to the dump of a short run at r = 0 (``+test=precision +taps=64
-+records=160`` with the quick pair settings, not a make target), raises its deviation from -146.3 to
--119.1 dBFS, so the comparison sees a timing error far below the timing budget.
+the span, at r = 4 with 13 dB. At r = 4 the pair loop had not converged within the 150 pair ticks of the
+run (G had reached 0.99500, the inverse of B's gain), so the combiner passed A alone through and the r =
+4 figures cover the resampler and the combiner's A path, not the average. The unrounded kernel moves the
+deviation by 0.7 to 2 dB, which is the prototype's rounding seen by a half-scale tone. A shift of every
+dumped position by 1 ns, applied by hand to the dump of a short run at r = 0 (``+test=precision +taps=64
++records=160`` with the quick pair settings, not a make target, and neither the run nor the edit of its
+dump is kept in the repository), raises its deviation from -146.3 to -119.1 dBFS, so the comparison sees
+a timing error far below the timing budget.
 
 The wall time of top_precision_r4_min exceeds the hour that the sizing aims at because of the host's
 load. The cycles run (48.5 M, 42.0 M, 160.2 M and 134.3 M) take 10, 9, 33 and 28 minutes at 80,000
@@ -2164,32 +2169,32 @@ run in ``make coverage``, so the suite hits those properties through the other t
 =====================  ==========================  =============
 Figure                 Result                      Limit
 =====================  ==========================  =============
-lines                  98.6 %                      90 %
-branches               93.5 %                      90 %
+lines                  98.7 %                      90 %
+branches               93.2 %                      90 %
 cover properties       57 of 57 hit                every one, or listed
 =====================  ==========================  =============
 
-These figures, 4,545 of 4,608 lines and 29,189 of 31,217 branches, are from the ``.ci/run`` of the
-present design on two cores (CI time, above), as were those of the earlier run on six cores. Every
-cover property was hit, and ``COVERAGE_KNOWN_POINTS`` is empty. An earlier run gave 98.6 % of lines
-(4,528 of 4,591), 93.8 % of branches (32,120 of 34,237) and 54 of 57 cover properties. The three it
-missed were the droop's ``cover_sched_full`` (a full queue under an output stall),
+These figures, 4,652 of 4,715 lines and 29,515 of 31,666 branches, cover the 177 tests of the present
+fast tier. Of these, 75 ran in the stopped two-core ``.ci/run`` and the other 102 from its coverage
+binaries on eight cores, and the coverage step of ``make coverage`` was run on those results (CI time,
+above). Every cover property was hit, and ``COVERAGE_KNOWN_POINTS`` is empty. An earlier run gave 98.6 %
+of lines (4,528 of 4,591), 93.8 % of branches (32,120 of 34,237) and 54 of 57 cover properties. The
+three it missed were the droop's ``cover_sched_full`` (a full queue under an output stall),
 ``cover_sched_tick_clean`` of the final filter and ``cover_read_at_publish`` of the pair estimator,
-which ``pair_lms_read_at_publish`` now hits.
-Three files stay well below the limit: ``btm_fir_csa_tree.sv`` (5.9 % of 17 lines), ``btm_droop_csa.sv``
-(14.3 % of 7) and ``btm_regs_crc.sv`` (16.7 % of 12). Their uncovered lines are the bodies of constant
-functions (compressor levels, the CRC matrix) that are evaluated at elaboration and never run in
-simulation. The address decode of the registers used to count as unreached: Verilator 5.052 gives a
-zero line count to a case item whose body is a ``return`` inside a function, even when it runs. The
-decode (``btm_regs_decode.sv``) is now an ``always_comb`` with one assignment per item, and every line
-of it is counted.
+which ``pair_lms_read_at_publish`` now hits. Three files stay well below the limit:
+``btm_fir_csa_tree.sv`` (5.9 % of 17 lines), ``btm_droop_csa.sv`` (14.3 % of 7) and ``btm_regs_crc.sv``
+(16.7 % of 12). Their uncovered lines are the bodies of constant functions (compressor levels, the CRC
+matrix) that are evaluated at elaboration and never run in simulation. The address decode of the
+registers used to count as unreached: Verilator 5.052 gives a zero line count to a case item whose body
+is a ``return`` inside a function, even when it runs. The decode (``btm_regs_decode.sv``) is now an
+``always_comb`` with one assignment per item, and every line of it is counted.
 
 Not covered
 -----------
 
 The budgets of the tests that existed before the grid units were raised by the lead of their bank (D0
 ticks before the first record), but those of ``top_rate3_settled`` and ``top_rate4_settled`` not far
-enough (`Known failures`_). Of these tests ``top_rate1``, ``top_rate2``, ``top_rate4``,
+enough (`Failures found and fixed`_). Of these tests ``top_rate1``, ``top_rate2``, ``top_rate4``,
 ``top_lin256_c2``, ``top_min256_c2``, ``top_backpressure`` and ``top_ppm_minus`` keep in the table the
 wall times of the build without the servo and resampler. The others were timed on the integrated design,
 most of them in the long-tier pass. ``top_power5`` passed every check of the testbench and the
@@ -2215,8 +2220,8 @@ servo's position error is below a quarter of a tick's drift (3 ns at r = 2). The
 input positions of those ticks, and the model checks the records whichever tick takes the two inputs
 or none.
 
-Known failures
---------------
+Failures found and fixed
+------------------------
 
 ``top_smoke`` and ``top_reset_phase`` check the counter origin three ways, each as the documents define
 it: from ``rst_n`` (``cycle_o`` is zero in the cycle that begins at the second rising edge after
