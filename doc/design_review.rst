@@ -105,9 +105,9 @@ would hang, and Medium where a target or a budget would be missed.
      - High
      - Fixed bounds plus 3.5 sigma, interval-mean tick length, jerk-limited drift onset.
      - ``servo_noise``, ``servo_dropouts`` and ``servo_onset`` (1 s pulses, hours of simulated time,
-       +/-50 ppm, 0.01 ppm/s, 15 ns jitter): loop noise 4.03 ns rms against 4.4 ns, peaks from lock
-       18.01 ns (16.98 ns with dropouts) against the servo's 18.5 ns share. The 24 h onset peaks at
-       18.98 ns (see R3).
+       +/-50 ppm, 0.01 ppm/s, 15 ns jitter): loop noise 3.77 ns rms against 4.4 ns, peaks from lock
+       16.93 ns (15.84 ns with dropouts) against the servo's 18.5 ns share. The 24 h onset peaks at
+       18.28 ns (see R3).
    * - 11
      - Halfbands of 11 and 23 taps reach only about 100 and 117 dB.
      - Medium
@@ -123,7 +123,7 @@ would hang, and Medium where a target or a budget would be missed.
      - Cycle budget per test, slow rates with 64 taps in the fast tier, long runs in ``make
        test-long``.
      - ``top_rate3_settled`` (r = 3, 256 taps) and the other slow-rate runs are in the long tier, each
-       stopped by the cycle watchdog at its budget. Measured wall times per test are in verification.rst.
+       bounded by its cycle budget. Measured wall times per test are in verification.rst.
    * - 13
      - Wide one-cycle accumulators and a 64-bit counter whose registered carry is read 2^32 low.
      - Medium
@@ -157,8 +157,8 @@ would hang, and Medium where a target or a budget would be missed.
      - High
      - The drift onset to be covered is stated (timebase.rst), the gains are set against it, and lock
        is cleared back to the wide gains when the filtered phase error shows a tracking bias.
-     - ``servo_onset`` (24 h onset up to 0.01 ppm/s): no lock loss, peak 18.98 ns against the servo's
-       18.5 ns share. Listed in the known issues.
+     - ``servo_onset`` (24 h onset up to 0.01 ppm/s): no lock loss, peak 18.28 ns within the servo's
+       18.5 ns share (timebase.rst).
    * - R4
      - Between the check at the pulse and the filter's switch to the new bank, a host write can
        corrupt the bank in use or the bank just checked.
@@ -224,7 +224,7 @@ would hang, and Medium where a target or a budget would be missed.
      - Medium
      - The late return hands the next context the slew of the stand-in's context decayed to the end of
        its interval, so the grid is continuous at the next pulse.
-     - ``servo_late_return`` (jump at the next pulse checked, -2.68 ns), ``top_holdover_late`` (long
+     - ``servo_late_return`` (jump at the next pulse checked, -2.39 ns), ``top_holdover_late`` (long
        tier, late return at the top level, records bit-exact).
    * - R13
      - The resampler read B's pair trim in whatever cycle it computed a tick, while the estimator runs

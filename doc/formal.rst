@@ -508,7 +508,7 @@ Property                              Statement
 ====================================  ======================================================================
 
 Task ``order_s2`` proves the ``issue_*``, ``output_*`` and ``history_*`` properties with ``abc bmc3`` to
-depth 64 from reset, and task ``window_s1`` the ``window_*`` properties to depth 30. A token starts at
+depth 44 from reset, and task ``window_s1`` the ``window_*`` properties to depth 30. A token starts at
 step 22 at the earliest, so ``order_s2`` covers the issue of both streams of the first token and its
 first outputs, and ``window_s1`` the first taps of the first token only. Task ``reach_s1`` reaches a
 used tap other than tap 0 at step 27. A separate cover run at NumModulators = 1 reached the last output

@@ -313,5 +313,5 @@ s6                 6    4 epochs, 2 stops, 2 resets, stalls of 20 % and 30 %    
 =================  ===  ============================================================  =========
 
 The tests are the make targets ``test-halfband_<name>``. Every test passes, and each run takes under
-three seconds once its binary is built. The formal proof of the scheduler that the design
-review asks for is not written yet; the properties above are checked in simulation only.
+three seconds once its binary is built. The job scheduler is also proved unbounded by ``make formal``
+(formal.rst, Halfband engine), while the per-stream counts are proved only to 24 cycles from reset.

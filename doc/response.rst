@@ -46,7 +46,7 @@ quantization: 15 and 27 taps reach only about 131 and 135 dB before rounding.
 Results
 -------
 
-Measured with ``python3 scripts/btm_coef_gen.py`` on the quantized coefficients. The passband is
+Measured by ``make coef-check``, which runs ``scripts/btm_coef_gen.py`` on the quantized coefficients. The passband is
 evaluated at 2001 points from 0 to 0.45 fs, and the alias bands on a grid of 0.00225 fs over 0 to
 512 kHz.
 

@@ -622,13 +622,15 @@ of pulses at +50 ppm with a 48-cycle window, where the nominal spacing would put
 that stops in a 600 s one), with the step threshold scaled to match. The glitch case has not been run
 at 1 s pulses.
 
-Not run: R2 through ``btm_timebase`` at full scale, the glitch case at 1 s pulses, and synthesis.
+Not run: R2 through ``btm_timebase`` at full scale and the glitch case at 1 s pulses.
 
 No servo test is listed as a known failure in ``dv/unit/servo/unit.mk``. ``servo_onset`` was listed
 until the tracking defaults moved to w0 = 0.040.
 
 A trial synthesis of the unit alone (Yosys with the flow's speed script for ABC, ASAP7 RVT cells at the
 slow corner, timed by OpenSTA with ideal clock and no wires) gives 4,943 cells, of which 991 are flops,
-and a worst register-to-register arrival of 0.99 ns against the 2.441 ns period. It was taken before
-the half-cycle position and the late return were added and has not been repeated. The unit has not been
-through ``make synth`` or placement.
+and a worst register-to-register arrival of 0.99 ns against the 2.441 ns period. It was a one-off run
+made before ``syn/unit_run.sh`` existed, and its script is not kept in the repository. It was taken
+before the half-cycle position and the late return were added and has not been repeated. The unit with
+its servo was laid out with ``make pnr UNIT=btm_timebase`` on the earlier constraints and on the RTL
+before the drift per tick (synthesis.rst).

@@ -133,8 +133,10 @@ the sum alone tells whether the tick is slewing. Every carry-propagate add spans
 every multiply is a carry-save tree reduced over two stages or more.
 
 A generic Yosys synthesis of the unit without ABC (``synth -flatten -noabc`` with the macros as black
-boxes) gives about 4,600 flops and 47,000 simple gates besides the six RAM macros. The unit has not been through the ASAP7 flow, so its timing is not
-known.
+boxes) gives about 4,600 flops and 47,000 simple gates besides the six RAM macros. It was a one-off run,
+and its script is not kept in the repository. The unit was laid out with ``make pnr UNIT=btm_token_gen``
+on the earlier constraints and RTL, with five context macros (synthesis.rst), and has not been laid out
+on its present RTL.
 
 Throughput and latency
 ----------------------
@@ -235,5 +237,5 @@ contexts for the rest of every stop, with pushes 3 to 12 cycles apart. Each test
 ``dv/unit/token/unit.mk``.
 
 The unit also runs at the top level in every ``btm_dfe`` test, for example
-``make test-top_timing_p50_r0_l64``, which passes. Not run on the unit alone: the ASAP7 flow and
-coverage.
+``make test-top_timing_p50_r0_l64``, which passes. Not run on the unit alone: a layout of the present
+RTL and coverage.
