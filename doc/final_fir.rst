@@ -278,8 +278,8 @@ tone tests also require at least one pre-added pair beyond 24 bits (linear phase
 output. Every test passes, and the longest runs in under 20 s.
 
 The layout of the unit on its own at the default size (``make pnr UNIT=btm_final_fir``) has reached
-global routing but not the end of the flow. Synthesis gives 18,015 cells and 20 RAM macros. Clock-tree
-synthesis delivers the clock to the write register of the input buffer 943 ps late, so the hold repair
-inserts 8,523 buffers on the paths from the input ports, and after global routing the setup slack at WC
-is 30 ps with estimated parasitics. Detailed routing was ended by the host running out of memory at
-13 GB, so the stage timing above is not yet confirmed by a finished layout.
+global routing but not the end of the flow. Synthesis gives 18,015 cells and 20 RAM macros. With the
+port delays referred to the unit's own clock tree, the hold repair inserts 2,434 buffers, up to 28 on
+each ``in_i`` bit, and after global routing the setup slack at WC is 514 ps with estimated parasitics.
+The detailed router was ended by the host's out-of-memory handler at 19.9 GB, so the stage timing above
+is not confirmed by a finished layout.

@@ -9,12 +9,15 @@ and the run fails on any such row and on any survivor that has no waiver.
 
 The lines were drawn once with ``shuf`` by ``scripts/btm_mutants.py draw`` from the logic lines of each
 unit (declarations, reset conditions, loop headers and elaboration checks are left out, while reset
-values are drawn like other assignments), half of each
-unit's share from control lines and half from data path lines. Each row's fault is the first operator
-of a fixed list that applies to the line: negate an ``if`` condition, swap ``&&`` and ``||``, swap ``==``
-and ``!=``, ``<`` to ``<=``, ``>=`` to ``>``, swap ``1'b1`` and ``1'b0``, swap ``+`` and ``-``, drop a
-``~``, ``<<`` to ``>>``, ``^`` to ``|`` and ``&`` to ``|``. The seed is ``batumi-dfe``. A later draw
-only adds rows, and a row leaves the table only if it does not build or its line is gone.
+values are drawn like other assignments). A draw takes half of a unit's share, rounded up, from its
+control lines and the rest from its data path lines, and a unit without lines of one kind gives that
+part from all its lines. An odd share therefore adds a control row, and the table holds 39 control rows
+and 26 data path rows, not the half in control logic that the mutant rules ask for. Each row's fault is
+the first operator of a fixed list that applies to the line: negate an ``if`` condition, swap ``&&`` and
+``||``, swap ``==`` and ``!=``, ``<`` to ``<=``, ``>=`` to ``>``, swap ``1'b1`` and ``1'b0``, swap ``+``
+and ``-``, drop a ``~``, ``<<`` to ``>>``, ``^`` to ``|`` and ``&`` to ``|``. The seed is
+``batumi-dfe``. A later draw only adds rows, and a row leaves the table only if it does not build or its
+line is gone.
 
 =========  ====  =============================================================================
 Column     Type  Meaning
@@ -74,7 +77,8 @@ within 2 s of run time. Row 64 narrows the cast of the trim step into the step m
 and survives ``pair_lms_converge``. Its waiver shows it equivalent: the trim step has 26 bits and the sum
 is signed, so both casts give the same value. eqy proved the changed statement, as a module of its own
 with the trim step and ``metric_shift`` as inputs, equal to the original, and failed, as it should, on
-a cast to 24 bits. An eqy run on the whole estimator had not finished its partitioning after 20 minutes
+a cast to 24 bits. That proof was a one-off eqy run, and neither its script nor a make target for it
+is in the repository. An eqy run on the whole estimator had not finished its partitioning after 20 minutes
 and was stopped. With rows 20, 61 and 64 the table has three waived rows, one more than the mutant rules
 allow.
 

@@ -236,15 +236,17 @@ samples gives e = tau x gB', so the trim loop closes by a fraction between 1.33 
 five-tap derivative falls short of the true one).
 
 A trim update made with the pair of tick n is published at the end of its block and reaches the
-resampler 17 to 32 ticks after n. H6 adds about 7.5 ticks to the centre of its window, and the
-estimator takes every quantity two ticks back, so the total loop delay L lies between about 27 and 42
-ticks. With a closing fraction G per tick, the loop is stable while G x L < 1.5, and it settles without
-overshoot while G x L < 0.37. The default mu_delay = 8 (G up to 0.012) gives G x L below 0.5 at the
-longest delay, so the loop is stable with a margin of three and barely overshoots. The testbench
-models H6 by a delay of 8 ticks, and of 16 in pair_lms_latency. The binary of
-``make test-pair_lms_converge``, run by hand with +mu_delay=6 +update_limit=131072, still converges
-but leaves 1.6 ns of worst delay residual, against 0.5 ns with +mu_delay=7 +update_limit=32768 and
-0.4 ns at the defaults.
+resampler 17 to 32 ticks after n. H6 adds about 7.5 ticks to the centre of its window, and the estimator
+takes every quantity two ticks back, so the total loop delay L lies between about 27 and 42 ticks. With
+a closing fraction G per tick, the loop is stable while G x L < 1.5, and it settles without overshoot
+while G x L < 0.37. The default mu_delay = 8 (G up to 0.012) gives G x L below 0.5 at the longest delay,
+so the loop is stable with a margin of three and barely overshoots. The testbench models H6 by a delay
+of 8 ticks, and of 16 in pair_lms_latency. Here and in the rest of the document a binary "run by hand"
+is the bench binary that the named make target builds, started outside make with the plusargs given.
+These runs are not make targets, and their full command lines and logs are not kept in the repository.
+The binary of ``make test-pair_lms_converge``, run by hand with +mu_delay=6 +update_limit=131072, still
+converges but leaves 1.6 ns of worst delay residual, against 0.5 ns with +mu_delay=7 +update_limit=32768
+and 0.4 ns at the defaults.
 
 A channel starts with P, Pd and age at zero after reset, at a rise of ``cfg_i.run`` and after a
 flagged pair. The first pair with a full history sets P and Pd to its own energies (sh = 0), and the
@@ -310,17 +312,17 @@ Convergence
 V is the running mean of the signed trim steps. While the loop still moves the trim, V is about G x
 (remaining error), while its noise averages out, so update_limit sets the remaining error at which
 counting starts: update_limit = G x E with E the acceptable remaining error in 2^-28 periods. The
-default 8,192 corresponds to about 6 ns at mu_delay = 8, and with a smaller mu the limit shrinks by
-the same factor (128 at mu_delay 14). The update of V is rounded, so V follows the mean step without a
-bias of its own, but its noise does not shrink with the step. With metric_shift 8 and mu_delay 14, V
-settles at a mean of -3.3 to 4.7 with a standard deviation of 34 to 41 between ticks 60,000 and
-100,000, so the limit of 128 lies about three standard deviations out, and noise still clears a
-running count now and then (one to six counts of more than 1,000 ticks per channel before it
-converged at 16,384). This was measured in 18 channels, with the binaries of ``make
-test-pair_lms_rate4`` (seeds 12, 31, 41, 42 and 43) and ``make test-pair_lms_startup_rate4`` (seeds
-25, 32, 44 and 45) run by hand with +trace_every=1. The count and the flag follow from V and R alone,
-so each count below was evaluated on the traced values of these runs up to tick 100,000, and the runs
-made with a count of 16,384 reported the same ticks.
+default 8,192 corresponds to about 6 ns at mu_delay = 8, and with a smaller mu the limit shrinks by the
+same factor (128 at mu_delay 14). The update of V is rounded, so V follows the mean step without a bias
+of its own, but its noise does not shrink with the step. With metric_shift 8 and mu_delay 14, V settles
+at a mean of -3.3 to 4.7 with a standard deviation of 34 to 41 between ticks 60,000 and 100,000, so the
+limit of 128 lies about three standard deviations out, and noise still clears a running count now and
+then (one to six counts of more than 1,000 ticks per channel before it converged at 16,384). This was
+measured in 18 channels, with the binaries of ``make test-pair_lms_rate4`` (seeds 12, 31, 41, 42 and 43)
+and ``make test-pair_lms_startup_rate4`` (seeds 25, 32, 44 and 45) run by hand with +trace_every=1. The
+count and the flag follow from V and R alone, so each count below was evaluated on the traced values of
+these runs up to tick 100,000, outside the repository, and the runs made with a count of 16,384 reported
+the same ticks.
 
 ==============  =========  =================  ================
 converge_count  Converged  Converged at tick  Residual then
@@ -629,7 +631,7 @@ lead is below K and that the block read is neither published yet nor more than o
 last publication.
 
 The cycle budgets in ``dv/unit/pair/unit.mk`` are about three times the counts below. Every test is run
-by ``make test-NAME``.
+by ``make test-NAME``, except pair_lms_s256, which is in the long tier (``make long-pair_lms_s256``).
 
 ==========================  ============  ===============================================================  ========
 Test                        Build         Content                                                          Result
@@ -714,9 +716,9 @@ at 300.4 and -300.5 ns, and 635,000 history and 610,000 loop state write-backs a
 5,000 ticks (1.7 M cycles, 13 s of wall time at a load of about 70).
 
 ``make lint`` and ``make elab`` pass on the whole block with the estimator connected. Before the
-publication slots replaced the trim copy (one more array of C x 28 bits), Yosys mapped the unit at
-C = 4 to about 41,800 generic cells with 10,600 flops, RAMs included. Most flops belong to the
-estimator's pipeline and do not grow with C.
+publication slots replaced the trim copy (one more array of C x 28 bits), Yosys mapped the unit at C = 4
+to about 41,800 generic cells with 10,600 flops, RAMs included, in a one-off run whose script is not
+kept in the repository. Most flops belong to the estimator's pipeline and do not grow with C.
 
 At the top level the pair tests of the verification document run the unit in the whole chain, with
 every record and readout compared with the model. The pair target is met there at r = 0 and r = 1

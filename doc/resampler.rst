@@ -409,7 +409,8 @@ the tokens of the second start wait for ever, and the bench stops with 118 token
 pending. The make targets run at C = 2 and 3 only. The ratio test was also run once at the full size
 (C = 128, M = 2, with ``+cycle_limit=12000000``) from a build of its own. It passed with 153,600
 outputs, of which 116 followed a tick that consumed no input and 237 one that consumed two, in 216 s of
-wall time and 53 s of processor time on a shared host, so it is not a make target.
+wall time and 53 s of processor time on a shared host. It is not a make target, and the commands of
+its build and run are not kept in the repository.
 
 Trial synthesis
 ---------------
