@@ -11,11 +11,11 @@ request, later stages, ``make pnr``, which lays out the units of ``btm_dfe`` one
 whole flow, and a trial run per unit, which synthesizes one unit with the same cells and times it with
 OpenSTA to find long paths early.
 
-The whole design has about 520,000 standard cells, and this machine routes at most about 60,000 ASAP7
-cells (18 GB of memory). Every layout is therefore made unit by unit, each unit at full size where the
-flow fits and otherwise at a reduced size, so that a layout checks the units' timing with real clock
-trees and wires, and the routability of their macro floorplans. The paths between units are covered by
-the port delays of the constraints, not by a layout of the whole design.
+The whole design has about 520,000 standard cells, and a build host with 24 GB of memory routes at most
+about 60,000 ASAP7 cells (18 GB for the router). Every layout is therefore made unit by unit, each unit
+at full size where the flow fits and otherwise at a reduced size, so that a layout checks the units'
+timing with real clock trees and wires, and the routability of their macro floorplans. The paths between
+units are covered by the port delays of the constraints, not by a layout of the whole design.
 
 Flow settings
 -------------
@@ -169,7 +169,7 @@ RAM macros
 ``btm_ram_core`` maps every array over 4,096 bits to tiles of one of five ``fakeram7`` macros, chosen by
 depth (64, 128 or 256 rows, otherwise 2,048) and by width at 256 rows (at least 128 bits take the 256-bit
 macro). Smaller arrays stay flops. Read data of a tile row is selected by the row of the last read. At full
-size the design contains 62 macros:
+size the design contains 63 macros:
 
 ==================  =====================================================  ==========================  ======
 Unit                RAM                                                    Macro                       Tiles
@@ -194,9 +194,12 @@ Unit                RAM                                                    Macro
 By macro this is 28 ``fakeram7_2048x39``, 17 ``fakeram7_256x256``, 9 ``fakeram7_256x34``, 7
 ``fakeram7_128x64`` and 2 ``fakeram7_64x256``. The context FIFO took five ``fakeram7_128x64`` until its
 entry grew from 310 to 350 bits with the drift per tick, so the full-size figures below, from the
-earlier RTL, count one macro fewer. The test unit's sine table (512 x 61 bits) is read by
-Yosys as a ROM, so ``SYNTH_MEMORY_MAX_BITS`` is raised to 32,768 in ``syn/config.mk``. Every RAM above
-4,096 bits is a macro through the RAM wrapper, so only constant tables pass the raised limit.
+earlier RTL, count one macro fewer. The table leaves out the RAMs of the pair estimator
+(``btm_pair_lms``), which the full-size ``make synth`` maps as well, and that run reported 69 macros
+(Whole design). The estimator's tiles have not been counted, so the difference has not been traced. The
+test unit's sine table (512 x 61 bits) is read by Yosys as a ROM, so ``SYNTH_MEMORY_MAX_BITS`` is raised
+to 32,768 in ``syn/config.mk``. Every RAM above 4,096 bits is a macro through the RAM wrapper, so only
+constant tables pass the raised limit.
 
 Commands
 --------
@@ -243,8 +246,10 @@ Results
 Trial runs per unit
 ~~~~~~~~~~~~~~~~~~~
 
-Slack is the worst register-to-register slack in ps, setup at SS and hold at FF, with ideal clock and no
-wire load. Areas are in square micrometres. No unit has a failing path at either size.
+Both tables come from ``syn/unit_run.sh`` (Commands), run on each unit with those of the parameters
+named above that it has. Slack is the worst register-to-register slack in ps, setup at SS and hold at
+FF, with ideal clock and no wire load. Areas are in square micrometres. No unit has a failing path at
+either size.
 
 At small size (NumStreams 4, NumChannels 2, NumModulators 2, MaxTaps 64) no array is large enough for a
 macro, so every RAM is flops:
@@ -391,7 +396,7 @@ version of the design. It has 238,510 standard cells and 48,861 flops, more than
 array reaches the 4,096 bits of a macro and every RAM becomes flops. Its worst register-to-register slack
 is 1095 ps for setup at SS and 28 ps for hold at FF. The halfband alone has 37,799 standard cells at full
 size, where its RAMs are macros, and its datapath does not shrink with the channel count. No reduced
-build of the whole design comes near the 60,000 cells that this machine routes, so layout is done unit by
+build of the whole design comes near the 60,000 cells that such a host routes, so layout is done unit by
 unit.
 
 Layout unit by unit
@@ -430,7 +435,7 @@ Units and sizes
 ^^^^^^^^^^^^^^^
 
 A unit runs at full size when its trial synthesis (or the flow's synthesis) stays well below the 60,000
-cells that this machine routes, and otherwise at the size of ``BTM_SIZE_<unit>`` in ``syn/config.mk``.
+cells that such a host routes, and otherwise at the size of ``BTM_SIZE_<unit>`` in ``syn/config.mk``.
 The pair estimator and the resampler do not get much smaller with fewer channels: their datapaths do not
 depend on the channel count, and below a certain size their RAMs fall under 4,096 bits and become flops.
 
@@ -443,16 +448,17 @@ Unit                Size                                   Trial cells   Reason
 other units         full size (RTL defaults)
 ==================  =====================================  ============  ============================
 
-Trial cell counts are from ``syn/unit_run.sh``. The modulator interface has 43,063 cells at NumChannels
-32, and the resampler 69,133 at NumChannels 4, where its history RAMs are flops. The pair has 103,475 at
-NumChannels 16. The modulator interface at NumChannels 32 would fit the machine's memory, but its layout
-would take several hours on the shared machine, so eight channels were chosen. The resampler and the
-pair have no size that fits in the memory left to one layout here.
+Trial cell counts are from ``syn/unit_run.sh`` at the sizes given. The modulator interface has 43,063
+cells at NumChannels 32, and the resampler 69,133 at NumChannels 4, where its history RAMs are flops.
+The pair has 103,475 at NumChannels 16. The modulator interface at NumChannels 32 would fit the memory
+of such a host, but its layout would take several hours on the shared machine, so eight channels were
+chosen. The resampler and the pair have no size that fits in the memory left to one layout on such a
+host.
 
-The flow's own synthesis, the first stage of ``make pnr``, gives the present sizes of the units run so
-far. The final filter's count is that of the present RTL, with the write register of its input buffer
-(16,779 before it). Its counts are of standard cells before placement, so they leave out the buffers of timing repair
-and the tap and end cap cells.
+The flow's own synthesis, the first stage of ``make pnr``, gives the sizes of the units at the time of
+each unit's layout. The final filter's count is that of the present RTL, with the write register of its
+input buffer (16,779 before it). Its counts are of standard cells before placement, so they leave out
+the buffers of timing repair and the tap and end cap cells.
 
 ==================  =================  ============  =========================
 Unit                Size               Std cells     Macros
@@ -607,16 +613,17 @@ between them, on a die of 191 um. The router's first pass left 1,032 violations,
 none. The worst setup path at WC runs from the ``cfg_i`` input to the ``in_ready_o`` output, through the
 unit, against the input and output delays of 732 ps each.
 
-The timebase with its servo has 20,063 cells from synthesis (3,853 flops), far more than the 4,221 of the
-trial run in the table above, which is of the timebase before the servo. Clock tree synthesis added 2,527
-hold buffers for 1,087 endpoints, among them a chain on the reset input for the removal checks.
-Detailed routing was stopped after 41 minutes in the router's first pass, at 80 % with 3,419
-violations and 8.8 GB, to leave the machine to the smaller units. Its slacks were taken from the flow's
-global route result (``5_1_grt.odb``) by a one-off OpenSTA script through the flow's ``run`` target
-(``load_design``, ``set_propagated_clock``, ``estimate_parasitics -global_routing``, the worst path of
-each corner), so they rest on estimated parasitics. The worst setup path at WC runs in the servo, from
-the sequencer's step into the operand select of its ALU (1040 ps), and the worst recovery path, from
-the reset input through the hold buffers of its removal check, has 1070 ps.
+The timebase with its servo has 20,063 cells from synthesis (3,853 flops), far more than the 4,221 of
+the trial run in the table above, which is of the timebase before the servo. Clock tree synthesis added
+2,527 hold buffers for 1,087 endpoints, among them a chain on the reset input for the removal checks.
+Detailed routing was stopped after 41 minutes in the router's first pass, at 80 % with 3,419 violations
+and 8.8 GB, to leave the machine to the smaller units. Its slacks were taken from the flow's global
+route result (``5_1_grt.odb``) by a one-off OpenSTA script, not kept in the repository, through the
+flow's ``run`` target (``load_design``, ``set_propagated_clock``,
+``estimate_parasitics -global_routing``, the worst path of each corner), so they rest on estimated
+parasitics. The worst setup path at WC runs in the servo, from the sequencer's step into the operand
+select of its ALU (1040 ps), and the worst recovery path, from the reset input through the hold buffers
+of its removal check, has 1070 ps.
 
 The sinc's ``fakeram7_256x256`` stands mirrored at the left edge of a 104 um die. The router's first
 pass left 1,995 violations and its fourth pass none (11,279 signal nets). The worst setup path at WC is
@@ -632,9 +639,10 @@ left 3,206 violations and its sixth none (16,863 signal nets). The worst setup p
 worst hold path at BC is the second flop of a synchronizer of the capture stage.
 
 The stopped row of ``btm_final_fir`` is not from a finished layout. Its slacks come from the flow's
-global route result (``5_1_grt.odb``), timed the same way as the timebase's, so they rest on estimated
-parasitics. Its cells are the standard cells after global routing without tap and end cap cells, and
-its wall time and memory are those of the stages run, the stopped one included.
+global route result (``5_1_grt.odb``), timed the same way as the timebase's by a script not kept in the
+repository, so they rest on estimated parasitics. Its cells are the standard cells after global routing
+without tap and end cap cells, and its wall time and memory are those of the stages run, the stopped one
+included.
 
 The final filter's 20 macros stand in ten columns, six on the left and four on the right, on a die of
 390 um, with about 75 um of standard cell rows between them. The rows are cut at every macro, so the
