@@ -227,8 +227,8 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
 - The timing target is measured at C = 1 only, and a late holdover return that steps has no top-level
   test. MISS_LIMIT, WINDOW (apart from `top_regs_bus` and `top_holdover_late`) and GROUP_DELAY keep
   their reset values in every top-level test, so the group delay is checked only in `regs_group_delay`
-  and `resampler_delays`. STEP_THRESHOLD and SLEW_RATE are set by the tests and never run at their reset
-  values at the top level (`doc/verification.rst`, Not covered).
+  and `resampler_delays`. STEP_THRESHOLD and SLEW_RATE are not exercised at their reset values at the
+  top level (`doc/verification.rst`, Not covered).
 - `servo_onset` passes with 18.28 ns against the servo's 18.5 ns share on one seed, and its margin of
   0.22 ns is about the spread between seeds, so another seed can exceed the share. The tracking defaults
   (w0 = 0.040) and the bias limit of 3.0 ns were chosen on that run, `servo_noise` and `servo_dropouts`
@@ -249,9 +249,8 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   (`make test-top_test_pulse`, 5.91 ns with nearest rounding and 1.87 ns with the least-squares
   prototype), within its 20 ns limit.
 - The chain is compared with double precision at r = 0 and r = 4 only, so the -135 dBFS target is not
-  measured at r = 1 to 3 (`doc/verification.rst`, Double-precision reference).
-- The chain is compared with double precision at r = 4 with the 64-tap banks only, because the 256-tap
-  banks settle after 135 records of 1.6 M cycles. In those runs the pair loop does not converge within
+  measured at r = 1 to 3 (`doc/verification.rst`, Double-precision reference). At r = 4 only the 64-tap
+  banks are compared, because the 256-tap banks settle after 135 records of 1.6 M cycles. In those runs the pair loop does not converge within
   the 75 records, so the average of A and gB is compared at r = 0 only. On the loaded shared host
   top_precision_r4_min took 5,931 s of wall time, over the hour, for 134 M cycles that take 28 minutes
   at 80,000 cycles a second.
