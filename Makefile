@@ -60,8 +60,8 @@ help:
 	@echo "single test: make test-NAME (fast tier) or make long-NAME (long tier)   tests: $(TESTS)"
 
 # every test NAME has NAME_TOP, NAME_SRC, optional NAME_BUILD (shared binary),
-# NAME_PARAMS (verilator -G), NAME_ARGS (plusargs), NAME_CYCLES (budget) and NAME_SECONDS (measured
-# wall time, for the start order);
+# NAME_PARAMS (verilator -G), NAME_CFLAGS (C++ flags after the shared ones), NAME_ARGS (plusargs),
+# NAME_CYCLES (budget) and NAME_SECONDS (measured wall time, for the start order);
 # tests that share a build take top, sources and parameters from the first of them
 $(foreach t,$(TESTS),$(eval $(t)_BUILD ?= $(t)))
 BUILD_KEYS := $(sort $(foreach t,$(TESTS),$($(t)_BUILD)))
@@ -72,7 +72,8 @@ define build_template
 $(BUILD)/sim/$(1)/V$$($$(BUILD_FIRST_$(1))_TOP): $$($$(BUILD_FIRST_$(1))_SRC) | $(BUILD)
 	@mkdir -p $(BUILD)/sim/$(1)
 	@echo "build $(1)"
-	@$(VERILATOR) $(SIM_FLAGS) $$($$(BUILD_FIRST_$(1))_PARAMS) --top-module $$($$(BUILD_FIRST_$(1))_TOP) \
+	@$(VERILATOR) $(SIM_FLAGS) $$(addprefix -CFLAGS ,$$($$(BUILD_FIRST_$(1))_CFLAGS)) \
+		$$($$(BUILD_FIRST_$(1))_PARAMS) --top-module $$($$(BUILD_FIRST_$(1))_TOP) \
 		--Mdir $(BUILD)/sim/$(1) $$(filter %.sv,$$($$(BUILD_FIRST_$(1))_SRC)) \
 		> $(BUILD)/sim/$(1)/build.log 2>&1 || \
 		{ tail -40 $(BUILD)/sim/$(1)/build.log; exit 1; }

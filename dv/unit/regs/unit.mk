@@ -23,12 +23,17 @@ REGS_SRC := rtl/btm_pkg.sv rtl/btm_pair_pkg.sv rtl/btm_regs_pkg.sv rtl/btm_ram_c
 REGS_TESTS := reset_values apb_protocol apb_random pslverr coef apply irq reset_traffic servo \
 	group_delay prototype stop_bank time
 
+# Verilator inlines the bench's tasks into one coroutine of about 15 MB of C++, which takes gcc
+# minutes at -O1 and a minute at -O0; the runs are short, so the bench is compiled at -O0
+REGS_CFLAGS := -O0
+
 define regs_test
 TESTS += regs_$(1)
 regs_$(1)_TOP := tb_btm_regs
 regs_$(1)_SRC := $$(REGS_SRC)
 regs_$(1)_BUILD := regs_c4
 regs_$(1)_PARAMS := -GNumChannels=4 -GNumModulators=2 -GMaxTaps=256
+regs_$(1)_CFLAGS := $$(REGS_CFLAGS)
 regs_$(1)_ARGS := +test=$(1) +cycles=$$(regs_$(1)_CYCLES)
 endef
 $(foreach t,$(REGS_TESTS),$(eval $(call regs_test,$(t))))
@@ -40,6 +45,7 @@ regs_small_$(1)_TOP := tb_btm_regs
 regs_small_$(1)_SRC := $$(REGS_SRC)
 regs_small_$(1)_BUILD := regs_c3
 regs_small_$(1)_PARAMS := -GNumChannels=3 -GNumModulators=1 -GMaxTaps=64
+regs_small_$(1)_CFLAGS := $$(REGS_CFLAGS)
 regs_small_$(1)_ARGS := +test=$(1) +cycles=$$(regs_$(1)_CYCLES)
 endef
 $(foreach t,reset_values apb_random pslverr apply group_delay,$(eval $(call regs_small_test,$(t))))
