@@ -336,6 +336,7 @@ task automatic run_test(input string name);
     "regs_bus": test_regs_bus();
     "stop_bank": test_stop_bank();
     "capture": test_capture();
+    "drift": test_drift();
     "test_pulse", "test_step", "test_sine", "test_dac", "test_counters": test_unit_test(name);
     default: run_pair_test(name);
   endcase
@@ -689,3 +690,4 @@ endtask
 `include "btm_tests_pair.svh"
 `include "btm_tests_regs.svh"
 `include "btm_tests_capture.svh"
+`include "btm_tests_drift.svh"

@@ -97,3 +97,4 @@ endfunction
 `include "btm_tests_pair_data.svh"
 `include "btm_tests_regs_data.svh"
 `include "btm_tests_capture_data.svh"
+`include "btm_tests_drift_data.svh"
