@@ -1,8 +1,9 @@
 // the servo with drift gains at 1 kHz pulses, r = 0 and a 64-tap linear bank. +servo_gains=default
 // starts from the 1 s register defaults and +scaled_after=K moves to the scaled gains after the
-// pulse of label FirstLabel + K - 1. +timing runs until +blocks blocks are fitted.
+// pulse of label FirstLabel + K - 1. +group_delay sets every channel's GROUP_DELAY, and +timing
+// runs until +blocks blocks are fitted.
 task automatic test_drift();
-  int unsigned scaled_after, records, blocks, limit_records;
+  int unsigned scaled_after, records, blocks, limit_records, group_delay;
   bit scaled;
   string gains;
   set_tones(0.25, plusarg_real("tone_hz", 500.0));
@@ -17,6 +18,16 @@ task automatic test_drift();
            servo_setting.acq_drift.mantissa, servo_setting.acq_drift.shift);
   model.keep_tokens = 1;
   prepare_bank(0, 64, 0);
+
+  // a group delay brings the token's tick length into the records. the modulators see the same
+  // delay ahead of them, so the compensated records stay on the grid
+  group_delay = plusarg_int("group_delay", 0);
+  for (int c = 0; c < C && group_delay > 0; c++) begin
+    host.write(RegGroupDelayBase + 12'(4 * c), group_delay);
+    model.set_group_delay(c, 24'(group_delay));
+    modulator_a[c].delay_s = real'(group_delay) / 65536.0 * output_interval_s(0) / 4.0;
+    modulator_b[c].delay_s = modulator_a[c].delay_s;
+  end
   start_first(0, 0, 200, 1);
 
   // the write lands between two pulses, so the model and the servo take it at the same event
