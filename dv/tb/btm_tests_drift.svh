@@ -1,17 +1,21 @@
-// the servo with drift gains at 1 kHz pulses, r = 0 and a 64-tap linear bank. +servo_gains=default
-// starts from the 1 s register defaults and +scaled_after=K moves to the scaled gains after the
-// pulse of label FirstLabel + K - 1. +group_delay sets every channel's GROUP_DELAY, and +timing
-// runs until +blocks blocks are fitted.
+// the servo with drift gains, r = 0 and a 64-tap linear bank, at 1 ms pulses unless +period_ms says
+// otherwise. +servo_gains=default starts from the 1 s register defaults and +scaled_after=K moves to
+// the defaults scaled for the pulse period after the pulse of label FirstLabel + K - 1.
+// +group_delay sets every channel's GROUP_DELAY, and +timing runs until +blocks blocks are fitted.
 task automatic test_drift();
-  int unsigned scaled_after, records, blocks, limit_records, group_delay;
+  int unsigned scaled_after, records, blocks, limit_records, group_delay, period_ms, scale_shift;
   bit scaled;
   string gains;
-  set_tones(0.25, plusarg_real("tone_hz", 500.0));
-  bring_up(1e-3);
+  period_ms   = plusarg_int("period_ms", 1);
+
+  // the nearest power of two to the ratio of 16,000 base ticks to the pulse's own
+  scale_shift = $rtoi($ln(1000.0 / real'(period_ms)) / $ln(2.0) + 0.5);
+  set_tones(plusarg_real("amplitude", 0.25), plusarg_real("tone_hz", 500.0));
+  bring_up(period_ms * 1e-3);
   scaled = !$test$plusargs("servo_gains=default");
   gains  = "of 1 s";
-  if (scaled) gains = "scaled for 1 ms";
-  scaled_servo_gains(scaled ? 10 : 0);
+  if (scaled) gains = $sformatf("scaled by 2^%0d for %0d ms", scale_shift, period_ms);
+  scaled_servo_gains(scaled ? scale_shift : 0);
   write_servo();
   $display("drift: servo gains %s, track drift %0d x 2^-%0d, acquisition drift %0d x 2^-%0d",
            gains, servo_setting.track_drift.mantissa, servo_setting.track_drift.shift,
@@ -28,16 +32,17 @@ task automatic test_drift();
     modulator_a[c].delay_s = real'(group_delay) / 65536.0 * output_interval_s(0) / 4.0;
     modulator_b[c].delay_s = modulator_a[c].delay_s;
   end
-  start_first(0, 0, 200, 1);
+  start_first(0, 0, 200, period_ms);
 
   // the write lands between two pulses, so the model and the servo take it at the same event
   scaled_after = plusarg_int("scaled_after", 0);
   if (!scaled && scaled_after > 0) begin
     while (tracker.label + 1 < FirstLabel + scaled_after) @(pulse_event);
     repeat (100000) @(posedge clk);
-    scaled_servo_gains(10);
+    scaled_servo_gains(scale_shift);
     write_servo();
-    $display("drift: gains scaled for 1 ms from the pulse after label %0d", tracker.label);
+    $display("drift: gains scaled by 2^%0d from the pulse after label %0d", scale_shift,
+             tracker.label);
   end
 
   records = plusarg_int("records", 24);
@@ -94,4 +99,6 @@ task automatic report_drift();
          "no context within the limits with abs(d) >= 2^%0d behind the records", large_log2));
   if ($test$plusargs("drift_limit") && drift_upper + drift_lower == 0)
     fail("no context with d at a limit behind the records");
+  if ($test$plusargs("drift_negative") && drift_negative == 0)
+    fail("no context with d below zero behind the records");
 endtask

@@ -2,8 +2,9 @@
 // whose drift reached records that the model compared
 localparam longint DriftTickLimit = 64'sd1 <<< (DriftTickW - 1);
 
-// the 1 s defaults keep their loop per pulse at 1 ms when the frequency and drift gains, which act
-// per base tick, grow by 2^10 for the 16 base ticks of a pulse in place of 16,000
+// the 1 s defaults keep their loop per pulse at a shorter pulse period when the frequency and drift
+// gains, which act per base tick, grow by the ratio of 16,000 base ticks to the pulse's own (2^10
+// for the 16 base ticks of 1 ms)
 function automatic void scaled_servo_gains(input int unsigned scale_shift);
   servo_setting.track_phase = DefaultTrackPhase;
   servo_setting.track_freq =

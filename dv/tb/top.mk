@@ -261,7 +261,12 @@ LONG_TESTS += $(CAPTURE_TESTS)
 DRIFT := +test=drift +offset_ppm=50 +drift_ppm=0.01 +jitter_ns=15
 $(eval $(call top_test,top_drift_short,top_c1_m2,$(C1M2),$(DRIFT) +servo_gains=default +scaled_after=8 +group_delay=524287 +records=22 +drift_contexts=7 +drift_large=35 +drift_limit +seed=90,6000000))
 $(eval $(call top_test,top_timing_drift_p50_r0_l64,top_c1_m2,$(C1M2),$(DRIFT) +timing +grid_trace +tone_hz=500 +group_delay=524287 +records=1600 +blocks=8 +drift_contexts=100 +drift_limit +seed=91,200000000))
-TOP_FAST += top_drift_short
-TESTS += top_drift_short
+
+# at 1 ms the drift moves a position by 3.7 ps at most within its interval (at the limit of d), a
+# few hundredths of an LSB of the tone, so only a rounding now and then shows it. 4 ms pulses take it
+# to 60 ps, and a 1 kHz tone at half scale shows it as 1.6 LSB. -50 ppm drives d to its lower limit
+$(eval $(call top_test,top_drift_short_4ms,top_c1_m2,$(C1M2),+test=drift +offset_ppm=-50 +drift_ppm=0.01 +jitter_ns=15 +period_ms=4 +tone_hz=1000 +amplitude=0.5 +group_delay=524287 +records=26 +drift_contexts=2 +drift_limit +drift_negative +seed=92,6000000))
+TOP_FAST += top_drift_short top_drift_short_4ms
+TESTS += top_drift_short top_drift_short_4ms
 TOP_LONG += top_timing_drift_p50_r0_l64
 LONG_TESTS += top_timing_drift_p50_r0_l64
