@@ -56,7 +56,10 @@ task automatic test_drift();
       records += 4;
     end
     report_timing(plusarg_real("timing_limit_ns", 20.0), plusarg_int("timing_blocks", 4));
-  end else run_records(records);
+  end else begin
+    run_records(records);
+    if ($test$plusargs("grid_trace")) report_contexts();
+  end
   report_drift();
 endtask
 

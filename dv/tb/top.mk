@@ -259,7 +259,7 @@ LONG_TESTS += $(CAPTURE_TESTS)
 # acquisition), the timing run the scaled defaults through lock. a group delay of just under 8 ticks
 # takes the token's tick length into the records, and the modulators carry the same delay
 DRIFT := +test=drift +offset_ppm=50 +drift_ppm=0.01 +jitter_ns=15
-$(eval $(call top_test,top_drift_short,top_c1_m2,$(C1M2),$(DRIFT) +servo_gains=default +scaled_after=8 +group_delay=524287 +records=22 +drift_contexts=7 +drift_large=35 +drift_limit +seed=90,6000000))
+$(eval $(call top_test,top_drift_short,top_c1_m2,$(C1M2),$(DRIFT) +servo_gains=default +scaled_after=8 +grid_trace +group_delay=524287 +records=22 +drift_contexts=7 +drift_large=35 +drift_limit +seed=90,6000000))
 $(eval $(call top_test,top_timing_drift_p50_r0_l64,top_c1_m2,$(C1M2),$(DRIFT) +timing +grid_trace +tone_hz=500 +group_delay=524287 +records=1600 +blocks=8 +drift_contexts=100 +drift_limit +seed=91,200000000))
 
 # at 1 ms the drift moves a position by 3.7 ps at most within its interval (at the limit of d), a
