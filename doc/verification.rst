@@ -663,6 +663,34 @@ final design`_, taken with about 8 jobs on the 8 cores.
      - 30 M
      - 599 s
      - fast
+   * - top_drift_short
+     - C1 M2
+     - servo with drift gains at 1 ms pulses, +50 ppm, 0.01 ppm/s, 15 ns rms jitter, r = 0, 64-tap
+       linear bank, GROUP_DELAY 0x07FFFF on every channel with the same delay ahead of the
+       modulators: the 1 s register defaults for eight pulses (d within its range), then the defaults
+       with the shifts of their frequency and drift gains less 10 (d at its upper limit); at least 7
+       contexts with d other than 0 behind the records, one within the limits with abs(d) of 2^35 or
+       more and one at a limit, 26 records
+     - 6 M
+     - 64 s
+     - fast
+   * - top_drift_short_4ms
+     - C1 M2
+     - as top_drift_short at 4 ms pulses and -50 ppm with a 1 kHz tone at half scale, the defaults
+       with their shifts less 8 from the start (d at its lower limit); at least 2 contexts with d
+       other than 0 behind the records, one below 0 and one at a limit, 26 records
+     - 6 M
+     - 67 s
+     - fast
+   * - top_timing_drift_p50_r0_l64
+     - C1 M2
+     - timing target as top_timing_p50_r0_l64 with the 1 s register defaults less 10 in the shifts of
+       their frequency and drift gains (LOCK_COUNT 256) and GROUP_DELAY 0x07FFFF with the same delay
+       ahead of the modulators, through lock until 8 blocks are fitted; at least 100 contexts with d
+       other than 0 behind the records and one at a limit
+     - 200 M
+     - 2,243 s
+     - long
 
 The fast tier is what CI can run on a two-core host within its time. The runs below were moved from
 it to the long tier, which ``make test-long`` runs and ``make long-NAME`` runs one at a time. Each is
@@ -1119,6 +1147,39 @@ The top-level runs give the figures they gave before, because the 1 ms gains of 
 have no drift gain, so a and d stay 0 and the grid is the same. They show that the later context push
 of the servo (350 cycles) changes no record. The other top-level runs of the present design are under
 `Long tier on the final design`_ and CI time.
+
+The drift runs program drift gains, so d reaches the records. The 1 s defaults act per base tick in
+their frequency and drift gains, so at the 16 base ticks of a 1 ms pulse they move the grid 1,000
+times less per pulse than at 1 s, and in ``top_drift_short`` the tick length is still 49.97 ppm off
+after their eight pulses. The drift runs therefore shorten those shifts by the power of two nearest
+to the ratio of base ticks a pulse (10 at 1 ms, 8 at 4 ms), which keeps the loop of the defaults per
+pulse. At 1 ms the drift moves a position within its interval by 3.7 ps at most (d at its limit), a
+few hundredths of an LSB of the tone, so ``top_drift_short`` shows a fault of the drift path only
+through an occasional rounding. Two faults put into copies of the model, the position and the
+token's tick length each without the drift, passed ``top_drift_short`` and failed
+``top_drift_short_4ms`` (three records one LSB off), where 4 ms pulses raise the effect to 60 ps.
+Figures are in ns.
+
+=========================================  ======  ==========================================================
+Run (make target)                          Result  Figures
+=========================================  ======  ==========================================================
+``test-top_drift_short``                   pass    26 records equal to the model, 5.48 M cycles; 8 contexts
+                                                   with d other than 0 behind them, 4 at the upper limit and
+                                                   the largest within the limits 2^36.12
+``test-top_drift_short_4ms``               pass    26 records equal to the model, 5.48 M cycles; 2 contexts
+                                                   behind them, both at the lower limit
+``long-top_timing_drift_p50_r0_l64``       pass    first locked context at pulse 337, 1,408 records equal
+                                                   to the model, 147.0 M cycles; record 3.76 mean and 5.73
+                                                   peak, grid 3.72 and 5.71, chain 0.04 and 0.18 over 8
+                                                   blocks; 353 contexts with d other than 0 (206 above and
+                                                   147 below 0), 94 at the upper limit and 29 at the lower,
+                                                   the largest within the limits 2^38.98
+=========================================  ======  ==========================================================
+
+The same run without the group delay (``make long-top_timing_drift_p50_r0_l64`` before the delay
+was added, 146.8 M cycles, 2,293 s) gave the same grid and record 3.73 mean and 5.66 peak (chain 0.01
+and 0.16), so the delay of almost 8 ticks is converted through the token's tick length to within
+0.1 ns at +50 ppm.
 
 Test unit
 ---------
