@@ -255,7 +255,7 @@ LONG_TESTS += $(CAPTURE_TESTS)
 
 # the drift per tick through the contexts, tokens, resampler and records: the servo with drift
 # gains at 1 kHz pulses, +50 ppm, 0.01 ppm/s and 15 ns rms. the short run takes the 1 s defaults for
-# eight pulses (d within its range) and then the defaults scaled for 1 ms (d at its limits in
+# eight pulses (d within its range) and then the defaults scaled for 1 ms (d at its upper limit in
 # acquisition), the timing run the scaled defaults through lock. a group delay of just under 8 ticks
 # takes the token's tick length into the records, and the modulators carry the same delay
 DRIFT := +test=drift +offset_ppm=50 +drift_ppm=0.01 +jitter_ns=15
