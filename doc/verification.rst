@@ -689,7 +689,7 @@ final design`_, taken with about 8 jobs on the 8 cores.
        ahead of the modulators, through lock until 8 blocks are fitted; at least 100 contexts with d
        other than 0 behind the records and one at a limit
      - 200 M
-     - 2,243 s
+     - 1,673 s
      - long
 
 The fast tier is what CI can run on a two-core host within its time. The runs below were moved from
@@ -1158,7 +1158,8 @@ few hundredths of an LSB of the tone, so ``top_drift_short`` shows a fault of th
 through an occasional rounding. Two faults put into copies of the model, the position and the
 token's tick length each without the drift, passed ``top_drift_short`` and failed
 ``top_drift_short_4ms`` (three records one LSB off), where 4 ms pulses raise the effect to 60 ps.
-Figures are in ns.
+The position fault also failed ``top_timing_drift_p50_r0_l64``, whose 1,408 records gave the model
+44 errors, the first at record 1024/2. Figures are in ns.
 
 =========================================  ======  ==========================================================
 Run (make target)                          Result  Figures
