@@ -99,11 +99,15 @@ set path_holds_max 0
 set path_holds_port none
 foreach path_end [find_timing_paths -path_delay min -scenes BC -from $inputs -group_path_count 1000000 \
                     -endpoint_path_count 1] {
-  set holds 0
+  # a path lists both pins of every cell, so buffers are counted by instance
+  set hold_insts [dict create]
   foreach pin [[$path_end path] pins] {
     set inst [$pin instance]
-    if { $inst ne "NULL" && [string match hold* [get_full_name $inst]] } { incr holds }
+    if { $inst ne "NULL" && [string match hold* [get_full_name $inst]] } {
+      dict set hold_insts [get_full_name $inst] 1
+    }
   }
+  set holds [dict size $hold_insts]
   if { $holds > $path_holds_max } {
     set path_holds_max $holds
     set path_holds_port [get_full_name [get_property $path_end startpoint]]
