@@ -21,5 +21,10 @@ proc repair_timing_helper { args } {
         [lindex $median 1] [lindex $median 0] [lindex $latencies 0 0] [lindex $latencies end 0]]
     }
   }
+  # The platform marks every xp cell dont_use, the hold buffers HB1xp67 to HB4xp67 among them, so the
+  # repair builds hold delay from BUFx2 at about 13 ps a stage (BC). The final filter's input write
+  # register is clocked 185 ps (BC) after the reference flop and took 14 buffers on each bit. HB4xp67
+  # gives about 37 ps at the area of 1.4 BUFx2, which leaves four.
+  unset_dont_use [get_lib_cells */HB*xp67_ASAP7_75t_*]
   btm_repair_timing_helper {*}$args
 }
