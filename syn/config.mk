@@ -40,9 +40,8 @@ export HOLD_SLACK_MARGIN ?= 25
 export SETUP_SLACK_MARGIN ?= 25
 export MACRO_PLACE_HALO = 2 2
 export MACRO_PLACEMENT_TCL = $(BTM_ROOT)/syn/macro_place.tcl
-# The detailed router's memory follows the die area, and the platform's grid puts V1 cuts along the
-# whole length of every M1 and M2 rail. syn/pdn.tcl spaces them out, which brings the macro units
-# (dies of 320 to 390 um) within this machine's memory.
+# the platform's grid with fewer M1 to M2 rail vias, because they set the detailed router's memory on
+# the large dies of the macro units (320 to 390 um)
 export PDN_TCL = $(BTM_ROOT)/syn/pdn.tcl
 export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=

@@ -14,9 +14,9 @@ add_pdn_stripe -grid {top} -layer {M1} -width {0.018} -pitch {0.54} -offset {0} 
 add_pdn_stripe -grid {top} -layer {M2} -width {0.018} -pitch {0.54} -offset {0} -followpins
 add_pdn_stripe -grid {top} -layer {M5} -width {0.12} -spacing {0.072} -pitch {5.4} -offset {0.300}
 add_pdn_stripe -grid {top} -layer {M6} -width {0.288} -spacing {0.096} -pitch {5.4} -offset {0.513}
-# The platform fills the whole overlap of the M1 and M2 rails with cuts, about 8.5 million V1 shapes
-# on a 390 um die. Every detailed routing worker copies the cuts of its window and keeps them until
-# its batch of up to 1,024 workers ends, so the router's memory grows with the die area. One cut
+# The platform fills the whole overlap of the M1 and M2 rails with cuts, 8.5 million V1 shapes on the
+# final filter's 390 um die. The detailed router copies the fixed shapes of its window into every
+# worker and holds batches of up to 1,024 workers, so on a large die these cuts set its memory. One cut
 # every ten sites still ties the rails together.
 add_pdn_connect -grid {top} -layers {M1 M2} -cut_pitch {0.54}
 add_pdn_connect -grid {top} -layers {M2 M5}
