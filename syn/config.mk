@@ -40,6 +40,9 @@ export HOLD_SLACK_MARGIN ?= 25
 export SETUP_SLACK_MARGIN ?= 25
 export MACRO_PLACE_HALO = 2 2
 export MACRO_PLACEMENT_TCL = $(BTM_ROOT)/syn/macro_place.tcl
+# the platform's grid with fewer M1 to M2 rail vias, because they set the detailed router's memory on
+# the large dies of the macro units (320 to 390 um)
+export PDN_TCL = $(BTM_ROOT)/syn/pdn.tcl
 export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
 export PRE_FLOORPLAN_TCL = $(BTM_ROOT)/syn/floorplan_pre.tcl
