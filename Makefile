@@ -47,7 +47,8 @@ CI_MOVED := servo_noise servo_dropouts servo_khz timebase_servo_return timebase_
 TESTS := $(filter-out $(CI_MOVED),$(TESTS))
 LONG_TESTS += $(CI_MOVED)
 
-.PHONY: all ci lint coef-check header-check elab builds test coverage known-issues mutants synth pnr clean help list-tests
+.PHONY: all ci lint coef-check header-check elab builds test coverage known-issues mutants synth pnr pnr-grt \
+	clean help list-tests
 all: lint elab test
 
 # name, build and expected wall time of every test, for scripts
@@ -56,7 +57,7 @@ list-tests:
 		awk '{ print $$1, $$2, ($$3 == "-" ? $$4 / 100000 : $$3) }'
 
 help:
-	@echo "targets: ci lint coef-check header-check elab formal test test-long coverage mutants gate synth pnr clean"
+	@echo "targets: ci lint coef-check header-check elab formal test test-long coverage mutants gate synth pnr pnr-grt clean"
 	@echo "single test: make test-NAME (fast tier) or make long-NAME (long tier)   tests: $(TESTS)"
 
 # every test NAME has NAME_TOP, NAME_SRC, optional NAME_BUILD (shared binary),
@@ -217,6 +218,17 @@ pnr:
 		$(PYTHON) scripts/btm_flow_report.py $(BUILD)/flow/$$unit $$unit || failed="$$failed $$unit"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "pnr missed:$$failed"; exit 1; fi
+
+# a unit through global routing only, timed at both corners on the global route's estimated
+# parasitics; the figures go to build/flow/<unit>/reports_grt
+pnr-grt:
+	@mkdir -p $(BUILD)/flow; for unit in $(UNIT); do \
+		( ( $(subst @,,$(call FLOW_RUN,$$unit,DESIGN_NAME=$$unit grt)) ) && \
+		  ( $(subst @,,$(call FLOW_RUN,$$unit,DESIGN_NAME=$$unit REPORTS_DIR=$(CURDIR)/$(BUILD)/flow/$$unit/reports_grt \
+			run RUN_SCRIPT=$(CURDIR)/syn/grt_report.tcl)) ) ) > $(BUILD)/flow/$$unit.grt.log 2>&1 || \
+		{ echo "$$unit: flow failed, log in $(BUILD)/flow/$$unit.grt.log"; exit 1; }; \
+		echo "$$unit:"; cat $(BUILD)/flow/$$unit/reports_grt/btm_corners.rpt || exit 1; \
+	done
 
 # the committed coefficient package, sine table and resampler prototype must be what their generators write
 coef-check: test-sine-table | $(BUILD)

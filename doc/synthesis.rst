@@ -54,7 +54,9 @@ Setting                         Value                                Reason
 ``GDS_ALLOW_EMPTY``             ``fake.*``                           the fake macros have no layout
 ``ADDER_MAP_FILE``              empty                                adders are left to ABC
 ``PRE_FLOORPLAN_TCL``           ``syn/floorplan_pre.tcl``            see below
-``PRE_CTS_TCL``                 ``syn/cts_pre.tcl``                  port delays of a unit, see Constraints
+``PRE_CTS_TCL``                 ``syn/cts_pre.tcl``                  port delays of a unit, see Constraints, and the
+                                                                     hold buffers of the repair (Layout unit by unit)
+``PDN_TCL``                     ``syn/pdn.tcl``                      the platform's grid with fewer M1 to M2 rail vias
 ==============================  ===================================  ===================================================
 
 The fakeram macros have one Liberty file each, with a single corner, so the same file is read for both
@@ -83,8 +85,16 @@ macro below with its lowest read data pin within M4 spacing of that macro's bloc
 halos of one column still overlap, so no rows are left between its macros. Neighbouring columns are
 10.8 um apart.
 
-The platform's power grid (``grid_strategy-M1-M2-M5-M6.tcl``) has followpin rails on M1 and M2, a VDD
-and VSS pair of M5 straps every 5.4 um and of M6 straps every 5.4 um. It connects the M4 rails of each
+The power grid (``syn/pdn.tcl``) is the platform's (``grid_strategy-M1-M2-M5-M6.tcl``), with
+followpin rails on M1 and M2, a VDD and VSS pair of M5 straps every 5.4 um and of M6 straps every
+5.4 um, except for the vias between the two rail layers. The platform fills the whole overlap of each
+M1 and M2 rail pair with cuts, 8.5 million V1 shapes on the final filter's 390 um die against
+1.6 million shapes on every other layer together. The detailed router copies the fixed shapes of its
+window into each of its workers and keeps batches of workers in memory, so on the large dies of the
+units with many macros these cuts set its memory. ``syn/pdn.tcl`` places one cut every ten sites
+(0.54 um), 0.61 million on the same die, which still ties the two rails together at every strap and
+between them. The units laid out before this change (Results on the present constraints) have the
+platform's grid. It connects the M4 rails of each
 macro to the M5 straps, and the core straps stop at the edge of a 2 um halo around each macro. The rows
 are cut 2 um around each macro as well (``MACRO_ROWS_HALO_X`` and ``_Y``). A followpin rail reaches the
 grid only through a via to an M5 strap, or along the rail to a place where it has one.
