@@ -105,7 +105,9 @@ kill.
 suite's runs with every row of the table. Their copies are built with the suite's coverage flags
 (``--set COVERAGE=1``), so every object that the fault leaves unchanged is found in the compiler cache
 that the suite's builds filled, and the build from an unchanged copy is left out (``--no-warm``). In
-the run given in ``verification.rst`` (CI time), 1,087 of the copies' 1,244 compilations hit the cache.
+the run given in ``verification.rst`` (CI time), 844 of 1,368 of the copies' compilations hit the cache, and
+the whole table took 1,586 s (from the end of the builds at 1,936 s to 3,522 s) beside the suite's runs. The register bench is compiled at -O0, because
+its one coroutine of 15 MB of C++, which every register fault changes, took minutes of gcc at -O1.
 Verilator writes the same relative file names in every copy, so no base folder (``CCACHE_BASEDIR``)
 needs to be set for the cache. ``make ci`` prints the hit rate of the suite's builds and of the mutants, and the result of every
 row goes into its log. A row that survives without a waiver, does not build or times out fails the

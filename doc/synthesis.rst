@@ -302,11 +302,31 @@ Note that the small builds are larger than the full ones in four units, because 
 Whole design
 ~~~~~~~~~~~~
 
-``make synth SYNTH_STAGES="floorplan place"`` at full size (NumChannels 128, NumModulators 2, MaxTaps
-256), on one core of a machine shared with other jobs, gave the figures below for the design before the
-write register of the final filter's input buffer. That register adds about 1,200 cells at full size
-(16,779 to 18,015 in the unit's own synthesis), and the whole design has not been synthesized again
-since.
+``make synth SYNTH_STAGES="floorplan place" JOBS=2`` at full size (NumChannels 128, NumModulators 2,
+MaxTaps 256) of the present RTL, on two cores of a host shared with unit layouts and simulations, took
+9,519 s (2 hours 39 minutes) with a peak of 8.7 GB and gave:
+
+===============================  ==================================================
+Quantity                         Value
+===============================  ==================================================
+Standard cells and macros        540,661, 70 of them macros (14 ``fakeram7_128x64``, 28
+                                 ``fakeram7_2048x39``, 17 ``fakeram7_256x256``, 9
+                                 ``fakeram7_256x34``, 2 ``fakeram7_64x256``)
+Flops                            85,800
+Floorplan                        setup 470 ps at WC
+Resizing, ``3_4``                setup 21 ps at WC
+Detailed placement, ``3_5``      setup 84 ps at WC (worst path from the pair estimator's pipeline
+                                 register into its squarer), hold -59 ps at BC on 257 endpoints,
+                                 13 slew violations of up to 2.1 ps
+===============================  ==================================================
+
+As below, the slacks use an ideal clock and parasitics estimated from placement, and the hold failures,
+output ports among them, are left to the repair after clock tree synthesis. The minimum period the report gives
+after detailed placement is 2,357 ps, within the 2,441 ps of 409.6 MHz.
+
+The earlier run below, on one core of a machine shared with other jobs, was of the design before the
+write register of the final filter's input buffer (about 1,200 cells at full size, 16,779 to 18,015 in
+the unit's own synthesis) and before the drift, pair, resampler and register changes.
 
 ===============================  ==================================================
 Quantity                         Value
@@ -491,27 +511,72 @@ budgets of 1 % (Constraints), and with a row between stacked macros. Slacks are 
 parasitics and a propagated clock. Cells are standard cells without fill, tap and end cap cells. Hold
 buffers are those of the flow's repair at clock tree synthesis and after global routing, in all and, in
 parentheses, those in the fan-out of the inputs and the most on one hold path from an input
-(``btm_corners.rpt``). The wall time is the sum of the flow's stage logs for ``make pnr UNIT=<unit>
-JOBS=3``, pinned to six cores beside other jobs, with at most two flows at once, and includes the time a
-flow was paused for memory. Peak memory is the largest of the stage logs.
+(``btm_corners.rpt``). The report first counted both pins of each buffer on that path, so the counts
+of one path given here for the earlier runs are half the reported figure. The wall time is the sum of
+the flow's stage logs, pinned to six cores beside other jobs, and includes the time a flow was paused
+for memory. Peak memory is the largest of the stage logs, which is the detailed router's in every
+finished run.
+
+The first five units were run with the platform's power grid and with the repair's hold buffers built
+from ``BUFx2``, before ``syn/pdn.tcl`` and the hold cells of ``syn/cts_pre.tcl``. The local
+configuration unit, the framer and the sinc ran with ``make pnr UNIT=<unit> JOBS=3``, and the time
+base and the token generator on their present RTL through the flow's ``grt`` target and then its
+``finish`` target with ``NUM_CORES=2``, which is what ``make pnr UNIT=<unit> JOBS=2`` runs, in two
+steps so that only one detailed router ran at a time. ``scripts/btm_flow_report.py`` then checked each.
 
 ==================  ======  ======  ==================  ======  =====  =====  =====  =====  ===  =========  ======
 Unit                Size    Cells   Hold buffers        Macros  Setup  Setup  Hold   Hold   DRC  Wall time  Memory
                                                                 WC     BC     WC     BC
 ==================  ======  ======  ==================  ======  =====  =====  =====  =====  ===  =========  ======
 ``btm_local_cfg``   full    471     0 (0, 0)            0       1276   1506   43     31     0    3.9 min    1.5 GB
-``btm_framer``      full    5,193   163 (11, 10)        4       727    896    47     29     0    34.3 min   9.7 GB
-``btm_sinc``        full    10,579  50 (14, 4)          1       586    790    39     16     0    31.4 min   4.9 GB
-``btm_final_fir``   full    22,993  2,434 (1,855, 28)   20      514    1224   49     25     --   97.2 min   19.9 GB
-``btm_halfband``    full    41,810  1,275 (143, 6)      13      503    1105   29     25     --   49.8 min   2.3 GB
+``btm_framer``      full    5,193   163 (11, 5)         4       727    896    47     29     0    34.3 min   9.7 GB
+``btm_sinc``        full    10,579  50 (14, 2)          1       586    790    39     16     0    31.4 min   4.9 GB
+``btm_timebase``    full    26,020  391 (373, 3)        0       921    1329   33     22     0    91.6 min   10.3 GB
+``btm_token_gen``   full    43,782  696 (696, 4)        6       702    1203   38     7      0    81.8 min   13.7 GB
 ==================  ======  ======  ==================  ======  =====  =====  =====  =====  ===  =========  ======
 
-The rows of ``btm_final_fir`` and ``btm_halfband`` are not from finished layouts. They are from the
-global route result, timed by a one-off OpenSTA script through the flow's ``run`` target
-(``load_design``, ``set_propagated_clock``, ``estimate_parasitics -global_routing``, then
-``syn/corner_report.tcl``), so their slacks rest on estimated parasitics. Their cells are counted at
-that stage. The final filter's wall time and memory are those of the stages run, its stopped detailed
-routing included, and the halfband's those of the stages through global routing.
+The final filter and the halfband were then run with ``syn/pdn.tcl`` and the hold cells, from their
+synthesis through global routing (the flow's ``grt`` target with ``NUM_CORES=2``). Their slacks are
+from the global route, timed with a propagated clock and parasitics estimated from the global route by
+``syn/grt_report.tcl``, the script that ``make pnr-grt UNIT=<unit>`` runs (here run by hand through the
+flow's ``run`` target, before that target existed), so they rest on estimated parasitics, and their
+cells are counted at that stage. Neither has a finished layout.
+
+==================  ======  ======  ==================  ======  =====  =====  =====  =====  =============  ===============
+Unit                Size    Cells   Hold buffers        Macros  Setup  Setup  Hold   Hold   To global      Router memory
+                                                                WC     BC     WC     BC     routing
+==================  ======  ======  ==================  ======  =====  =====  =====  =====  =============  ===============
+``btm_final_fir``   full    21,354  795 (560, 4)        20      492    1167   83     26     22.1 min       8.0 GB, halfway
+                                                                                                           through its first
+                                                                                                           pass
+``btm_halfband``    full    41,133  598 (93, 1)         13      500    1109   29     25     44.4 min       not run
+==================  ======  ======  ==================  ======  =====  =====  =====  =====  =============  ===============
+
+With the platform's grid and the ``BUFx2`` repair the final filter had 22,993 cells and 2,434 hold
+buffers after global routing, with 514 ps of setup slack at WC, and its detailed router grew to
+19.9 GB in its second pass and was ended by the host's out-of-memory handler (13.3 GB with the earlier
+constraints). The halfband had 41,810 cells and 1,275 hold buffers, with 503 ps at WC, and its detailed
+routing was stopped at about 16 GB. On the same global route of the final filter, the router with the
+platform's grid took 6.7 GB at a tenth of its first pass and was ended at 7.2 GB soon after, while
+with ``syn/pdn.tcl`` it took 3.6 GB at a tenth, 6.3 GB at a fifth, 7.5 GB at half (3,518 violations)
+and 8.0 GB at most, and its pin access took 2.3 minutes instead of 5.5. That run was ended at half its
+first pass, when a synthesis and another unit's router beside it left the host under 0.4 GB free, so
+whether the router finishes within the memory of such a host is not shown. Global routing is not the
+limit: it uses 3 % of the final filter's resources and 12 % of the halfband's, with no overflow.
+
+The time base with its servo, on its present RTL with the drift divider, has 26,020 cells (26,894 in
+its earlier layout). Its tree reaches its flops 286 to 338 ps after the ``clk`` port at WC, and the port
+delays refer to a flop at 306 ps. Of its 391 hold buffers 373 are in the fan-out of its 1,098 input
+and output bits, at most three on one path (``window_i[5]``).
+
+The token generator on its present RTL, with the nine-stage drift datapath and a 350-bit context FIFO
+in six ``fakeram7_128x64``, has 43,782 cells against 27,294 in its layout before the drift per tick.
+Its tree reaches its flops 328 to 354 ps after the port at WC, and the port delays refer to a flop at
+340 ps. With a row between the stacked macros the router left no violation, where the earlier layout
+kept four M4 spacing violations at the joints of the column. All 696 hold buffers are in the fan-out
+of the inputs, at most four on one path (``ctx_i[312]``), because the context inputs reach the FIFO's
+macros without a register and the macros' clock pins are later than the reference flop. The worst
+setup path at WC is the recovery check from ``rst_ni`` (702 ps).
 
 The local configuration unit's tree reaches its flops 99 to 102 ps after the ``clk`` port at WC, and
 the port delays refer to a flop at 101 ps. The timing report of the routed unit starts every input
@@ -525,54 +590,53 @@ The sinc's tree reaches its flops 222 to 266 ps after the port at WC, and the po
 flop at 238 ps. In the routed unit the input paths start from that flop's clock, 102 ps at BC and
 185 ps at WC (172 ps for the hold check at WC). Clock tree synthesis added 14 hold buffers and the
 repair after global routing 36, and the unit has 10,579 cells against 10,664 in its earlier layout.
-The most on one input path are four, on ``word_i[15]``. The worst setup
+The most on one input path are two, on ``word_i[15]``. The worst setup
 path at WC again runs through the unit from ``word_i`` to ``word_ready_o`` (586 ps), and the worst hold
 path at BC ends at a write data pin of the macro (16 ps), whose library asks for 50 ps of hold.
 
 The framer's tree reaches its flops 348 to 469 ps after the port at WC, and the port delays refer to a
 flop at 368 ps. Clock tree synthesis added 163 hold buffers, 11 of them in the fan-out of the inputs.
-The most on one input path are ten, on ``rst_ni`` into a removal check, so the other inputs carry at
-most one between them. The worst setup path at WC runs from ``cfg_i`` into the gap counter (727 ps, 688 ps with
+The most on one input path are five, on ``rst_ni`` into a removal check, so the other inputs carry
+at most one between them. The worst setup path at WC runs from ``cfg_i`` into the gap counter (727 ps, 688 ps with
 the earlier constraints), and the worst hold path at BC ends at a write data pin of a record FIFO
 macro (29 ps).
 
-The token generator, whose RTL is being changed, was taken through the floorplan only (the flow's
-``floorplan`` target), to check the macro column. Its five ``fakeram7_128x64`` stand at 1.104, 23.232,
-45.360, 67.536 and 89.664 um, 0.528 to 0.576 um (about two rows) apart, where they were stacked with
-0.048 um between them before. Its routed layout with the gap has not been made.
-
-The final filter's tree reaches its flops 703 to 934 ps after the ``clk`` port at WC (placement
-parasitics), and the port delays refer to a flop at 733 ps. Clock tree synthesis added 2,397 hold
+With the platform's grid and the ``BUFx2`` repair, the final filter's tree reached its flops 703 to
+934 ps after the ``clk`` port at WC (placement parasitics), and the port delays referred to a flop at
+733 ps. Clock tree synthesis added 2,397 hold
 buffers for 431 endpoints and the repair after global routing 37 more, against 8,523 with the earlier
 constraints. The cells fell from 29,138 to 22,993 after global routing, and the worst setup slack at WC
 rose from 30 to 514 ps. After global routing no endpoint fails at either corner. The inputs still
 carry long chains in one place. The write register of the input buffer (``u_buffer.write_data_q``)
 stands near the buffer's macros, and its clock comes through a long wire and a late leaf buffer, 463 ps
 at BC for ``write_data_q[89]`` where the reference flop has 361 ps and most flops 351 to 382 ps. At WC
-the latest flops see the clock about 200 ps after the reference. The hold repair covers that skew of the unit's own tree with
-up to 28 buffers on each ``in_i`` bit (140 of the 164 input bits with a hold path carry more than ten
-on their worst one). Referring the port delays to the tree does not remove chains that the tree's
-skew inside the unit calls for, and a tree that reaches that register with the others, or a reference
-per input at the flop it feeds, would be needed for that. Neither has been tried. The worst setup
-path at WC has 514 ps.
+the latest flops see the clock about 200 ps after the reference. The hold repair covered that skew of the unit's own tree with
+up to 14 ``BUFx2`` on each ``in_i`` bit, about 13 ps each at BC. The platform marks every ``xp`` cell
+as not to be used, the hold buffers ``HB1xp67`` to ``HB4xp67`` among them, and ``syn/cts_pre.tcl`` now
+allows them in the repair. ``HB4xp67`` gives about 37 ps at 1.4 times the area of ``BUFx2``, and with
+it the chains fell to four on each bit (the second table), with the write register then clocked 185 ps
+after the reference flop at BC. Referring the port delays to the tree does not remove chains that the
+tree's skew inside the unit calls for, and a tree that reaches that register with the others would be
+needed for that. It has not been tried.
 
 The final filter's detailed router grew to 19.9 GB during its second pass (the first optimization
 iteration, 40 % done after 70 minutes in all), with the halfband's global routing paused beside it,
 and the host's out-of-memory handler ended it. The new constraints did not cut the router's memory,
 which was 13.3 GB in the first pass of the earlier run with two threads and reached 18.5 GB at the end
 of this run's first pass with three, although the unit has about 6,100 fewer cells. The die (390 um) and its
-20 macros are the same as before. This unit still has no finished layout.
+20 macros are the same as before, and the rail vias on that die set the router's memory (Floorplan).
+This unit still has no finished layout.
 
 The halfband's tree reaches its flops 635 to 753 ps after the port at WC, and the port delays refer to
 a flop at 664 ps. Clock tree synthesis added 1,262 hold buffers for 505 endpoints, against 6,434 with
-the earlier constraints. Of the 154 inputs with a hold path at BC, 68 carry no hold buffer, 49 one to
-three and 37 four to six. The six are on ``rst_ni`` (removal checks) and on the run bit
+the earlier constraints. Of the 154 inputs with a hold path at BC, 68 carry no hold buffer and the
+others one to three. The three are on ``rst_ni`` (removal checks) and on the run bit
 ``cfg_gen_i[56]``, which reaches the address pins of a halfband RAM without a register, as before. Its
 first global routing was paused for memory beside the final filter's router and, when the free memory
 fell below 1 GB, ended to keep that router alive (36 minutes, not in the wall time). Run again after
 the final filter had stopped, global routing added 13 hold buffers and left no failing endpoint. The
 worst setup slack at WC is 503 ps after global routing, against 277 ps with the earlier constraints.
-Its detailed routing was still running when these figures were written.
+Its detailed routing with that grid was stopped at about 16 GB.
 
 Results on the earlier constraints
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -757,36 +821,42 @@ would not be needed there. The present constraints refer the port delays to the 
 Unit                Earlier constraints          Present constraints         Most on one input path
 ==================  ===========================  ==========================  ===========================
 ``btm_local_cfg``   705 cells in all             0                           0
-``btm_sinc``        10,664 cells in all          50                          4 (``word_i``)
-``btm_framer``      6,433 cells in all           163                         10 (``rst_ni``)
-``btm_final_fir``   8,523                        2,434                       28 (``in_i``)
-``btm_halfband``    6,434                        1,275                       6 (``rst_ni``, ``cfg_gen_i``)
+``btm_sinc``        10,664 cells in all          50                          2 (``word_i``)
+``btm_framer``      6,433 cells in all           163                         5 (``rst_ni``)
+``btm_timebase``    2,527                        391                         3 (``window_i``)
+``btm_token_gen``   not counted                  696                         4 (``ctx_i``)
+``btm_final_fir``   8,523                        2,434, 795 with hold cells  14, 4 with hold cells (``in_i``)
+``btm_halfband``    6,434                        1,275, 598 with hold cells  3, 1 with hold cells
 ==================  ===========================  ==========================  ===========================
 
-The earlier layouts of the three small units did not count their hold buffers, so their cell counts
-are given. The chains that remain come from skew inside a unit's tree, which the reference flop cannot
-cover, and from ports that reach a macro pin without a register, whose clock arrives later than a
-flop's. The units not named here have been laid out only with the earlier constraints.
+The earlier layouts of the three small units and of the token generator did not count their hold
+buffers, so cell counts or nothing are given. The chains that remain come from skew inside a unit's
+tree, which the reference flop cannot cover, and from ports that reach a macro pin without a register,
+whose clock arrives later than a flop's. The units not named here have been laid out only with the
+earlier constraints.
 
 Not run
 -------
 
-At full size the design before the input buffer's write register went through detailed placement
-(``3_5``). Clock tree synthesis,
-routing and post-layout timing of the whole design have not been run, and the paths between units are
-timed only against the port delays of the constraints.
+At full size the present design went through detailed placement (``3_5``, Whole design). Clock tree
+synthesis, routing and post-layout timing of the whole design have not been run, and the paths between
+units are timed only against the port delays of the constraints.
 
-On the present constraints ``btm_final_fir`` lost its detailed router to the out-of-memory handler,
-and the detailed routing of ``btm_halfband`` had not finished (Results on the present constraints).
-With the earlier constraints ``btm_halfband`` and ``btm_regs`` were stopped at the start of detailed
-routing. These units have no finished layout, extracted parasitics or router violation count.
-``btm_token_gen`` was routed with stacked macros less than a row apart and keeps four router
-violations, and with the row between its macros it has been taken through the floorplan only.
-``btm_droop``, ``btm_modif``, ``btm_test``, ``btm_timebase``, ``btm_token_gen``, ``btm_regs`` and
-``btm_resampler`` have been laid out only with the earlier constraints. ``btm_resampler`` at
-NumChannels 16 went through global routing and misses setup there by 6 ps (Results on the earlier
-constraints), and ``btm_pair`` has not been started, because its smallest size (62,797 cells at NumChannels 2) needs about the whole memory of this
-machine for detailed routing. Some trial cell counts in the tables above predate the present RTL (the
+On the present constraints ``btm_local_cfg``, ``btm_framer``, ``btm_sinc``, ``btm_timebase`` and
+``btm_token_gen`` were laid out to the end (Results on the present constraints). ``btm_final_fir`` and
+``btm_halfband`` were taken through global routing twice each; in the first attempt the final filter's
+detailed router was stopped by the out-of-memory handler and the halfband's had not finished, and in
+the second, with the spaced rail vias of ``syn/pdn.tcl``, the final filter's detailed router was
+stopped with the host before it finished its first pass, and the halfband's was not started. These two
+units have no finished layout, extracted parasitics or router violation count, and are listed with
+their figures after global routing. ``btm_droop``, ``btm_modif``, ``btm_test``, ``btm_regs`` and
+``btm_resampler`` have been laid out only with the earlier constraints, ``btm_regs`` and
+``btm_resampler`` not to the end. ``btm_resampler`` at NumChannels 16 went through global routing
+there and missed setup by 6 ps (Results on the earlier constraints). A detailed route of
+``btm_droop`` on the present constraints was started and stopped with the host before it finished.
+``btm_pair`` has not been laid out: its smallest size (62,797 cells at NumChannels 2) is expected to
+need about the whole memory of a 24 GB host in detailed routing, and a run started beside other work
+was stopped in its synthesis. Some trial cell counts in the tables above predate the present RTL (the
 timebase has grown almost fivefold since its trial), so they do not predict a layout's size.
 
 The gate-level simulation of a routed unit from X in Icarus has not been run. The slacks of the trial

@@ -1791,6 +1791,52 @@ figures after the grid change, before the servo defaults changed, and the pair t
 r = 4 passed with the rounded step mean, before the grid change (Pair loop). The other long-tier runs
 have not been repeated since the first four changes.
 
+Twenty-five more runs of the long tier were then made on the present RTL, one at a time with ``make
+long-NAME`` at nice 10, on six cores shared with layouts, a full-size synthesis and other simulations,
+so their wall times say little and the processor time that each run printed is given. All passed, and
+every record was equal to the model's:
+
+======================  ======  =========  ========  ============================================================
+Run                     Result  Processor  Cycles    Figures on the present design
+======================  ======  =========  ========  ============================================================
+top_c16                 pass    328 s      24.9 M    170 records, 35 settled, 528 tone checks (worst residual
+                                                     1.6e-6)
+top_c4                  pass    294 s      24.9 M    170 records, 35 settled, 132 tone checks (worst residual
+                                                     1.6e-6)
+top_rate3               pass    281 s      25.4 M    8 records
+top_pair_rate4_short    pass    236 s      21.7 M    6 records, trim 61.0 ns at pair tick 12, 4 readouts as the
+                                                     model
+top_test_step           pass    190 s      16.1 M    132 records
+top_test_sine           pass    172 s      13.6 M    107 records, ratio 1.0000001, time error -0.23 ns
+top_rate4               pass    212 s      19.7 M    5 records
+top_rate2               pass    170 s      14.4 M    12 records
+top_timepulse           pass    153 s      13.4 M    105 records
+top_stop_protect        pass    147 s      12.0 M    33 records
+top_test_dac            pass    147 s      13.2 M    103 records, 28,052 looped bits, none differ
+top_alias_r0            pass    145 s      11.6 M    88 records, 48 fitted; rejection 139.6, 142.7, 142.1 and
+                                                     137.1 dB for the sinc, droop, H1 and H6 bands, with the
+                                                     floor of the records at 143.2 to 143.6 dB
+top_pair_short          pass    131 s      13.3 M    104 records, trim residual -300 ns at the first check and
+                                                     -0.49 ns at the last
+top_unstable            pass    129 s      12.0 M    92 records
+top_lin256_c2           pass    120 s      11.6 M    40 records
+top_test_counters       pass    103 s      10.4 M    76 records
+top_pair_low_energy     pass    94 s       7.6 M     48 records
+top_ppm_minus           pass    92 s       8.8 M     60 records
+top_crc                 pass    99 s       8.4 M     57 records
+top_c128                pass    85 s       3.1 M     20 records
+top_c5                  pass    73 s       5.7 M     30 records
+top_reset               pass    68 s       5.7 M     20 records
+top_m1_c3               pass    33 s       4.1 M     30 records
+pair_lms_s256           pass    8 s                  128 channels converged, worst 0.49 ns and 0.0005 %
+local_cfg_random        pass    5 s        11.9 M    20 switches, 14 while running, 8 waits for a done strobe
+======================  ======  =========  ========  ============================================================
+
+The new ``top_timing_drift_p50_r0_l64`` also ran on the present RTL (Grid within the interval). The
+other runs of the long tier (the capture, precision, settling, epoch and power runs, the alias run at
+r = 4, ``top_ppm_plus`` and most pair runs) have not been repeated since the
+drift change.
+
 Simulation speed
 ----------------
 
@@ -1835,77 +1881,48 @@ jobs, the number of cores unless given. ``make ci`` prints the time at which eac
 compiler cache's hits for the suite's builds and for the mutants, and a closing line with the number
 of the three stages (checks, coverage and mutants) that passed and failed.
 
-A cold run is set by its builds and by the top-level runs. The fast tier had 173 tests and one known
-failure on 53 builds when the run below was made (177 tests and no known failure now), and the compiler cache (``build/ccache``) starts empty. The tasks of the top-level
-testbench are methods of the class ``btm_top_tests``, since Verilator inlines module tasks into their
-callers. Before that change the whole testbench was one coroutine of about 7 MB of C++, which took one
-core about 25 minutes to compile for each top-level build. Each top-level build now takes about 4
-minutes of processor time. With line and branch coverage the top-level runs take about 1.2 to 2.2
-times their plain wall time.
+A cold run is set by its builds and by the top-level runs, since the compiler cache (``build/ccache``)
+starts empty in a clean clone. Verilator inlines a module's tasks into their callers, so a testbench
+written as module tasks becomes one coroutine of several megabytes of C++. The tasks of the top-level
+testbench are therefore methods of the class ``btm_top_tests``, which brought each top-level build from
+about 25 minutes of processor time to about 4. The register bench keeps its tasks in the module, and
+its coroutine is about 15 MB of C++. gcc took more than 6 minutes of processor time on that one file
+at -O1 and 36 s at -O0, and the file changes with every fault in the register unit, so each of the
+seven register rows of the mutant table cost about 11 minutes of its two cores. The register bench is
+therefore compiled at -O0 (``REGS_CFLAGS`` in ``dv/unit/regs/unit.mk``). Its runs take one or two
+seconds either way. With line and branch coverage the top-level runs take about 1.2 to 2.2 times their
+plain wall time.
 
-``.ci/run`` with the mutants in ``make ci``, on the design before the drift within the interval, the
-pair's rounded step mean, the registered resampler and register paths and the mutant rows 62 to 66,
-was run on a clean clone with an empty home folder and an empty compiler cache (in the clone's
-``build/ccache``), pinned to two cores with ``taskset -c 0,1`` (so
-``JOBS`` was 2), while simulations and layouts ran on the other six cores. It passed in 4,442 s (74
-minutes), and ``make ci`` reported 4,434 s and 3 stages passed:
+``.ci/run`` of the present design was run on a clean clone with an empty home folder and an empty
+compiler cache, pinned to two cores with ``taskset -c 0,1`` (so ``JOBS`` was 2), on an eight-core host with
+nothing else running. It passed in 4,307 s (72 minutes), and
+``make ci`` reported 3 stages passed:
 
 ==============================================  ==================================
 Step                                            Time from the start of ``make ci``
 ==============================================  ==================================
-lint, checks, elaboration and 11 proofs         326 s, beside the builds
-every build of the suite (53 builds)            2,403 s (40 minutes)
-mutants, 58 of 60 rows killed, 2 waived         3,705 s (62 minutes)
-suite with coverage, 173 tests passed           4,353 s (73 minutes)
-known failure ``servo_onset``, still failing    4,434 s (74 minutes)
+lint, checks, elaboration and 11 proofs         beside the builds, all passed
+every build of the suite (53 builds)            1,936 s
+mutants, 62 of 65 rows killed, 3 waived         3,522 s
+suite with coverage, 179 tests passed           4,307 s
 ==============================================  ==================================
 
-The suite reached 98.6 % of lines, 93.5 % of branches and 57 of 57 cover points, and the waived
-mutants are rows 20 and 61. The mutants took 1,302 s from the end of the builds, sharing the two cores
-with the suite's runs. Of the copies' compilations 1,087 of 1,244 hit the cache (87 %), against 273 of
-1,090 for the suite's own builds, which share only Verilator's runtime objects. Most rows cost their
-bench's Verilator run, the files that the fault changes and the link. The last two rows, 29 and 55 of
-the registers unit, took about 11 minutes each, because their faults fall into the one file of 15 MB
-of C++ that Verilator writes for the register bench, which took more than 6 minutes of processor time
-and about 1.4 GB of memory to compile. The run ended 46 minutes inside the 120 minutes that CI allows,
-so the rows of later draws fit with room.
+The suite reached 98.7 % of lines (4,652 of 4,715), 93.2 % of branches (29,516 of 31,666) and 57
+of 57 cover points. Of the mutant copies' compilations 844 of 1,368 hit the compiler cache. The same run on the design before ``top_drift_short`` and ``top_drift_short_4ms`` were added
+(177 tests) passed in 4,759 s (79 minutes) on the same host while a full-size synthesis, unit
+layouts and simulations ran on its other six cores: builds done at 2,647 s, mutants at
+3,406 s (the whole table in 759 s beside the suite's runs, 1,205 of 1,368 compilations hitting the
+cache) and the suite at 4,758 s, with 98.7 % of lines (4,652 of 4,715), 93.2 % of branches (29,515 of
+31,666) and 57 of 57 cover points.
 
-The present design has not been timed on two cores to the end. Its ``.ci/run`` was started on a clean
-clone in the same way (``taskset -c 0,1``) while 16 long timing runs, a gate-level synthesis and two
-layouts ran on the other six cores. Its checks and 11 proofs passed, its builds took 3,363 s (56
-minutes, against 40 above), and its first top-level runs took 1.2 to 3.4 times as long as in the run
-above, with the rows of the sixth draw and ``servo_onset``, which now passes and runs in the suite,
-among the work on the two cores. Its mutant stage ran every row of the table and ended at 6,652 s (111
-minutes): 62 rows killed, rows 20 and 61 waived and row 64 surviving, which was then shown equivalent
-and waived (``mutants.rst``). The run was stopped at about 6,700 s with 75 of the suite's tests
-passed and none failed, because the ``known-issues`` step it would have reached then ran the
-Makefile's default goal, the whole ``make test`` again, when no known issue test was listed. That step
-now runs nothing in that case. The present design's two-core time is therefore not measured, and
-the run above, at 74 minutes, does not hold its sixth draw of mutants. The 102 tests of the suite that it had not run, and
-the two it was running when stopped, were then run from its coverage binaries on all eight cores of
-the then idle host, and all passed. With the 75 passed before, the 177 tests of the present fast tier
-give 98.7 % of lines (4,652 of 4,715), 93.2 % of branches (29,515 of 31,666) and 57 of 57 cover points,
-by the coverage step of ``make coverage`` run on those results.
-
-Without the mutants, the same ``.ci/run`` on two cores (``taskset -c 0,1``) of an otherwise idle host
-passed in 3,115 s (52 minutes), with the builds done after 36 minutes. The builds of the run above took
-40 minutes on the shared host.
-
-An earlier clean run on two cores with the mutants after the suite, each copy built with the coverage
-flags, took 7,508 s (125 minutes), past the 120 minutes that CI allows. At that time ``top_rate2``,
-``top_lin256_c2`` and ``top_test_dac`` were still in the fast tier, with 925 s of run on one core
-between them. Those three runs were then moved to the long tier, and the coverage check was run again on
-the same data without them: 98.6 % of lines, 93.5 % of branches and all 57 cover points. The moved runs,
-each with the test of the suite that covers it, are listed under `Tests`_. The mutants then ran outside
-CI until they were put back beside the suite's runs.
-
-Without the mutants, ``.ci/run`` of the fast tier passed in 2,440 s (40.7 minutes) on six cores
-(``taskset -c 2-7``) on a host whose other work ran at nice 19, using 164 minutes of processor time, and
-in 2,413 s (40.2 minutes) on five cores (``taskset -c 0-4``) that it shared with one long simulation.
-With the write register of the final filter's input buffer it passed in 3,317 s (55 minutes) on two
-cores (``taskset -c 6,7``) while layouts ran on the other six. No run was made on eight cores. The
-half-hour aim on eight cores is not shown, because the builds of the suite took about 28 minutes on six
-cores, beside the proofs.
+The requirements aim at half an hour for CI, and on two cores the run takes about 72 minutes. No run
+was made on eight cores for this document, so the aim is not shown there either. Earlier figures, for
+the record of how the run came to its present form: with the mutants after the suite it took 7,508 s
+(125 minutes) on two cores, which led to moving ``top_rate2``, ``top_lin256_c2`` and ``top_test_dac``
+to the long tier (each with the test of the suite that covers it, `Tests`_) and to starting the
+mutants beside the suite's runs. That arrangement took 4,442 s (74 minutes) on two cores on the design
+before the drift within the interval, and without the mutants the fast tier took 3,115 s (52 minutes)
+on two cores of an idle host.
 
 Gate-level run
 --------------
@@ -2236,10 +2253,8 @@ branches               93.2 %                      90 %
 cover properties       57 of 57 hit                every one, or listed
 =====================  ==========================  =============
 
-These figures, 4,652 of 4,715 lines and 29,515 of 31,666 branches, cover the 177 tests of the present
-fast tier. Of these, 75 ran in the stopped two-core ``.ci/run`` and the other 102 from its coverage
-binaries on eight cores, and the coverage step of ``make coverage`` was run on those results (CI time,
-above). Every cover property was hit, and ``COVERAGE_KNOWN_POINTS`` is empty. An earlier run gave 98.6 %
+These figures, 4,652 of 4,715 lines and 29,516 of 31,666 branches, are those of the 179 tests of the
+present fast tier in the two-core ``.ci/run`` of CI time, above. Every cover property was hit, and ``COVERAGE_KNOWN_POINTS`` is empty. An earlier run gave 98.6 %
 of lines (4,528 of 4,591), 93.8 % of branches (32,120 of 34,237) and 54 of 57 cover properties. The
 three it missed were the droop's ``cover_sched_full`` (a full queue under an output stall),
 ``cover_sched_tick_clean`` of the final filter and ``cover_read_at_publish`` of the pair estimator,

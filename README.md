@@ -99,9 +99,8 @@ against its test, started once the suite is built and run beside its runs) and `
 listed failing tests, which do not fail the run). It ends with a line giving how many of its three
 stages (checks, coverage, mutants) passed and failed. `make test` runs the same tests without
 coverage. Single tests run as `make test-NAME` in the fast tier and `make long-NAME` in the long tier,
-and `make test-long` runs the whole long tier. From a clean clone on two cores `.ci/run` took 74
-minutes before the changes of the present design, whose two-core time has not been measured to the end
-(`doc/verification.rst`, CI time).
+and `make test-long` runs the whole long tier. From a clean clone with an empty compiler cache on two cores
+`.ci/run` takes about 72 minutes (`doc/verification.rst`, CI time).
 Tools: Verilator 5.052, gcc, slang, Yosys with read_slang, SymbiYosys with Yices, Verible, lcov, ccache
 (optional) and Python 3 with NumPy and SciPy. `make gate` also needs Icarus Verilog (run with version
 13.0), and the proof behind the waiver of mutant row 64 was made with eqy. The OpenROAD flow targets
@@ -139,9 +138,9 @@ Each figure names the make target that measured it.
 | Standard cells, flops and macros at full size after synthesis, the same design | | 520,598 cells, 83,790 flops, 69 macros | `make synth` |
 | Worst slack at full size, the same design, after detailed placement, ideal clock, estimated parasitics | 0 ps or more | 195 ps setup (WC); -60 ps hold on 256 output ports (missed, left to the repair after clock tree synthesis) | `make synth SYNTH_STAGES="floorplan place"` |
 | Layout unit by unit: every net routed, no router DRC violation, setup and hold slack at WC and BC, extracted parasitics | all routed, 0, 0 ps or more | On the present constraints (port delays referred to the unit's own clock tree): `btm_local_cfg`, `btm_sinc` and `btm_framer` met (worst 31, 16 and 29 ps, hold at BC); `btm_final_fir` lost its detailed router to the out-of-memory handler at 19.9 GB (no failing endpoint after global routing, estimated parasitics); `btm_halfband` through global routing, its detailed routing not finished (no failing endpoint after global routing, estimated parasitics). On the earlier constraints only: `btm_modif` (NumChannels 8), `btm_droop`, `btm_timebase` and `btm_test` met (worst 27, 8, 25 and 1 ps, hold at BC); `btm_token_gen` routed with 4 violations; `btm_regs` stopped in detailed routing; `btm_resampler` (NumChannels 16) stopped after global routing at -6 ps setup (WC); `btm_pair` not laid out (see Layout) | `make pnr UNIT=<unit>` for each unit named, except the slacks of the stopped runs, which come from a one-off OpenSTA run on the global route result that is not kept in the repository |
-| Coverage of the RTL by `make test`, lines and branches (generated sine table left out), and the checkers' cover properties | 90 %, 90 %, every one | 98.7 %, 93.2 %, 57 of 57 (177 tests of the present design, the suite of the stopped two-core `.ci/run` completed on eight cores from its binaries) | `make coverage` |
-| Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | 62 of 65 killed, rows 20, 61 and 64 waived as equivalent (one more than allowed), the whole table on the present design in a two-core `.ci/run` that was stopped after its mutant stage (`doc/verification.rst`, CI time) | `make mutants` (in `make ci`) |
-| Wall time of `.ci/run` from a clean clone with an empty compiler cache, two cores (`taskset -c 0,1`) beside other work | 100 minutes (the aim within the 120 allowed) | 4,442 s (74 minutes) on the design before the drift, pair, resampler and register changes and the sixth mutant draw; the present design not measured to the end | `make ci` |
+| Coverage of the RTL by `make test`, lines and branches (generated sine table left out), and the checkers' cover properties | 90 %, 90 %, every one | 98.7 %, 93.2 %, 57 of 57 (179 tests, in the two-core `.ci/run` of the present design) | `make coverage` (in `make ci`) |
+| Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | 62 of 65 killed, rows 20, 61 and 64 waived as equivalent (one more than allowed), in the two-core `.ci/run` of the present design | `make mutants` (in `make ci`) |
+| Wall time of `.ci/run` from a clean clone with an empty compiler cache, two cores (`taskset -c 0,1`) of an otherwise idle host | half an hour (the aim of the requirements) | 4,307 s (72 minutes) (builds 32 minutes, mutants done at 59 minutes); the half-hour aim is missed on two cores | `make ci` |
 | Test sine injected after the sinc, 250 Hz, 0.6 of full scale | A times the chain's gain, at the instant of its words | 1.0000001 of it, -0.23 ns | `make long-top_test_sine` |
 | Test DAC looped into a modulator input, 250 Hz, 0.5 of full scale | A times the final bank's gain | 1.0000095 of it, -0.01 ns, every bit as the model's | `make long-top_test_dac` |
 | Pair residual, B 300 ns late with 0.5 % gain mismatch, band-limited noise at -20 dBFS, r = 0 | 2 ns, 0.01 % | 0.038 ns and 0.00003 % worst over 32 readouts after convergence, 0.006 ns and -0.00001 % fitted on the records | `make long-top_pair_target_r0` |
@@ -159,8 +158,8 @@ Simulation speed and the wall time of each test are in `doc/verification.rst`.
 
 ### Layout
 
-The whole design has about 520,000 standard cells, while this machine routes at most about 60,000 ASAP7
-cells (18 GB of memory). Layout is therefore done unit by unit with `make pnr`, which takes each unit of
+The whole design has about 520,000 standard cells, while a build host with 24 GB of memory routes at most
+about 60,000 ASAP7 cells (18 GB). Layout is therefore done unit by unit with `make pnr`, which takes each unit of
 `btm_dfe` through the whole OpenROAD flow at 2,441 ps from the one `syn/config.mk` and
 `syn/constraint.sdc`, and checks it with `scripts/btm_flow_report.py`. A unit runs at full size
 where the flow fits and otherwise at the reduced size of `BTM_SIZE_<unit>` in `syn/config.mk`, and
@@ -170,16 +169,29 @@ parasitics and a propagated clock. Cells are the standard cells of the routed ne
 and end cap cells. Wall time is that of `make pnr` for the unit on a machine shared with other jobs.
 
 On the present constraints, whose port delays start from the clock at a flop of the unit's own tree
-(`doc/synthesis.rst`, Constraints), five units were run with `make pnr UNIT=<unit> JOBS=3`. Hold
-buffers are those of the flow's repair in all, and the most on one hold path from an input.
+(`doc/synthesis.rst`, Constraints), the units below were run. Hold buffers are those of the flow's
+repair in all, and the most on one hold path from an input. The first rows ran with the platform's
+power grid and hold buffers built from `BUFx2`; the final filter and the halfband ran with the
+present `syn/pdn.tcl`, whose sparser M1 to M2 rail vias cut the detailed router's memory on large dies,
+and with the platform's hold cells allowed in the repair (`doc/synthesis.rst`, Results on the present
+constraints).
 
-| Unit | Size | Cells | Hold buffers | Macros | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Wall time | Result |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| `btm_local_cfg` | full | 471 | 0, 0 | 0 | 1276 ps | 1506 ps | 43 ps | 31 ps | 0 | 3.9 min | met |
-| `btm_framer` | full | 5,193 | 163, 10 | 4 | 727 ps | 896 ps | 47 ps | 29 ps | 0 | 34.3 min | met |
-| `btm_sinc` | full | 10,579 | 50, 4 | 1 | 586 ps | 790 ps | 39 ps | 16 ps | 0 | 31.4 min | met |
-| `btm_final_fir` | full | 22,993 after global routing | 2,434, 28 | 20 | 514 ps | 1224 ps | 49 ps | 25 ps | not finished | 97.2 min, stopped | detailed routing ended by the out-of-memory handler at 19.9 GB; slacks from the global route |
-| `btm_halfband` | full | 41,810 after global routing | 1,275, 6 | 13 | 503 ps | 1105 ps | 29 ps | 25 ps | not finished | 49.8 min to global routing | detailed routing not finished; slacks from the global route |
+| Unit | Size | Cells | Hold buffers | Macros | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Wall time | Router memory | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `btm_local_cfg` | full | 471 | 0, 0 | 0 | 1276 ps | 1506 ps | 43 ps | 31 ps | 0 | 3.9 min | 1.5 GB | met |
+| `btm_framer` | full | 5,193 | 163, 5 | 4 | 727 ps | 896 ps | 47 ps | 29 ps | 0 | 34.3 min | 9.7 GB | met |
+| `btm_sinc` | full | 10,579 | 50, 2 | 1 | 586 ps | 790 ps | 39 ps | 16 ps | 0 | 31.4 min | 4.9 GB | met |
+| `btm_timebase` (with servo) | full | 26,020 | 391, 3 | 0 | 921 ps | 1329 ps | 33 ps | 22 ps | 0 | 91.6 min | 10.3 GB | met |
+| `btm_token_gen` | full | 43,782 | 696, 4 | 6 | 702 ps | 1203 ps | 38 ps | 7 ps | 0 | 81.8 min | 13.7 GB | met (no violation with a row between its stacked macros) |
+| `btm_final_fir` | full | 21,354 after global routing | 795, 4 | 20 | 492 ps | 1167 ps | 83 ps | 26 ps | not finished | 22.1 min to global routing | 8.0 GB halfway through its first pass, then stopped for memory | slacks from `make pnr-grt`'s script |
+| `btm_halfband` | full | 41,133 after global routing | 598, 1 | 13 | 500 ps | 1109 ps | 29 ps | 25 ps | not run | 44.4 min to global routing | not run | slacks from `make pnr-grt`'s script |
+
+The first three rows are from `make pnr UNIT=<unit> JOBS=3`; the time base and the token generator
+ran the same flow targets with `JOBS=2` in two steps (global routing, then the rest), so that one
+detailed router ran at a time, and were checked by the same report script. The final filter and the
+halfband went through global routing only, and their slacks rest on parasitics estimated from the
+global route (`make pnr-grt UNIT=<unit>`). The report first counted both pins of each hold buffer on a
+path, so the counts of one path are given here at half the figure it printed for the earlier rows.
 
 The rows below were laid out on the earlier constraints, with every port delay taken from the clock at
 the `clk` port and minimum delays of 5 %, and with stacked macros less than a row apart.
@@ -199,13 +211,13 @@ the `clk` port and minimum delays of 5 %, and with stacked macros less than a ro
 | `btm_regs` | full | 47,986 after global routing | 0 | 34 ps | 526 ps | 71 ps | 33 ps | not finished | 49.2 min, stopped | stopped early in detailed routing for memory; slacks from the global route |
 | `btm_test` | full | 40,761 | 1 | 460 ps | 1172 ps | 43 ps | 1 ps | 0 | 51.3 min | met (detailed routing run again with `JOBS=8` after a stopped first run) |
 | `btm_resampler` | NumChannels 16 | 55,436 after global routing | 8 | -6 ps | 618 ps | 74 ps | 31 ps | not finished | 28.0 min, stopped | stopped before detailed routing for memory; one endpoint misses setup at WC, slacks from the global route |
-| `btm_pair` | NumChannels 2 | 62,797 (trial synthesis) | | | | | | | not run | needs about the whole memory of this machine |
+| `btm_pair` | NumChannels 2 | 62,797 (trial synthesis) | | | | | | | not run | needs about the whole memory of such a host |
 
 The figures are from `make pnr UNIT=<unit>`. The first five units ran with `JOBS=1` to `JOBS=4` on a
 few cores beside other work. The others ran with `JOBS=2`, up to seven flows at once, and their detailed
 routers, which take 8.6 to 13.3 GB each, were paused and resumed so that at most two ran together, so
 their wall times include pauses. A stopped row gives the slacks of the flow's global route result,
-timed by a one-off OpenSTA script through the flow's `run` target with a propagated clock and parasitics estimated from the global route, so they are not
+timed by a one-off run of the script that `make pnr-grt` now runs (`syn/grt_report.tcl`), with a propagated clock and parasitics estimated from the global route, so they are not
 sign-off figures. On the earlier constraints every unit's inputs carry long hold-buffer chains, because
 the minimum input delay is given against the clock at the port while the unit's own clock tree arrives
 0.3 to 0.9 ns later (`doc/synthesis.rst`, Port delays and the clock tree). The final filter's input buffer now registers
@@ -283,12 +295,9 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
 - The mutant table is not half control logic, as the mutant rules ask: 39 of its 65 rows are on
   control lines. The draw gives the odd row of a unit's share to a control line, and most later draws
   took one or three rows from a unit (`doc/mutants.rst`).
-- The two-core time of `.ci/run` on the present design is not measured. The 74 minutes were measured
-  before the changes of the present design. A run of the present design on a shared host ended its
-  mutant stage at 111 minutes and was stopped, and its `known-issues` step would also have run the
-  whole suite a second time, which the Makefile no longer does (`doc/verification.rst`, CI time).
-- The half-hour aim of `make ci` on eight cores is not met: the builds of the suite took about 28
-  minutes on six cores (`doc/verification.rst`, CI time).
+- `.ci/run` takes about 72 minutes on two cores from a cold compiler cache, against the
+  requirements' aim of half an hour, and no run on eight cores is measured in `doc/verification.rst`
+  (CI time). Most of the time is in the 53 builds of the suite (32 minutes on two cores).
 - The long tier was run whole in two parts with the same RTL, on a host shared with other work
   (`doc/verification.rst`, Long tier on the final design), and the four runs whose definitions were
   corrected afterwards were run again on the same design. That design is the present one without the
@@ -298,51 +307,46 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   After those changes every `top_timing_*` run, the servo and time base long runs, the three
   `top_holdover_*` runs and `top_pair_target_r0` and `top_pair_target_r4` were run again and passed,
   the timing runs with the same figures; six timing runs were repeated once more on the present design
-  with the new servo defaults (`doc/verification.rst`, Long tier on the final design). The other
-  long-tier runs, among them the alias, precision, capture and the other pair runs, were not repeated.
+  with the new servo defaults, and 25 more runs (among them `top_alias_r0`, `top_rate2` to `top_rate4`,
+  the test unit's runs, `top_pair_short`, `pair_lms_s256` and the channel-count runs up to `top_c128`)
+  passed on the present RTL
+  (`doc/verification.rst`, Long tier on the final design). The other long-tier runs, among them the
+  precision, capture, settling and most pair runs and `top_alias_r4`, were not repeated on it.
 - Coverage meets its limits in total, but `btm_droop_csa.sv`, `btm_fir_csa_tree.sv` and
   `btm_regs_crc.sv` stay far below them, because they hold constant functions run only at elaboration.
 - No top-level test with one modulator per channel runs in CI. `top_m1_c3` is in the long tier, and CI
   covers M = 1 only in the unit benches and the lint build.
 - The saturation of the clip and instability counts and COUNT_STATUS.LOST are checked only by the test
   unit's own bench.
-- Synthesis and layout: the full-size `make synth` of the design before the final filter's input write
-  register ran through the floorplan
-  and detailed placement (195 ps of setup slack at WC with an ideal clock and estimated parasitics,
-  and -60 ps of hold on 256 output ports, left to the repair after clock tree synthesis). Clock tree
-  synthesis and routing of the whole design have not been run, and the paths between units are timed
-  only against the port delays of the constraints. Layout is done unit by unit (see Layout), and `make
-  pnr` with every unit fails:
-  - `btm_token_gen` kept four M4 spacing violations where its stacked `fakeram7_128x64` tiles meet,
-    because that macro is a whole number of rows high and `syn/macro_place.tcl` left no gap. The script
-    now keeps at least a row between stacked macros (0.53 to 0.58 um in the unit's floorplan), but the
-    unit has not been routed with the gap, so the removal of the violations is not checked.
-  - `btm_final_fir`, `btm_halfband` and `btm_regs` have no finished layout. On the present
-    constraints the final filter's detailed router grew to 19.9 GB in its second pass and was ended by
-    the host's out-of-memory handler (514 ps of setup slack at WC and no failing endpoint after global
-    routing, estimated parasitics), and the halfband's detailed routing has not finished (no failing
-    endpoint after global routing). `btm_regs` was stopped in detailed
-    routing on the earlier constraints, with 34 ps of setup slack at WC after global routing.
-  - `btm_resampler` at NumChannels 16 went through global routing only, on the RTL before its start
-    period was registered, and missed setup at WC there by 6 ps on the path from `gen_start_period_i`.
-    The start period now goes straight into a flop, with only the generation select before it
-    (`doc/resampler.rst`), but the unit has not been laid out again. `btm_pair` (62,797 cells at
-    NumChannels 2) has not been started: its detailed routing needs about the whole memory of this
-    machine. The time base, token generator, pair, resampler and register unit changed with the drift,
-    pair, start period and transition fixes and have not been laid out on their present RTL; the token
-    generator's context FIFO now takes six `fakeram7_128x64` macros.
-  - A unit's port delays now start from the clock at a flop of its own tree, which cut the hold
-    buffers of the final filter from 8,523 to 2,434 and of the halfband from 6,434 to 1,275. The
-    final filter's `in_i` still carries up to 28 hold buffers per bit into the input buffer's write
-    register, whose clock arrives about 100 ps (BC) after the reference flop's. `btm_droop`,
-    `btm_modif`, `btm_test`, `btm_timebase`, `btm_token_gen`, `btm_regs` and `btm_resampler` were laid
-    out only on the earlier constraints and keep their input chains there.
+- Synthesis and layout: the full-size `make synth SYNTH_STAGES="floorplan place"` of the present RTL
+  (540,661 cells with 70 macros, 85,800 flops, 2 hours 39 minutes, 8.7 GB) ends detailed placement with
+  84 ps of setup slack at WC (ideal clock, estimated parasitics; the worst path is in the pair
+  estimator's squarer), 13 slew violations of up to 2 ps, and -59 ps of hold at BC on 257 endpoints,
+  output ports among them, left to the repair after clock tree synthesis. Clock tree synthesis and
+  routing of the whole design have not been run, and the paths between units are timed only against the
+  port delays of the constraints. Layout is done unit by unit (see Layout), and `make pnr` with every
+  unit fails:
+  - On the present RTL and constraints `btm_local_cfg`, `btm_framer`, `btm_sinc`, `btm_timebase` and
+    `btm_token_gen` met every goal. The token generator, with a row between its stacked macros, has no
+    router violation left.
+  - `btm_final_fir` and `btm_halfband` have no finished layout after two attempts each on the present
+    constraints, and are listed with their best figures: no failing endpoint after global routing
+    (492 and 500 ps of setup slack at WC, 26 and 25 ps of hold at BC, estimated parasitics). Their
+    detailed routers grew to 16 to 20 GB with the platform's power grid, whose M1 to M2 rail vias set
+    the router's memory on their large dies. `syn/pdn.tcl` now spaces those vias, and the final
+    filter's router then stayed under 8 GB through more than half of its first pass, but no detailed
+    route of either unit has finished with it.
+  - `btm_droop`, `btm_modif`, `btm_test`, `btm_regs` and `btm_resampler` have been laid out only on the
+    earlier constraints (`btm_regs` and `btm_resampler` not to the end), and not on their present RTL
+    where it changed (register unit, resampler). `btm_pair` (62,797 cells at NumChannels 2) has not been
+    laid out (a run begun beside other work was stopped in its synthesis): its detailed routing is expected to need about the whole memory of such a host.
+  - The final filter's `in_i` carried 14 `BUFx2` hold buffers per bit into its input buffer's write
+    register, whose clock arrives 185 ps (BC) after the reference flop's; with the platform's hold cells
+    allowed in the repair (`syn/cts_pre.tcl`) it carries four. The units laid out before that change
+    have their hold buffers built from `BUFx2`.
   - Ports that still reach RAM macro pins without a register: the final filter's coefficient port, the
-    run bits of the halfband's `cfg_gen_i` (26 hold buffers and 285 ps of setup left after global routing
-    on the earlier constraints, 6 hold buffers after clock tree synthesis on the present ones)
-    and the token generator's context inputs (1,098 ps left). The register unit's `framer_generation_i`
-    reached `pslverr_o` within the cycle (34 ps after global routing); it and the local stage inputs of
-    the transition are now registered, and only the test unit window remains (above).
+    run bits of the halfband's `cfg_gen_i` and the token generator's context inputs, which carry up to
+    four hold buffers per bit.
 - The gate-level run from X in Icarus (`make gate`) passed on a synthesized, unplaced netlist of
   NumChannels 1, NumModulators 1 and MaxTaps 64 of the present RTL (283,737 cells, 24 minutes with
   synthesis on a shared host): 1,317 cycles of zero-delay simulation with register reads against the
