@@ -1,14 +1,18 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the requirements and the plan. Each
-finding below is a failing case they could show, the fix now in the design, and the test or run that
-covers it. A second review of the plan added the cases R1 to R5, the cases R6 to R12 were found while
-the servo, the token generator and the resampler were designed, and R13 to R15 while the pair estimator
-and the test unit were integrated and the servo was tuned. R16 and the rows after it were found while
-the first release was closed. R23 to R27 concern the grid that follows the servo's drift within each
-interval: R23 was found by measurement, and R24 to R27 by a review of the grid document, given only the
-requirements and that document, before the RTL of the change was written. Where the covering test does not exist yet, the row says so.
+The plan was reviewed before design work, with nothing but the requirements and the plan to go on.
+Each finding below is a failing case that the review could show, the fix now in the design, and the
+test or run that covers it. A second review of the plan added the cases R1 to R5. The cases R6 to R12
+were found while the servo, the token generator and the resampler were designed, and R13 to R15 while
+the pair estimator and the test unit were integrated and the servo was tuned. R16 to R22 were found in
+verification and synthesis of the integrated design. R23 to R27 concern the grid that follows the
+servo's drift within each interval. R23 was found by measurement, and R24 to R27 by a review of the grid
+document, given only the requirements and that document, before the RTL of the change was written.
+Where the covering test does not exist yet, the row says so.
+
+Tests run by ``make test`` and CI (the fast tier) are named without a tier. A test that runs only in
+the long tier (``make test-long``) is marked "long tier" where it is named.
 
 Severity is High where records would carry wrong data or wrong time without a flag, or the data path
 would hang, and Medium where a target or a budget would be missed.
