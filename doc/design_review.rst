@@ -32,18 +32,21 @@ would hang, and Medium where a target or a budget would be missed.
      - High
      - Grid delays (H6, bank delay, group delay) are kept in ticks and converted through the estimated
        tick length. Local delays stay local.
-     - ``top_timing_p50_r0_l64`` (fast tier), ``top_timing_m50_r0_l64``, ``top_timing_p50_r0_l256`` and
-       the other ``top_timing_*`` runs in ``make test-long``: tone phase against the true grid instants
-       at +/-50 ppm with 64- and 256-tap banks and at r = 2 (verification.rst), each with the grid's own
-       error traced beside the tone fit. ``resampler_delays`` checks the group-delay conversion
-       bit-exactly.
+     - ``top_timing_p50_r0_l64``, and in the long tier ``top_timing_m50_r0_l64``,
+       ``top_timing_p50_r0_l256`` and the other ``top_timing_*`` runs. They fit the tone phase against
+       the true grid instants at +/-50 ppm, with 64-tap banks at r = 0 to 4 and 256-tap banks at r = 0
+       and 2 (verification.rst), each with the grid's own error traced beside the tone fit.
+       ``resampler_delays`` checks the group-delay conversion bit-exactly, and the servo bench measures
+       the grid at 1 s pulses (rows 10 and R3).
    * - 2
      - One servo state for all ticks tags the last ticks of an interval with the next pulse's label.
      - High
      - Interval context FIFO popped after the interval's last projected tick.
      - ``token_rate0`` to ``token_rate4`` (every tag against the model, the shortest legal pulse period
-       at every rate, both bank lengths), ``token_deep`` (the deepest lead, 1 ms pulses at r = 2), and
-       every top-level test, whose scoreboard checks the label and index of each record.
+       at every rate, both bank lengths), ``token_deep`` (the deepest lead, 1 ms pulses at r = 2),
+       ``token_overrun`` (the context FIFO filled to its 128 entries), and every top-level test, whose
+       scoreboard checks the label and index of each record. At the top level the 256-tap bank runs at
+       1 ms pulses in the ``top_timing_*_r0_l256`` and ``top_timing_*_r2_l256`` runs (long tier).
    * - 3
      - The halfband engine feeds its own bounded queue and hangs at r = 1, C = 128, M = 2.
      - High
@@ -68,16 +71,18 @@ would hang, and Medium where a target or a budget would be missed.
      - Two symmetric samples at -3 dBFS sum beyond 24 bits in the linear-phase final filter.
      - High
      - The pre-added pair keeps 25 bits, and the lane has one extra partial-product row.
-     - ``final_fir_lin256_tone_c1`` (tone at -1 dBFS), ``final_fir_extreme_c3`` and
+     - ``final_fir_lin256_tone_c1`` (tone at -1 dBFS), ``final_fir_extreme_c3`` and, in the long tier,
        ``top_lin256_c2`` (pairs beyond 24 bits, bit-exact at the top level).
    * - 6
      - Local stages switching at the pulse feed new-configuration samples to old ticks.
      - High
      - Local stages switch after the last old tick, and a generation bit travels with every sample.
-     - ``local_cfg_switch`` and ``local_cfg_random`` (switch only after the old generation's last tick),
-       ``modif_switch_*`` (first word of a generation at the switch for every capture cycle and offset),
-       ``top_reconfigure``, ``top_rate_epoch_two`` and ``top_rate_epoch_none`` (rate changes, records against
-       the model), ``top_stop_protect`` (stop and restart).
+     - ``local_cfg_switch`` (switch only after the old generation's last tick), ``modif_switch_*``
+       (first word of a generation at the switch for every capture cycle and offset) and
+       ``top_stop_bank`` (stop and restart at the top level). In the long tier ``local_cfg_random``,
+       ``top_reconfigure``, ``top_rate_epoch_two`` and ``top_rate_epoch_none`` (rate changes, records
+       against the model) and ``top_stop_protect`` (stop and restart). No rate change runs at the top
+       level in CI.
    * - 7
      - The final filter takes one channel per 128 cycles, so a tick backs up into the holding buffer.
      - High
@@ -86,7 +91,8 @@ would hang, and Medium where a target or a budget would be missed.
      - ``final_fir_budget_c128`` and ``final_fir_stress_c128`` (C = 128, 256 taps),
        ``halfband_s256_bound_stall``, ``modif_backpressure_c128`` and ``modif_overrun_c128``. At the
        top level ``top_c128_short`` runs C = 128, M = 2 for 4 records, and ``top_c128`` runs 20 records
-       in the long tier (verification.rst).
+       in the long tier (verification.rst). Both use the 256-tap minimum-phase bank, so the 256-tap
+       linear bank at C = 128 runs only in the final filter's bench.
    * - 8
      - The combiner averages A and gB before the pair loop has converged.
      - High
@@ -108,26 +114,29 @@ would hang, and Medium where a target or a budget would be missed.
      - The servo budget leaves only 2.56 sigma, and the triangular drift test peaks at 132 ns.
      - High
      - Fixed bounds plus 3.5 sigma, interval-mean tick length, jerk-limited drift onset.
-     - ``servo_noise``, ``servo_dropouts`` and ``servo_onset`` (1 s pulses, hours of simulated time,
-       +/-50 ppm, 0.01 ppm/s, 15 ns jitter): loop noise 3.77 ns rms against 4.4 ns, peaks from lock
-       16.93 ns (15.84 ns with dropouts) against the servo's 18.5 ns share. The 24 h onset peaks at
-       18.28 ns (see R3).
+     - ``servo_onset``, and in the long tier ``servo_noise`` and ``servo_dropouts``, run at 1 s pulses
+       for hours of simulated time with +/-50 ppm, 0.01 ppm/s and 15 ns of jitter. The loop noise is
+       3.77 ns rms against 4.4 ns, and the peaks from lock are 16.93 ns (15.84 ns with dropouts)
+       against the servo's 18.5 ns share. The 24 h onset peaks at 18.28 ns (see R3).
    * - 11
      - Halfbands of 11 and 23 taps reach only about 100 and 117 dB.
      - Medium
      - H1 to H5 at 19 taps and H6 at 31 taps.
      - ``make coef-check`` runs the generator, which reports at least 140.9 dB of alias rejection at
-       every rate (response.rst). ``top_alias_r0`` puts a tone in the alias band of each stage at
-       r = 0 and finds every residual at the floor of the records, at least 137.2 dB below the tone.
-       ``top_alias_r4`` (long tier) does the same at r = 4 over 64 records: 139.8 to 142.9 dB on the
-       bands of one channel, at the floor of its fit, and no residual on the other.
+       every rate (response.rst). ``top_alias_r0`` (long tier) puts a tone in the alias band of each
+       stage at r = 0 and finds the residuals 137.1 to 142.7 dB below the tone, with the floor of the
+       records 143.2 to 143.6 dB below it (verification.rst). ``top_alias_r4`` (long tier) does the
+       same at r = 4 over 64 records. It finds 139.8 to 142.9 dB on the bands of one channel, at the
+       floor of its fit, and no residual on the other.
    * - 12
      - A sweep of every rate at 256 taps would exceed the ten-minute tier.
      - Medium
      - Cycle budget per test, slow rates with 64 taps in the fast tier, long runs in ``make
        test-long``.
      - ``top_rate3_settled`` (r = 3, 256 taps) and the other slow-rate runs are in the long tier, each
-       bounded by its cycle budget. Measured wall times per test are in verification.rst.
+       bounded by its cycle budget. Measured wall times per test are in verification.rst. CI is not
+       within its time: ``.ci/run`` takes about 72 minutes on two cores against the half-hour aim
+       (verification.rst, CI time).
    * - 13
      - Wide one-cycle accumulators and a 64-bit counter whose registered carry is read 2^32 low.
      - Medium
@@ -143,9 +152,9 @@ would hang, and Medium where a target or a budget would be missed.
        new-generation input, hold settling until every downstream window is valid, and pace catch-up
        ticks by the record FIFO's room (overview.rst).
      - ``resampler_generation`` (catch-up pacing, INVALID outputs before the first complete input),
-       ``top_bank_shorten`` (256 to 64 taps at the top level: INVALID and SETTLING records, N records per
-       interval) and the SETTLING rule of grid.rst, which the framer holds for L / 2 + 7 records at
-       least (``framer_*``).
+       ``top_bank_shorten`` (long tier, 256 to 64 taps at the top level, with INVALID and SETTLING
+       records and N records per interval) and the SETTLING rule of grid.rst, which the framer holds
+       for L / 2 + 7 records at least (``framer_*``).
    * - R2
      - After a long holdover the returning pulses lie outside the acceptance window and are ignored
        for ever.
@@ -153,8 +162,8 @@ would hang, and Medium where a target or a budget would be missed.
      - In holdover the window does not apply. A pulse at any phase is a candidate, and the next pulse
        at the expected spacing confirms it and re-anchors the time base.
      - ``timebase_holdover`` (return 0.37 of a period away from the prediction), ``servo_drift_stop``
-       (drift stops in a ten-minute holdover, return stepped), ``timebase_servo_return`` (the same through
-       the time base at 1 kHz pulses, stepped and slewed).
+       (drift stops in a ten-minute holdover, return stepped) and, in the long tier,
+       ``timebase_servo_return`` (the same through the time base at 1 kHz pulses, stepped and slewed).
    * - R3
      - A third-order loop tuned for the noise budget cannot follow the onset of a 0.01 ppm/s drift
        within its 1 ns share, and it stays locked far outside 20 ns.
@@ -169,8 +178,8 @@ would hang, and Medium where a target or a budget would be missed.
      - High
      - From the apply until the framer has started a record of the new generation, both banks are
        protected, and the resampler prototype counts as running until the last old tick.
-     - ``regs_apply`` (protection through a transition) and ``top_crc`` (writes to the active bank
-       refused), ``regs_prototype`` (protection while the local stages still run) and
+     - ``regs_apply`` (protection through a transition), ``regs_prototype`` (protection while the local
+       stages still run), and in the long tier ``top_crc`` (writes to the active bank refused) and
        ``top_stop_protect`` (writes refused in the window after a stop, then a reload).
    * - R5
      - Lock is reported with up to 20 ns of slew left, which alone uses the whole timing target.
@@ -183,8 +192,8 @@ would hang, and Medium where a target or a budget would be missed.
        by 1.2 ns.
      - Medium
      - The pulse position is taken half a cycle before the slot (grid.rst).
-     - ``servo_noise`` (mean error), and the top-level tests, whose records match the model only with
-       the correction.
+     - ``servo_noise`` (long tier, mean error), and the top-level tests, whose records match the model
+       only with the correction.
    * - R7
      - At a positive offset the stand-ins fall behind the true pulses, so after a few seconds of
        holdover the confirming pulse comes after the stand-in of its own second, is counted as the next
@@ -192,7 +201,8 @@ would hang, and Medium where a target or a budget would be missed.
      - High
      - A confirming edge less than half a period after the last stand-in is a late return: it starts
        no interval and only corrects the servo's phase (grid.rst).
-     - ``timebase_return``, ``servo_late_return`` and ``servo_dropouts`` (no step in any run).
+     - ``timebase_return``, ``servo_late_return`` and ``servo_dropouts`` (long tier), with no step in
+       any run.
    * - R8
      - After a start or a switch to a longer lead the first resampler windows are complete, so no record
        is INVALID while H6 and the final filter still refill from cleared windows.
@@ -205,22 +215,23 @@ would hang, and Medium where a target or a budget would be missed.
      - High
      - A transition lasts until the local configuration has followed the apply, and applies and group
        delay writes are refused during it.
-     - ``regs_apply`` and ``regs_group_delay`` (refusals during a transition), ``top_reconfigure``.
+     - ``regs_apply`` and ``regs_group_delay`` (refusals during a transition), ``top_reconfigure``
+       (long tier).
    * - R10
      - A stop and a start on the same generation bit leave the resampler's input counts running from the
        old start, so the new start's first ticks use old inputs.
      - High
      - Counts restart when the generation's start period changes, and tokens of a finished generation
        wait for a new start period (grid.rst).
-     - ``resampler_restart`` and ``resampler_restart_c3m1``, ``top_stop_protect``.
+     - ``resampler_restart`` and ``resampler_restart_c3m1``, ``top_stop_protect`` (long tier).
    * - R11
      - The tracker spaces stand-ins by the nominal pulse period, so above about 33 ppm two missed pulses
        move the prediction out of the 100 us window and end in holdover.
      - Medium
      - Once the servo tracks, stand-ins and the acceptance window are spaced by the servo's estimate of
        the pulse period (grid.rst, Pulse spacing).
-     - ``timebase_servo_missed`` (two pairs of missed pulses at +50 ppm, 48-cycle window, no holdover),
-       ``servo_dropouts`` (one holdover per 30 s gap).
+     - ``timebase_servo_missed`` (two pairs of missed pulses at +50 ppm, 48-cycle window, no holdover)
+       and ``servo_dropouts`` (one holdover per 30 s gap). Both run only in the long tier.
    * - R12
      - After a late return the next context slews the correction from the start of the interval that the
        stand-in began, so the grid jumps by up to the pulse period times the slew rate (100 ns at 1 s
@@ -247,8 +258,8 @@ would hang, and Medium where a target or a budget would be missed.
      - Medium
      - Word k is prepared in period 16k + 14 and loaded at its end (test.rst), so the sample of word k
        carries the value of word k and TEST_START names the first injected word.
-     - ``top_test_pulse``, ``top_test_step``, ``top_test_sine`` (bit-exact against the model, tone phase
-       within 0.2 ns of the word instants).
+     - ``top_test_pulse``, and in the long tier ``top_test_step`` and ``top_test_sine`` (bit-exact
+       against the model, tone phase within 0.2 ns of the word instants).
    * - R15
      - The servo declared lock at the first pulse within the settle limit, while its frequency estimate
        could still be several ppm off and a return had just slewed out one pulse's jitter, so records
@@ -256,7 +267,8 @@ would hang, and Medium where a target or a budget would be missed.
      - Medium
      - Lock is held back for LOCK_COUNT accepted pulses after every entry into tracking (256 at 1 s
        pulses), and a return never locks at its own context.
-     - ``servo_noise``, ``servo_dropouts``, ``servo_return`` (assertion on the return), ``servo_khz``.
+     - ``servo_return`` (assertion on the return), and in the long tier ``servo_noise``,
+       ``servo_dropouts`` and ``servo_khz``.
    * - R16
      - The resampler recognized a new start of a generation by a change of its start period. A start a
        whole multiple of 2^32 modulator periods (about 70 minutes) after the previous start of the same
@@ -267,7 +279,7 @@ would hang, and Medium where a target or a budget would be missed.
        that generation's counts on the strobe and opens it with the first input after it (resampler.rst,
        grid.rst). Start periods are no longer compared.
      - ``resampler_wrap`` (restart with the same start period, hangs on the old design),
-       ``resampler_restart``, ``resampler_restart_c3m1``, ``top_stop_protect``.
+       ``resampler_restart``, ``resampler_restart_c3m1``, ``top_stop_protect`` (long tier).
    * - R17
      - Under sinc backpressure of more than 5,180 - C - 2S cycles in the round of word k (4,540 at
        C = 128, M = 2, while the modulator interface allows 4,588), the sinc took the late streams of
@@ -278,7 +290,7 @@ would hang, and Medium where a target or a budget would be missed.
        k mod 2 from the end of period 16k + 14 through period 16k + 46, and the sinc reads the slot of
        the word it takes, which allows a stall of 11,580 - C - 2S cycles (test.rst).
      - ``test_stall_s256`` (stall of 4,588 cycles) and ``test_stall_4541_s256`` (both fail on the old
-       design), the ``modif_*`` parity check, ``top_test_pulse``, ``top_test_sine``.
+       design), the ``modif_*`` parity check, ``top_test_pulse``, ``top_test_sine`` (long tier).
    * - R18
      - The energies P and Pd that normalize the pair estimator's updates started at zero after reset, at
        a run start and after a flagged pair, so the first updates were many times too large and piled up
@@ -289,8 +301,9 @@ would hang, and Medium where a target or a budget would be missed.
        history seeds P and Pd, they are then smoothed with a shift of min(energy_shift, log2 of age),
        and no update is made before age reaches 2^energy_shift (pair.rst).
      - ``pair_lms_startup`` (r = 0, fails on the old design at -529 ns) and ``pair_lms_startup_rate4``
-       (r = 4), skews of +300 and -300 ns, peak within 1.1 times the skew; ``top_pair_short`` against the
-       model.
+       (r = 4), skews of +300 and -300 ns, peak within 1.1 times the skew. ``top_pair_start`` reads the
+       trim after each of the first 240 pair ticks against the model at the top level, and
+       ``top_pair_short`` (long tier) runs the steps of the failing case.
    * - R19
      - After a stop, a reload of the stopped final-filter bank was guarded only by a software rule (wait
        for RECORD_COUNT), and the interface document said that the stopped generation's samples still
@@ -301,7 +314,7 @@ would hang, and Medium where a target or a budget would be missed.
        refused with REFUSED_TRANSITION. The final filter drops its buffer, job and lane at the stop, so it
        reads no bank once RUN is clear (interface.rst, final_fir.rst).
      - ``regs_stop_bank``, the checker's ``a_stop_bank_protected``, ``top_stop_bank``,
-       ``top_stop_protect``.
+       ``top_stop_protect`` (long tier).
    * - R20
      - TIMESTAMP_LO and TIMESTAMP_HI read on either side of a pulse whose timestamp has another upper
        half gave a 64-bit value mixed from two pulses.
@@ -324,8 +337,10 @@ would hang, and Medium where a target or a budget would be missed.
      - The address and its decode are registered in the setup cycle, and the read multiplexer and the
        group delay RAM take only registered values. Register reads take one wait state and GROUP_DELAY
        reads two (interface.rst).
-     - ``regs_apb_protocol`` (wait states), the registers' bench and proof, ``top_regs_bus``. Timing of
-       the change has not been measured by ``make synth``.
+     - ``regs_apb_protocol`` (wait states), the registers' bench and proof, ``top_regs_bus``. The
+       full-size ``make synth SYNTH_STAGES="floorplan place"`` of the present RTL ends detailed placement
+       with 84 ps of setup slack at WC, its worst path in the pair estimator (synthesis.rst, Whole
+       design). The register unit has not been laid out since the change.
    * - R23
      - The grid drew each pulse interval as a chord with the interval-mean tick length, while the servo
        holds a drift. At 0.01 ppm/s and 1 s pulses the grid lay up to 1.25 ns off the servo's curve in
@@ -372,4 +387,4 @@ would hang, and Medium where a target or a budget would be missed.
      - Low
      - The term is dropped and the servo's share is measured again on the grid that follows the drift
        (grid.rst, Timing budget).
-     - ``servo_onset``, ``servo_noise``, ``servo_dropouts``.
+     - ``servo_onset``, and ``servo_noise`` and ``servo_dropouts`` in the long tier.
