@@ -199,7 +199,7 @@ would hang, and Medium where a target or a budget would be missed.
        holdover the confirming pulse comes after the stand-in of its own second, is counted as the next
        interval and steps the grid by a whole second.
      - High
-     - A confirming edge less than half a period after the last stand-in is a late return: it starts
+     - A confirming edge less than half a period after the last stand-in is a late return. It starts
        no interval and only corrects the servo's phase (grid.rst).
      - ``timebase_return``, ``servo_late_return`` and ``servo_dropouts`` (long tier), with no step in
        any run.

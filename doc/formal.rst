@@ -405,9 +405,9 @@ Not proved
   flags, injection.
 * Droop: everything beyond 28 cycles from reset, so neither a full queue nor a long run, and the
   sample values.
-* Final filter: one channel, so the channel order is checked in simulation only; minimum phase and the
-  bounds of a whole tick beyond 90 cycles from reset; stops, coefficient writes and bank switches while
-  running; the arithmetic.
+* Final filter: one channel, so the channel order is checked in simulation only. Minimum phase, the
+  bounds of a whole tick beyond 90 cycles from reset, stops, coefficient writes and bank switches while
+  running, and the arithmetic are not proved either.
 * Local switch: the stages themselves. The proof shows one change of the one register they all read.
 * Pair trim: more than one channel, a stop and a restart of RUN (reads while stopped are proved only in
   the cycle of the start), and the trim value itself, which is a free value at the write-back. In
@@ -449,11 +449,11 @@ Not proved
   cycles of APB traffic, and is shown in simulation only.
 * Halfband engine: the arithmetic, and whether a job completes a pair, which comes from the window RAM.
   The per-stream counts are bounded to 24 cycles at NumStreams = 1, so they say nothing beyond the first
-  outputs at rate 0. Progress is proved as the arbiter's turn order, not as a number of cycles; the cycle
-  bound per queue head is asserted in simulation by ``btm_halfband_chk``.
-* Modulator interface: capture, clocks, pulses and the detector's arithmetic; the word contents (only
-  the stream order is followed); phase offset changes, so the skipped edge that the stall bound also
-  covers is not in the proof; stops; more than one channel.
+  outputs at rate 0. Progress is proved as the arbiter's turn order, not as a number of cycles, and the
+  cycle bound per queue head is asserted in simulation by ``btm_halfband_chk``.
+* Modulator interface: capture, clocks, pulses, the detector's arithmetic and the word contents (only
+  the stream order is followed). Phase offset changes are left out, so the skipped edge that the stall
+  bound also allows for is not in the proof, and so are stops and more than one channel.
 * Framer: the record contents other than the gap count and flag, the AXI4-Stream side beyond the RAM
   reads, and channel counts other than 3.
 

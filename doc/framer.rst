@@ -188,7 +188,7 @@ compares every record bit-exactly with a model written from the interface docume
 (``btm_framer_model_pkg``). The first zero to six records of every generation have an invalid sample
 on one channel, and later runs of three invalid records check that settling does not reopen. It uses
 ``gap_o`` to learn which records were dropped and checks every decision against its own count of beats
-written and sent: a dropped record must have found more than 31 x R beats outstanding, and a kept record
+written and sent. A dropped record must have found more than 31 x R beats outstanding, and a kept record
 at most 31 x R + 4. In every cycle it checks that the slots held (32 - ``free_records_o``) lie between
 the records outstanding with and without the four beats that the read side may hold ahead. The
 checkers ``btm_framer_chk`` (input order, one tag per record, ready-low bound, FIFO counts,

@@ -103,8 +103,8 @@ context carries the step flag and the STEP interrupt is raised.
 
 **Late return.** The front end confirms a return by the next edge at the expected spacing. When that
 edge comes less than half a pulse period after the last stand-in, the stand-in already stood for its
-second, so the edge starts no interval: the front end reports it as a late return (no pulse, no label)
-and takes it as its anchor. In holdover the servo then takes e = t - theta (theta is the start of the
+second, so the edge starts no interval. The front end reports it as a late return (no pulse, no
+label) and takes it as its anchor. In holdover the servo then takes e = t - theta (theta is the start of the
 current interval, set by that stand-in), sets theta = t, b = 0, n = 0 and the mode to track, and leaves
 v and a. If abs(e) <= STEP_THRESHOLD x 2^16, O = slew(P_prev) - e x 2^8, limited to the 48-bit range,
 where slew(P_prev) is the slew of the stand-in's context decayed over its whole interval (P_prev and R of
@@ -447,9 +447,9 @@ r     Chain peak            Pair share   Total
 3     0.58 ns               0.20 ns      19.06 ns
 4     0.83 ns               0.34 ns      19.45 ns
 ====  ====================  ===========  ========
- The grid's 18.28 ns comes from the 24 h drift
-onset at the tracking defaults of timebase.rst (w0 = 0.040), whose lower loop noise outweighs the larger
-onset error.
+
+The grid's 18.28 ns comes from the 24 h drift onset at the tracking defaults of timebase.rst
+(w0 = 0.040), whose lower loop noise outweighs the larger onset error.
 
 Records and settling
 --------------------

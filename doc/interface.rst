@@ -1,9 +1,11 @@
 Interface
 =========
 
-This document specifies what is seen at the ports of ``btm_dfe``: the signals, the reset, the register
-map and the output record. It is complete enough to write a testbench and a transaction-level model
-without reading the RTL. The arithmetic of each engine is defined in its own document.
+``btm_dfe`` runs on one clock with one asynchronous reset. It drives the clocks and resets of the
+modulators and samples their bitstreams, takes the GPS timepulse, is configured through an APB4
+register port and sends its output records on a 64-bit AXI4-Stream master. What is seen at these ports
+is specified here completely enough to write a testbench and a transaction-level model without reading
+the RTL. The arithmetic of each engine is defined in its own document.
 
 Parameters
 ----------

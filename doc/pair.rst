@@ -620,9 +620,9 @@ which stands for H6. A model of this document (``btm_pair_lms_model_pkg``) compu
 state and, through the combiner model, every output. Every output, every trim read and all three
 readouts of every channel are compared bit-exactly after every tick (every 7 to 50 ticks in the
 back-to-back tests, where the reads in between take the expected value). The testbench counts the
-deferred write-backs: pair_lms_c8 defers history and loop state write-backs, and the smaller builds
-defer only history write-backs. The residuals are measured against the true skew and gain: the delay
-residual is the model's trim minus the skew, the gain residual is G x (B's gain) - 1. The checker
+deferred write-backs. ``pair_lms_c8`` defers history and loop state write-backs, and the smaller builds
+defer only history write-backs. The residuals are measured against the true skew and gain. The delay
+residual is the model's trim minus the skew, and the gain residual is G x (B's gain) - 1. The checker
 ``btm_pair_lms_chk`` asserts that no pair of a channel enters before its previous write-back, that
 pairs are spaced, that the deferred writes never meet a read, that g and the trim do not move for a
 flagged pair, below the energy threshold or (the trim) below the slope threshold, that a flagged pair

@@ -204,7 +204,7 @@ input counts        S x 28 bits          ``btm_ram_1r1w`` in parts     2 x 256 x
 A history word is the sample and its four flags. Input i of a stream goes to bank i mod 4, word
 stream x 8 + (i / 4) mod 8. The datapath reads taps in descending index order, so it visits the four
 banks in turn and reads each bank in 4 of every 16 cycles, at most twice in a row where two streams
-meet. Writes never collide with reads: an input's write waits in a queue of 4 entries per bank and is
+meet. Writes never collide with reads. An input's write waits in a queue of 4 entries per bank and is
 written in the first cycle in which the datapath does not read that bank. Inputs arrive at most one in
 two cycles (the halfband starts at most one job in two cycles), so a write waits at most 2 cycles and a
 queue holds at most 2 entries. The check pass reads a count at least 16 cycles before the datapath can

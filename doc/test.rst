@@ -247,7 +247,7 @@ Clearing
 
 COUNT_CLEAR bit 0 clears both counts of stream COUNT_SELECT. The pending counts of the stream are
 dropped, a zero is written to its RAM word in the cycle after ``req_i``, and a visit of that stream in
-flight writes zero. Bit 1 clears every stream: every pending count is dropped, a visit in flight is
+flight writes zero. Bit 1 clears every stream. Every pending count is dropped, a visit in flight is
 abandoned, and a clear sweep writes zero to every RAM word in the next S cycles, one per cycle, while
 COUNT_STATUS.CLEARING reads 1. The same sweep runs after reset. During a sweep events are kept in the
 pending counts and visits wait, and a snapshot reads the RAM as zero. Both clears set the snapshot to
