@@ -103,12 +103,12 @@ context carries the step flag and the STEP interrupt is raised.
 
 **Late return.** The front end confirms a return by the next edge at the expected spacing. When that
 edge comes less than half a pulse period after the last stand-in, the stand-in already stood for its
-second, so the edge starts no interval. The front end reports it as a late return (no pulse, no
-label) and takes it as its anchor. In holdover the servo then takes e = t - theta (theta is the start of the
+second, so the edge starts no interval. The front end reports it as a late return (no pulse, no label)
+and takes it as its anchor. In holdover the servo then takes e = t - theta (theta is the start of the
 current interval, set by that stand-in), sets theta = t, b = 0, n = 0 and the mode to track, and leaves
 v and a. If abs(e) <= STEP_THRESHOLD x 2^16, O = slew(P_prev) - e x 2^8, limited to the 48-bit range,
-where slew(P_prev) is the slew of the stand-in's context decayed over its whole interval (P_prev and R of
-that context). The next event takes this O as O_next without a further decay, so the grid of the next
+where slew(P_prev) is the slew of the stand-in's context decayed over its whole interval (P_prev and R
+of that context). The next event takes this O as O_next without a further decay, so the grid of the next
 interval starts where the stand-in's interval ends and slews from there. Otherwise O = 0, the next
 context carries the step flag and the STEP interrupt is raised. No context is pushed for a late return.
 

@@ -171,12 +171,12 @@ order:
    ``grid_o``.
 
 Room means that the queue entries plus the outputs still owed by jobs in flight to that queue are fewer
-than its size, and a job owes an output from issue until it leaves the pipeline. A recirculated job
-that recirculates again frees the entry it leaves, so it never waits for room. The engine therefore
-never blocks itself, because every output it makes has a reserved entry and the recirculation queue
-(8 entries) is deeper than the jobs in flight (4). An H6 job is started only when its output has room, so a stall
-on the grid side holds only H6 jobs, and the H6 input queue drains again as soon as ``grid_ready_i``
-returns.
+than its size, and a job owes an output from issue until it leaves the pipeline. A recirculated job that
+recirculates again frees the entry it leaves, so it never waits for room. The engine therefore never
+blocks itself, because every output it makes has a reserved entry and the recirculation queue (8
+entries) is deeper than the jobs in flight (4). An H6 job is started only when its output has room, so a
+stall on the grid side holds only H6 jobs, and the H6 input queue drains again as soon as
+``grid_ready_i`` returns.
 
 A job of H1 to H5 whose generation differs from ``cfg_i.generation`` is discarded at the head of its
 queue. An H6 job is discarded when ``cfg_gen_i[generation].run`` of its generation is low.

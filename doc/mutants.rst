@@ -94,10 +94,10 @@ use, so that the copies of the rows find every unchanged object in the compiler 
 the rows longest first, by the expected time of their tests, and for each row copies the tree, applies
 the fault and runs the row's tests one after the other, ending the row at the first test that reports
 the fault. Each test is built before it is run, and every process of the build may use 3,600 s of
-processor time. A build that fails or reaches the limit is reported as a build error
-or a build time-out and counts as no kill. Only the run is timed against the test, and every process
-of it may use 900 s of processor time. The limits are in processor time because the mutants run beside the
-rest of CI at a lower priority, where wall time says little, and a build or run that is still going
+processor time. A build that fails or reaches the limit is reported as a build error or a build time-out
+and counts as no kill. Only the run is timed against the test, and every process of it may use 900 s of
+processor time. The limits are in processor time because the mutants run beside the rest of CI at a
+lower priority, where wall time says little, and a build or run that is still going
 after four hours of wall time is ended as well. A run that reaches a limit is a time-out, which is no
 kill.
 
