@@ -198,6 +198,56 @@ Task ``record`` proves the ``record_*`` properties by k-induction of depth 16 an
 within 12 cycles and abandons one by a stop within 4. A drop needs 31 records in the FIFO, beyond the
 reach of a cover trace, so drops are reached in simulation only. The proof takes 5 s.
 
+Simulation of the same properties
+---------------------------------
+
+Every property above runs as concurrent SVA in Verilator. Where a unit's own checker already asserts it,
+that assertion stands: ``btm_regs_chk`` (changes only at the epoch, own generation, legal configuration),
+``btm_halfband_chk`` (no overrun, pipeline and pop conservation), ``btm_modif_buffer_chk``
+(``hold_not_overwritten``, ``hold_read_once``) and ``btm_framer_chk`` (publish complete, read of
+published beats, no overrun, ready-low bound). The others are in checkers of their own, bound like the
+rest and compiled into the units' testbenches:
+
+=================================  ========================================  ==========================================
+Checker                            Bound to                                  Tests (``make test-<name>``)
+=================================  ========================================  ==========================================
+``btm_regs_fv_chk``                ``btm_regs``                              ``regs_fv_apply``, ``regs_fv_coef``,
+                                                                             ``regs_fv_reset_traffic``,
+                                                                             ``regs_fv_apb_random``
+``btm_halfband_fv_chk``            ``btm_halfband``                          ``halfband_fv_s256_r1``, ``halfband_fv_s1``
+``btm_modif_fv_chk``               ``btm_modif_serial``                      ``modif_fv_backpressure``,
+                                                                             ``modif_fv_reset``
+``btm_framer_fv_chk``              ``btm_framer``                            ``framer_fv_c1``, ``framer_fv_c7``
+=================================  ========================================  ==========================================
+
+The tests are registered in ``dv/formal/formal.mk`` and reuse the units' testbenches and arguments. All
+ten pass. In simulation the per-stream counts of the halfband checker stay armed only until the first
+change of run, rate or generation, and the modulator interface checker restarts its stream order after
+a stop. Each of these assertions was seen to fail in its unit's testbench once its expression was inverted
+(the recirculation assertion at rate 3, since at rate 1 no recirculated job recirculates again).
+
+Not proved
+----------
+
+* Registers: the CRC itself (cut), the counters, interrupts and every register outside the
+  configuration and coefficient path. Reachability of old samples in flight needs a loaded bank, about 70
+  cycles of APB traffic, and is shown in simulation only.
+* Halfband engine: the arithmetic, and whether a job completes a pair, which comes from the window RAM.
+  The per-stream counts are bounded to 24 cycles at NumStreams = 1, so they say nothing beyond the first
+  outputs at rate 0. Progress is proved as the arbiter's turn order, not as a number of cycles, and the
+  cycle bound per queue head is asserted in simulation by ``btm_halfband_chk``.
+* Modulator interface: capture, clocks, pulses, the detector's arithmetic and the word contents (only
+  the stream order is followed). Phase offset changes are left out, so the skipped edge that the stall
+  bound also allows for is not in the proof, and so are stops and more than one channel.
+* Framer: the record contents other than the gap count and flag, the AXI4-Stream side beyond the RAM
+  reads, and channel counts other than 3.
+
+A coefficient write that completes in the cycle of an apply that starts the data path is judged against
+the configuration of that cycle, as the interface document states, so a write to the resampler
+prototype can reach ``coef_write_valid_o`` in the first cycle with RUN set. ``coef_write_unprotected``
+judges protection when the write completes and so accepts it. An engine that asserts that no prototype
+write arrives while RUN is set would see it.
+
 Schedulers, local switch and pair trim
 --------------------------------------
 
@@ -412,56 +462,6 @@ Not proved
 * Pair trim: more than one channel, a stop and a restart of RUN (reads while stopped are proved only in
   the cycle of the start), and the trim value itself, which is a free value at the write-back. In
   simulation the value is compared with the loop's own trim at the write-back, not with a model.
-
-Simulation of the same properties
----------------------------------
-
-Every property above runs as concurrent SVA in Verilator. Where a unit's own checker already asserts it,
-that assertion stands: ``btm_regs_chk`` (changes only at the epoch, own generation, legal configuration),
-``btm_halfband_chk`` (no overrun, pipeline and pop conservation), ``btm_modif_buffer_chk``
-(``hold_not_overwritten``, ``hold_read_once``) and ``btm_framer_chk`` (publish complete, read of
-published beats, no overrun, ready-low bound). The others are in checkers of their own, bound like the
-rest and compiled into the units' testbenches:
-
-=================================  ========================================  ==========================================
-Checker                            Bound to                                  Tests (``make test-<name>``)
-=================================  ========================================  ==========================================
-``btm_regs_fv_chk``                ``btm_regs``                              ``regs_fv_apply``, ``regs_fv_coef``,
-                                                                             ``regs_fv_reset_traffic``,
-                                                                             ``regs_fv_apb_random``
-``btm_halfband_fv_chk``            ``btm_halfband``                          ``halfband_fv_s256_r1``, ``halfband_fv_s1``
-``btm_modif_fv_chk``               ``btm_modif_serial``                      ``modif_fv_backpressure``,
-                                                                             ``modif_fv_reset``
-``btm_framer_fv_chk``              ``btm_framer``                            ``framer_fv_c1``, ``framer_fv_c7``
-=================================  ========================================  ==========================================
-
-The tests are registered in ``dv/formal/formal.mk`` and reuse the units' testbenches and arguments. All
-ten pass. In simulation the per-stream counts of the halfband checker stay armed only until the first
-change of run, rate or generation, and the modulator interface checker restarts its stream order after
-a stop. Each of these assertions was seen to fail in its unit's testbench once its expression was inverted
-(the recirculation assertion at rate 3, since at rate 1 no recirculated job recirculates again).
-
-Not proved
-----------
-
-* Registers: the CRC itself (cut), the counters, interrupts and every register outside the
-  configuration and coefficient path. Reachability of old samples in flight needs a loaded bank, about 70
-  cycles of APB traffic, and is shown in simulation only.
-* Halfband engine: the arithmetic, and whether a job completes a pair, which comes from the window RAM.
-  The per-stream counts are bounded to 24 cycles at NumStreams = 1, so they say nothing beyond the first
-  outputs at rate 0. Progress is proved as the arbiter's turn order, not as a number of cycles, and the
-  cycle bound per queue head is asserted in simulation by ``btm_halfband_chk``.
-* Modulator interface: capture, clocks, pulses, the detector's arithmetic and the word contents (only
-  the stream order is followed). Phase offset changes are left out, so the skipped edge that the stall
-  bound also allows for is not in the proof, and so are stops and more than one channel.
-* Framer: the record contents other than the gap count and flag, the AXI4-Stream side beyond the RAM
-  reads, and channel counts other than 3.
-
-A coefficient write that completes in the cycle of an apply that starts the data path is judged against
-the configuration of that cycle, as the interface document states, so a write to the resampler
-prototype can reach ``coef_write_valid_o`` in the first cycle with RUN set. ``coef_write_unprotected``
-judges protection when the write completes and so accepts it. An engine that asserts that no prototype
-write arrives while RUN is set would see it.
 
 Resampler and grid token generator
 ----------------------------------
