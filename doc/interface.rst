@@ -244,7 +244,9 @@ r = 4 a smaller trim step is needed, and the update limit scales with it (mu_del
 PAIR_LMS_UPD_LIMIT 128, metric_shift 8 and PAIR_LMS_COUNT 16384).
 
 A write to PAIR_READ reads the estimator in its access cycle (``pair_read_en_o``), with the channel and
-select of the written value, so byte lanes 0 and 1 must be strobed. PAIR_READ_DATA shows the answer
+select of ``pwdata`` whatever the strobes, as long as one is high. The channel and select fields that
+PAIR_READ reads back follow the rule of RW registers, so a write that strobes byte lanes 0 and 1 keeps
+them equal to the values read. PAIR_READ_DATA shows the answer
 from the second cycle after that access cycle until the next PAIR_READ write, so a read of it whose
 setup phase comes at least one idle cycle after the write returns the new value. Bit 31 of PAIR_READ
 is high in the cycle in between. PAIR_READ_DATA reads zero until the first PAIR_READ.
@@ -252,10 +254,11 @@ is high in the cycle in between. PAIR_READ_DATA reads zero until the first PAIR_
 ======  ==============================================================================================
 Select  PAIR_READ_DATA
 ======  ==============================================================================================
-0       live trim of B, signed, 2^-24 modulator periods
+0       live trim of B, signed, 2^-24 modulator periods (the estimator's trim rounded toward minus
+        infinity, sign-extended)
 1       gain G applied to B, signed Q2.22 (0x00400000 is one)
-2       0 converged, 1 energy above the threshold, 2 slope energy above its threshold, 3 last pair
-        flagged unstable
+2       bit 0 converged, bit 1 energy above the threshold, bit 2 slope energy above its threshold, bit 3
+        last pair flagged unstable, bits 31:4 zero
 3       zero
 ======  ==============================================================================================
 
@@ -663,7 +666,8 @@ Bit    Record flag   Set when
 =====  ============  =========================================================================================
 0      GAP           one or more records were dropped just before this one (count in bits 31:16)
 1      SETTLING      the record lies between the first record of its generation and the first record of that
-                     generation whose INVALID flag is clear, this one excluded
+                     generation that is at least L / 2 + 7 records after it and whose INVALID flag is clear,
+                     this one excluded (L is the bank length of the generation)
 2      EPOCH         first record of a configuration (index 0 of the interval of APPLY_LABEL)
 3      LOCKED        the servo was locked after pulse L and the record is not SLEWING
 4      HOLDOVER      the servo was in holdover after pulse L

@@ -125,7 +125,8 @@ Transaction-level model
   positions, prototype interpolation, rounding and flags. Its input index starts at the LOCAL_START of
   each generation;
 * framer (``framer.rst``): the tag and the LOCKED, HOLDOVER, SLEWING and STEP flags from the tick, and
-  SETTLING from the first record of a generation up to the first record without INVALID;
+  SETTLING from the first record of a generation up to the first record without INVALID that is at
+  least L / 2 + 7 records after it;
 * test unit (``test.rst``, ``dv/model/btm_test_model.svh``): the sinc output of word k of a selected
   stream is replaced by the value of word k of the pulse, step or sine sequence, with TEST set, CLIP
   cleared and UNSTABLE kept. The sequence, the sine table and the DAC loop are computed from the
@@ -139,7 +140,12 @@ convolution of the +1/-1 bits.
 
 The model compares every sample and every status byte of every record, and the record flags. A record
 is matched to the model's output by its generation, label and index, so a dropped record only skips
-outputs. A sample marked INVALID is not compared, but the model must hold it invalid as well.
+outputs. A sample marked INVALID is not compared, and neither is the rest of its status byte, but the
+model must hold it invalid as well, with two exceptions whose outcome depends on cycle timing that the
+model does not follow. A sample whose resampler window reaches within two inputs of the oldest input
+still in the 32-input history of its stream may be marked INVALID while the model holds it valid, and so
+may any sample of a run that paces the sink (``top_backpressure``) until the first record with a valid
+sample.
 
 Invariants
 ----------
@@ -2286,7 +2292,8 @@ COUNT_STATUS.LOST, and the sinc stall that would move an injected value is teste
 bench (``test_stall_s256``). The timing target is measured at C = 1 only, with the shortest pulse period
 of each rate, and 4 to 8 blocks a run. A late holdover return is made only by ``top_holdover_late``,
 behind a narrow window and with a slewed error, so a late return that steps has no top-level test.
-MISS_LIMIT, WINDOW (apart from that test) and GROUP_DELAY keep their reset values in every test, and the
+MISS_LIMIT keeps its reset value in every test, WINDOW in every test but ``top_regs_bus`` (which runs
+24 records at 131,071), and GROUP_DELAY in every test but the drift tests (0x07FFFF), and the
 step threshold and slew rate are set to 250 ns (500 ns in ``top_holdover_late``) and 2^31 in the
 holdover tests, so that a slew finishes in 8 ms of simulated time, and are not exercised at their reset
 values at the top level. LOCK_COUNT is 16 in every test at 1 ms pulses.
