@@ -5,17 +5,17 @@ The design is synthesized for the ASAP7 PDK with the OpenROAD flow scripts (ORFS
 one clock ``clk`` of 2441 ps (409.6 MHz). Setup is timed at the slow corner (WC: SS, 0.63 V, 100 C) and
 hold at the fast corner (BC: FF, 0.77 V, 25 C), and the finished layouts are timed for both at both
 corners. The flow is configured by ``syn/config.mk`` and constrained by ``syn/constraint.sdc``, the same
-two files for the whole design and for each unit. Three kinds of run are described here: ``make synth``,
-which takes the whole design at full size through Yosys synthesis, the flow's floorplan stage and, on
-request, later stages, ``make pnr``, which lays out the units of ``btm_dfe`` one at a time through the
-whole flow, and a trial run per unit, which synthesizes one unit with the same cells and times it with
-OpenSTA to find long paths early.
+two files for the whole design and for each unit. ``make synth`` takes the whole design at full size
+through Yosys synthesis, the flow's floorplan stage and, on request, later stages. ``make pnr`` lays out
+the units of ``btm_dfe`` one at a time through the whole flow. A trial run synthesizes one unit with the
+same cells and times it with OpenSTA to find long paths early.
 
-The whole design has about 520,000 standard cells, and a build host with 24 GB of memory routes at most
+The whole design has about 540,000 standard cells, and a build host with 24 GB of memory routes at most
 about 60,000 ASAP7 cells (18 GB for the router). Every layout is therefore made unit by unit, each unit
 at full size where the flow fits and otherwise at a reduced size, so that a layout checks the units'
 timing with real clock trees and wires, and the routability of their macro floorplans. The paths between
-units are covered by the port delays of the constraints, not by a layout of the whole design.
+units are only budgeted by the port delays of the constraints, because no layout of the whole design
+times them.
 
 Flow settings
 -------------
@@ -203,10 +203,10 @@ Unit                RAM                                                    Macro
 
 By macro this is 28 ``fakeram7_2048x39``, 17 ``fakeram7_256x256``, 9 ``fakeram7_256x34``, 7
 ``fakeram7_128x64`` and 2 ``fakeram7_64x256``. The context FIFO took five ``fakeram7_128x64`` until its
-entry grew from 310 to 350 bits with the drift per tick, so the full-size figures below, from the
-earlier RTL, count one macro fewer. The table leaves out the RAMs of the pair estimator
-(``btm_pair_lms``), which the full-size ``make synth`` maps as well, and that run reported 69 macros
-(Whole design). The estimator's tiles have not been counted, so the difference has not been traced. The
+entry grew from 310 to 350 bits with the drift per tick. The table leaves out the RAMs of the pair
+estimator (``btm_pair_lms``), which the full-size ``make synth`` maps as well. The present full-size run
+reports 70 macros (Whole design), 14 of them ``fakeram7_128x64``, seven more than the table. The
+difference is taken to be the estimator's tiles, which have not been traced to its instances. The
 test unit's sine table (512 x 61 bits) is read by Yosys as a ROM, so ``SYNTH_MEMORY_MAX_BITS`` is raised
 to 32,768 in ``syn/config.mk``. Every RAM above 4,096 bits is a macro through the RAM wrapper, so only
 constant tables pass the raised limit.
@@ -349,9 +349,6 @@ detailed placement includes those buffers and the tap cells. The 256 hold failur
 placement are output ports (the modulator resets among them), which ask for 122 ps of hold at the
 receiver while the clock is still ideal, and are left to the repair after clock tree synthesis.
 
-The earlier run below was made before the register unit's registered APB address, the test unit's
-word-bound injection and the resampler's start strobe were added.
-
 ``make synth`` at full size (NumChannels 128, NumModulators 2, MaxTaps 256) with every unit, the pair
 estimator included. The run was made before the register unit's registered APB address, the test unit's
 word-bound injection and the resampler's start strobe were added, so its figures are of the design
@@ -449,7 +446,7 @@ ports failed hold at BC by up to 7 ps once the extracted parasitics were read. R
 margin of 25 ps for hold and for setup (``HOLD_SLACK_MARGIN`` and ``SETUP_SLACK_MARGIN``). This margin
 changes only how far the flow repairs, not what is checked.
 
-``syn/corner_report.tcl`` runs after the flow's final report, in the same session, and writes
+``syn/corner_report.tcl`` runs after the flow's final report, in the same OpenROAD run, and writes
 ``btm_corners.rpt`` to the unit's report folder: the worst setup and hold slack and the number of failing
 endpoints at each corner, the counts of standard cells (fill, tap and end cap cells left out), macros and
 signal nets, the number of signal nets with two or more pins and no routed wire, and the hold buffers
@@ -844,7 +841,7 @@ units are timed only against the port delays of the constraints.
 
 On the present constraints ``btm_local_cfg``, ``btm_framer``, ``btm_sinc``, ``btm_timebase`` and
 ``btm_token_gen`` were laid out to the end (Results on the present constraints). ``btm_final_fir`` and
-``btm_halfband`` were taken through global routing twice each; in the first attempt the final filter's
+``btm_halfband`` were taken through global routing twice each. In the first attempt the final filter's
 detailed router was stopped by the out-of-memory handler and the halfband's had not finished, and in
 the second, with the spaced rail vias of ``syn/pdn.tcl``, the final filter's detailed router was
 stopped with the host before it finished its first pass, and the halfband's was not started. These two

@@ -705,12 +705,13 @@ final design`_, taken with about 8 jobs on the 8 cores.
      - long
 
 The fast tier is what CI can run on a two-core host within its time. The runs below were moved from
-it to the long tier, which ``make test-long`` runs and ``make long-NAME`` runs one at a time. Each is
-covered in CI by the tests named beside it, except the top-level build with M = 1 (``top_m1_c3``),
-which CI only lints:
+it to the long tier, which ``make test-long`` runs and ``make long-NAME`` runs one at a time. The table
+names the nearest tests that stay in CI. They check part of what the moved run checks, and the rest is
+checked only in the long tier, the top-level build with M = 1 (``top_m1_c3``) among it, which CI only
+lints.
 
 =======================  ===============================================================================
-Moved test               Covered in CI by
+Moved test               Nearest tests in CI
 =======================  ===============================================================================
 top_c5                   ``top_backpressure`` (random ready), and C = 5 in ``final_fir_t96_c5``,
                          ``pair_c5`` and ``pair_m1_c5``
@@ -732,7 +733,8 @@ top_reset                ``top_reset_phase``, the same test with the check of th
 top_pair_short           ``top_pair_start``, the same test with the bound on the trim added
 top_pair_rate4_short     ``pair_lms_rate4`` and ``pair_lms_startup_rate4`` (the estimator at r = 4) and
                          ``top_pair_start`` (the loop through the resampler)
-top_pair_low_energy      ``pair_lms_low_energy`` (no update below the energy thresholds)
+top_pair_low_energy      ``pair_lms_low_energy`` (no update below the energy thresholds, in the
+                         estimator's bench only)
 top_rate3, top_rate4     ``top_rate1`` at the top level, r = 3 and r = 4 in
                          ``halfband_s256_r3``, ``halfband_s256_r4``, ``token_rate3`` and ``token_rate4``
 top_m1_c3                ``pair_m1_c5``, ``modif_*_c2m1`` and the one-modulator lint build
@@ -747,8 +749,10 @@ top_timepulse            ``timebase_glitch``, ``timebase_missing``, ``timebase_h
                          ``timebase_return`` and ``timebase_labels``, and the glitch of ``top_regs_bus``
 top_unstable             ``modif_unstable_*`` (detection), ``pair_c1`` and ``pair_c5`` (fallback and
                          flags), ``pair_lms_unstable``
-top_alias_r0             ``make coef-check`` (the rejection of every alias band by the coefficients)
-top_ppm_minus            ``top_timing_p50_r0_l64`` (the servo at the top level) and the servo bench
+top_alias_r0             ``make coef-check`` (the rejection of every alias band by the coefficients, no
+                         record measured)
+top_ppm_minus            ``top_timing_p50_r0_l64`` (the servo at the top level, +50 ppm only) and the
+                         servo bench
 servo_noise,             ``servo_return``, ``servo_late_return`` and ``servo_drift_stop`` (the loop, its
 servo_dropouts           holdover and returns in the servo bench) and ``top_timing_p50_r0_l64`` (the loop
                          at 1 kHz pulses with jitter and drift, against the +/-20 ns target)
@@ -1035,8 +1039,9 @@ chain's peak, and they come from the servo's lock, not from a delay. The runs me
 ns over the next 20 to 40 pulses. The tracking gains of the 1 ms pulses give a loop time constant of
 about 20 pulses, so a run holds one or two time constants, and its mean is one sample of the loop's
 error, with either sign (-11.1 to +10.7 ns in the runs above, the largest in
-``top_timing_m50_r0_m64``). The field rate is covered by the servo's own
-bench (timebase.rst), which follows the grid over hours of 1 s pulses.
+``top_timing_m50_r0_m64``). At the field rate (1 s pulses) only the grid is measured, by the servo's own
+bench (timebase.rst), which follows it over hours, and the record error there is bounded by the sum
+below.
 
 At 1 s pulses the record error is bounded by the grid's peak from the servo bench plus the chain's peak
 from the runs above, because the chain's arithmetic does not depend on the pulse period. With the grid
@@ -1705,7 +1710,7 @@ channel 0 left no residual in the records.
 The runs below were made earlier on the same RTL, each with ``make long-NAME`` unless stated, on the
 same shared host, so their wall times vary by up to a factor of three for the same cycle count. Runs
 marked "coverage" were made inside a ``make coverage`` of an earlier fast tier, with the testbench
-before the timing, precision and pair additions of this release, which do not change those tests.
+before the timing, precision and pair additions, which do not change those tests.
 
 =========================================  ======  ==============  =========================================
 Run                                        Result  Wall time       Note
@@ -1775,7 +1780,8 @@ first four changes, in one ``make -k -j16`` on six cores beside layouts and othe
 passed with every record equal to the model's and the same figures as in `Timing target`_ (block counts,
 record, grid and chain means and peaks). The top-level tests use the 1 kHz gains, which have no drift
 gain, so every context's drift per tick is 0 there. Six of them were run once more on the present
-design, with the new servo defaults (which the testbench writes), and again gave the same figures:
+design, with the new servo defaults (which the testbench writes), and again gave the same figures
+within 0.01 ns:
 
 =========================  ======  =========  ======================================================
 Run                        Result  Run time   Figures on the present design (record, chain)
@@ -1925,7 +1931,7 @@ The requirements aim at half an hour for CI, and on two cores the run takes abou
 was made on eight cores for this document, so the aim is not shown there either. Earlier figures, for
 the record of how the run came to its present form: with the mutants after the suite it took 7,508 s
 (125 minutes) on two cores, which led to moving ``top_rate2``, ``top_lin256_c2`` and ``top_test_dac``
-to the long tier (each with the test of the suite that covers it, `Tests`_) and to starting the
+to the long tier (each with the nearest test that stays in the suite, `Tests`_) and to starting the
 mutants beside the suite's runs. That arrangement took 4,442 s (74 minutes) on two cores on the design
 before the drift within the interval, and without the mutants the fast tier took 3,115 s (52 minutes)
 on two cores of an idle host.

@@ -71,7 +71,7 @@ RTL is SystemVerilog for one 409.6 MHz clock on ASAP7.
   test DAC stream from a second-order digital sigma-delta modulator of the test sine, per-stream clip and
   instability counters. Each injected value is bound to its word number, so it holds under every sinc
   stall that the modulator interface allows.
-- Registers: APB4 with the address and decode registered in the setup cycle (one wait state on reads)
+- Registers: APB4 with the address and decode registered in the setup cycle (one wait state on register reads, two on GROUP_DELAY reads)
   and PSLVERR, shadow configuration applied at a commanded timepulse label, coefficient loading with
   CRC-32 (final filter banks and the 8,192-entry resampler prototype), bank and prototype protection
   (the stopped bank included until the local stages have stopped), a latched 64-bit timestamp, WINDOW
@@ -102,7 +102,8 @@ coverage. Single tests run as `make test-NAME` in the fast tier and `make long-N
 and `make test-long` runs the whole long tier. From a clean clone with an empty compiler cache on two cores
 `.ci/run` takes about 72 minutes (`doc/verification.rst`, CI time).
 Tools: Verilator 5.052, gcc, slang, Yosys with read_slang, SymbiYosys with Yices, Verible, lcov, ccache
-(optional) and Python 3 with NumPy and SciPy. `make gate` also needs Icarus Verilog (run with version
+(optional) and Python 3 with NumPy and SciPy (`.ci/run` installs NumPy 2.4.6 and SciPy 1.17.1, with
+which the committed tables were generated). `make gate` also needs Icarus Verilog (run with version
 13.0), and the proof behind the waiver of mutant row 64 was made with eqy. The OpenROAD flow targets
 `synth` and `pnr` need `FLOW_HOME` and run outside CI.
 
@@ -110,22 +111,22 @@ Tools: Verilator 5.052, gcc, slang, Yosys with read_slang, SymbiYosys with Yices
 
 Each figure names the make target that measured it.
 
-| Quantity | Target | Measured | Target that measured it |
+| Quantity | Goal | Measured | Make target |
 |---|---|---|---|
 | Passband flatness of the fixed stages, 0 to 0.45 fs, every rate | +/-0.01 dB | -0.000003 to +0.000004 dB | `make coef-check` |
 | Alias rejection of the fixed stages, every rate | 130 dB | 140.9 dB (r = 1 to 4), 142.5 dB (r = 0) | `make coef-check` |
-| Alias rejection on the records, r = 0, a tone of 0.15 of full scale in the alias band of each decimation stage | 130 dB | 137.2 to 151.3 dB, every band at the floor of the records (140.4 dB below the tone) | `make long-top_alias_r0` |
+| Alias rejection on the records, r = 0, a tone of 0.15 of full scale in the alias band of each decimation stage | 130 dB | 137.1 to 142.7 dB (sinc 139.6, droop 142.7, H1 142.1, H6 137.1), with the floor of the records 143.2 to 143.6 dB below the tone | `make long-top_alias_r0` |
 | Alias rejection on the records, r = 4, the same with eight stages on two channels | 130 dB | 139.8 to 142.9 dB on the four bands of channel 1, at the floor of the fit (144.0 dB below the tone); the four bands of channel 0 leave no residual in the records | `make long-top_alias_r4` |
 | Time error of the records after lock, tone-phase fit (mean, peak), 1 kHz pulses, r = 0, +50 ppm, 0.01 ppm/s, 15 ns rms jitter, 64-tap bank | +/-20 ns | 2.11 ns, 4.75 ns | `make test-top_timing_p50_r0_l64` |
 | The same at -50 ppm | +/-20 ns | -0.86 ns, 2.65 ns | `make long-top_timing_m50_r0_l64` |
 | The same with the 256-tap bank, +50 and -50 ppm | +/-20 ns | 2.39 ns, 5.94 ns; 5.20 ns, 5.94 ns | `make long-top_timing_p50_r0_l256`, `make long-top_timing_m50_r0_l256` |
-| The same with the 64-tap bank in minimum-phase mode, +50 and -50 ppm | +/-20 ns | -3.49 ns, 5.65 ns; 10.96 ns, 13.21 ns | `make long-top_timing_p50_r0_m64`, `make long-top_timing_m50_r0_m64` |
+| The same with the 64-tap bank in minimum-phase mode, +50 and -50 ppm | +/-20 ns | -3.49 ns, 5.65 ns; 10.95 ns, 13.21 ns | `make long-top_timing_p50_r0_m64`, `make long-top_timing_m50_r0_m64` |
 | The same at r = 1, 64-tap bank, +50 and -50 ppm | +/-20 ns | -6.84 ns, 9.61 ns; 0.83 ns, 2.24 ns | `make long-top_timing_p50_r1_l64`, `make long-top_timing_m50_r1_l64` |
 | The same at r = 2, 64-tap bank, +50 and -50 ppm | +/-20 ns | -3.67 ns, 10.66 ns; -4.50 ns, 6.36 ns | `make long-top_timing_p50_r2_l64`, `make long-top_timing_m50_r2_l64` |
 | The same at r = 2 with the 256-tap bank, +50 and -50 ppm | +/-20 ns | -3.55 ns, 6.56 ns; -1.92 ns, 3.43 ns | `make long-top_timing_p50_r2_l256`, `make long-top_timing_m50_r2_l256` |
 | The same at r = 3 (2 ms pulses), 64-tap bank, +50 and -50 ppm | +/-20 ns | -11.23 ns, 13.66 ns; -2.88 ns, 4.55 ns | `make long-top_timing_p50_r3_l64`, `make long-top_timing_m50_r3_l64` |
 | The same at r = 4 (4 ms pulses), 64-tap bank, +50 and -50 ppm, seven blocks each | +/-20 ns | -2.25 ns, 4.25 ns; -0.95 ns, 4.25 ns | `make long-top_timing_p50_r4_l64`, `make long-top_timing_m50_r4_l64` |
-| Chain's part of the time error (record less the traced grid error of the same records), every run above | 0.5 ns (the resampler's share) | within +/-0.19 ns mean after the minimum-phase bank's 0.24 ns of register rounding, 0.90 ns peak (r = 2, -50 ppm, missed; at r = 4 the fit resolves steps of 0.61 ns only) | the runs above |
+| Chain's part of the time error (record less the traced grid error of the same records), every run above | 0.5 ns (the resampler's share) | within +/-0.19 ns mean after the minimum-phase bank's 0.24 ns of register rounding, 0.90 ns peak (r = 2, -50 ppm, missed; at r = 4 the fit resolves steps of 0.61 ns only) | `make test-top_timing_p50_r0_l64` and the `make long-top_timing_*` runs above |
 | Record error bound at 1 s pulses: servo's worst peak plus the chain's peak, plus half the pair residual | +/-20 ns | 18.28 + 0.90 = 19.18 ns; 19.38 ns with the pair's 0.20 ns at r = 4 in its bench, 19.52 ns with its 0.34 ns at r = 4 at the top level, 19.20 ns with its 0.02 ns at r = 0; with each rate's own chain peak 18.91 to 19.45 ns (`doc/grid.rst`, Timing budget) | `make test-servo_onset`, `make long-top_timing_m50_r2_l64`, `make test-pair_lms_rate4`, `make long-top_pair_target_r4`, `make long-top_pair_target_r0` |
 | The same after a late holdover return, +20 ppm | +/-20 ns | 1.94 ns mean, 4.81 ns peak | `make long-top_holdover_late` |
 | A and B tone instants at r = 0, phase offsets 0, 1, 200, 399, capture cycles (0, 399), (399, 0), (200, 200), the fit on B alone after A is stuck | within 0.5 ns, trim within 2 ns | 0.003 to 0.073 ns, trim at most 0.067 ns, every record as the model | `make long-top_capture_p0_a0_b399` and the eleven other `top_capture_*` runs |
@@ -134,9 +135,9 @@ Each figure names the make target that measured it.
 | The same with dropouts and 30 s holdovers | 4.4 ns rms, 18.5 ns peak | 3.78 ns rms, 15.84 ns peak | `make long-servo_dropouts` |
 | The same through a 24 h drift onset up to 0.01 ppm/s | 18.5 ns peak | 18.28 ns | `make test-servo_onset` |
 | Servo at 1 kHz pulses, the same stimulus | 4.4 ns rms, 18.5 ns peak | 3.85 ns rms, 15.91 ns peak (lock count 32) | `make long-servo_khz` |
-| Worst setup slack at full size, the design before the final filter's input write register, end of floorplan, WC, ideal clock | 0 ps or more at 2,441 ps | 518 ps | `make synth` |
-| Standard cells, flops and macros at full size after synthesis, the same design | | 520,598 cells, 83,790 flops, 69 macros | `make synth` |
-| Worst slack at full size, the same design, after detailed placement, ideal clock, estimated parasitics | 0 ps or more | 195 ps setup (WC); -60 ps hold on 256 output ports (missed, left to the repair after clock tree synthesis) | `make synth SYNTH_STAGES="floorplan place"` |
+| Worst setup slack at full size, present RTL, end of floorplan, WC, ideal clock | 0 ps or more at 2,441 ps | 470 ps | `make synth SYNTH_STAGES="floorplan place"` |
+| Standard cells, macros and flops at full size, present RTL | | 540,661 cells, 70 of them macros, 85,800 flops | `make synth SYNTH_STAGES="floorplan place"` |
+| Worst slack at full size, present RTL, after detailed placement, ideal clock, estimated parasitics | 0 ps or more | 84 ps setup at WC (worst path in the pair estimator's squarer); hold -59 ps at BC on 257 endpoints, output ports among them (missed, left to the repair after clock tree synthesis); 13 slew violations of up to 2.1 ps | `make synth SYNTH_STAGES="floorplan place"` |
 | Layout unit by unit: every net routed, no router DRC violation, setup and hold slack at WC and BC, extracted parasitics | all routed, 0, 0 ps or more | On the present constraints (port delays referred to the unit's own clock tree): `btm_local_cfg`, `btm_sinc` and `btm_framer` met (worst 31, 16 and 29 ps, hold at BC); `btm_final_fir` lost its detailed router to the out-of-memory handler at 19.9 GB (no failing endpoint after global routing, estimated parasitics); `btm_halfband` through global routing, its detailed routing not finished (no failing endpoint after global routing, estimated parasitics). On the earlier constraints only: `btm_modif` (NumChannels 8), `btm_droop`, `btm_timebase` and `btm_test` met (worst 27, 8, 25 and 1 ps, hold at BC); `btm_token_gen` routed with 4 violations; `btm_regs` stopped in detailed routing; `btm_resampler` (NumChannels 16) stopped after global routing at -6 ps setup (WC); `btm_pair` not laid out (see Layout) | `make pnr UNIT=<unit>` for each unit named, except the slacks of the stopped runs, which come from a one-off OpenSTA run on the global route result that is not kept in the repository |
 | Coverage of the RTL by `make test`, lines and branches (generated sine table left out), and the checkers' cover properties | 90 %, 90 %, every one | 98.7 %, 93.2 %, 57 of 57 (179 tests, in the two-core `.ci/run` of the present design) | `make coverage` (in `make ci`) |
 | Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | 62 of 65 killed, rows 20, 61 and 64 waived as equivalent (one more than allowed), in the two-core `.ci/run` of the present design | `make mutants` (in `make ci`) |
@@ -158,7 +159,7 @@ Simulation speed and the wall time of each test are in `doc/verification.rst`.
 
 ### Layout
 
-The whole design has about 520,000 standard cells, while a build host with 24 GB of memory routes at most
+The whole design has about 540,000 standard cells, while a build host with 24 GB of memory routes at most
 about 60,000 ASAP7 cells (18 GB). Layout is therefore done unit by unit with `make pnr`, which takes each unit of
 `btm_dfe` through the whole OpenROAD flow at 2,441 ps from the one `syn/config.mk` and
 `syn/constraint.sdc`, and checks it with `scripts/btm_flow_report.py`. A unit runs at full size
@@ -217,10 +218,11 @@ The figures are from `make pnr UNIT=<unit>`. The first five units ran with `JOBS
 few cores beside other work. The others ran with `JOBS=2`, up to seven flows at once, and their detailed
 routers, which take 8.6 to 13.3 GB each, were paused and resumed so that at most two ran together, so
 their wall times include pauses. A stopped row gives the slacks of the flow's global route result,
-timed by a one-off run of the script that `make pnr-grt` now runs (`syn/grt_report.tcl`), with a propagated clock and parasitics estimated from the global route, so they are not
-sign-off figures. On the earlier constraints every unit's inputs carry long hold-buffer chains, because
+timed by a one-off OpenSTA script, not kept in the repository, with the steps that `syn/grt_report.tcl`
+(`make pnr-grt`) now takes: a propagated clock and parasitics estimated from the global route. They are
+not sign-off figures. On the earlier constraints every unit's inputs carry long hold-buffer chains, because
 the minimum input delay is given against the clock at the port while the unit's own clock tree arrives
-0.3 to 0.9 ns later (`doc/synthesis.rst`, Port delays and the clock tree). The final filter's input buffer now registers
+0.1 to 0.9 ns later (`doc/synthesis.rst`, Port delays and the clock tree). The final filter's input buffer now registers
 its write, which removed the setup miss of 58 ps from `in_i` into its RAM macro seen in its first run.
 The first `btm_local_cfg` run is kept as the first of its two attempts: its output ports missed hold
 at BC once the extracted parasitics were read, so the flow's repair now leaves a 25 ps margin. The
@@ -281,9 +283,10 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   are not affected, since the channel stays on A alone until it has converged.
 - The pair target is not measured at r = 2 and 3, and the estimator's own bench runs r = 1 only inside
   `pair_lms_generation`. No test makes the loop ring at its stability bound (`doc/pair.rst`).
-- `top_alias_r0` shows each alias band only down to the floor of the records (at least 137.2 dB, with
-  the floor 140.4 dB below the tone), so the rejection beyond that rests on the coefficients, and the
-  same holds for `top_alias_r4` (at least 139.8 dB, with the floor 144.0 dB below the tone).
+- `top_alias_r0` measures the H6 band 137.1 dB below the tone and the other bands 139.6 to 142.7 dB,
+  within 4 dB of the floor of the records (143.2 to 143.6 dB), so the rejection beyond that floor rests
+  on the coefficients. The same holds for `top_alias_r4` (at least 139.8 dB, with the floor 144.0 dB
+  below the tone).
 - The pair trim publication is proved unbounded at one channel only, with RUN set from reset and the
   trim value free, so stops, restarts and several channels rest on the checker in simulation. Of the
   scheduler proofs the local switch, the sinc's always-ready task and the halfband's job tasks are
@@ -314,6 +317,10 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   precision, capture, settling and most pair runs and `top_alias_r4`, were not repeated on it.
 - Coverage meets its limits in total, but `btm_droop_csa.sv`, `btm_fir_csa_tree.sv` and
   `btm_regs_crc.sv` stay far below them, because they hold constant functions run only at elaboration.
+- No top-level run has C = 128 with the linear 256-tap bank. `top_c128_short` and `top_c128` use the
+  minimum-phase bank, and the linear bank at C = 128 runs only in the final filter's bench.
+- The servo's stand-in spacing (design review R11) is tested only in the long tier
+  (`timebase_servo_missed`, `servo_dropouts`), and no top-level rate change runs in CI.
 - No top-level test with one modulator per channel runs in CI. `top_m1_c3` is in the long tier, and CI
   covers M = 1 only in the unit benches and the lint build.
 - The saturation of the clip and instability counts and COUNT_STATUS.LOST are checked only by the test
@@ -321,7 +328,7 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
 - Synthesis and layout: the full-size `make synth SYNTH_STAGES="floorplan place"` of the present RTL
   (540,661 cells with 70 macros, 85,800 flops, 2 hours 39 minutes, 8.7 GB) ends detailed placement with
   84 ps of setup slack at WC (ideal clock, estimated parasitics; the worst path is in the pair
-  estimator's squarer), 13 slew violations of up to 2 ps, and -59 ps of hold at BC on 257 endpoints,
+  estimator's squarer), 13 slew violations of up to 2.1 ps, and -59 ps of hold at BC on 257 endpoints,
   output ports among them, left to the repair after clock tree synthesis. Clock tree synthesis and
   routing of the whole design have not been run, and the paths between units are timed only against the
   port delays of the constraints. Layout is done unit by unit (see Layout), and `make pnr` with every
@@ -334,15 +341,16 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
     (492 and 500 ps of setup slack at WC, 26 and 25 ps of hold at BC, estimated parasitics). Their
     detailed routers grew to 16 to 20 GB with the platform's power grid, whose M1 to M2 rail vias set
     the router's memory on their large dies. `syn/pdn.tcl` now spaces those vias, and the final
-    filter's router then stayed under 8 GB through more than half of its first pass, but no detailed
+    filter's router then reached 8.0 GB at half of its first pass, where it was stopped, and no detailed
     route of either unit has finished with it.
   - `btm_droop`, `btm_modif`, `btm_test`, `btm_regs` and `btm_resampler` have been laid out only on the
     earlier constraints (`btm_regs` and `btm_resampler` not to the end), and not on their present RTL
     where it changed (register unit, resampler). `btm_pair` (62,797 cells at NumChannels 2) has not been
     laid out (a run begun beside other work was stopped in its synthesis): its detailed routing is expected to need about the whole memory of such a host.
   - The final filter's `in_i` carried 14 `BUFx2` hold buffers per bit into its input buffer's write
-    register, whose clock arrives 185 ps (BC) after the reference flop's; with the platform's hold cells
-    allowed in the repair (`syn/cts_pre.tcl`) it carries four. The units laid out before that change
+    register, whose clock arrived late at BC (463 against 361 ps for the reference flop). With the
+    platform's hold cells allowed in the repair (`syn/cts_pre.tcl`) it carries four, with the register
+    clocked 185 ps after the reference flop. The units laid out before that change
     have their hold buffers built from `BUFx2`.
   - Ports that still reach RAM macro pins without a register: the final filter's coefficient port, the
     run bits of the halfband's `cfg_gen_i` and the token generator's context inputs, which carry up to
