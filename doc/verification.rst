@@ -1954,7 +1954,7 @@ flow's Kogge-Stone carry map, flops mapped to the RVT sequential library with th
 cells, undefined values tied to zero, and tie cells. ABC maps the logic without timing (``strash; dc2;
 map``). The flow's own synthesis step (``1_2_yosys.v``) with its timed ABC script took 11 minutes of
 processor time at this size, almost all of it in ABC, against 4.6 minutes for the script, so the run
-uses the script. Both netlists were made from the same RTL:
+uses the script. Both netlists were made from the same earlier RTL:
 
 ==============================  ====================  ======================
 Quantity                        ``gate_synth.tcl``    Flow, ``1_2_yosys.v``
@@ -1967,8 +1967,8 @@ Processor time                  214 s                 669 s
 Peak memory                     1.0 GB                1.0 GB
 ==============================  ====================  ======================
 
-The macros of this build are five ``fakeram7_128x64``, four ``fakeram7_2048x39`` (the resampler
-prototype) and one ``fakeram7_256x34``. Every other RAM is below 4,096 bits and is flops, which is why
+The macros of the present build are six ``fakeram7_128x64`` (the token generator's context FIFO), four
+``fakeram7_2048x39`` (the resampler prototype) and one ``fakeram7_256x34``. Every other RAM is below 4,096 bits and is flops, which is why
 the small build has about half as many cells as the full one.
 
 Simulation models
@@ -2051,52 +2051,58 @@ to check the testbench itself.
 
 ``GATE_INIT=0`` or ``1`` (``make gate-init0``, ``make gate-init1``) starts every flop and every macro word
 at that value instead of X. The library's UDP flops cannot be given a start value, so these runs replace
-the sequential library file with stand-ins of the three flops that the netlist uses
-(``dv/gate/btm_gate_flops.v``), UDPs with an ``initial`` value set by ``BTM_GATE_INIT``, in which set
+the sequential library file with stand-ins of the three flops that the flop mapping may choose
+(``dv/gate/btm_gate_flops.v``), of which the present netlist uses ``DFFHQx4`` and ``DFFASRHQNx1``, UDPs with an ``initial`` value set by ``BTM_GATE_INIT``, in which set
 wins over reset as in the library. A first version written as ``always`` blocks was still in the Icarus
 compiler after eight minutes and was dropped.
 
 Results
 ^^^^^^^
 
-``make gate`` passed again on the netlist of ``gate_synth.tcl`` from the RTL with the grid that
-follows the drift, the rounded step mean, the registered start period and the registered transition
-inputs (283,737 cells, synthesis 878 s and the run 591 s of wall time on a shared host): 1,317 cycles,
-214 reads and 108 writes, every control output X before the reset and known from the first cycle after
-``rst_n`` fell. The figures below are from its run on the RTL before those changes.
+``make gate``, ``make gate-init0`` and ``make gate-init1`` passed on the present RTL, run one after the
+other on the netlist of ``gate_synth.tcl`` that ``make gate`` made in a clean folder, at nice 10 on a
+host shared with a layout and five long simulations. In every run every read, wait state and
+``pslverr`` matched, the reset pulse of stream 0 was high for 400 cycles, and from the first cycle after
+``rst_n`` fell every control output was known in every cycle to the end of the run. Before the reset
+the nine control outputs were X in the run from X and 0 in the run from 0. In the run from 1 they were
+high, except ``pready`` and ``pslverr``, and the reset brought them low.
 
-``make gate`` passed on the netlist of ``gate_synth.tcl`` from that RTL, and the same run passed
-earlier on the flow's own netlist of the RTL before the input buffer's write register, written by the flow's ``synth`` target with ``syn/config.mk`` and ``VERILOG_TOP_PARAMS`` of the
-same size. ``GATE_FROM`` runs such a netlist as it is (``make gate GATE_FROM=<flow
-folder>/results/asap7/btm_dfe/base/1_2_yosys.v``), and its size must match ``GATE_PARAMS``. In both runs,
-before the reset, with ``rst_n`` high from X, all nine control outputs were X, and from the first cycle
-after ``rst_n`` fell every one was known in every cycle to the end of the run. Every read, wait state
-and ``pslverr`` matched. The present run shared the machine with four layouts, and the earlier ones ran
-at a load of about 20 on six cores, so the wall times are long against the processor times.
+The same run passed earlier on the flow's own netlist of the RTL before the input buffer's write
+register, written by the flow's ``synth`` target with ``syn/config.mk`` and ``VERILOG_TOP_PARAMS`` of
+the same size. ``GATE_FROM`` runs such a netlist as it is (``make gate GATE_FROM=<flow
+folder>/results/asap7/btm_dfe/base/1_2_yosys.v``), and its size must match ``GATE_PARAMS``. That run
+was not repeated on the present RTL.
 
 =====================================  =======================================================
 Quantity                               Result
 =====================================  =======================================================
-Cycles simulated                       1,317 (1,311 of them with the control outputs checked)
+Netlist                                283,737 cells (283,726 standard cells and 11 macros),
+                                       50,362 flops (7,574 with asynchronous reset)
+Synthesis by ``gate_synth.tcl``        235 s wall, 208 s processor time, 1.1 GB peak
+Cycles simulated                       1,317 in each run (1,311 of them with the control outputs
+                                       checked)
 Transfers                              214 reads and 108 writes
-Control outputs unknown                none, from the first cycle after ``rst_n`` falls
-``make gate`` from a clean folder      9.4 minutes wall (synthesis 5.3, Icarus 4.1), 472 s
-                                       processor time, 1.0 GB peak in synthesis
+``make gate`` from a clean folder      7.4 minutes wall (synthesis 3.9, Icarus 3.5), 460 s
+                                       processor time, 3.0 GB peak in the Icarus compiler
+``make gate`` on an existing netlist   209 s wall (compiler 22 s, simulation 183 s), 207 s
+                                       processor time
+``make gate-init0``                    76 s wall (simulation 54 s), 75 s processor time, 2.6 GB
+                                       peak in the Icarus compiler
+``make gate-init1``                    69 s wall (simulation 47 s), 67 s processor time, 2.6 GB
+                                       peak in the Icarus compiler
 ``make gate GATE_FROM=`` flow netlist  7.2 minutes wall, 224 s processor time, 2.9 GB peak
 (earlier RTL)                          (Icarus compiler)
 Synthesis by the flow (earlier RTL)    24.1 minutes wall, 669 s processor time, 1.0 GB
 =====================================  =======================================================
 
-A whole ``make gate`` thus takes about 8 minutes of processor time. A profile of the run shows most of
-the time in the evaluation of the flops' UDPs (48,540 flops, two UDPs each, evaluated at both clock
+A whole ``make gate`` thus takes about 8 minutes of processor time. A profile of an earlier run showed
+most of the time in the evaluation of the flops' UDPs (48,540 flops then, two UDPs each, evaluated at both clock
 edges), which is why the test is kept to about 1,300 cycles. The test DAC check (``+dac``, 13,312
 cycles in all) was run on the RTL only (``make gate-rtl``, passed).
 
-With every flop and macro word at 0 (``make gate-init0``) and at 1 (``make gate-init1``) the netlist of
-the RTL before those changes passed as well, with every control output known in every checked cycle, in
-65 s and 77 s of wall time. At 1 the outputs before the reset were high, except ``pready`` and
-``pslverr``, and the reset brought them low. The stand-ins are one small UDP per flop where the library
-has two, one of them with a notifier input, which is the likely reason.
+The runs from 0 and from 1 simulate in a quarter to a third of the time of the run from X. The
+stand-ins are one small UDP per flop where the library has two, one of them with a notifier input,
+which is the likely reason.
 
 The gate-level run does not cover:
 

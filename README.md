@@ -355,15 +355,14 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   - Ports that still reach RAM macro pins without a register: the final filter's coefficient port, the
     run bits of the halfband's `cfg_gen_i` and the token generator's context inputs, which carry up to
     four hold buffers per bit.
-- The gate-level run from X in Icarus (`make gate`) passed on a synthesized, unplaced netlist of
-  NumChannels 1, NumModulators 1 and MaxTaps 64 of the present RTL (283,737 cells, 24 minutes with
-  synthesis on a shared host): 1,317 cycles of zero-delay simulation with register reads against the
-  specification and every control output known from the first cycle after `rst_n` falls. On the RTL
-  before the drift, pair, resampler and register changes it also passed from flops and RAM words at 0
-  and at 1 (`make gate-init0`, `make gate-init1`), which were not repeated. Its netlist comes from a Yosys script with
-  the flow's settings and an untimed ABC mapping, and the flow's own netlist passed the same run on the
-  RTL before the final filter's write register. It sets no RUN and checks no record, and no routed
-  netlist has been simulated (`doc/verification.rst`, Gate-level run).
+- The gate-level runs in Icarus from X (`make gate`), and from every flop and RAM word at 0 and at 1
+  (`make gate-init0`, `make gate-init1`), passed on a synthesized, unplaced netlist of NumChannels 1,
+  NumModulators 1 and MaxTaps 64 of the present RTL (283,737 cells with 11 macros). Each run is 1,317
+  cycles of zero-delay simulation with register reads checked against the specification, and every
+  control output was known from the first cycle after `rst_n` falls. The netlist comes from a Yosys
+  script with the flow's settings and an untimed ABC mapping. The flow's own netlist passed the same run
+  only on the RTL before the final filter's write register. The run sets no RUN and checks no record,
+  and no routed netlist has been simulated (`doc/verification.rst`, Gate-level run).
 
 ## Documents
 
