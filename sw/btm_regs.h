@@ -39,6 +39,11 @@
  *   set. COEF_DATA needs all four byte strobes and GROUP_DELAY strobes 2:0. An unmapped
  *   address, a write to a read-only register and a refused write end with PSLVERR and change
  *   nothing.
+ *
+ * Records
+ *   Take each tdata beat as one uint64_t. When the first record of a configuration is dropped,
+ *   the next one carries GAP but not EPOCH, so detect an epoch by a change of
+ *   BTM_RECORD_GENERATION.
  */
 
 /* register offsets and access (SH is shadowed, applied at an epoch) */
@@ -462,5 +467,65 @@
 #define BTM_GROUP_DELAY_MASK         0x00FFFFFFu
 #define BTM_GROUP_DELAY_MAX          0x0007FFFFu
 #define BTM_GROUP_DELAY_FRACTION_BITS 16
+
+/* record layout, in 64-bit beats */
+#define BTM_RECORD_HEADER_BEATS      2u
+#define BTM_RECORD_BEATS(channels)   (2u + ((channels) + 7u) / 8u + ((channels) + 1u) / 2u)
+#define BTM_RECORD_STATUS_BEAT(c)    (2u + (c) / 8u)
+#define BTM_RECORD_STATUS_SHIFT(c)   (8u * ((c) % 8u))
+#define BTM_RECORD_STATUS_MASK(c)    (0xFFull << BTM_RECORD_STATUS_SHIFT(c))
+#define BTM_RECORD_SAMPLE_BEAT(channels, c)  (2u + ((channels) + 7u) / 8u + (c) / 2u)
+#define BTM_RECORD_SAMPLE_SHIFT(c)   (32u * ((c) % 2u))
+#define BTM_RECORD_SAMPLE_MASK(c)    (0xFFFFFFFFull << BTM_RECORD_SAMPLE_SHIFT(c))
+#define BTM_RECORD_SAMPLE_BITS       24  /* sign-extended to 32 */
+
+/* record header */
+#define BTM_RECORD_FORMAT_BEAT       0u
+#define BTM_RECORD_FORMAT_SHIFT      56
+#define BTM_RECORD_FORMAT_MASK       0xFF00000000000000ull
+#define BTM_RECORD_FORMAT_VALUE      0x01u
+#define BTM_RECORD_CHANNELS_BEAT     0u
+#define BTM_RECORD_CHANNELS_SHIFT    48
+#define BTM_RECORD_CHANNELS_MASK     0x00FF000000000000ull
+#define BTM_RECORD_RATE_BEAT         0u
+#define BTM_RECORD_RATE_SHIFT        45
+#define BTM_RECORD_RATE_MASK         0x0000E00000000000ull
+#define BTM_RECORD_GENERATION_BEAT   0u
+#define BTM_RECORD_GENERATION        (1ull << 44)
+#define BTM_RECORD_GAP_COUNT_BEAT    0u
+#define BTM_RECORD_GAP_COUNT_SHIFT   16
+#define BTM_RECORD_GAP_COUNT_MASK    0x00000000FFFF0000ull  /* saturates */
+#define BTM_RECORD_FLAGS_BEAT        0u
+#define BTM_RECORD_FLAGS_SHIFT       0
+#define BTM_RECORD_FLAGS_MASK        0x000000000000FFFFull
+#define BTM_RECORD_LABEL_BEAT        1u
+#define BTM_RECORD_LABEL_SHIFT       32
+#define BTM_RECORD_LABEL_MASK        0xFFFFFFFF00000000ull
+#define BTM_RECORD_INDEX_BEAT        1u
+#define BTM_RECORD_INDEX_SHIFT       0
+#define BTM_RECORD_INDEX_MASK        0x00000000FFFFFFFFull
+
+/* record flags */
+#define BTM_RECORD_FLAG_GAP          (1u << 0)
+#define BTM_RECORD_FLAG_SETTLING     (1u << 1)
+#define BTM_RECORD_FLAG_EPOCH        (1u << 2)
+#define BTM_RECORD_FLAG_LOCKED       (1u << 3)
+#define BTM_RECORD_FLAG_HOLDOVER     (1u << 4)
+#define BTM_RECORD_FLAG_SLEWING      (1u << 5)
+#define BTM_RECORD_FLAG_STEP         (1u << 6)
+#define BTM_RECORD_FLAG_INVALID      (1u << 7)
+
+/* channel status byte */
+#define BTM_CHANNEL_CLIP             (1u << 0)
+#define BTM_CHANNEL_UNSTABLE         (1u << 1)
+#define BTM_CHANNEL_TEST             (1u << 2)
+#define BTM_CHANNEL_INVALID          (1u << 3)
+#define BTM_CHANNEL_SOURCE_SHIFT     4
+#define BTM_CHANNEL_SOURCE_MASK      0x00000030u
+#define BTM_CHANNEL_SOURCE_A         0u
+#define BTM_CHANNEL_SOURCE_B         1u
+#define BTM_CHANNEL_SOURCE_AVERAGE   2u
+#define BTM_CHANNEL_SOURCE_CROSSFADE 3u
+#define BTM_CHANNEL_SETTLING         (1u << 6)
 
 #endif
