@@ -239,7 +239,8 @@ coef-check: test-sine-table | $(BUILD)
 	diff -q dv/tests/cases/btm_prototype.hex $(BUILD)/btm_prototype.hex
 	@echo "resampler prototype matches its generator"
 
-# the register header must carry every register of doc/interface.rst and doc/test.rst and compile as C99
+# the register header must carry every register of doc/interface.rst and doc/test.rst and the record
+# format of doc/interface.rst, and compile as C99
 header-check: | $(BUILD)
 	$(PYTHON) scripts/btm_regs_check.py --build $(BUILD)/header
 

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Compare sw/btm_regs.h with the register tables of doc/interface.rst and doc/test.rst."""
+"""Compare sw/btm_regs.h with the register and record tables of doc/interface.rst and doc/test.rst."""
 
 import argparse
 import os
@@ -28,6 +28,14 @@ PREFIX = {
     "GAIN_TRACK_PHASE": GAIN, "GAIN_TRACK_FREQ": GAIN, "GAIN_TRACK_DRIFT": GAIN,
     "GAIN_ACQ_PHASE": GAIN, "GAIN_ACQ_FREQ": GAIN, "GAIN_ACQ_DRIFT": GAIN,
 }
+
+# record header fields, by the start of their content in the beat table
+RECORD_FIELDS = {"format": "FORMAT", "channel count": "CHANNELS", "rate code": "RATE",
+                 "configuration generation": "GENERATION", "gap count": "GAP_COUNT",
+                 "record flags": "FLAGS", "pulse label": "LABEL", "sample index": "INDEX"}
+RECORD_CHANNEL_ROWS = {"status of channel c": "STATUS", "sample of channel c": "SAMPLE"}
+# channel counts at which the record macros are compared, for every channel c < C
+RECORD_SIZES = (1, 2, 7, 8, 9, 127, 128)
 
 errors = []
 
@@ -154,12 +162,13 @@ def read_header(build):
     for m in re.finditer(r"^#define (BTM_\w+)(\([\w, ]+\))?[ \t]+(.*?)[ \t]*(?:/\*(.*?)\*/)?$",
                          text, re.M):
         name, value, comment = m[1], m[3], (m[4] or "").strip()
-        if name == "BTM_REGS_H" or m[2] and "," in m[2]:
+        params = re.findall(r"\w+", m[2] or "")
+        if name == "BTM_REGS_H" or len(params) > 1 and not name.startswith("BTM_RECORD_"):
             continue
         if not value:
             sys.exit(f"error: {HEADER}: empty define {name}")
         if m[2]:
-            arrays[name] = value
+            arrays[name] = params
         else:
             raw[name] = value
         if name.startswith("BTM_REG_"):
@@ -175,6 +184,11 @@ def read_header(build):
     open(one_line, "w").write(include)
     run([gcc] + CFLAGS + ["-c", one_line, "-o", one_line[:-2] + ".o"])
     exprs = list(raw) + [f"{n}({i})" for n in arrays if n.startswith("BTM_REG_") for i in (0, 1)]
+    for name, params in arrays.items():
+        if name.startswith("BTM_RECORD_"):
+            if not set(params) <= {"channels", "c"}:
+                sys.exit(f"error: {HEADER}: {name} takes other than channels and c")
+            exprs += dict.fromkeys(record_call(name, params, C, c) for C, c in record_points())
     body = "".join(f'  printf("%s %llu\\n", "{e}", (unsigned long long)({e}));\n' for e in exprs)
     printer = os.path.join(build, "btm_regs_values.c")
     open(printer, "w").write(include + "#include <stdio.h>\n\nint main(void) {\n" + body
@@ -212,6 +226,123 @@ def header_ranges(reg, defines, raw):
                 bit = value.bit_length() - 1
                 ranges[name] = (bit, bit)
     return ranges
+
+
+def record_points():
+    return [(C, c) for C in RECORD_SIZES for c in range(C)]
+
+
+def record_call(name, params, C, c):
+    return f"{name}({','.join(str({'channels': C, 'c': c}[p]) for p in params)})"
+
+
+def formula(text):
+    """A beat or bit formula of the record section as a function of C and c, or None."""
+    expr = re.sub(r"ceil\((\w) ?/ ?(\d+)\)", r"-(-\1 // \2)", text)
+    expr = re.sub(r"(\d+) \(", r"\1 * (", expr.replace(" mod ", " % ").replace(" / ", " // "))
+    try:
+        code = compile(expr, "formula", "eval") if re.fullmatch(r"[\dCc+*%/() -]+", expr) else None
+    except SyntaxError:
+        code = None
+    return code and (lambda C, c=0: eval(code, {}, {"C": C, "c": c}))
+
+
+def check_records(defines, arrays, raw):
+    lines = open(DOCS[0]).read().splitlines()
+    checked = set()
+
+    def expect(name, value, where):
+        checked.add(name)
+        if name not in defines:
+            fail(f"{where}: no {name} in the header")
+        elif defines[name] != value:
+            fail(f"{where}: {name} is 0x{defines[name]:X}, document 0x{value:X}")
+        return defines.get(name) == value
+
+    # beat table
+    header_beats = 0
+    for cells in section_table(lines, "Output records", "Beat"):
+        beat, bits, content = cells
+        where = f"record beat {beat} bits {bits}"
+        m = re.fullmatch(r"(\d+)(?::(\d+))?", bits)
+        if beat.isdigit() and m:
+            header_beats = max(header_beats, int(beat) + 1)
+            hi, lo = int(m[1]), int(m[2] or m[1])
+            if content == "zero":
+                continue
+            name = next((n for k, n in RECORD_FIELDS.items() if content.startswith(k)), None)
+            if not name:
+                fail(f"cannot parse record row {cells}")
+                continue
+            expect(f"BTM_RECORD_{name}_BEAT", int(beat), where)
+            if hi == lo:
+                expect(f"BTM_RECORD_{name}", 1 << lo, where)
+                continue
+            expect(f"BTM_RECORD_{name}_SHIFT", lo, where)
+            expect(f"BTM_RECORD_{name}_MASK", (1 << hi + 1) - (1 << lo), where)
+            value = re.search(r", (0x[0-9A-Fa-f]+)$", content)
+            if value:
+                expect(f"BTM_RECORD_{name}_VALUE", int(value[1], 16), where)
+            continue
+
+        # per-channel rows, compared at every channel of the sizes above
+        m = re.fullmatch(r"(.+) \+ (\d+):(\d+)", bits)
+        name = next((n for k, n in RECORD_CHANNEL_ROWS.items() if content.startswith(k)), None)
+        beat_of, offset_of = formula(beat), m and formula(m[1])
+        if not name or not beat_of or not offset_of:
+            fail(f"cannot parse record row {cells}")
+            continue
+        hi, lo = int(m[2]), int(m[3])
+        for part, value_of in (("BEAT", beat_of), ("SHIFT", lambda C, c: offset_of(C, c) + lo),
+                               ("MASK", lambda C, c: ((1 << hi - lo + 1) - 1) << offset_of(C, c) + lo)):
+            macro = f"BTM_RECORD_{name}_{part}"
+            checked.add(macro)
+            if macro not in arrays:
+                fail(f"{where}: no {macro}() in the header")
+                continue
+            for C, c in record_points():
+                if not expect(record_call(macro, arrays[macro], C, c), value_of(C, c),
+                              f"{where} at C = {C}, c = {c}"):
+                    break
+        width = re.search(r"(\d+) bits", content)
+        if width:
+            expect(f"BTM_RECORD_{name}_BITS", int(width[1]), where)
+
+    # record length
+    expect("BTM_RECORD_HEADER_BEATS", header_beats, "record beat table")
+    text = " ".join(lines)
+    length = re.search(r"one record of ``HeaderBeats( [^`]*)`` beats", text)
+    length_of = length and formula("0" + length[1])
+    if not length_of:
+        fail("cannot parse the record length in the Output records section")
+    checked.add("BTM_RECORD_BEATS")
+    for C in RECORD_SIZES if length_of else ():
+        if not expect(f"BTM_RECORD_BEATS({C})", header_beats + length_of(C), f"record length at C = {C}"):
+            break
+
+    # record flags and channel status
+    for title, prefix in (("Record flags", "BTM_RECORD_FLAG_"), ("Channel status", "BTM_CHANNEL_")):
+        for cells in section_table(lines, title, "Bit"):
+            bit, name, content = cells
+            m = re.fullmatch(r"(\d+)(?::(\d+))?", bit)
+            if not m or not (re.fullmatch(r"[A-Z][A-Z0-9_]+", name) or name == "zero"):
+                fail(f"cannot parse {title.lower()} row {cells}")
+                continue
+            hi, lo = int(m[1]), int(m[2] or m[1])
+            where = f"{title.lower()} bit {bit}"
+            if name == "zero":
+                continue
+            if hi == lo:
+                expect(prefix + name, 1 << lo, where)
+                continue
+            expect(f"{prefix}{name}_SHIFT", lo, where)
+            expect(f"{prefix}{name}_MASK", (1 << hi + 1) - (1 << lo), where)
+            for value, label in re.findall(r"(\d+) (\w+)", content.partition(": ")[2]):
+                expect(f"{prefix}{name}_{label.upper()}", int(value), where)
+
+    for name in list(raw) + list(arrays):
+        if name.startswith(("BTM_RECORD_", "BTM_CHANNEL_")) and name not in checked:
+            fail(f"{name}: not in the record format of {DOCS[0]}")
 
 
 def check(regs, defines, arrays, raw, access):
@@ -290,12 +421,14 @@ def main():
         if not os.path.isfile(path):
             sys.exit(f"error: {path} not found")
     regs = read_docs()
-    check(regs, *read_header(args.build))
+    defines, arrays, raw, access = read_header(args.build)
+    check(regs, defines, arrays, raw, access)
+    check_records(defines, arrays, raw)
     for message in errors:
         print("error:", message)
     if errors:
         sys.exit(f"{len(errors)} differences between {HEADER} and the documents")
-    print(f"{HEADER} matches the {len(regs)} registers of {' and '.join(DOCS)}")
+    print(f"{HEADER} matches the {len(regs)} registers of {' and '.join(DOCS)} and the record format")
 
 
 if __name__ == "__main__":

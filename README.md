@@ -75,8 +75,8 @@ RTL is SystemVerilog for one 409.6 MHz clock on ASAP7.
   and PSLVERR, shadow configuration applied at a commanded timepulse label, coefficient loading with
   CRC-32 (final filter banks and the 8,192-entry resampler prototype), bank and prototype protection
   (the stopped bank included until the local stages have stopped), a latched 64-bit timestamp, WINDOW
-  limited to 131,071 cycles, servo settings and readouts, one level interrupt. The software header is
-  `sw/btm_regs.h`.
+  limited to 131,071 cycles, servo settings and readouts, one level interrupt. The software header,
+  `sw/btm_regs.h`, also gives the record layout, record flags and channel status bits.
 
 ## Building and testing
 
@@ -89,7 +89,9 @@ make ci
 It runs `lint` (Verilator -Wall and slang on three builds, Verible format check), `coef-check` (the
 committed coefficient package, sine table and resampler prototype against their generators),
 `header-check` (every register, offset, access type, field and reset value of `sw/btm_regs.h` against the
-register tables of `doc/interface.rst` and `doc/test.rst`, and the header compiled by gcc as strict C99), `elab`
+register tables of `doc/interface.rst` and `doc/test.rst`, the record beats, header fields, record flags
+and channel status bits against the output record tables of `doc/interface.rst`, and the header compiled
+by gcc as strict C99), `elab`
 (Yosys reads the whole design and finds no latch, loop, undriven or multiply driven net), `formal`
 (SymbiYosys proofs at small sizes, see `doc/formal.rst`), `coverage` (the unit and fast top-level tests,
 fixed seeds, assertions on, random RAM and flop contents at time zero, built with line, branch and
