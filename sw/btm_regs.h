@@ -293,6 +293,7 @@
 #define BTM_ERROR_ALL                0x000001FFu
 
 /* WINDOW, cycles, refused above this */
+#define BTM_WINDOW_MASK              0x0001FFFFu
 #define BTM_WINDOW_MAX               131071u
 
 /* MISS_LIMIT */
