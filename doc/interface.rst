@@ -156,7 +156,7 @@ Offset    Name                 Access   Reset       Fields
 0x04C     TIMESTAMP_HI         RO       0           upper half latched by the last TIMESTAMP_LO read
 0x050     LAST_LABEL           RO       0           label of the last pulse
 0x054     NEXT_LABEL           RW       0           label of the next pulse, used once
-0x058     WINDOW               RW       40960       acceptance half-width in cycles (100 us), at most 131,071
+0x058     WINDOW               RW       40960       16:0 acceptance half-width in cycles (100 us), at most 131,071
 0x05C     MISS_LIMIT           RW       3           7:0 missed pulses before holdover
 0x060     GLITCH_COUNT         RO       0           pulses outside the window, saturating
 0x064     MISSED_COUNT         RO       0           missed pulses, saturating
@@ -361,7 +361,8 @@ COEF_SELECT          the target is bank n and bank n is protected, or the target
 COEF_DATA            PSTRB is not 0xF, no target is selected, the target is protected, or COEF_ADDR has reached the target's word count
 COEF_CHECK           bit 0 is written 1 and no target is selected or the target is protected
 SLEW_LIMIT           the value (bits 21:0) is above 3,518,437 (``MaxSlewLimit``)
-WINDOW               the value is 131,072 (2^17) or above (``MaxWindow`` is 131,071)
+WINDOW               the value is 131,072 (2^17) or above, so one of bits 31:17 is set
+                     (``MaxWindow`` is 131,071)
 GROUP_DELAY[c]       PSTRB bits 2:0 are not all set, the value (bits 23:0) is above 0x07FFFF (``MaxGroupDelay``), or a transition is in progress
 ===================  ==================================================================================================================
 
@@ -622,22 +623,21 @@ Each output instant produces one record of ``HeaderBeats + ceil(C / 8) + ceil(C 
 ``tlast`` on the last beat. ``tdata``, ``tkeep`` and ``tlast`` are stable while ``tvalid`` is high and
 ``tready`` is low, and ``tvalid`` never waits for ``tready``.
 
-================  ====================  =============================================================
-Beat              Bits                  Content
-================  ====================  =============================================================
-0                 63:56                 format, 0x01
-0                 55:48                 channel count C
-0                 47:45                 rate code r of the record
-0                 44                    configuration generation
-0                 43:32                 zero
-0                 31:16                 gap count, records lost just before this one (saturates at 65535)
-0                 15:0                  record flags (table below)
-1                 63:32                 pulse label
-1                 31:0                  sample index within the pulse interval, 0 to N - 1
-2 + c / 8         8 (c mod 8) + 7:0     status of channel c (table below)
-2 + ceil(C/8) +   32 (c mod 2) + 31:0   sample of channel c, 24 bits sign-extended to 32
-c / 2
-================  ====================  =============================================================
+======================  ====================  =============================================================
+Beat                    Bits                  Content
+======================  ====================  =============================================================
+0                       63:56                 format, 0x01
+0                       55:48                 channel count C
+0                       47:45                 rate code r of the record
+0                       44                    configuration generation
+0                       43:32                 zero
+0                       31:16                 gap count, records lost just before this one (saturates at 65535)
+0                       15:0                  record flags (table below)
+1                       63:32                 pulse label
+1                       31:0                  sample index within the pulse interval, 0 to N - 1
+2 + c / 8               8 (c mod 8) + 7:0     status of channel c (table below)
+2 + ceil(C/8) + c / 2   32 (c mod 2) + 31:0   sample of channel c, 24 bits sign-extended to 32
+======================  ====================  =============================================================
 
 ``tkeep`` is 0xFF on every beat except the last sample beat when C is odd, where it is 0x0F and the upper
 half of ``tdata`` is zero. Status bytes beyond channel C - 1 are zero.
