@@ -1129,9 +1129,11 @@ The runs below were made on the design with the drift per tick. Figures are in n
 Run (make target)               Result  Figures
 ==============================  ======  ====================================================================
 ``test-servo_bow``              pass    profile spread 0.001 at +50 ppm and at -50 ppm (1.251 on the grid
-                                        before the change), loop peaks 13.94 and 13.22
+                                        before the change), loop peaks 13.33 and 12.65 on the present
+                                        design (13.94 and 13.22 at the former tracking defaults)
 ``test-servo_period``           pass    pulse period 1 s, 0.5 s and 1 s with two drift rescales, no lock
-                                        loss, peak 13.25
+                                        loss, peak 11.57 on the present design (13.25 at the former
+                                        tracking defaults)
 ``test-servo_drift_limit``      pass    d at both limits (149 and 148 contexts), rule values as grid.rst
 ``long-servo_noise``            pass    loop noise 3.77, peak 16.93, run means within +/-0.39
 ``long-servo_dropouts``         pass    loop noise 3.78, peak 15.84
