@@ -12,7 +12,11 @@ Testbench
 ---------
 
 The testbench is plain SystemVerilog (classes, interfaces and tasks) and runs under Verilator 5.052 with
-``--timing`` and ``--assert``. All bound checkers of the units in ``rtl/btm_dfe.f`` are compiled in.
+``--timing`` and ``--assert``. All bound checkers of the units in ``rtl/btm_dfe.f`` are compiled in,
+together with the APB and stream protocol checkers (``btm_apb_chk`` and ``btm_axis_chk``). These are
+bound at ``btm_regs`` and ``btm_framer`` as in the unit benches, and again at the ports of ``btm_dfe``
+by ``btm_dfe_chk``, which takes ``rst_n`` as its reset so that the cycles before the synchronizer
+releases are checked as well.
 Random numbers come from one xorshift generator per component, seeded from ``+seed``, so a run never
 depends on the order in which processes wake. The Makefile starts every run with
 ``+verilator+rand+reset+2 +btm_ram_random``, so flops and RAMs hold random values at time zero.

@@ -1,6 +1,8 @@
 # top-level tests of btm_dfe (tb_btm_dfe), one binary per parameter set
 TOP_RTL = $(shell sed -e 's/\#.*//' rtl/btm_dfe.f 2>/dev/null)
 TOP_CHECKERS = $(foreach f,$(sort $(wildcard dv/checkers/btm_*_chk.sv)),$(if $(filter rtl/$(patsubst %_chk.sv,%,$(notdir $(f))).sv,$(TOP_RTL)),$(f)))
+# protocol checkers, bound at btm_regs and btm_framer and by btm_dfe_chk at the top's ports
+TOP_CHECKERS += dv/checkers/btm_apb_chk.sv dv/checkers/btm_axis_chk.sv
 TOP_TB = dv/tb/btm_tb_if.sv dv/tb/btm_tb_pkg.sv dv/model/btm_model_pkg.sv dv/tb/tb_btm_dfe.sv \
 	$(wildcard dv/tb/*.svh) $(wildcard dv/model/*.svh)
 TOP_SRC = $(TOP_RTL) $(TOP_CHECKERS) $(TOP_TB)
