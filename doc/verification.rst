@@ -53,7 +53,10 @@ timing meter           least-squares fit of amplitude and phase of the known ton
                        below
 APB host               read, write and check tasks with the expected PSLVERR of each access
 AXI4-Stream sink       random or scheduled backpressure, payload stability and tvalid checks,
-                       record assembly and parsing of every field of the record format
+                       record assembly and parsing of every field of the record format. With
+                       ``+ready_hold=n`` it holds ``tready`` low from the start until ``tvalid``
+                       has been high for n cycles, so a design whose ``tvalid`` waits for
+                       ``tready`` stops at the record watchdog.
 scoreboard             invariants listed below
 model                  bit-exact transaction-level model of the chain, below
 test DAC loop          with ``+dac_loop=c``, modulator A of channel c is replaced by ``test_dac_o``,
@@ -234,7 +237,8 @@ final design`_, taken with about 8 jobs on the 8 cores.
    * - top_smoke
      - C1 M2
      - r = 0, 64-tap linear bank loaded with CRC, apply at the first pulse, 40 records; also checks
-       that ``mod_clk_a_o`` rises at phase 0 of the time base
+       that ``mod_clk_a_o`` rises at phase 0 of the time base. ``tready`` is held low until
+       ``tvalid`` has been high for 256 cycles
      - 9 M
      - 65 s
      - fast

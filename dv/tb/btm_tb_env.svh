@@ -408,6 +408,9 @@ endtask
 task automatic finish_test();
   bit [31:0] value;
   record_timeout = 0;
+  if (sink.hold_cycles != 0 && !sink.hold_done)
+    fail($sformatf("tready held low, tvalid high for only %0d of %0d cycles", sink.hold_valid,
+                   sink.hold_cycles));
   board.report();
   $display("model: %0d records compared sample by sample, %0d detections", model.checked,
            model.detections);

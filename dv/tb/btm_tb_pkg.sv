@@ -530,6 +530,9 @@ package btm_tb_pkg;
     real ready_probability;
     longint unsigned stall_from;
     longint unsigned stall_until;
+    int unsigned hold_cycles;
+    int unsigned hold_valid;
+    bit hold_done;
     longint unsigned cycle;
     longint unsigned beats_total;
     int unsigned records;
@@ -551,6 +554,9 @@ package btm_tb_pkg;
       ready_probability = 1.0;
       stall_from = 0;
       stall_until = 0;
+      hold_cycles = 0;
+      hold_valid = 0;
+      hold_done = 0;
       cycle = 0;
       beats_total = 0;
       records = 0;
@@ -571,9 +577,16 @@ package btm_tb_pkg;
       held_valid = 0;
     endfunction
 
-    // tready for the next edge
+    // tready for the next edge. with hold_cycles set, tready stays low from the start until tvalid
+    // has been high for that many cycles, because a master must not wait for tready
     function bit next_ready();
       if (!enabled) return 0;
+      if (hold_cycles != 0 && !hold_done) begin
+        if (hold_valid < hold_cycles) return 0;
+        hold_done = 1;
+        $display("axis: tvalid high for %0d cycles with tready low, tready released at cycle %0d",
+                 hold_valid, cycle);
+      end
       if (cycle >= stall_from && cycle < stall_until) return 0;
       return (ready_probability >= 1.0) || (rng.uniform() < ready_probability);
     endfunction
@@ -583,6 +596,7 @@ package btm_tb_pkg;
       btm_record record;
       string problem;
       cycle++;
+      if (hold_cycles != 0 && !hold_done && vif.tvalid) hold_valid++;
       if (held_valid) begin
         if (!vif.tvalid) error("tvalid dropped before the handshake");
         else if (vif.tdata != held_data || vif.tkeep != held_keep || vif.tlast != held_last)

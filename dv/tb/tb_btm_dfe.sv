@@ -387,6 +387,7 @@ module tb_btm_dfe #(
     host = new(apb);
     host.idle();
     sink  = new(axis, C, seed + 29);
+    sink.hold_cycles = plusarg_int("ready_hold", 0);
     board = new(C);
     model = new(C, M, MaxTaps);
     board.checkers.push_back(model);

@@ -49,7 +49,7 @@ TOP_LONG += top_c4 top_c16 top_c128 top_rate3_settled top_rate4_settled \
 	top_timing_m50_r4_l64 top_timing_p50_r0_m64 top_timing_m50_r0_m64 top_holdover_under \
 	top_holdover_over top_holdover_late top_bank_shorten top_rate_epoch_two top_rate_epoch_none
 
-$(eval $(call top_test,top_smoke,top_c1_m2,$(C1M2),+test=smoke +check_clock_phase +seed=1,9000000))
+$(eval $(call top_test,top_smoke,top_c1_m2,$(C1M2),+test=smoke +check_clock_phase +ready_hold=256 +seed=1,9000000))
 $(eval $(call top_test,top_rate1,top_c1_m2,$(C1M2),+test=run +rate=1 +taps=64 +minimum=1 +records=24 +seed=2,8000000))
 $(eval $(call top_test,top_rate2,top_c1_m2,$(C1M2),+test=run +rate=2 +taps=64 +records=12 +seed=3,16000000))
 $(eval $(call top_test,top_rate3,top_c1_m2,$(C1M2),+test=run +rate=3 +taps=64 +records=8 +seed=4,27000000))
