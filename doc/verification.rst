@@ -173,7 +173,10 @@ The register side is checked where a test makes it observable: ACTIVE0 and ACTIV
 GAP_COUNT against the gap counts in the records, CONFIG_ERROR_COUNT and the interrupt status after a
 refused apply, COEF_ADDR and COEF_CRC_ACTUAL after a load (CRC-32 of IEEE 802.3 over the 32-bit words,
 least significant byte first), GLITCH_COUNT, MISSED_COUNT, INSTABILITY_COUNT and INSTABILITY_LAST, and
-ERROR_INFO at the end of every test.
+ERROR_INFO at the end of every test. At the end of ``top_smoke`` and ``top_backpressure`` RECORD_COUNT
+must equal the number of records received since reset, modulo 2^32. It is read while ``tvalid`` stays
+low for 256 cycles before and after the read, so that no record is in the FIFO, and a read with a
+record on the stream is repeated, up to eight times.
 
 Two watchdogs end a run with ``$fatal``: the cycle budget of the test, and a record timeout of 4 M cycles
 while records are awaited. Before the failure message the testbench prints the records received, those
@@ -238,7 +241,7 @@ final design`_, taken with about 8 jobs on the 8 cores.
      - C1 M2
      - r = 0, 64-tap linear bank loaded with CRC, apply at the first pulse, 40 records; also checks
        that ``mod_clk_a_o`` rises at phase 0 of the time base. ``tready`` is held low until
-       ``tvalid`` has been high for 256 cycles
+       ``tvalid`` has been high for 256 cycles, and RECORD_COUNT is read at the end
      - 9 M
      - 65 s
      - fast
@@ -300,7 +303,7 @@ final design`_, taken with about 8 jobs on the 8 cores.
    * - top_backpressure
      - C2 M2
      - 30 % ready, then a stall of 38 records that overflows the FIFO, then a second overflow with
-       an epoch and a bank switch inside it; gap flags, counts and GAP_COUNT
+       an epoch and a bank switch inside it; gap flags, counts, GAP_COUNT and RECORD_COUNT
      - 28 M
      - 164 s
      - fast

@@ -13,6 +13,7 @@ task automatic reset_dut(input int unsigned cycles = 16);
   while (host.busy) @(posedge clk);
   sink_live = 0;
   sink.drop_partial();
+  records_at_reset = sink.records;
   rst_n = 1'b0;
   #(PeriodNs * 0.05);
   $asserton;
@@ -403,6 +404,35 @@ task automatic set_tones(input real amplitude, input real base_hz = 37.0);
     board.tone_frequency[c] = frequency;
     board.tone_amplitude[c] = amplitude;
   end
+endtask
+
+// RECORD_COUNT against the records received since reset. the stream must be idle before and after
+// the read, or a record may sit in the fifo that the sink has not counted. the register and the
+// difference of the sink's counts both wrap at 2^32
+task automatic check_record_count();
+  bit [31:0] count;
+  bit [31:0] received;
+  longint unsigned beats;
+  int unsigned quiet;
+  for (int attempt = 0; attempt < 8; attempt++) begin
+    quiet = 0;
+    while (quiet < RecordCountQuiet) begin
+      @(posedge clk);
+      quiet = axis.tvalid ? 0 : quiet + 1;
+    end
+    beats = sink.beats_total;
+    received = sink.records - records_at_reset;
+    read_register(RegRecordCount, count);
+    repeat (RecordCountQuiet) @(posedge clk);
+    if (!axis.tvalid && sink.beats_total == beats) begin
+      $display("RECORD_COUNT %0d, %0d records received since reset", count, received);
+      if (count != received)
+        fail($sformatf("RECORD_COUNT %0d, but %0d records were received since reset", count,
+                       received));
+      return;
+    end
+  end
+  fail("no idle stream around a RECORD_COUNT read in 8 attempts");
 endtask
 
 task automatic finish_test();

@@ -23,6 +23,11 @@ function automatic void check_reset_outputs(input string when);
 endfunction
 
 localparam int unsigned PowerUpEdges = 4;
+// records that the sink had taken when rst_n last fell, where RECORD_COUNT starts from zero
+int unsigned records_at_reset = 0;
+// cycles with tvalid low around a RECORD_COUNT read, longer than a record takes from the fifo write
+// to tvalid
+localparam int unsigned RecordCountQuiet = 256;
 function automatic void check_clock_rise(input longint unsigned at);
   if (!check_clock_phase || !origin_known || (at - period0_cycle) % 400 == 0) return;
   if (clock_phase_errors < 4)

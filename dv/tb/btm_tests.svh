@@ -81,6 +81,7 @@ task automatic test_smoke();
   prepare_bank(0, 64, 0);
   start_first(0, 0, 200, 1);
   run_records(40);
+  check_record_count();
 endtask
 
 // one configuration from plusargs: rate, taps, minimum, period_ms, records, phase, ready
@@ -170,6 +171,7 @@ task automatic test_backpressure();
   if (gaps != board.gap_records)
     fail($sformatf("GAP_COUNT %0d, records report %0d lost", gaps, board.gap_records));
   if (board.epochs != 2) fail($sformatf("%0d epochs seen across the overflow", board.epochs));
+  check_record_count();
 endtask
 
 // a failed crc leaves the bank invalid and an apply that selects it is refused
