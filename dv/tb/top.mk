@@ -37,10 +37,12 @@ TOP_FAST := top_smoke top_rate1 top_rate2 top_rate3 top_rate4 top_lin256_c2 top_
 	top_timepulse top_ppm_minus top_power5
 TOP_FAST += top_timing_p50_r0_l64 top_stop_protect
 
-# kept out of the fast tier, each with the fast test that covers what it adds: top_c5 (odd C by
-# top_m1_c3, backpressure by top_backpressure), top_ppm_plus (the same stimulus in
-# top_timing_p50_r0_l64), top_power7 and top_power11 (a synchronizer that starts in reset by
-# top_power5, r = 2 by top_rate2, 256 taps at C = 2 by top_lin256_c2 and top_min256_c2)
+# kept out of the fast tier, each with the tests of CI that cover what it adds: top_c5 (random
+# ready by top_backpressure, C = 5 by final_fir_t96_c5, pair_c5 and pair_m1_c5), top_ppm_plus (the
+# same stimulus in top_timing_p50_r0_l64), top_power7 and top_power11 (a synchronizer that starts
+# in reset by top_power5, r = 2 by halfband_s256_r2 and token_rate2, 256 taps at C = 2 by
+# top_min256_c2). CI_MOVED in the Makefile takes more top-level tests out of CI, and the
+# verification document names what covers each of them
 TOP_LONG := top_c5 top_ppm_plus top_power7 top_power11
 TOP_LONG += top_c4 top_c16 top_c128 top_rate3_settled top_rate4_settled \
 	top_timing_m50_r0_l64 top_timing_p50_r0_l256 top_timing_m50_r0_l256 top_timing_p50_r2_l64 \
