@@ -12,7 +12,11 @@ Testbench
 ---------
 
 The testbench is plain SystemVerilog (classes, interfaces and tasks) and runs under Verilator 5.052 with
-``--timing`` and ``--assert``. All bound checkers of the units in ``rtl/btm_dfe.f`` are compiled in.
+``--timing`` and ``--assert``. All bound checkers of the units in ``rtl/btm_dfe.f`` are compiled in,
+together with the APB and stream protocol checkers (``btm_apb_chk`` and ``btm_axis_chk``). These are
+bound at ``btm_regs`` and ``btm_framer`` as in the unit benches, and again at the ports of ``btm_dfe``
+by ``btm_dfe_chk``, which takes ``rst_n`` as its reset so that the cycles before the synchronizer
+releases are checked as well.
 Random numbers come from one xorshift generator per component, seeded from ``+seed``, so a run never
 depends on the order in which processes wake. The Makefile starts every run with
 ``+verilator+rand+reset+2 +btm_ram_random``, so flops and RAMs hold random values at time zero.
@@ -49,7 +53,10 @@ timing meter           least-squares fit of amplitude and phase of the known ton
                        below
 APB host               read, write and check tasks with the expected PSLVERR of each access
 AXI4-Stream sink       random or scheduled backpressure, payload stability and tvalid checks,
-                       record assembly and parsing of every field of the record format
+                       record assembly and parsing of every field of the record format. With
+                       ``+ready_hold=n`` it holds ``tready`` low from the start until ``tvalid``
+                       has been high for n cycles, so a design whose ``tvalid`` waits for
+                       ``tready`` stops at the record watchdog.
 scoreboard             invariants listed below
 model                  bit-exact transaction-level model of the chain, below
 test DAC loop          with ``+dac_loop=c``, modulator A of channel c is replaced by ``test_dac_o``,
@@ -172,7 +179,10 @@ The register side is checked where a test makes it observable: ACTIVE0 and ACTIV
 GAP_COUNT against the gap counts in the records, CONFIG_ERROR_COUNT and the interrupt status after a
 refused apply, COEF_ADDR and COEF_CRC_ACTUAL after a load (CRC-32 of IEEE 802.3 over the 32-bit words,
 least significant byte first), GLITCH_COUNT, MISSED_COUNT, INSTABILITY_COUNT and INSTABILITY_LAST, and
-ERROR_INFO at the end of every test.
+ERROR_INFO at the end of every test. At the end of ``top_smoke`` and ``top_backpressure`` RECORD_COUNT
+must equal the number of records received since reset, modulo 2^32. It is read while ``tvalid`` stays
+low for 256 cycles before and after the read, so that no record is in the FIFO, and a read with a
+record on the stream is repeated, up to eight times.
 
 Two watchdogs end a run with ``$fatal``: the cycle budget of the test, and a record timeout of 4 M cycles
 while records are awaited. Before the failure message the testbench prints the records received, those
@@ -236,7 +246,8 @@ final design`_, taken with about 8 jobs on the 8 cores.
    * - top_smoke
      - C1 M2
      - r = 0, 64-tap linear bank loaded with CRC, apply at the first pulse, 40 records; also checks
-       that ``mod_clk_a_o`` rises at phase 0 of the time base
+       that ``mod_clk_a_o`` rises at phase 0 of the time base. ``tready`` is held low until
+       ``tvalid`` has been high for 256 cycles, and RECORD_COUNT is read at the end
      - 9 M
      - 65 s
      - fast
@@ -298,7 +309,7 @@ final design`_, taken with about 8 jobs on the 8 cores.
    * - top_backpressure
      - C2 M2
      - 30 % ready, then a stall of 38 records that overflows the FIFO, then a second overflow with
-       an epoch and a bank switch inside it; gap flags, counts and GAP_COUNT
+       an epoch and a bank switch inside it; gap flags, counts, GAP_COUNT and RECORD_COUNT
      - 28 M
      - 164 s
      - fast

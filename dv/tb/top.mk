@@ -1,6 +1,8 @@
 # top-level tests of btm_dfe (tb_btm_dfe), one binary per parameter set
 TOP_RTL = $(shell sed -e 's/\#.*//' rtl/btm_dfe.f 2>/dev/null)
 TOP_CHECKERS = $(foreach f,$(sort $(wildcard dv/checkers/btm_*_chk.sv)),$(if $(filter rtl/$(patsubst %_chk.sv,%,$(notdir $(f))).sv,$(TOP_RTL)),$(f)))
+# protocol checkers, bound at btm_regs and btm_framer and by btm_dfe_chk at the top's ports
+TOP_CHECKERS += dv/checkers/btm_apb_chk.sv dv/checkers/btm_axis_chk.sv
 TOP_TB = dv/tb/btm_tb_if.sv dv/tb/btm_tb_pkg.sv dv/model/btm_model_pkg.sv dv/tb/tb_btm_dfe.sv \
 	$(wildcard dv/tb/*.svh) $(wildcard dv/model/*.svh)
 TOP_SRC = $(TOP_RTL) $(TOP_CHECKERS) $(TOP_TB)
@@ -35,10 +37,12 @@ TOP_FAST := top_smoke top_rate1 top_rate2 top_rate3 top_rate4 top_lin256_c2 top_
 	top_timepulse top_ppm_minus top_power5
 TOP_FAST += top_timing_p50_r0_l64 top_stop_protect
 
-# kept out of the fast tier, each with the fast test that covers what it adds: top_c5 (odd C by
-# top_m1_c3, backpressure by top_backpressure), top_ppm_plus (the same stimulus in
-# top_timing_p50_r0_l64), top_power7 and top_power11 (a synchronizer that starts in reset by
-# top_power5, r = 2 by top_rate2, 256 taps at C = 2 by top_lin256_c2 and top_min256_c2)
+# kept out of the fast tier, each with the tests of CI that cover what it adds: top_c5 (random
+# ready by top_backpressure, C = 5 by final_fir_t96_c5, pair_c5 and pair_m1_c5), top_ppm_plus (the
+# same stimulus in top_timing_p50_r0_l64), top_power7 and top_power11 (a synchronizer that starts
+# in reset by top_power5, r = 2 by halfband_s256_r2 and token_rate2, 256 taps at C = 2 by
+# top_min256_c2). CI_MOVED in the Makefile takes more top-level tests out of CI, and the
+# verification document names what covers each of them
 TOP_LONG := top_c5 top_ppm_plus top_power7 top_power11
 TOP_LONG += top_c4 top_c16 top_c128 top_rate3_settled top_rate4_settled \
 	top_timing_m50_r0_l64 top_timing_p50_r0_l256 top_timing_m50_r0_l256 top_timing_p50_r2_l64 \
@@ -47,7 +51,7 @@ TOP_LONG += top_c4 top_c16 top_c128 top_rate3_settled top_rate4_settled \
 	top_timing_m50_r4_l64 top_timing_p50_r0_m64 top_timing_m50_r0_m64 top_holdover_under \
 	top_holdover_over top_holdover_late top_bank_shorten top_rate_epoch_two top_rate_epoch_none
 
-$(eval $(call top_test,top_smoke,top_c1_m2,$(C1M2),+test=smoke +check_clock_phase +seed=1,9000000))
+$(eval $(call top_test,top_smoke,top_c1_m2,$(C1M2),+test=smoke +check_clock_phase +ready_hold=256 +seed=1,9000000))
 $(eval $(call top_test,top_rate1,top_c1_m2,$(C1M2),+test=run +rate=1 +taps=64 +minimum=1 +records=24 +seed=2,8000000))
 $(eval $(call top_test,top_rate2,top_c1_m2,$(C1M2),+test=run +rate=2 +taps=64 +records=12 +seed=3,16000000))
 $(eval $(call top_test,top_rate3,top_c1_m2,$(C1M2),+test=run +rate=3 +taps=64 +records=8 +seed=4,27000000))
