@@ -544,16 +544,31 @@ module tb_btm_regs;
     bit error;
     int waits;
     bit aborted;
+    logic [63:0] setup_count;
+    logic [31:0] cycle_high;
+
+    // CYCLE_HI reads zero until a CYCLE_LO read latches the count of its setup cycle
+    rd_expect(RegCycleHi, 0, "CYCLE_HI reset value");
+    cycle_high = '0;
+
     for (int a = 0; a < 4096; a += 4) begin
       reg_info_t r;
       logic [11:0] addr;
       addr = 12'(a) | 12'($urandom_range(0, 3));
       r = info(12'(a));
+      setup_count = cycle;
       apb(1'b0, addr, '0, '0, data, error, waits, aborted);
       if (!r.mapped) begin
         check(error && data == '0, $sformatf("unmapped read %03h: err %0d data %08h", a, error, data
               ));
-      end else if (12'(a) != RegCycleLo && 12'(a) != RegCycleHi) begin
+      end else if (12'(a) == RegCycleLo) begin
+        check(!error && data == setup_count[31:0], $sformatf(
+              "CYCLE_LO %08h, count of the setup cycle %016h", data, setup_count));
+        cycle_high = setup_count[63:32];
+      end else if (12'(a) == RegCycleHi) begin
+        check(!error && data == cycle_high, $sformatf(
+              "CYCLE_HI %08h, expected %08h from the CYCLE_LO read", data, cycle_high));
+      end else begin
         check(!error && data == r.reset, $sformatf(
               "reset value of %03h: %08h, expected %08h", a, data, r.reset));
       end
