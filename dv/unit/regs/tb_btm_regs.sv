@@ -319,6 +319,39 @@ module tb_btm_regs;
     check(error == expect_error, $sformatf("write to %03h with pulse: PSLVERR %0d", addr, error));
   endtask
 
+  // one cycle of the input behind an interrupt source, overrun input unit for INTERNAL_ERROR
+  task automatic raise_source(input int unsigned source, input int unsigned unit = 0);
+    case (source)
+      IrqPulse: begin
+        pulse_valid     = 1'b1;
+        pulse.label     = 32'h66;
+        pulse.timestamp = cycle;
+        pulse.predicted = 1'b0;
+      end
+      IrqGlitch: glitch = 1'b1;
+      IrqMissedPulse: missed = 1'b1;
+      IrqHoldover: holdover_enter = 1'b1;
+      IrqStep: step = 1'b1;
+      IrqInstability: instability = 1'b1;
+      IrqPairFallback: pair_fallback = 1'b1;
+      IrqGap: gap = 1'b1;
+      IrqInternalError: overrun[unit] = 1'b1;
+      IrqLockLost: lock_lost = 1'b1;
+      default: $fatal(1, "interrupt %0d has no input", source);
+    endcase
+    @(negedge clk);
+    pulse_valid    = 1'b0;
+    glitch         = 1'b0;
+    missed         = 1'b0;
+    holdover_enter = 1'b0;
+    step           = 1'b0;
+    instability    = 1'b0;
+    pair_fallback  = 1'b0;
+    gap            = 1'b0;
+    overrun        = '0;
+    lock_lost      = 1'b0;
+  endtask
+
   // monitors
 
   typedef struct packed {
@@ -1414,9 +1447,72 @@ module tb_btm_regs;
     check(gd_engine_reads > 200, $sformatf("engine reads checked: %0d", gd_engine_reads));
   endtask
 
+  // one interrupt source alone, then a clear of its bit that meets a new event
+  task automatic check_source(input int unsigned source, input int unsigned unit = 0);
+    logic [31:0] irq_bit;
+    logic [31:0] error_bit;
+    string name;
+    irq_bit   = 32'd1 << source;
+    error_bit = (source == IrqInternalError) ? 32'd1 << unit : 32'd0;
+    name      = $sformatf("interrupt %0d (unit %0d)", source, unit);
+
+    // its bit in the cycle after the event, the line one cycle later
+    wr(RegIrqEnable, irq_bit);
+    raise_source(source, unit);
+    check(!irq, {name, ": irq_o before its status bit"});
+    idle(1);
+    check(irq, {name, ": irq_o"});
+    rd_expect(RegIrqStatus, irq_bit, name);
+    rd_expect(RegErrorInfo, error_bit, name);
+
+    // every other source enabled
+    wr(RegIrqEnable, 32'h1fff & ~irq_bit);
+    idle(1);
+    check(!irq, {name, ": irq_o with the source masked"});
+
+    // write one to clear in the cycle of a new event
+    fork
+      wr(RegIrqStatus, irq_bit);
+      begin
+        idle(1);
+        #0.1 check(psel && penable && pready, {name, ": event outside the access cycle"});
+        raise_source(source, unit);
+      end
+    join
+    rd_expect(RegIrqStatus, irq_bit, {name, " kept through its clear"});
+    if (error_bit != 0) begin
+      fork
+        wr(RegErrorInfo, error_bit);
+        begin
+          idle(1);
+          #0.1 check(psel && penable && pready, {name, ": event outside the access cycle"});
+          raise_source(source, unit);
+        end
+      join
+      rd_expect(RegErrorInfo, error_bit, {name, " kept through the ERROR_INFO clear"});
+    end
+
+    wr(RegIrqStatus, irq_bit);
+    wr(RegErrorInfo, error_bit);
+    rd_expect(RegIrqStatus, 0, {name, " cleared"});
+    rd_expect(RegErrorInfo, 0, {name, " cleared"});
+  endtask
+
   task automatic test_irq();
     logic [31:0] data;
     logic [31:0] status;
+    int unsigned event_sources[9];
+    event_sources = '{
+        IrqPulse,
+        IrqGlitch,
+        IrqMissedPulse,
+        IrqHoldover,
+        IrqStep,
+        IrqInstability,
+        IrqPairFallback,
+        IrqGap,
+        IrqLockLost
+    };
     wait_group_delay_init();
     wr(RegIrqEnable, 32'h1fff);
 
@@ -1525,6 +1621,11 @@ module tb_btm_regs;
     idle(1);
     check(irq, "enable raises the line");
     wr(RegIrqStatus, 32'h1);
+
+    // every source alone
+    foreach (event_sources[i]) check_source(event_sources[i]);
+    for (int unit = 0; unit < OverrunCount; unit++) check_source(IrqInternalError, unit);
+    wr(RegIrqEnable, 32'h1fff);
 
     // counter clear with an event in the same cycle counts the event
     fork
