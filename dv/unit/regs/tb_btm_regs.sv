@@ -352,6 +352,40 @@ module tb_btm_regs;
     lock_lost      = 1'b0;
   endtask
 
+  // one cycle of every counted event, with a pulse past the armed label that refuses the apply
+  task automatic count_every(input logic [31:0] label, input bit arm = 1'b1);
+    if (arm) begin
+      wr(RegApplyLabel, label - 32'd1);
+      wr(RegCtrl, 32'h1);
+    end
+    glitch          = 1'b1;
+    missed          = 1'b1;
+    instability     = 1'b1;
+    gap             = 1'b1;
+    record          = 1'b1;
+    pulse_valid     = 1'b1;
+    pulse.label     = label;
+    pulse.timestamp = cycle;
+    pulse.predicted = 1'b0;
+    @(negedge clk);
+    glitch      = 1'b0;
+    missed      = 1'b0;
+    instability = 1'b0;
+    gap         = 1'b0;
+    record      = 1'b0;
+    pulse_valid = 1'b0;
+  endtask
+
+  task automatic expect_counts(input logic [31:0] saturating, input logic [31:0] records,
+                               input string what);
+    rd_expect(RegGlitchCount, saturating, {"GLITCH_COUNT ", what});
+    rd_expect(RegMissedCount, saturating, {"MISSED_COUNT ", what});
+    rd_expect(RegInstabilityCount, saturating, {"INSTABILITY_COUNT ", what});
+    rd_expect(RegGapCount, saturating, {"GAP_COUNT ", what});
+    rd_expect(RegConfigErrorCount, saturating, {"CONFIG_ERROR_COUNT ", what});
+    rd_expect(RegRecordCount, records, {"RECORD_COUNT ", what});
+  endtask
+
   // monitors
 
   typedef struct packed {
@@ -1642,18 +1676,44 @@ module tb_btm_regs;
     rd_expect(RegRecordCount, 0, "cleared");
     wr(RegCounterClear, 32'h0);
 
-    // saturation and wrapping, from values set up through the hierarchy
+    // every count: bit 0 alone clears all six, and unstrobed bytes are taken as zero
+    wr(RegCounterClear, 32'h1);
+    rd_expect(RegCounterClear, 0, "write-only reads zero");
+    expect_counts(0, 0, "after a clear");
+    repeat (2) count_every(32'd200);
+    expect_counts(2, 2, "after two events");
+    wr(RegCounterClear, 32'hffff_fffe);
+    wr(RegCounterClear, 32'h1, 4'b1110);
+    wr(RegCounterClear, 32'h1, 4'b0000);
+    expect_counts(2, 2, "after writes without bit 0");
+    wr(RegCounterClear, 32'hffff_ff01, 4'b0001);
+    expect_counts(0, 0, "after a clear in byte lane 0");
+
+    // an event of every count in the clear's access cycle
+    repeat (2) count_every(32'd210);
+    wr(RegApplyLabel, 32'd219);
+    wr(RegCtrl, 32'h1);
+    fork
+      wr(RegCounterClear, 32'h1);
+      begin
+        idle(1);
+        #0.1 check(psel && penable && pready, "counted events outside the access cycle");
+        count_every(32'd220, 1'b0);
+      end
+    join
+    expect_counts(1, 1, "with an event in the clear's cycle");
+
+    // saturation and the wrap of RECORD_COUNT, from values set up through the hierarchy
     u_dut.u_events.u_glitch.count_q = 32'hffff_fffe;
+    u_dut.u_events.u_missed.count_q = 32'hffff_fffe;
+    u_dut.u_events.u_instability.count_q = 32'hffff_fffe;
+    u_dut.u_events.u_gap.count_q = 32'hffff_fffe;
+    u_dut.u_events.u_config_error.count_q = 32'hffff_fffe;
     u_dut.u_events.u_record.count_q = 32'hffff_fffe;
-    repeat (3) begin
-      glitch = 1'b1;
-      record = 1'b1;
-      idle(1);
-    end
-    glitch = 1'b0;
-    record = 1'b0;
-    rd_expect(RegGlitchCount, 32'hffff_ffff, "saturated");
-    rd_expect(RegRecordCount, 32'h1, "wrapped");
+    repeat (3) count_every(32'd230);
+    expect_counts(32'hffff_ffff, 1, "saturated");
+    wr(RegCounterClear, 32'h1);
+    expect_counts(0, 0, "cleared from saturation");
 
     // timestamp, and cycle counter reads across a carry into the high half
     cycle_load_value = 64'h0000_0007_ffff_ffe8;
