@@ -1299,6 +1299,38 @@ module tb_btm_regs;
     load(2'd2, words, 1'b1, 1'b1);
     rd(RegStatus, status);
     check(status[StatusValid+:3] == 3'b101, $sformatf("valid bits %03b", status[StatusValid+:3]));
+
+    // COEF_CHECK takes unstrobed bytes as zero, also in its refusal without a target
+    wr(RegCoefSelect, 32'd3);
+    wr(RegCoefCheck, 32'h1, 4'b1110);
+    wr(RegCoefCheck, 32'h1, 4'b0000);
+    wr_refused(RegCoefCheck, 32'h1, 4'b0001);
+
+    // a whole load of bank 0 checked only by bit 0 in byte lane 0
+    wr(RegBank0Cfg, 32'd64);
+    wr(RegCoefSelect, 32'd0);
+    random_words(words, 32);
+    foreach (words[i]) wr(RegCoefData, words[i]);
+    rd_expect(RegCoefData, 0, "write-only reads zero");
+    rd_expect(RegCoefAddr, 32, "COEF_DATA read has no effect");
+    wr(RegIrqStatus, 32'h1fff);
+    wr(RegCoefCrc, crc32(words) ^ 32'h0000_0001);
+    wr(RegCoefCheck, 32'h1, 4'b1110);
+    wr(RegCoefCheck, 32'h1, 4'b0000);
+    wr(RegCoefCheck, 32'hffff_fffe);
+    rd(RegIrqStatus, status);
+    check(!status[IrqCrcError], "failing CRC checked without bit 0");
+    wr(RegCoefCheck, 32'h0000_0001, 4'b0001);
+    rd(RegIrqStatus, status);
+    check(status[IrqCrcError], "failing CRC checked through byte lane 0");
+    rd_expect(RegCoefCheck, 0, "write-only reads zero");
+    wr(RegCoefCrc, crc32(words));
+    wr(RegCoefCheck, 32'h1, 4'b1110);
+    rd(RegStatus, status);
+    check(!status[StatusValid], "passing CRC checked without bit 0");
+    wr(RegCoefCheck, 32'hffff_ff01, 4'b0001);
+    rd(RegStatus, status);
+    check(status[StatusValid], "passing CRC checked through byte lane 0");
   endtask
 
   task automatic test_apply();
