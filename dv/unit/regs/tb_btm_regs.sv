@@ -1380,6 +1380,30 @@ module tb_btm_regs;
     idle(2);
     check_cfg("after cancel");
 
+    // CTRL takes unstrobed bytes as zero, and CANCEL wins over ARM in one write
+    wr(RegIrqStatus, 32'h1fff);
+    wr(RegApplyLabel, 32'd75);
+    wr(RegCtrl, 32'h1, 4'b1110);
+    rd_expect(RegCtrl, 0, "APPLY_ARM without byte lane 0");
+    wr(RegCtrl, 32'h1, 4'b0000);
+    rd_expect(RegCtrl, 0, "APPLY_ARM without strobes");
+    wr(RegCtrl, 32'h3);
+    rd_expect(RegCtrl, 0, "APPLY_CANCEL with APPLY_ARM");
+    send_pulse(32'd75);
+    idle(2);
+    rd(RegIrqStatus, status);
+    check(status[IrqApplyDone+:2] == 2'b00, "a pulse without an arm neither applies nor refuses");
+    rd(RegStatus, status);
+    check(status[StatusReasons+:5] == ReasonLate, "reasons kept without an apply outcome");
+    rd_expect(RegConfigErrorCount, 5, "nothing refused without an arm");
+    check_cfg("pulse without an arm");
+    wr(RegCtrl, 32'hffff_ff01, 4'b0001);
+    rd_expect(RegCtrl, 1, "APPLY_ARM in byte lane 0");
+    wr(RegCtrl, 32'h2, 4'b0000);
+    rd_expect(RegCtrl, 1, "APPLY_CANCEL without strobes");
+    wr(RegCtrl, 32'hffff_ff02, 4'b0001);
+    rd_expect(RegCtrl, 0, "APPLY_CANCEL in byte lane 0");
+
     // start with bank 0, then the transition refuses another apply
     load_bank(1'b0, 1'b0, 64);
     load_bank(1'b1, 1'b1, MaxTaps);
