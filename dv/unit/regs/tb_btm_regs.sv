@@ -1404,6 +1404,15 @@ module tb_btm_regs;
     wr(RegCtrl, 32'hffff_ff02, 4'b0001);
     rd_expect(RegCtrl, 0, "APPLY_CANCEL in byte lane 0");
 
+    // a refused apply sets every reason it fails
+    write_shadow(1'b1, 3'd3, 1'b0, 9'd17, 10'd5);
+    apply_at(32'd76, 1'b0, ReasonNotWhole | ReasonBank);
+    write_shadow(1'b1, 3'd6, 1'b1, 9'd17, 10'd16);
+    apply_at(32'd77, 1'b0, ReasonRate | ReasonBank);
+    write_shadow(1'b0, 3'd7, 1'b0, 9'd17, 10'd1);
+    apply_at(32'd78, 1'b0, ReasonNotWhole | ReasonRate);
+    check_cfg("after refusals for several reasons");
+
     // start with bank 0, then the transition refuses another apply
     load_bank(1'b0, 1'b0, 64);
     load_bank(1'b1, 1'b1, MaxTaps);
@@ -1419,6 +1428,8 @@ module tb_btm_regs;
     rd(RegStatus, status);
     check(status[StatusTransition] && status[StatusProtected+:3] == 3'b111, $sformatf(
           "start transition, status %08h", status));
+    write_shadow(1'b1, 3'd5, 1'b1, 9'd100, 10'd5);
+    apply_at(32'd85, 1'b0, ReasonNotWhole | ReasonRate | ReasonTransition);
     write_shadow(1'b1, 3'd0, 1'b1, 9'd100, 10'd10);
     apply_at(32'd90, 1'b0, ReasonTransition);
     framer_follow();
@@ -2170,6 +2181,13 @@ module tb_btm_regs;
     wr(RegBank1Delay, 32'h0000_0077);
     rd_expect(RegBank1Delay, 32'h0000_0077, "other bank in the stop tail");
 
+    // the other bank's setting invalidates it, so an apply can fail every rule at once
+    wr(RegBank1Cfg, 32'h0001_0040);
+    rd(RegStatus, status);
+    check(!status[StatusValid+1], "bank 1 invalid after its setting in the stop tail");
+    write_shadow(1'b1, 3'd5, 1'b1, 9'd200, 10'd5);
+    apply_at(32'd13, 1'b0, ReasonNotWhole | ReasonRate | ReasonBank | ReasonTransition);
+
     // the window ends with the local stages
     local_run = 1'b0;
     idle(1);
@@ -2181,7 +2199,7 @@ module tb_btm_regs;
     rd_expect(RegBank0Delay, 32'h0000_0042, "BANK0_DELAY after the tail");
     load_bank(1'b0, 1'b1, 128);
     write_shadow(1'b1, 3'd0, 1'b0, 9'd200, 10'd1000);
-    apply_at(32'd13, 1'b1);
+    apply_at(32'd14, 1'b1);
   endtask
 
   // timestamp and cycle pairs latched by their low half, and the window limit
