@@ -319,6 +319,73 @@ module tb_btm_regs;
     check(error == expect_error, $sformatf("write to %03h with pulse: PSLVERR %0d", addr, error));
   endtask
 
+  // one cycle of the input behind an interrupt source, overrun input unit for INTERNAL_ERROR
+  task automatic raise_source(input int unsigned source, input int unsigned unit = 0);
+    case (source)
+      IrqPulse: begin
+        pulse_valid     = 1'b1;
+        pulse.label     = 32'h66;
+        pulse.timestamp = cycle;
+        pulse.predicted = 1'b0;
+      end
+      IrqGlitch: glitch = 1'b1;
+      IrqMissedPulse: missed = 1'b1;
+      IrqHoldover: holdover_enter = 1'b1;
+      IrqStep: step = 1'b1;
+      IrqInstability: instability = 1'b1;
+      IrqPairFallback: pair_fallback = 1'b1;
+      IrqGap: gap = 1'b1;
+      IrqInternalError: overrun[unit] = 1'b1;
+      IrqLockLost: lock_lost = 1'b1;
+      default: $fatal(1, "interrupt %0d has no input", source);
+    endcase
+    @(negedge clk);
+    pulse_valid    = 1'b0;
+    glitch         = 1'b0;
+    missed         = 1'b0;
+    holdover_enter = 1'b0;
+    step           = 1'b0;
+    instability    = 1'b0;
+    pair_fallback  = 1'b0;
+    gap            = 1'b0;
+    overrun        = '0;
+    lock_lost      = 1'b0;
+  endtask
+
+  // one cycle of every counted event, with a pulse past the armed label that refuses the apply
+  task automatic count_every(input logic [31:0] label, input bit arm = 1'b1);
+    if (arm) begin
+      wr(RegApplyLabel, label - 32'd1);
+      wr(RegCtrl, 32'h1);
+    end
+    glitch          = 1'b1;
+    missed          = 1'b1;
+    instability     = 1'b1;
+    gap             = 1'b1;
+    record          = 1'b1;
+    pulse_valid     = 1'b1;
+    pulse.label     = label;
+    pulse.timestamp = cycle;
+    pulse.predicted = 1'b0;
+    @(negedge clk);
+    glitch      = 1'b0;
+    missed      = 1'b0;
+    instability = 1'b0;
+    gap         = 1'b0;
+    record      = 1'b0;
+    pulse_valid = 1'b0;
+  endtask
+
+  task automatic expect_counts(input logic [31:0] saturating, input logic [31:0] records,
+                               input string what);
+    rd_expect(RegGlitchCount, saturating, {"GLITCH_COUNT ", what});
+    rd_expect(RegMissedCount, saturating, {"MISSED_COUNT ", what});
+    rd_expect(RegInstabilityCount, saturating, {"INSTABILITY_COUNT ", what});
+    rd_expect(RegGapCount, saturating, {"GAP_COUNT ", what});
+    rd_expect(RegConfigErrorCount, saturating, {"CONFIG_ERROR_COUNT ", what});
+    rd_expect(RegRecordCount, records, {"RECORD_COUNT ", what});
+  endtask
+
   // monitors
 
   typedef struct packed {
@@ -544,16 +611,31 @@ module tb_btm_regs;
     bit error;
     int waits;
     bit aborted;
+    logic [63:0] setup_count;
+    logic [31:0] cycle_high;
+
+    // CYCLE_HI reads zero until a CYCLE_LO read latches the count of its setup cycle
+    rd_expect(RegCycleHi, 0, "CYCLE_HI reset value");
+    cycle_high = '0;
+
     for (int a = 0; a < 4096; a += 4) begin
       reg_info_t r;
       logic [11:0] addr;
       addr = 12'(a) | 12'($urandom_range(0, 3));
       r = info(12'(a));
+      setup_count = cycle;
       apb(1'b0, addr, '0, '0, data, error, waits, aborted);
       if (!r.mapped) begin
         check(error && data == '0, $sformatf("unmapped read %03h: err %0d data %08h", a, error, data
               ));
-      end else if (12'(a) != RegCycleLo && 12'(a) != RegCycleHi) begin
+      end else if (12'(a) == RegCycleLo) begin
+        check(!error && data == setup_count[31:0], $sformatf(
+              "CYCLE_LO %08h, count of the setup cycle %016h", data, setup_count));
+        cycle_high = setup_count[63:32];
+      end else if (12'(a) == RegCycleHi) begin
+        check(!error && data == cycle_high, $sformatf(
+              "CYCLE_HI %08h, expected %08h from the CYCLE_LO read", data, cycle_high));
+      end else begin
         check(!error && data == r.reset, $sformatf(
               "reset value of %03h: %08h, expected %08h", a, data, r.reset));
       end
@@ -1217,6 +1299,38 @@ module tb_btm_regs;
     load(2'd2, words, 1'b1, 1'b1);
     rd(RegStatus, status);
     check(status[StatusValid+:3] == 3'b101, $sformatf("valid bits %03b", status[StatusValid+:3]));
+
+    // COEF_CHECK takes unstrobed bytes as zero, also in its refusal without a target
+    wr(RegCoefSelect, 32'd3);
+    wr(RegCoefCheck, 32'h1, 4'b1110);
+    wr(RegCoefCheck, 32'h1, 4'b0000);
+    wr_refused(RegCoefCheck, 32'h1, 4'b0001);
+
+    // a whole load of bank 0 checked only by bit 0 in byte lane 0
+    wr(RegBank0Cfg, 32'd64);
+    wr(RegCoefSelect, 32'd0);
+    random_words(words, 32);
+    foreach (words[i]) wr(RegCoefData, words[i]);
+    rd_expect(RegCoefData, 0, "write-only reads zero");
+    rd_expect(RegCoefAddr, 32, "COEF_DATA read has no effect");
+    wr(RegIrqStatus, 32'h1fff);
+    wr(RegCoefCrc, crc32(words) ^ 32'h0000_0001);
+    wr(RegCoefCheck, 32'h1, 4'b1110);
+    wr(RegCoefCheck, 32'h1, 4'b0000);
+    wr(RegCoefCheck, 32'hffff_fffe);
+    rd(RegIrqStatus, status);
+    check(!status[IrqCrcError], "failing CRC checked without bit 0");
+    wr(RegCoefCheck, 32'h0000_0001, 4'b0001);
+    rd(RegIrqStatus, status);
+    check(status[IrqCrcError], "failing CRC checked through byte lane 0");
+    rd_expect(RegCoefCheck, 0, "write-only reads zero");
+    wr(RegCoefCrc, crc32(words));
+    wr(RegCoefCheck, 32'h1, 4'b1110);
+    rd(RegStatus, status);
+    check(!status[StatusValid], "passing CRC checked without bit 0");
+    wr(RegCoefCheck, 32'hffff_ff01, 4'b0001);
+    rd(RegStatus, status);
+    check(status[StatusValid], "passing CRC checked through byte lane 0");
   endtask
 
   task automatic test_apply();
@@ -1266,6 +1380,39 @@ module tb_btm_regs;
     idle(2);
     check_cfg("after cancel");
 
+    // CTRL takes unstrobed bytes as zero, and CANCEL wins over ARM in one write
+    wr(RegIrqStatus, 32'h1fff);
+    wr(RegApplyLabel, 32'd75);
+    wr(RegCtrl, 32'h1, 4'b1110);
+    rd_expect(RegCtrl, 0, "APPLY_ARM without byte lane 0");
+    wr(RegCtrl, 32'h1, 4'b0000);
+    rd_expect(RegCtrl, 0, "APPLY_ARM without strobes");
+    wr(RegCtrl, 32'h3);
+    rd_expect(RegCtrl, 0, "APPLY_CANCEL with APPLY_ARM");
+    send_pulse(32'd75);
+    idle(2);
+    rd(RegIrqStatus, status);
+    check(status[IrqApplyDone+:2] == 2'b00, "a pulse without an arm neither applies nor refuses");
+    rd(RegStatus, status);
+    check(status[StatusReasons+:5] == ReasonLate, "reasons kept without an apply outcome");
+    rd_expect(RegConfigErrorCount, 5, "nothing refused without an arm");
+    check_cfg("pulse without an arm");
+    wr(RegCtrl, 32'hffff_ff01, 4'b0001);
+    rd_expect(RegCtrl, 1, "APPLY_ARM in byte lane 0");
+    wr(RegCtrl, 32'h2, 4'b0000);
+    rd_expect(RegCtrl, 1, "APPLY_CANCEL without strobes");
+    wr(RegCtrl, 32'hffff_ff02, 4'b0001);
+    rd_expect(RegCtrl, 0, "APPLY_CANCEL in byte lane 0");
+
+    // a refused apply sets every reason it fails
+    write_shadow(1'b1, 3'd3, 1'b0, 9'd17, 10'd5);
+    apply_at(32'd76, 1'b0, ReasonNotWhole | ReasonBank);
+    write_shadow(1'b1, 3'd6, 1'b1, 9'd17, 10'd16);
+    apply_at(32'd77, 1'b0, ReasonRate | ReasonBank);
+    write_shadow(1'b0, 3'd7, 1'b0, 9'd17, 10'd1);
+    apply_at(32'd78, 1'b0, ReasonNotWhole | ReasonRate);
+    check_cfg("after refusals for several reasons");
+
     // start with bank 0, then the transition refuses another apply
     load_bank(1'b0, 1'b0, 64);
     load_bank(1'b1, 1'b1, MaxTaps);
@@ -1281,6 +1428,8 @@ module tb_btm_regs;
     rd(RegStatus, status);
     check(status[StatusTransition] && status[StatusProtected+:3] == 3'b111, $sformatf(
           "start transition, status %08h", status));
+    write_shadow(1'b1, 3'd5, 1'b1, 9'd100, 10'd5);
+    apply_at(32'd85, 1'b0, ReasonNotWhole | ReasonRate | ReasonTransition);
     write_shadow(1'b1, 3'd0, 1'b1, 9'd100, 10'd10);
     apply_at(32'd90, 1'b0, ReasonTransition);
     framer_follow();
@@ -1399,9 +1548,72 @@ module tb_btm_regs;
     check(gd_engine_reads > 200, $sformatf("engine reads checked: %0d", gd_engine_reads));
   endtask
 
+  // one interrupt source alone, then a clear of its bit that meets a new event
+  task automatic check_source(input int unsigned source, input int unsigned unit = 0);
+    logic [31:0] irq_bit;
+    logic [31:0] error_bit;
+    string name;
+    irq_bit   = 32'd1 << source;
+    error_bit = (source == IrqInternalError) ? 32'd1 << unit : 32'd0;
+    name      = $sformatf("interrupt %0d (unit %0d)", source, unit);
+
+    // its bit in the cycle after the event, the line one cycle later
+    wr(RegIrqEnable, irq_bit);
+    raise_source(source, unit);
+    check(!irq, {name, ": irq_o before its status bit"});
+    idle(1);
+    check(irq, {name, ": irq_o"});
+    rd_expect(RegIrqStatus, irq_bit, name);
+    rd_expect(RegErrorInfo, error_bit, name);
+
+    // every other source enabled
+    wr(RegIrqEnable, 32'h1fff & ~irq_bit);
+    idle(1);
+    check(!irq, {name, ": irq_o with the source masked"});
+
+    // write one to clear in the cycle of a new event
+    fork
+      wr(RegIrqStatus, irq_bit);
+      begin
+        idle(1);
+        #0.1 check(psel && penable && pready, {name, ": event outside the access cycle"});
+        raise_source(source, unit);
+      end
+    join
+    rd_expect(RegIrqStatus, irq_bit, {name, " kept through its clear"});
+    if (error_bit != 0) begin
+      fork
+        wr(RegErrorInfo, error_bit);
+        begin
+          idle(1);
+          #0.1 check(psel && penable && pready, {name, ": event outside the access cycle"});
+          raise_source(source, unit);
+        end
+      join
+      rd_expect(RegErrorInfo, error_bit, {name, " kept through the ERROR_INFO clear"});
+    end
+
+    wr(RegIrqStatus, irq_bit);
+    wr(RegErrorInfo, error_bit);
+    rd_expect(RegIrqStatus, 0, {name, " cleared"});
+    rd_expect(RegErrorInfo, 0, {name, " cleared"});
+  endtask
+
   task automatic test_irq();
     logic [31:0] data;
     logic [31:0] status;
+    int unsigned event_sources[9];
+    event_sources = '{
+        IrqPulse,
+        IrqGlitch,
+        IrqMissedPulse,
+        IrqHoldover,
+        IrqStep,
+        IrqInstability,
+        IrqPairFallback,
+        IrqGap,
+        IrqLockLost
+    };
     wait_group_delay_init();
     wr(RegIrqEnable, 32'h1fff);
 
@@ -1511,6 +1723,11 @@ module tb_btm_regs;
     check(irq, "enable raises the line");
     wr(RegIrqStatus, 32'h1);
 
+    // every source alone
+    foreach (event_sources[i]) check_source(event_sources[i]);
+    for (int unit = 0; unit < OverrunCount; unit++) check_source(IrqInternalError, unit);
+    wr(RegIrqEnable, 32'h1fff);
+
     // counter clear with an event in the same cycle counts the event
     fork
       wr(RegCounterClear, 32'h1);
@@ -1526,18 +1743,44 @@ module tb_btm_regs;
     rd_expect(RegRecordCount, 0, "cleared");
     wr(RegCounterClear, 32'h0);
 
-    // saturation and wrapping, from values set up through the hierarchy
+    // every count: bit 0 alone clears all six, and unstrobed bytes are taken as zero
+    wr(RegCounterClear, 32'h1);
+    rd_expect(RegCounterClear, 0, "write-only reads zero");
+    expect_counts(0, 0, "after a clear");
+    repeat (2) count_every(32'd200);
+    expect_counts(2, 2, "after two events");
+    wr(RegCounterClear, 32'hffff_fffe);
+    wr(RegCounterClear, 32'h1, 4'b1110);
+    wr(RegCounterClear, 32'h1, 4'b0000);
+    expect_counts(2, 2, "after writes without bit 0");
+    wr(RegCounterClear, 32'hffff_ff01, 4'b0001);
+    expect_counts(0, 0, "after a clear in byte lane 0");
+
+    // an event of every count in the clear's access cycle
+    repeat (2) count_every(32'd210);
+    wr(RegApplyLabel, 32'd219);
+    wr(RegCtrl, 32'h1);
+    fork
+      wr(RegCounterClear, 32'h1);
+      begin
+        idle(1);
+        #0.1 check(psel && penable && pready, "counted events outside the access cycle");
+        count_every(32'd220, 1'b0);
+      end
+    join
+    expect_counts(1, 1, "with an event in the clear's cycle");
+
+    // saturation and the wrap of RECORD_COUNT, from values set up through the hierarchy
     u_dut.u_events.u_glitch.count_q = 32'hffff_fffe;
+    u_dut.u_events.u_missed.count_q = 32'hffff_fffe;
+    u_dut.u_events.u_instability.count_q = 32'hffff_fffe;
+    u_dut.u_events.u_gap.count_q = 32'hffff_fffe;
+    u_dut.u_events.u_config_error.count_q = 32'hffff_fffe;
     u_dut.u_events.u_record.count_q = 32'hffff_fffe;
-    repeat (3) begin
-      glitch = 1'b1;
-      record = 1'b1;
-      idle(1);
-    end
-    glitch = 1'b0;
-    record = 1'b0;
-    rd_expect(RegGlitchCount, 32'hffff_ffff, "saturated");
-    rd_expect(RegRecordCount, 32'h1, "wrapped");
+    repeat (3) count_every(32'd230);
+    expect_counts(32'hffff_ffff, 1, "saturated");
+    wr(RegCounterClear, 32'h1);
+    expect_counts(0, 0, "cleared from saturation");
 
     // timestamp, and cycle counter reads across a carry into the high half
     cycle_load_value = 64'h0000_0007_ffff_ffe8;
@@ -1938,6 +2181,13 @@ module tb_btm_regs;
     wr(RegBank1Delay, 32'h0000_0077);
     rd_expect(RegBank1Delay, 32'h0000_0077, "other bank in the stop tail");
 
+    // the other bank's setting invalidates it, so an apply can fail every rule at once
+    wr(RegBank1Cfg, 32'h0001_0040);
+    rd(RegStatus, status);
+    check(!status[StatusValid+1], "bank 1 invalid after its setting in the stop tail");
+    write_shadow(1'b1, 3'd5, 1'b1, 9'd200, 10'd5);
+    apply_at(32'd13, 1'b0, ReasonNotWhole | ReasonRate | ReasonBank | ReasonTransition);
+
     // the window ends with the local stages
     local_run = 1'b0;
     idle(1);
@@ -1949,7 +2199,7 @@ module tb_btm_regs;
     rd_expect(RegBank0Delay, 32'h0000_0042, "BANK0_DELAY after the tail");
     load_bank(1'b0, 1'b1, 128);
     write_shadow(1'b1, 3'd0, 1'b0, 9'd200, 10'd1000);
-    apply_at(32'd13, 1'b1);
+    apply_at(32'd14, 1'b1);
   endtask
 
   // timestamp and cycle pairs latched by their low half, and the window limit
