@@ -137,7 +137,7 @@ Offset    Name                 Access   Reset       Fields
 ========  ===================  =======  ==========  ============================================================================================
 0x000     ID                   RO       0x42544D01  block identifier
 0x004     BUILD                RO       build       7:0 C, 9:8 M, 24:16 MaxTaps
-0x008     CTRL                 RW       0           0 APPLY_ARM (write 1 arms, reads the armed state), 1 APPLY_CANCEL (write 1 disarms, reads 0)
+0x008     CTRL                 RW       0           0 APPLY_ARM (write 1 arms, write 0 has no effect, reads the armed state), 1 APPLY_CANCEL (write 1 disarms, reads 0)
 0x00C     APPLY_LABEL          RW       0           31:0 label of the pulse at which an armed apply happens
 0x010     SH_RUN               SH       0           0 RUN
 0x014     SH_RATE              SH       0           2:0 rate code r (every value is stored, an apply refuses r > 4)
