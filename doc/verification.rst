@@ -776,6 +776,43 @@ pair_lms_s256            ``pair_lms_c8`` and ``pair_lms_restart`` (several chann
                          estimator at 128 channels in the design)
 =======================  ===============================================================================
 
+Register unit bench
+-------------------
+
+The register unit has its own bench (``dv/unit/regs/tb_btm_regs.sv``), with the APB and register
+checkers bound, a register model written from ``interface.rst``, and the unit's engine ports driven and
+sampled by the bench. Its tests run at C = 4 (``regs_NAME``), and five of them again at C = 3, M = 1
+and MaxTaps 64 (``regs_small_NAME``).
+
+=================  ====================================================================================
+Test               Content
+=================  ====================================================================================
+reset_values       reset value of every address, the group delay clear sweep after reset, CYCLE_LO and
+                   CYCLE_HI against the count of the setup cycle, and an access in the first cycle
+                   after reset
+apb_protocol       back-to-back transfers, wait states, strobes, and strobed side effects
+apb_random         random traffic on the stored registers against the model, with strobes, idle gaps,
+                   waits on the group delay RAM, and reads of read-only and unmapped addresses
+pslverr            every refused write, with no effect, and refusals of several rules in one apply
+coef               coefficient load and CRC check of both banks, COEF_CHECK with partial strobes (only
+                   lane 0 acts), COEF_DATA and COEF_CHECK reading zero
+apply              engine reads of both generations around applies, writes and refusals, CTRL with
+                   partial strobes, ARM and CANCEL in one write
+irq                each interrupt source and each overrun input alone, IRQ_STATUS and ERROR_INFO bits,
+                   ``irq_o`` one cycle after the event, masks, and write one to clear meeting a new
+                   event; the six counters, their clear (also with an event in the clear's cycle),
+                   saturation and the wrap of RECORD_COUNT
+reset_traffic      reset in the middle of traffic, then an access in the first cycle after it
+servo              servo settings and readouts
+group_delay        GROUP_DELAY writes, reads and refusals
+prototype          the prototype protected while the local stages run after a stop
+stop_bank          the stopped bank protected until the local stages halt
+time               timestamp and cycle pairs latched by their low half, and the window limit
+=================  ====================================================================================
+
+The counters are preset near saturation through the bench's hierarchy, because 2^32 events cannot be
+simulated.
+
 Timing target
 -------------
 
