@@ -793,11 +793,12 @@ reset_values       reset value of every address, the group delay clear sweep aft
 apb_protocol       back-to-back transfers, wait states, strobes, and strobed side effects
 apb_random         random traffic on the stored registers against the model, with strobes, idle gaps,
                    waits on the group delay RAM, and reads of read-only and unmapped addresses
-pslverr            every refused write, with no effect, and refusals of several rules in one apply
+pslverr            every refused write, with no effect
 coef               coefficient load and CRC check of both banks, COEF_CHECK with partial strobes (only
                    lane 0 acts), COEF_DATA and COEF_CHECK reading zero
 apply              engine reads of both generations around applies, writes and refusals, CTRL with
-                   partial strobes, ARM and CANCEL in one write
+                   partial strobes, ARM and CANCEL in one write, applies refused by several rules at
+                   once (counted once)
 irq                each interrupt source and each overrun input alone, IRQ_STATUS and ERROR_INFO bits,
                    ``irq_o`` one cycle after the event, masks, and write one to clear meeting a new
                    event; the six counters, their clear (also with an event in the clear's cycle),
@@ -806,7 +807,8 @@ reset_traffic      reset in the middle of traffic, then an access in the first c
 servo              servo settings and readouts
 group_delay        GROUP_DELAY writes, reads and refusals
 prototype          the prototype protected while the local stages run after a stop
-stop_bank          the stopped bank protected until the local stages halt
+stop_bank          the stopped bank protected until the local stages halt, and an apply refused by all
+                   four rules in the stop's tail
 time               timestamp and cycle pairs latched by their low half, and the window limit
 =================  ====================================================================================
 
