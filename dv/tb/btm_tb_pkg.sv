@@ -490,6 +490,52 @@ package btm_tb_pkg;
         );
     endtask
 
+    // a write and then a read with no idle cycle between them, the write with its own strobes
+    task write_read(input bit [11:0] write_addr, input bit [31:0] wdata, input bit [3:0] strobes,
+                    input bit [11:0] read_addr, output bit [31:0] rdata, output bit write_error,
+                    output bit read_error, input int unsigned timeout = 64);
+      while (busy) @(posedge vif.clk);
+      busy = 1;
+      @(negedge vif.clk);
+      vif.psel = 1;
+      vif.penable = 0;
+      vif.pwrite = 1;
+      vif.paddr = write_addr;
+      vif.pwdata = wdata;
+      vif.pstrb = strobes;
+      vif.pprot = 3'b000;
+      @(negedge vif.clk);
+      vif.penable = 1;
+      wait_ready(write_addr, timeout);
+      write_error = vif.pslverr;
+
+      @(negedge vif.clk);
+      vif.penable = 0;
+      vif.pwrite  = 0;
+      vif.paddr   = read_addr;
+      vif.pwdata  = 32'h0;
+      vif.pstrb   = 4'h0;
+      @(negedge vif.clk);
+      vif.penable = 1;
+      wait_ready(read_addr, timeout);
+      rdata = vif.prdata;
+      read_error = vif.pslverr;
+      @(negedge vif.clk);
+      vif.psel = 0;
+      vif.penable = 0;
+      busy = 0;
+    endtask
+
+    task wait_ready(input bit [11:0] addr, input int unsigned timeout);
+      int unsigned waited;
+      waited = 0;
+      do begin
+        @(posedge vif.clk);
+        waited++;
+        if (waited > timeout) $fatal(1, "apb: no pready within %0d cycles at %03h", timeout, addr);
+      end while (!vif.pready);
+    endtask
+
     task write(input bit [11:0] addr, input bit [31:0] data, input bit expect_error = 0);
       bit [31:0] unused;
       bit slverr;

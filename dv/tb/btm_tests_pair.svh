@@ -48,6 +48,69 @@ task automatic read_pair(input int unsigned c, input int unsigned select, output
   end
 endtask
 
+// PAIR_READ read back with no idle cycle after each write. bit 31 is high only in the cycle after
+// the write's access cycle, before the first access cycle of any read, so every read returns it low.
+// select 3 answers zero, and the estimator takes channel and select from pwdata whatever the
+// strobes while the fields keep the bytes left unstrobed
+task automatic check_pair_read_register();
+  longint tick;
+  bit [31:0] written, value, answer;
+  bit write_error, read_error;
+  btm_pair_estimator expected;
+  pair_sync(tick);
+  for (int c = 0; c < C; c++) begin
+    for (int select = 0; select < 4; select++) begin
+      written = {22'h0, 2'(select), 1'b0, 7'(c)};
+      host.write_read(RegPairRead, written, 4'hf, RegPairRead, value, write_error, read_error);
+      if (write_error || read_error)
+        fail($sformatf(
+             "PAIR_READ write %08h: pslverr on the write %0d, on the read %0d",
+             written,
+             write_error,
+             read_error
+             ));
+      if (value != written)
+        fail($sformatf("PAIR_READ reads %08h right after a write of %08h", value, written));
+      if (select == 3) begin
+        read_register(RegPairReadData, answer);
+        if (answer != 0)
+          fail($sformatf("PAIR_READ_DATA %08h for select 3, channel %0d", answer, c));
+      end
+    end
+  end
+
+  // byte lanes
+  expected = model.pair[0].estimator;
+  host.write_read(RegPairRead, {22'h0, 2'(PairSelectGain), 1'b0, 7'h0}, 4'b0001, RegPairRead, value,
+                  write_error, read_error);
+  read_register(RegPairReadData, answer);
+  if (write_error || read_error || value != {22'h0, 2'd3, 1'b0, 7'h0} ||
+      answer != 32'(expected.gain_out()))
+    fail($sformatf(
+         "PAIR_READ with lane 0 alone: pslverr %0d %0d, reads %08h, data %08h, model gain %06h",
+         write_error,
+         read_error,
+         value,
+         answer,
+         expected.gain_out()
+         ));
+  host.write_read(RegPairRead, {22'h0, 2'(PairSelectStatus), 1'b0, 7'h0}, 4'b0010, RegPairRead,
+                  value, write_error, read_error);
+  read_register(RegPairReadData, answer);
+  if (write_error || read_error || value != {22'h0, 2'(PairSelectStatus), 1'b0, 7'h0} ||
+      answer != expected.status())
+    fail($sformatf(
+         "PAIR_READ with lane 1 alone: pslverr %0d %0d, reads %08h, data %08h, model status %0h",
+         write_error,
+         read_error,
+         value,
+         answer,
+         expected.status()
+         ));
+  if (model.pair_ticks != tick) fail("PAIR_READ checks were taken across a pair tick");
+  $display("pair read register: %0d channels, selects 0 to 3 and single lanes read back", C);
+endtask
+
 // readouts of every channel against the model, between two pair ticks
 task automatic check_pair_readouts(input string when, input bit show = 1);
   longint tick;
@@ -282,6 +345,7 @@ task automatic test_pair_short();
                                                      plusarg_int("bound_ticks", 240));
   run_records(8);
   check_pair_readouts("start");
+  check_pair_read_register();
   read_pair(0, PairSelectTrim, trim);
   first_delay = trim_ns(signed'(trim)) - pair_skew_s[0] * 1e9;
   for (int k = 0; k < plusarg_int("checks", 6); k++) begin
