@@ -135,7 +135,18 @@ task automatic test_reconfigure();
   run_records(plusarg_int("records", 24));
 endtask
 
-// the sink stalls until the fifo overflows, once inside a generation and once across an epoch
+// every channel's group delay into the shadow copy, read back and given to the model. a write
+// during a transition would be refused
+task automatic write_group_delays(input bit [23:0] delays[4]);
+  for (int c = 0; c < C; c++) begin
+    host.write(RegGroupDelayBase + 12'(4 * c), {8'h0, delays[c%4]});
+    host.check(RegGroupDelayBase + 12'(4 * c), {8'h0, delays[c%4]});
+    model.set_group_delay(c, delays[c%4]);
+  end
+endtask
+
+// the sink stalls until the fifo overflows, once inside a generation and once across an epoch,
+// with a group delay of its own on each channel in each configuration
 task automatic test_backpressure();
   bit [31:0] gaps;
   longint unsigned stall;
@@ -145,6 +156,7 @@ task automatic test_backpressure();
   prepare_bank(1, 64, 1);
   model.set_paced(1);
   sink.ready_probability = 0.3;
+  write_group_delays(GroupDelayFirst);
   start_first(0, 0, 200, 1);
   run_records(20);
 
@@ -161,6 +173,7 @@ task automatic test_backpressure();
     fail($sformatf("GAP_COUNT %0d, records report %0d lost", gaps, board.gap_records));
 
   // overflow again while the next epoch passes
+  write_group_delays(GroupDelaySecond);
   @(pulse_event);
   sink.stall_from  = sink.cycle;
   sink.stall_until = sink.cycle + stall;

@@ -34,6 +34,11 @@ function automatic bit [23:0] bank_delay(input int unsigned length, input bit mi
 endfunction
 
 localparam bit [31:0] FirstLabel = 32'd1000;
+
+// group delays of the two configurations of top_backpressure, by channel modulo 4: whole and
+// fractional inputs, and each channel changes kind at the second apply
+localparam bit [23:0] GroupDelayFirst[4] = '{24'h030000, 24'h018000, 24'h050000, 24'h004000};
+localparam bit [23:0] GroupDelaySecond[4] = '{24'h02C000, 24'h060000, 24'h07FFFF, 24'h010000};
 function automatic int unsigned default_period_ms(input int unsigned rate);
   return rate <= 2 ? 1 : (rate == 3 ? 2 : 4);
 endfunction
