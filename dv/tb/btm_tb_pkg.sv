@@ -737,6 +737,10 @@ package btm_tb_pkg;
     bit [15:0] flag_mask;
     bit [15:0] expected_flags;
     bit [15:0] last_flags;
+    // first record of each generation, with the records of the generation before it that were
+    // lost after the last one seen, counted to the end of the interval before the new epoch
+    btm_record first_records[$];
+    longint lost_before_first[$];
 
     function new(input int unsigned channels);
       this.channels = channels;
@@ -813,6 +817,11 @@ package btm_tb_pkg;
           error(record, "record of a generation that no apply started");
           return;
         end
+        if (active == null || next_label > pending[0].label) lost_before_first.push_back(-1);
+        else
+          lost_before_first.push_back(
+              longint'(pending[0].label - next_label) * active.records_per_pulse - next_index);
+        first_records.push_back(record);
         active = pending.pop_front();
         epochs++;
         generation_records = 0;

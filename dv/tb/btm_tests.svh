@@ -145,11 +145,14 @@ task automatic write_group_delays(input bit [23:0] delays[4]);
   end
 endtask
 
-// the sink stalls until the fifo overflows, once inside a generation and once across an epoch,
-// with a group delay of its own on each channel in each configuration
+// the sink stalls until the fifo overflows, once inside a generation and once from well before an
+// epoch to after the new generation's first ticks, with a group delay of its own on each channel
 task automatic test_backpressure();
   bit [31:0] gaps;
   longint unsigned stall;
+  btm_record first;
+  longint lost, expected_gap;
+  int unsigned records_per_pulse;
   set_tones(0.25);
   bring_up(1e-3);
   prepare_bank(0, 64, 0);
@@ -172,11 +175,16 @@ task automatic test_backpressure();
   if (gaps != board.gap_records)
     fail($sformatf("GAP_COUNT %0d, records report %0d lost", gaps, board.gap_records));
 
-  // overflow again while the next epoch passes
+  // overflow again across the epoch, which comes five pulses into the stall. the 64-tap linear
+  // bank's records run about 5 ms behind their tags, so the old generation's last records meet a
+  // full fifo, and the stall of 15 ms holds the new generation's catch-up back for a while
   write_group_delays(GroupDelaySecond);
   @(pulse_event);
-  sink.stall_from  = sink.cycle;
+  stall = 64'd102_400 * (RecordsInFifo + 28);
+  sink.stall_from = sink.cycle;
   sink.stall_until = sink.cycle + stall;
+  record_timeout = stall + 64'd4_000_000;
+  repeat (2) @(pulse_event);
   apply_next(0, 1, 200, 1);
   #((sink.stall_until - sink.cycle) * PeriodNs);
   run_records(RecordsInFifo + 16);
@@ -184,6 +192,43 @@ task automatic test_backpressure();
   if (gaps != board.gap_records)
     fail($sformatf("GAP_COUNT %0d, records report %0d lost", gaps, board.gap_records));
   if (board.epochs != 2) fail($sformatf("%0d epochs seen across the overflow", board.epochs));
+
+  // first record of the new generation: its gap count covers the old generation's records lost
+  // after the last one received and any of its own before it, and it carries EPOCH only when it
+  // is the epoch record itself
+  if (board.first_records.size() == 2) begin
+    first = board.first_records[1];
+    lost = board.lost_before_first[1];
+    records_per_pulse = btm_pkg::records_per_pulse(active_period_ms, active_rate);
+    expected_gap = lost + longint'(first.label - active_label) * records_per_pulse + first.index;
+    if (expected_gap > 65535) expected_gap = 65535;
+    $display(
+        "epoch under backpressure: first record of generation %0d is %0d/%0d, gap %0d, flags %04h; %0d records of the old generation lost before it",
+        first.generation, first.label, first.index, first.gap_count, first.flags, lost);
+    if (lost <= 0) fail("the fifo did not overflow before the epoch");
+    if (first.generation != active_generation)
+      fail($sformatf(
+           "first record after the epoch has generation %0d, ACTIVE0 shows %0d",
+           first.generation,
+           active_generation
+           ));
+    if (longint'(first.gap_count) != expected_gap || first.flags[FlagGap] != (expected_gap != 0))
+      fail($sformatf(
+           "first record after the epoch: gap %0d, flag %0d, expected %0d",
+           first.gap_count,
+           first.flags[FlagGap],
+           expected_gap
+           ));
+    if (first.flags[FlagEpoch] != (first.label == active_label && first.index == 0))
+      fail($sformatf(
+           "first record after the epoch, %0d/%0d: EPOCH %0d",
+           first.label,
+           first.index,
+           first.flags[FlagEpoch]
+           ));
+  end else begin
+    fail($sformatf("%0d generations started, expected 2", board.first_records.size()));
+  end
   check_record_count();
 endtask
 
