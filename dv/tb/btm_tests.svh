@@ -153,6 +153,7 @@ task automatic test_backpressure();
   btm_record first;
   longint lost, expected_gap;
   int unsigned records_per_pulse;
+  int unsigned settled;
   set_tones(0.25);
   bring_up(1e-3);
   prepare_bank(0, 64, 0);
@@ -229,6 +230,12 @@ task automatic test_backpressure();
   end else begin
     fail($sformatf("%0d generations started, expected 2", board.first_records.size()));
   end
+
+  // the new generation past its settling, so that the new group delays reach compared samples
+  settled = board.settled_records;
+  run_records(80);
+  if (board.settled_records - settled < 16)
+    fail($sformatf("%0d settled records after the second epoch", board.settled_records - settled));
   check_record_count();
 endtask
 
