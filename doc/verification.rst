@@ -184,6 +184,14 @@ must equal the number of records received since reset, modulo 2^32. It is read w
 low for 256 cycles before and after the read, so that no record is in the FIFO, and a read with a
 record on the stream is repeated, up to eight times.
 
+In ``top_backpressure`` the FIFO is full while the last records of the old generation arrive. The
+first record of the new generation must then carry a gap count equal to the old records lost after
+the last one received plus any records of its own generation before it, and EPOCH only when it is the
+epoch record. The epoch record itself is never dropped at the top level, because the resampler starts
+the new generation's incomplete ticks only while the framer has 4 free record slots. The run
+therefore sees the epoch record with GAP and EPOCH (11 records lost), and a GAP record without EPOCH
+is tested only in the framer's bench.
+
 Two watchdogs end a run with ``$fatal``: the cycle budget of the test, and a record timeout of 4 M cycles
 while records are awaited. Before the failure message the testbench prints the records received, those
 checked by the scoreboard and by the model, and the cycle of the last record. For every channel it
@@ -308,10 +316,14 @@ final design`_, taken with about 8 jobs on the 8 cores.
      - long
    * - top_backpressure
      - C2 M2
-     - 30 % ready, then a stall of 38 records that overflows the FIFO, then a second overflow with
-       an epoch and a bank switch inside it; gap flags, counts, GAP_COUNT and RECORD_COUNT
+     - 30 % ready and a GROUP_DELAY of its own on each channel (3 and 1.5 inputs, then 2.75 and 6
+       inputs from the bank switch), then a stall of 38 records that overflows the FIFO, then a stall
+       of 60 records with the epoch of the bank switch five pulses in, so that records of the old
+       generation are lost just before it, then 80 records with at least 16 settled; gap flags,
+       counts, GAP_COUNT and RECORD_COUNT, and the gap count, generation and EPOCH flag of the first
+       record of the new generation
      - 28 M
-     - 164 s
+     - 211 s
      - fast
    * - top_crc
      - C1 M2
@@ -562,7 +574,9 @@ final design`_, taken with about 8 jobs on the 8 cores.
      - C1 M2
      - pair loop on band-limited noise at -20 dBFS, B 300 ns late with a gain of 1.005, quick
        settings, 104 records; readouts against the model every 32 pair ticks, final trim within
-       10 % of the skew and gain within 0.1 %
+       10 % of the skew and gain within 0.1 %, and PAIR_READ read back with no idle cycle after
+       each write for every channel and select (bit 31 clear, select 3 answering zero, single byte
+       lanes)
      - 20 M
      - 129 s
      - long
@@ -1419,6 +1433,12 @@ ticks. On the present design every readout equals the model's, the trim holds at
 reaches 64 and peaks at 300.9 ns for the 300 ns skew (301.0 ns on the design with the start-up rule),
 against the bound of 330 ns, and the residual is -0.1 ns at the last check. Against the design before the rule the same test saw the trim
 move from pair tick 9 and peak at 737.5 ns at tick 41.
+
+The same test reads PAIR_READ back with no idle cycle after each write, the earliest an APB read can
+sample it, for every channel and select. Bit 31 is high only in the cycle between the write's access
+cycle and the answer, which comes before the first access cycle of any read, so every read must return
+it clear and no test sees it set. Select 3 must answer zero, and a write with byte lane 0 or lane 1
+alone must take channel and select from ``pwdata`` while the fields keep the byte left unstrobed.
 
 In ``top_pair_short`` (``make long-top_pair_short``) the trim readouts rise to 148, 271, 293 and 299.5 ns
 at pair ticks 113 to 209 with the quick steps, a residual of -0.5 ns at the last check, with every
@@ -2303,7 +2323,7 @@ Not covered
 The budgets of the tests that existed before the grid units were raised by the lead of their bank (D0
 ticks before the first record), but those of ``top_rate3_settled`` and ``top_rate4_settled`` not far
 enough (`Failures found and fixed`_). Of these tests ``top_rate1``, ``top_rate2``, ``top_rate4``,
-``top_lin256_c2``, ``top_min256_c2``, ``top_backpressure`` and ``top_ppm_minus`` keep in the table the
+``top_lin256_c2``, ``top_min256_c2`` and ``top_ppm_minus`` keep in the table the
 wall times of the build without the servo and resampler. The others were timed on the integrated design,
 most of them in the long-tier pass. ``top_power5`` passed every check of the testbench and the
 scoreboard from power-up seed 5 (the model's SETTLING rule aside).
@@ -2318,10 +2338,11 @@ bench (``test_stall_s256``). The timing target is measured at C = 1 only, with t
 of each rate, and 4 to 8 blocks a run. A late holdover return is made only by ``top_holdover_late``,
 behind a narrow window and with a slewed error, so a late return that steps has no top-level test.
 MISS_LIMIT keeps its reset value in every test, WINDOW in every test but ``top_regs_bus`` (which runs
-24 records at 131,071), and GROUP_DELAY in every test but the drift tests (0x07FFFF), and the
-step threshold and slew rate are set to 250 ns (500 ns in ``top_holdover_late``) and 2^31 in the
-holdover tests, so that a slew finishes in 8 ms of simulated time, and are not exercised at their reset
-values at the top level. LOCK_COUNT is 16 in every test at 1 ms pulses.
+24 records at 131,071), and GROUP_DELAY in every test but the drift tests (0x07FFFF) and
+``top_backpressure``, and the step threshold and slew rate are set to 250 ns (500 ns in
+``top_holdover_late``) and 2^31 in the holdover tests, so that a slew finishes in 8 ms of simulated
+time, and are not exercised at their reset values at the top level. LOCK_COUNT is 16 in every test
+at 1 ms pulses.
 
 In ``top_rate_epoch_two`` and ``top_rate_epoch_none`` the station's phase is set from the true local
 instants, so the input boundary falls between the first two ticks of the new rate only when the
