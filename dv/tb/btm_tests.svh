@@ -135,16 +135,32 @@ task automatic test_reconfigure();
   run_records(plusarg_int("records", 24));
 endtask
 
-// the sink stalls until the fifo overflows, once inside a generation and once across an epoch
+// every channel's group delay into the shadow copy, read back and given to the model. a write
+// during a transition would be refused
+task automatic write_group_delays(input bit [23:0] delays[4]);
+  for (int c = 0; c < C; c++) begin
+    host.write(RegGroupDelayBase + 12'(4 * c), {8'h0, delays[c%4]});
+    host.check(RegGroupDelayBase + 12'(4 * c), {8'h0, delays[c%4]});
+    model.set_group_delay(c, delays[c%4]);
+  end
+endtask
+
+// the sink stalls until the fifo overflows, once inside a generation and once from well before an
+// epoch to after the new generation's first ticks, with a group delay of its own on each channel
 task automatic test_backpressure();
   bit [31:0] gaps;
   longint unsigned stall;
+  btm_record first;
+  longint lost, expected_gap;
+  int unsigned records_per_pulse;
+  int unsigned settled;
   set_tones(0.25);
   bring_up(1e-3);
   prepare_bank(0, 64, 0);
   prepare_bank(1, 64, 1);
   model.set_paced(1);
   sink.ready_probability = 0.3;
+  write_group_delays(GroupDelayFirst);
   start_first(0, 0, 200, 1);
   run_records(20);
 
@@ -160,10 +176,16 @@ task automatic test_backpressure();
   if (gaps != board.gap_records)
     fail($sformatf("GAP_COUNT %0d, records report %0d lost", gaps, board.gap_records));
 
-  // overflow again while the next epoch passes
+  // overflow again across the epoch, which comes five pulses into the stall. the 64-tap linear
+  // bank's records run about 5 ms behind their tags, so the old generation's last records meet a
+  // full fifo, and the stall of 15 ms holds the new generation's catch-up back for a while
+  write_group_delays(GroupDelaySecond);
   @(pulse_event);
-  sink.stall_from  = sink.cycle;
+  stall = 64'd102_400 * (RecordsInFifo + 28);
+  sink.stall_from = sink.cycle;
   sink.stall_until = sink.cycle + stall;
+  record_timeout = stall + 64'd4_000_000;
+  repeat (2) @(pulse_event);
   apply_next(0, 1, 200, 1);
   #((sink.stall_until - sink.cycle) * PeriodNs);
   run_records(RecordsInFifo + 16);
@@ -171,6 +193,49 @@ task automatic test_backpressure();
   if (gaps != board.gap_records)
     fail($sformatf("GAP_COUNT %0d, records report %0d lost", gaps, board.gap_records));
   if (board.epochs != 2) fail($sformatf("%0d epochs seen across the overflow", board.epochs));
+
+  // first record of the new generation: its gap count covers the old generation's records lost
+  // after the last one received and any of its own before it, and it carries EPOCH only when it
+  // is the epoch record itself
+  if (board.first_records.size() == 2) begin
+    first = board.first_records[1];
+    lost = board.lost_before_first[1];
+    records_per_pulse = btm_pkg::records_per_pulse(active_period_ms, active_rate);
+    expected_gap = lost + longint'(first.label - active_label) * records_per_pulse + first.index;
+    if (expected_gap > 65535) expected_gap = 65535;
+    $display(
+        "epoch under backpressure: first record of generation %0d is %0d/%0d, gap %0d, flags %04h; %0d records of the old generation lost before it",
+        first.generation, first.label, first.index, first.gap_count, first.flags, lost);
+    if (lost <= 0) fail("the fifo did not overflow before the epoch");
+    if (first.generation != active_generation)
+      fail($sformatf(
+           "first record after the epoch has generation %0d, ACTIVE0 shows %0d",
+           first.generation,
+           active_generation
+           ));
+    if (longint'(first.gap_count) != expected_gap || first.flags[FlagGap] != (expected_gap != 0))
+      fail($sformatf(
+           "first record after the epoch: gap %0d, flag %0d, expected %0d",
+           first.gap_count,
+           first.flags[FlagGap],
+           expected_gap
+           ));
+    if (first.flags[FlagEpoch] != (first.label == active_label && first.index == 0))
+      fail($sformatf(
+           "first record after the epoch, %0d/%0d: EPOCH %0d",
+           first.label,
+           first.index,
+           first.flags[FlagEpoch]
+           ));
+  end else begin
+    fail($sformatf("%0d generations started, expected 2", board.first_records.size()));
+  end
+
+  // the new generation past its settling, so that the new group delays reach compared samples
+  settled = board.settled_records;
+  run_records(80);
+  if (board.settled_records - settled < 16)
+    fail($sformatf("%0d settled records after the second epoch", board.settled_records - settled));
   check_record_count();
 endtask
 
