@@ -251,7 +251,8 @@ PAIR_READ reads back follow the rule of RW registers, so a write that strobes by
 them equal to the values read. PAIR_READ_DATA shows the answer
 from the second cycle after that access cycle until the next PAIR_READ write, so a read of it whose
 setup phase comes at least one idle cycle after the write returns the new value. Bit 31 of PAIR_READ
-is high in the cycle in between. PAIR_READ_DATA reads zero until the first PAIR_READ.
+is high in the cycle in between, so a read, whose access cycle comes two cycles after the write's at the
+earliest, always finds it low. PAIR_READ_DATA reads zero until the first PAIR_READ.
 
 ======  ==============================================================================================
 Select  PAIR_READ_DATA
