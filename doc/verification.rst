@@ -2389,6 +2389,43 @@ servo's position error is below a quarter of a tick's drift (3 ns at r = 2). The
 input positions of those ticks, and the model checks the records whichever tick takes the two inputs
 or none.
 
+A trace of every statement of ``interface.rst`` to the check that covers it, made by reading the tests,
+left these items without a check or with a partial one:
+
+* No top-level build in CI has MaxTaps below 256, and the build with one modulator per channel runs
+  only in the long tier. No build with M = 1 drives ``mod_data_b_i``, so that the port is unused is not
+  shown.
+* The first record of a configuration cannot be dropped at the ports, because the first ticks of a
+  generation start only while the framer has four free record slots. The record with GAP and without
+  EPOCH that the host must then take as the epoch is tested in the framer's bench only.
+* SETTLING is not compared with the model on records that carry GAP.
+* The overrun inputs of the units are raised only in the register bench, so ERROR_INFO bits 1 to 7 and
+  INTERNAL_ERROR are not shown from the units themselves.
+* The model checks LOCAL_START only against the earliest legal period and prints a warning for a start
+  more than one 1,024-period step later, so a late local switch would pass.
+* The model takes the group delays of a configuration when its apply is armed, so a GROUP_DELAY write
+  between the arm and the pulse, which the specification allows, is not modelled, and no test makes one.
+* PHASE_ERROR, FREQ_ERROR, DRIFT and SLEW_REMAINING are compared with a model only in the servo and
+  register benches, not at the top level.
+* A BANKn_DELAY write in the cycle of an apply that selects bank n, a write in the cycle of an apply that
+  protects its target, and a GROUP_DELAY write in the cycle a transition ends are not tested. APPLY_LABEL,
+  COEF_DATA and BANKn_CFG writes in an apply's pulse cycle, and writes and applies in the two cycles
+  around the fall of ``local_run_i``, are covered by the register proof only, which shows that no apply
+  happens but not the refusal reason or count.
+* No APB transfer is in progress when ``rst_n`` falls at the top level, so an abandoned transfer is
+  tested in the register bench only. After a reset in the middle of a record no check requires
+  ``tvalid`` to stay low until the next run. The stop test judges that no record of label L or later
+  arrives by time after the stop, not by label, and the end of the stop window at the second edge after
+  ``local_run_i`` falls is not pinned.
+* No test places an event in the first access cycle of a register read other than CYCLE_LO and
+  GROUP_DELAY, or a pulse in the access cycle of a TIMESTAMP_LO read. A GROUP_DELAY write during the
+  clear sweep after reset is not tested, the sweep's length is not measured, and refused GROUP_DELAY
+  and test window writes are not timed for their wait states.
+* The LOCK_COUNT field of ``servo_cfg_o`` is not compared in the register bench, and the top-level
+  runs use 16 only. The cycles of the NEXT_LABEL and RESET_PULSE strobes are not compared. At the top
+  level the generation bit of ACTIVE0 is taken from the design, while the register bench compares it.
+* No check shows that a halfband stage left idle at a rate gets no RAM or flop enable.
+
 Failures found and fixed
 ------------------------
 

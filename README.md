@@ -323,6 +323,11 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   minimum-phase bank, and the linear bank at C = 128 runs only in the final filter's bench.
 - The servo's stand-in spacing (design review R11) is tested only in the long tier
   (`timebase_servo_missed`, `servo_dropouts`), and no top-level rate change runs in CI.
+- A trace of the interface specification to the tests leaves about twenty items without a check or
+  with a partial one (`doc/verification.rst`, Not covered). Among them: the model checks LOCAL_START
+  only against the earliest legal period, takes the group delays at the arm rather than the pulse, and
+  does not compare SETTLING on records with GAP, and the servo readouts are compared with a model only
+  in the unit benches.
 - No top-level test with one modulator per channel runs in CI. `top_m1_c3` is in the long tier, and CI
   covers M = 1 only in the unit benches and the lint build.
 - The saturation of the clip and instability counts and COUNT_STATUS.LOST are checked only by the test
