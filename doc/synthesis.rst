@@ -532,6 +532,32 @@ Unit                Size    Cells   Hold buffers        Macros  Setup  Setup  Ho
 ``btm_token_gen``   full    43,782  696 (696, 4)        6       702    1203   38     7      0    81.8 min   13.7 GB
 ==================  ======  ======  ==================  ======  =====  =====  =====  =====  ===  =========  ======
 
+The pair, the droop filter, the modulator interface, the resampler and the test unit were then laid
+out on the same RTL with ``syn/pdn.tcl`` and the hold cells. The pair ran with ``make pnr UNIT=btm_pair
+JOBS=4`` and the others with ``make pnr-grt UNIT=<unit> JOBS=2`` (the resampler with ``make pnr
+UNIT=btm_resampler JOBS=3``) and then ``make pnr UNIT=<unit> JOBS=2``, which continues from the global
+route. Up to two detailed routers ran together, beside the long tier, on an 8-core host.
+
+==================  ======  ======  ==================  ======  =====  =====  =====  =====  ===  =========  ======
+Unit                Size    Cells   Hold buffers        Macros  Setup  Setup  Hold   Hold   DRC  Wall time  Memory
+                                                                WC     BC     WC     BC
+==================  ======  ======  ==================  ======  =====  =====  =====  =====  ===  =========  ======
+``btm_pair``        C = 2   61,865  204 (204, 1)        0       215    676    22     22     0    75.9 min   13.4 GB
+``btm_droop``       full    20,480  781 (40, 2)         3       649    828    57     10     0    45.2 min   5.8 GB
+``btm_modif``       C = 8   16,708  11 (10, 1)          0       870    1316   38     27     0    29.7 min   4.7 GB
+``btm_resampler``   C = 16  48,824  265 (222, 1)        8       270    748    48     23     0    85.7 min   13.2 GB
+``btm_test``        full    39,846  26 (5, 1)           1       385    1091   38     0      0    79.0 min   8.6 GB
+==================  ======  ======  ==================  ======  =====  =====  =====  =====  ===  =========  ======
+
+The pair at NumChannels 2 has no macro and a core of 22,326 um^2. Its worst setup path at WC runs
+inside the estimator, from its input pipeline into the squarer (``u_lms.u_square.high_wide``), and its
+router took 13.4 GB, well under the whole memory that the trial synthesis had suggested. The droop
+filter's worst setup path at WC runs through the unit from ``in_i`` to ``in_ready_o``, and its worst
+hold path at BC ends at a write data pin of its first window RAM macro (10 ps). The modulator
+interface's worst setup path at WC runs from ``inst_cfg_i`` into the detector's pipeline, and its worst
+hold path at BC lies inside a bitstream synchronizer. The resampler, whose earlier global route missed
+setup at WC by 6 ps, now has 270 ps there, on a path from ``cfg_gen_i`` into the pass offset register.
+
 The final filter and the halfband were then run with ``syn/pdn.tcl`` and the hold cells, from their
 synthesis through global routing (the flow's ``grt`` target with ``NUM_CORES=2``). Their slacks are
 from the global route, timed with a propagated clock and parasitics estimated from the global route by
@@ -839,22 +865,21 @@ At full size the present design went through detailed placement (``3_5``, Whole 
 synthesis, routing and post-layout timing of the whole design have not been run, and the paths between
 units are timed only against the port delays of the constraints.
 
-On the present constraints ``btm_local_cfg``, ``btm_framer``, ``btm_sinc``, ``btm_timebase`` and
-``btm_token_gen`` were laid out to the end (Results on the present constraints). ``btm_final_fir`` and
+On the present constraints ``btm_local_cfg``, ``btm_framer``, ``btm_sinc``, ``btm_timebase``,
+``btm_token_gen``, ``btm_pair``, ``btm_droop``, ``btm_modif``, ``btm_resampler`` and ``btm_test`` were
+laid out to the end and met every goal (Results on the present constraints). ``btm_final_fir`` and
 ``btm_halfband`` were taken through global routing twice each. In the first attempt the final filter's
 detailed router was stopped by the out-of-memory handler and the halfband's had not finished, and in
 the second, with the spaced rail vias of ``syn/pdn.tcl``, the final filter's detailed router was
-stopped with the host before it finished its first pass, and the halfband's was not started. These two
-units have no finished layout, extracted parasitics or router violation count, and are listed with
-their figures after global routing. ``btm_droop``, ``btm_modif``, ``btm_test``, ``btm_regs`` and
-``btm_resampler`` have been laid out only with the earlier constraints, ``btm_regs`` and
-``btm_resampler`` not to the end. ``btm_resampler`` at NumChannels 16 went through global routing
-there and missed setup by 6 ps (Results on the earlier constraints). A detailed route of
-``btm_droop`` on the present constraints was started and stopped with the host before it finished.
-``btm_pair`` has not been laid out: its smallest size (62,797 cells at NumChannels 2) is expected to
-need about the whole memory of a 24 GB host in detailed routing, and a run started beside other work
-was stopped in its synthesis. Some trial cell counts in the tables above predate the present RTL (the
-timebase has grown almost fivefold since its trial), so they do not predict a layout's size.
+stopped with the host before it finished its first pass, and the halfband's was not started.
+``btm_regs`` was stopped in detailed routing for memory on the earlier constraints, and its second run,
+on the present RTL and constraints with ``make pnr UNIT=btm_regs JOBS=4``, was stopped in detailed
+routing when no time was left. Its global route gave 45,790 cells, 104 hold buffers (at most one on
+an input path), 34 ps of setup slack at WC, 811 ps at BC and 47 and 27 ps of hold at WC and BC, on
+parasitics estimated by ``make pnr-grt UNIT=btm_regs``. These three units have no finished layout,
+extracted parasitics or router violation count, and are listed with their figures after global
+routing. Some trial cell counts in the tables above predate the present RTL (the timebase has grown
+almost fivefold since its trial), so they do not predict a layout's size.
 
 The gate-level simulation of a routed unit from X in Icarus has not been run. The slacks of the trial
 runs and of the whole design use an ideal clock and either no wires or wires estimated from placement,

@@ -1916,10 +1916,175 @@ pair_lms_s256           pass    8 s                  128 channels converged, wor
 local_cfg_random        pass    5 s        11.9 M    20 switches, 14 while running, 8 waits for a done strobe
 ======================  ======  =========  ========  ============================================================
 
-The new ``top_timing_drift_p50_r0_l64`` also ran on the present RTL (Grid within the interval). The
-other runs of the long tier (the capture, precision, settling, epoch and power runs, the alias run at
-r = 4, ``top_ppm_plus`` and most pair runs) have not been repeated since the
-drift change.
+The new ``top_timing_drift_p50_r0_l64`` also ran on the present RTL (Grid within the interval).
+
+The other 46 runs of the long tier were then made on the present RTL, started together with ``make -k
+-j5`` over their ``test-NAME`` targets (the later ones with ``-j6``) and then the ``ref-`` steps of the
+four precision runs, at nice 5 on the 8-core host beside unit layouts and other simulations, so the
+processor time that each run printed is given. All 46 passed, every record was equal to the model's,
+and the four ``ref-`` steps passed. With the runs above, every run of the long tier has now passed on
+the present RTL. The testbench since gained the protocol checkers at the top level and the checks of
+RECORD_COUNT, the ready hold, the per-channel group delays and PAIR_READ in fast-tier tests, none of
+which is in these runs.
+
+==========================  ======  =========  ========  ============================================================
+Run                         Result  Processor  Cycles    Figures on the present design
+==========================  ======  =========  ========  ============================================================
+top_pair_target_r4          pass    3,917 s    364.1 M   trim 63.0, 273.8, 311.3 (peak) and 299.9 ns at pair ticks
+                                                         34, 85, 136 and 238, converged at tick 267, r = 4 settings
+                                                         from tick 269, trim residual -0.55 ns at tick 302, worst
+                                                         readout residual 0.552 ns (mean -0.546 ns) and 0.00002 %
+                                                         over 16 checks, record fit 0.685 ns and -0.00002 %, 215
+                                                         records equal to the model
+top_timing_p50_r4_l64       pass    1,972 s    168.3 M   7 blocks of 4 records, record -2.25 and 4.25 ns, grid -2.40
+                                                         and 4.44 ns, chain 0.15 and 0.63 ns, 80 records equal to the
+                                                         model
+top_timing_m50_r4_l64       pass    1,966 s    168.3 M   7 blocks of 4 records, record -0.95 and 4.25 ns, grid -1.04
+                                                         and 4.95 ns, chain 0.09 and 0.83 ns, 80 records equal to the
+                                                         model
+top_alias_r4                pass    2,215 s    207.7 M   64 records fitted, droop, H2, H4 and H6 bands of channel 1
+                                                         at 140.1, 142.9, 139.8 and 142.9 dB below the tone (floor
+                                                         144.0 dB), no residual on channel 0, 104 records equal to
+                                                         the model
+top_rate3_settled           pass    2,145 s    181.0 M   150 records equal to the model, 15 settled, 13 tone checks
+                                                         (worst residual 4.9e-7)
+top_pair_target_r1          pass    1,463 s    142.8 M   trim 60.0 ns after the quick steps, converged at pair tick
+                                                         962, worst readout residual 0.046 ns and 0.00003 % over 24
+                                                         checks (mean 0.025 ns), record fit -0.019 ns and -0.00000 %,
+                                                         673 records equal to the model
+top_precision_r4_lin        pass    1,689 s    160.2 M   75 records equal to the model, A alone after 150 pair ticks,
+                                                         ref 36 records from record 39 (A alone), -147.7 dBFS (-147.3
+                                                         dBFS), amplitude 0.5000022, lag 0.09 ns
+top_precision_r4_min        pass    1,433 s    134.3 M   75 records equal to the model, A alone after 150 pair ticks,
+                                                         ref 35 records from record 40 (A alone), -149.6 dBFS (-150.5
+                                                         dBFS), amplitude 0.5000042, lag 0.29 ns
+top_rate4_settled           pass    1,431 s    135.6 M   60 records equal to the model, 21 settled, 19 tone checks
+                                                         (worst residual 1.1e-6)
+top_timing_m50_r2_l256      pass    1,046 s    102.9 M   5 blocks, record -1.92 and 3.43 ns, grid -1.92 and 3.16 ns,
+                                                         chain -0.00 and 0.32 ns, 180 records equal to the model
+top_timing_p50_r2_l256      pass    1,050 s    102.9 M   5 blocks, record -3.55 and 6.56 ns, grid -3.36 and 6.30 ns,
+                                                         chain -0.19 and 0.30 ns, 180 records equal to the model
+top_pair_target_r0          pass    831 s      79.7 M    trim 358.2 ns at pair tick 161, converged at pair tick 994,
+                                                         worst readout residual 0.038 ns and 0.00003 % over 32 checks
+                                                         (mean 0.020 ns), record fit 0.006 ns and -0.00001 %, 753
+                                                         records equal to the model
+top_timing_m50_r3_l64       pass    742 s      71.3 M    4 blocks of 4 records, record -2.88 and 4.55 ns, grid -3.00
+                                                         and 4.75 ns, chain 0.11 and 0.19 ns, 64 records equal to the
+                                                         model
+top_precision_r0_lin        pass    513 s      48.5 M    400 records equal to the model, averaging after 800 pair
+                                                         ticks, ref 265 records from record 135 (243 average, 22
+                                                         crossfade), -144.8 dBFS (-145.1 dBFS against the unrounded
+                                                         kernel), amplitude 0.5000000, lag 0.29 ns
+top_pair_fallback_b         pass    473 s      47.0 M    converged at pair tick 384, A detected 4 times (health 15),
+                                                         restart at tick 425, converged again at 713, PAIR_FALLBACK
+                                                         at tick 756 with health 3 and 0, channel 1 trim residual
+                                                         0.023 and 0.006 ns after it, trim of channel 0 at 360.4 ns
+                                                         and G -0.076 %, 433 records equal to the model
+top_pair_unstable           pass    481 s      53.4 M    trim of channel 0 held at 32.2 ns from pair tick 84, restart
+                                                         at tick 133, converged at tick 549, worst readout residual
+                                                         0.045 and 0.040 ns, departure 0.151 and 0.275 ns (B alone on
+                                                         channel 1), none after A returned, 495 records equal to the
+                                                         model
+top_holdover_under          pass    355 s      35.5 M    237.5 ns hit, no STEP, 31 records SLEWING and none STEP, 2
+                                                         blocks before the hit (mean 1.20, rms 1.22, peak 1.42 ns)
+                                                         and 7 after the return (-0.58, 0.58, 0.66 ns), 321 records
+                                                         equal to the model
+top_holdover_over           pass    348 s      35.5 M    262.5 ns hit, STEP raised, 44 records STEP and none SLEWING,
+                                                         2 blocks before the hit (mean 1.20, rms 1.22, peak 1.42 ns)
+                                                         and 7 after the return (-0.64, 0.64, 0.72 ns), 321 records
+                                                         equal to the model
+top_holdover_late           pass    314 s      32.2 M    one late return behind a window of 64 cycles, no STEP, 38
+                                                         records SLEWING and none STEP, 5 blocks after the return,
+                                                         record 1.94 and 4.81 ns (rms 2.75 ns), grid 2.01 and 4.76
+                                                         ns, chain -0.06 and 0.12 ns, 289 records equal to the model
+top_rate_epoch_two          pass    444 s      45.8 M    ticks 0 and 1 of r = 2 at input positions 238.999975 and
+                                                         240.000025, 208 records over 2 epochs equal to the model,
+                                                         126 tone checks (worst residual 3.0e-6)
+top_rate_epoch_none         pass    457 s      45.6 M    ticks 0 and 1 of r = 2 at input positions 238.000025 and
+                                                         238.999975, 208 records over 2 epochs equal to the model,
+                                                         126 tone checks (worst residual 2.9e-6)
+top_precision_r0_min        pass    420 s      42.0 M    400 records equal to the model, averaging after 800 pair
+                                                         ticks, ref 259 records from record 141 (242 average, 17
+                                                         crossfade), -144.0 dBFS (-144.5 dBFS), amplitude 0.5000000,
+                                                         lag 0.30 ns
+top_bank_shorten            pass    523 s      51.1 M    6 blocks per channel with 256 taps (mean -0.92 and -1.00 ns,
+                                                         peak 2.83 and 2.92 ns), 97 records SETTLING and INVALID
+                                                         after the change, 10 blocks per channel with 64 taps (mean
+                                                         -3.66 and -3.55 ns, peak 6.67 and 6.79 ns), 474 records
+                                                         equal to the model, worst tone residual 1.1e-5
+top_pair_c4                 pass    399 s      39.6 M    every channel converged at pair tick 465, worst readout
+                                                         residual 0.048, 0.069, 0.158 and 0.072 ns (worst gain
+                                                         0.00011 %), record fit 0.028, -0.002, -0.026 and 0.004 ns,
+                                                         360 records equal to the model
+top_pair_disagree           pass    413 s      41.6 M    converged at pair tick 480, PAIR_FALLBACK, channel 0 on A
+                                                         alone with G at 1.114, channel 1 averaged (trim residual
+                                                         -0.008 ns), 381 records equal to the model
+top_timing_m50_r1_l64       pass    370 s      35.6 M    8 blocks, record 0.83 and 2.24 ns, grid 0.77 and 2.25 ns,
+                                                         chain 0.06 and 0.21 ns, 150 records equal to the model
+top_pair_crossfade          pass    318 s      31.4 M    converged at pair tick 480, readout residual 0.018 and
+                                                         -0.013 ns, departure 0.151 and 0.137 ns, 280 records equal
+                                                         to the model
+top_reconfigure             pass    336 s      31.4 M    191 records over 5 epochs equal to the model
+top_timing_p50_r0_l256      pass    359 s      32.1 M    7 blocks, record 2.39 and 5.94 ns, grid 2.43 and 6.04 ns,
+                                                         chain -0.04 and 0.17 ns, 240 records equal to the model
+top_timing_m50_r0_l64       pass    312 s      27.2 M    6 blocks, record -0.86 and 2.65 ns, grid -0.85 and 2.70 ns,
+                                                         chain -0.01 and 0.09 ns, 240 records equal to the model
+top_timing_p50_r0_m64       pass    313 s      27.2 M    7 blocks, record -3.49 and 5.65 ns, grid -3.76 and 6.03 ns,
+                                                         chain 0.26 and 0.38 ns (0.24 ns of it the delay register's
+                                                         rounding), 240 records equal to the model
+top_power7                  pass    130 s      11.2 M    4 records equal to the model
+top_capture_p0_a0_b399      pass    152 s      12.72 M   A alone 0.213 ns, B alone 0.221 ns, B - A 0.008 ns, channel
+                                                         0 moved 0.027 ns, trim within 0.023 ns, 98 records equal to
+                                                         the model
+top_capture_p0_a399_b0      pass    155 s      12.72 M   A alone 0.213 ns, B alone 0.221 ns, B - A 0.008 ns, channel
+                                                         0 moved 0.027 ns, trim within 0.023 ns, 98 records equal to
+                                                         the model
+top_capture_p0_a200_b200    pass    151 s      12.72 M   A alone 0.213 ns, B alone 0.221 ns, B - A 0.008 ns, channel
+                                                         0 moved 0.027 ns, trim within 0.023 ns, 98 records equal to
+                                                         the model
+top_capture_p1_a0_b399      pass    139 s      12.72 M   A alone 0.213 ns, B alone 0.243 ns, B - A 0.030 ns, channel
+                                                         0 moved 0.027 ns, trim within 0.017 ns, 98 records equal to
+                                                         the model
+top_capture_p1_a399_b0      pass    140 s      12.72 M   A alone 0.213 ns, B alone 0.243 ns, B - A 0.030 ns, channel
+                                                         0 moved 0.027 ns, trim within 0.017 ns, 98 records equal to
+                                                         the model
+top_capture_p1_a200_b200    pass    150 s      12.72 M   A alone 0.213 ns, B alone 0.243 ns, B - A 0.030 ns, channel
+                                                         0 moved 0.027 ns, trim within 0.017 ns, 98 records equal to
+                                                         the model
+top_capture_p200_a0_b399    pass    137 s      12.72 M   A alone 0.213 ns, B alone 0.221 ns, B - A 0.008 ns, channel
+                                                         0 moved 0.027 ns, trim within 0.009 ns, 98 records equal to
+                                                         the model
+top_capture_p200_a399_b0    pass    136 s      12.72 M   A alone 0.213 ns, B alone 0.221 ns, B - A 0.008 ns, channel
+                                                         0 moved 0.027 ns, trim within 0.009 ns, 98 records equal to
+                                                         the model
+top_capture_p200_a200_b200  pass    138 s      12.72 M   A alone 0.213 ns, B alone 0.221 ns, B - A 0.008 ns, channel
+                                                         0 moved 0.027 ns, trim within 0.009 ns, 98 records equal to
+                                                         the model
+top_capture_p399_a0_b399    pass    132 s      12.72 M   A alone 0.213 ns, B alone 0.193 ns, B - A -0.020 ns, channel
+                                                         0 moved 0.027 ns, trim within 0.017 ns, 98 records equal to
+                                                         the model
+top_capture_p399_a399_b0    pass    136 s      12.72 M   A alone 0.213 ns, B alone 0.193 ns, B - A -0.020 ns, channel
+                                                         0 moved 0.027 ns, trim within 0.017 ns, 98 records equal to
+                                                         the model
+top_capture_p399_a200_b200  pass    130 s      12.72 M   A alone 0.213 ns, B alone 0.193 ns, B - A -0.020 ns, channel
+                                                         0 moved 0.027 ns, trim within 0.017 ns, 98 records equal to
+                                                         the model
+top_ppm_plus                pass    98 s       8.8 M     60 records equal to the model, 19 tone checks (worst
+                                                         residual 3.4e-6)
+top_power11                 pass    80 s       8.3 M     8 records equal to the model
+==========================  ======  =========  ========  ============================================================
+
+The timing, holdover, epoch, settling and alias runs, ``top_reconfigure``, ``top_pair_target_r0``,
+``top_pair_target_r4``, ``top_pair_crossfade``, ``top_pair_unstable`` and ``top_pair_disagree`` gave
+the figures of the sections above to the last printed digit. Four groups moved, all within their
+limits. ``top_pair_target_r1``, ``top_pair_c4`` and ``top_pair_fallback_b`` were documented before the
+pair's step mean came to be rounded, and their residuals changed by up to 0.03 ns (Pair loop gives the
+earlier figures). The capture and precision runs were documented with the earlier prototype, rounded to
+nearest. With the present prototype the captures give B - A of -0.020 to 0.030 ns and trims within
+0.023 ns, and the precision runs deviate by -144.8 and -144.0 dBFS at r = 0 and -147.7 and -149.6
+dBFS at r = 4, with lags of 0.09 to 0.30 ns (Capture phase and Double-precision reference give the
+earlier figures). The closest budgets are those of ``top_precision_r4_min`` (96 % used) and the two
+epoch runs (95 %).
 
 Simulation speed
 ----------------

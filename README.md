@@ -23,6 +23,17 @@ RTL is SystemVerilog for one 409.6 MHz clock on ASAP7.
             +-----------------------------------------------------------------------------------------+
 ```
 
+## Release
+
+This is release 1.0. Every feature of the requirements' first release is built, and no data corruption
+or hang is known. For the release, on the present RTL: `make ci` passed (`.ci/run`, with lint, proofs,
+the fast tier with coverage and the mutants), the whole long tier passed (`make test-long`, run in
+several passes, `doc/verification.rst`), `make gate`, `make gate-init0` and `make gate-init1` passed, the
+full-size `make synth SYNTH_STAGES="floorplan place"` ran, and every unit went through `make pnr`. Ten
+units met every layout goal. `btm_final_fir`, `btm_halfband` and `btm_regs` have no finished detailed
+route after two attempts each and are listed with their global-route figures. The whole design was
+not laid out (see Layout). The known issues are listed below.
+
 ## Features
 
 - Build parameters: 1 to 128 channels, one or two modulators per channel, final filters of 64 to
@@ -131,7 +142,7 @@ Each figure names the make target that measured it.
 | Chain's part of the time error (record less the traced grid error of the same records), every run above | 0.5 ns (the resampler's share) | within +/-0.19 ns mean after the minimum-phase bank's 0.24 ns of register rounding, 0.90 ns peak (r = 2, -50 ppm, missed; at r = 4 the fit resolves steps of 0.61 ns only) | `make test-top_timing_p50_r0_l64` and the `make long-top_timing_*` runs above |
 | Record error bound at 1 s pulses: servo's worst peak plus the chain's peak, plus half the pair residual | +/-20 ns | 18.28 + 0.90 = 19.18 ns; 19.38 ns with the pair's 0.20 ns at r = 4 in its bench, 19.52 ns with its 0.34 ns at r = 4 at the top level, 19.20 ns with its 0.02 ns at r = 0; with each rate's own chain peak 18.91 to 19.45 ns (`doc/grid.rst`, Timing budget) | `make test-servo_onset`, `make long-top_timing_m50_r2_l64`, `make test-pair_lms_rate4`, `make long-top_pair_target_r4`, `make long-top_pair_target_r0` |
 | The same after a late holdover return, +20 ppm | +/-20 ns | 1.94 ns mean, 4.81 ns peak | `make long-top_holdover_late` |
-| A and B tone instants at r = 0, phase offsets 0, 1, 200, 399, capture cycles (0, 399), (399, 0), (200, 200), the fit on B alone after A is stuck | within 0.5 ns, trim within 2 ns | 0.003 to 0.073 ns, trim at most 0.067 ns, every record as the model | `make long-top_capture_p0_a0_b399` and the eleven other `top_capture_*` runs |
+| A and B tone instants at r = 0, phase offsets 0, 1, 200, 399, capture cycles (0, 399), (399, 0), (200, 200), the fit on B alone after A is stuck | within 0.5 ns, trim within 2 ns | B - A -0.020 to 0.030 ns, trim at most 0.023 ns, every record as the model | `make long-top_capture_p0_a0_b399` and the eleven other `top_capture_*` runs |
 | Servo loop noise at 1 s pulses, +/-50 ppm, 0.01 ppm/s, 15 ns rms jitter, all runs together | 4.4 ns rms | 3.77 ns rms | `make long-servo_noise` |
 | Servo share of the time error at 1 s pulses (20 ns less the resampler's 0.5 ns and the pair's 1 ns) | 18.5 ns peak | 16.93 ns from lock | `make long-servo_noise` |
 | The same with dropouts and 30 s holdovers | 4.4 ns rms, 18.5 ns peak | 3.78 ns rms, 15.84 ns peak | `make long-servo_dropouts` |
@@ -140,22 +151,22 @@ Each figure names the make target that measured it.
 | Worst setup slack at full size, present RTL, end of floorplan, WC, ideal clock | 0 ps or more at 2,441 ps | 470 ps | `make synth SYNTH_STAGES="floorplan place"` |
 | Standard cells, macros and flops at full size, present RTL | | 540,661 cells, 70 of them macros, 85,800 flops | `make synth SYNTH_STAGES="floorplan place"` |
 | Worst slack at full size, present RTL, after detailed placement, ideal clock, estimated parasitics | 0 ps or more | 84 ps setup at WC (worst path in the pair estimator's squarer); hold -59 ps at BC on 257 endpoints, output ports among them (missed, left to the repair after clock tree synthesis); 13 slew violations of up to 2.1 ps | `make synth SYNTH_STAGES="floorplan place"` |
-| Layout unit by unit: every net routed, no router DRC violation, setup and hold slack at WC and BC, extracted parasitics | all routed, 0, 0 ps or more | On the present constraints (port delays referred to the unit's own clock tree): `btm_local_cfg`, `btm_sinc` and `btm_framer` met (worst 31, 16 and 29 ps, hold at BC); `btm_final_fir` lost its detailed router to the out-of-memory handler at 19.9 GB (no failing endpoint after global routing, estimated parasitics); `btm_halfband` through global routing, its detailed routing not finished (no failing endpoint after global routing, estimated parasitics). On the earlier constraints only: `btm_modif` (NumChannels 8), `btm_droop`, `btm_timebase` and `btm_test` met (worst 27, 8, 25 and 1 ps, hold at BC); `btm_token_gen` routed with 4 violations; `btm_regs` stopped in detailed routing; `btm_resampler` (NumChannels 16) stopped after global routing at -6 ps setup (WC); `btm_pair` not laid out (see Layout) | `make pnr UNIT=<unit>` for each unit named, except the slacks of the stopped runs, which come from a one-off OpenSTA run on the global route result that is not kept in the repository |
+| Layout unit by unit: every net routed, no router DRC violation, setup and hold slack at WC and BC, extracted parasitics | all routed, 0, 0 ps or more | On the present RTL and constraints `btm_local_cfg`, `btm_framer`, `btm_sinc`, `btm_timebase`, `btm_token_gen`, `btm_pair` (NumChannels 2), `btm_droop`, `btm_modif` (NumChannels 8), `btm_resampler` (NumChannels 16) and `btm_test` met every goal (worst setup 215 ps at WC, worst hold 0 ps at BC in `btm_test`). `btm_final_fir`, `btm_halfband` and `btm_regs` have no finished detailed route after two attempts each (missed); after global routing no endpoint fails (492, 500 and 34 ps of setup at WC, estimated parasitics) | `make pnr UNIT=<unit>` for the finished layouts, `make pnr-grt UNIT=<unit>` for the global-route figures |
 | Coverage of the RTL by `make test`, lines and branches (generated sine table left out), and the checkers' cover properties | 90 %, 90 %, every one | 98.7 %, 93.2 %, 57 of 57 (179 tests, in the two-core `.ci/run` of the present design) | `make coverage` (in `make ci`) |
 | Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | 62 of 65 killed, rows 20, 61 and 64 waived as equivalent (one more than allowed), in the two-core `.ci/run` of the present design | `make mutants` (in `make ci`) |
 | Wall time of `.ci/run` from a clean clone with an empty compiler cache, two cores (`taskset -c 0,1`) of an otherwise idle host | half an hour (the aim of the requirements) | 4,307 s (72 minutes) (builds 32 minutes, mutants done at 59 minutes); the half-hour aim is missed on two cores | `make ci` |
 | Test sine injected after the sinc, 250 Hz, 0.6 of full scale | A times the chain's gain, at the instant of its words | 1.0000001 of it, -0.23 ns | `make long-top_test_sine` |
 | Test DAC looped into a modulator input, 250 Hz, 0.5 of full scale | A times the final bank's gain | 1.0000095 of it, -0.01 ns, every bit as the model's | `make long-top_test_dac` |
 | Pair residual, B 300 ns late with 0.5 % gain mismatch, band-limited noise at -20 dBFS, r = 0 | 2 ns, 0.01 % | 0.038 ns and 0.00003 % worst over 32 readouts after convergence, 0.006 ns and -0.00001 % fitted on the records | `make long-top_pair_target_r0` |
-| The same at r = 1 | 2 ns, 0.01 % | 0.043 ns and 0.00002 %, -0.031 ns and 0.00000 % on the records | `make long-top_pair_target_r1` |
+| The same at r = 1 | 2 ns, 0.01 % | 0.046 ns and 0.00003 %, -0.019 ns and 0.00000 % on the records | `make long-top_pair_target_r1` |
 | The same at r = 4, brought in with the quick steps, then the r = 4 settings | 2 ns, 0.01 % | 0.552 ns and 0.00002 % worst over 16 readouts, 0.685 ns and -0.00002 % on the records (mu_delay 14) | `make long-top_pair_target_r4` |
 | The same in the estimator's own bench at r = 0 and r = 4 | 2 ns, 0.01 % | 0.40 ns and 0.0004 %, 0.39 ns and 0.0004 % (mu_delay 14) | `make test-pair_lms_converge`, `make test-pair_lms_rate4` |
-| The same with four channels, skews of +300, -300, +170 and -60 ns and B gains of 1.005, 0.995, 0.997 and 1.002, quick settings | 2 ns, 0.01 % | 0.140 ns and 0.00010 % worst over 16 readouts, 0.032 ns and 0.00001 % on the records | `make long-top_pair_c4` |
+| The same with four channels, skews of +300, -300, +170 and -60 ns and B gains of 1.005, 0.995, 0.997 and 1.002, quick settings | 2 ns, 0.01 % | 0.158 ns and 0.00011 % worst over 16 readouts, 0.028 ns worst on the records | `make long-top_pair_c4` |
 | Disagreement fallback decided by modulator health, A offset without its unstable flag | B alone without settling, PAIR_FALLBACK, the other channel averaging | all three, at health 3 for A and 0 for B, every record as the model | `make long-top_pair_fallback_b` |
 | The same in the estimator's own bench at full size (128 channels, 256 streams), r = 0, skews of +300 and -300 ns | 2 ns, 0.01 % | 0.49 ns and 0.0005 %, worst channel | `make long-pair_lms_s256` |
 | Peak trim on the way in, skews of +300 and -300 ns, default steps, r = 0 and r = 4 | within 1.1 times the skew | 300.3 and -300.2 ns; 300.3 and -300.1 ns | `make test-pair_lms_startup`, `make test-pair_lms_startup_rate4` |
 | Step of the output through the crossfade and the fallbacks (time of a -12 dBFS 500 Hz tone) | none | 0.15 ns through the crossfade (one LSB of rounding), 0.275 ns on B alone after A is lost | `make long-top_pair_crossfade`, `make long-top_pair_unstable` |
-| Chain against double precision (sinc to final filter with the resampler and combiner), 500 / 2^r Hz tone at half scale, passband rms | -135 dBFS rms | r = 0, 256 taps: -143.8 dBFS linear, -143.9 dBFS minimum phase (combiner averaging); r = 4, 64 taps: -148.8 and -148.3 dBFS (A alone, the pair loop had not converged); wall times 1,594, 3,250, 3,340 and 5,931 s | `make test-long`, `make long-top_precision_r0_lin`, `make long-top_precision_r0_min`, `make long-top_precision_r4_lin`, `make long-top_precision_r4_min` |
+| Chain against double precision (sinc to final filter with the resampler and combiner), 500 / 2^r Hz tone at half scale, passband rms | -135 dBFS rms | r = 0, 256 taps: -144.8 dBFS linear, -144.0 dBFS minimum phase (combiner averaging); r = 4, 64 taps: -147.7 and -149.6 dBFS (A alone, the pair loop had not converged); processor times 513, 420, 1,689 and 1,433 s | `make test-long`, `make long-top_precision_r0_lin`, `make long-top_precision_r0_min`, `make long-top_precision_r4_lin`, `make long-top_precision_r4_min` |
 
 Simulation speed and the wall time of each test are in `doc/verification.rst`.
 
@@ -172,11 +183,12 @@ parasitics and a propagated clock. Cells are the standard cells of the routed ne
 and end cap cells. Wall time is that of `make pnr` for the unit on a machine shared with other jobs.
 
 On the present constraints, whose port delays start from the clock at a flop of the unit's own tree
-(`doc/synthesis.rst`, Constraints), the units below were run. Hold buffers are those of the flow's
-repair in all, and the most on one hold path from an input. The first rows ran with the platform's
-power grid and hold buffers built from `BUFx2`; the final filter and the halfband ran with the
-present `syn/pdn.tcl`, whose sparser M1 to M2 rail vias cut the detailed router's memory on large dies,
-and with the platform's hold cells allowed in the repair (`doc/synthesis.rst`, Results on the present
+(`doc/synthesis.rst`, Constraints), every unit below was run. Each is the latest of at most two
+attempts, and the earlier constraints' runs are listed after it. Hold buffers are those of the flow's
+repair in all, and the most on one hold path from an input. The first five rows ran with the
+platform's power grid and hold buffers built from `BUFx2`. The other units ran with the present
+`syn/pdn.tcl`, whose sparser M1 to M2 rail vias cut the detailed router's memory on large dies, and
+with the platform's hold cells allowed in the repair (`doc/synthesis.rst`, Results on the present
 constraints).
 
 | Unit | Size | Cells | Hold buffers | Macros | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Wall time | Router memory | Result |
@@ -186,12 +198,20 @@ constraints).
 | `btm_sinc` | full | 10,579 | 50, 2 | 1 | 586 ps | 790 ps | 39 ps | 16 ps | 0 | 31.4 min | 4.9 GB | met |
 | `btm_timebase` (with servo) | full | 26,020 | 391, 3 | 0 | 921 ps | 1329 ps | 33 ps | 22 ps | 0 | 91.6 min | 10.3 GB | met |
 | `btm_token_gen` | full | 43,782 | 696, 4 | 6 | 702 ps | 1203 ps | 38 ps | 7 ps | 0 | 81.8 min | 13.7 GB | met (no violation with a row between its stacked macros) |
+| `btm_pair` | NumChannels 2 | 61,865 | 204, 1 | 0 | 215 ps | 676 ps | 22 ps | 22 ps | 0 | 75.9 min | 13.4 GB | met |
+| `btm_droop` | full | 20,480 | 781, 2 | 3 | 649 ps | 828 ps | 57 ps | 10 ps | 0 | 45.2 min | 5.8 GB | met |
+| `btm_modif` | NumChannels 8 | 16,708 | 11, 1 | 0 | 870 ps | 1316 ps | 38 ps | 27 ps | 0 | 29.7 min | 4.7 GB | met |
+| `btm_resampler` | NumChannels 16 | 48,824 | 265, 1 | 8 | 270 ps | 748 ps | 48 ps | 23 ps | 0 | 85.7 min | 13.2 GB | met |
+| `btm_test` | full | 39,846 | 26, 1 | 1 | 385 ps | 1091 ps | 38 ps | 0 ps | 0 | 79.0 min | 8.6 GB | met |
+| `btm_regs` | full | 45,790 after global routing | 104, 1 | 0 | 34 ps | 811 ps | 47 ps | 27 ps | not finished | to global routing, then stopped in detailed routing for time | not measured | slacks from `make pnr-grt` |
 | `btm_final_fir` | full | 21,354 after global routing | 795, 4 | 20 | 492 ps | 1167 ps | 83 ps | 26 ps | not finished | 22.1 min to global routing | 8.0 GB halfway through its first pass, then stopped for memory | slacks from `make pnr-grt`'s script |
 | `btm_halfband` | full | 41,133 after global routing | 598, 1 | 13 | 500 ps | 1109 ps | 29 ps | 25 ps | not run | 44.4 min to global routing | not run | slacks from `make pnr-grt`'s script |
 
-The first three rows are from `make pnr UNIT=<unit> JOBS=3`; the time base and the token generator
+The first three rows are from `make pnr UNIT=<unit> JOBS=3`. The time base and the token generator
 ran the same flow targets with `JOBS=2` in two steps (global routing, then the rest), so that one
-detailed router ran at a time, and were checked by the same report script. The final filter and the
+detailed router ran at a time, and were checked by the same report script. The pair ran with `make pnr
+UNIT=btm_pair JOBS=4`, and the other units of this group with `make pnr-grt UNIT=<unit> JOBS=2` and then
+`make pnr UNIT=<unit> JOBS=2`, beside the long tier on the same 8-core host. The final filter and the
 halfband went through global routing only, and their slacks rest on parasitics estimated from the
 global route (`make pnr-grt UNIT=<unit>`). The report first counted both pins of each hold buffer on a
 path, so the counts of one path are given here at half the figure it printed for the earlier rows.
@@ -214,7 +234,6 @@ the `clk` port and minimum delays of 5 %, and with stacked macros less than a ro
 | `btm_regs` | full | 47,986 after global routing | 0 | 34 ps | 526 ps | 71 ps | 33 ps | not finished | 49.2 min, stopped | stopped early in detailed routing for memory; slacks from the global route |
 | `btm_test` | full | 40,761 | 1 | 460 ps | 1172 ps | 43 ps | 1 ps | 0 | 51.3 min | met (detailed routing run again with `JOBS=8` after a stopped first run) |
 | `btm_resampler` | NumChannels 16 | 55,436 after global routing | 8 | -6 ps | 618 ps | 74 ps | 31 ps | not finished | 28.0 min, stopped | stopped before detailed routing for memory; one endpoint misses setup at WC, slacks from the global route |
-| `btm_pair` | NumChannels 2 | 62,797 (trial synthesis) | | | | | | | not run | needs about the whole memory of such a host |
 
 The figures are from `make pnr UNIT=<unit>`. The first five units ran with `JOBS=1` to `JOBS=4` on a
 few cores beside other work. The others ran with `JOBS=2`, up to seven flows at once, and their detailed
@@ -303,20 +322,10 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
 - `.ci/run` takes about 72 minutes on two cores from a cold compiler cache, against the
   requirements' aim of half an hour, and no run on eight cores is measured in `doc/verification.rst`
   (CI time). Most of the time is in the 53 builds of the suite (32 minutes on two cores).
-- The long tier was run whole in two parts with the same RTL, on a host shared with other work
-  (`doc/verification.rst`, Long tier on the final design), and the four runs whose definitions were
-  corrected afterwards were run again on the same design. That design is the present one without the
-  write register of the final filter's input buffer, which changes no record. Since then the grid
-  follows the drift within each interval, the pair's step mean is rounded, the resampler and register
-  unit register their start period and transition inputs, and the servo's tracking defaults changed.
-  After those changes every `top_timing_*` run, the servo and time base long runs, the three
-  `top_holdover_*` runs and `top_pair_target_r0` and `top_pair_target_r4` were run again and passed,
-  the timing runs with the same figures; six timing runs were repeated once more on the present design
-  with the new servo defaults, and 25 more runs (among them `top_alias_r0`, `top_rate2` to `top_rate4`,
-  the test unit's runs, `top_pair_short`, `pair_lms_s256` and the channel-count runs up to `top_c128`)
-  passed on the present RTL
-  (`doc/verification.rst`, Long tier on the final design). The other long-tier runs, among them the
-  precision, capture, settling and most pair runs and `top_alias_r4`, were not repeated on it.
+- The long tier has passed whole on the present RTL, in several passes on a host shared with layouts
+  (`doc/verification.rst`, Long tier on the final design). Those runs predate the testbench's
+  protocol checkers at the top level and the newer checks of the fast-tier tests. Several budgets are
+  close to the cycles their runs use (`top_precision_r4_min` 96 %, the two epoch runs 95 %).
 - Coverage meets its limits in total, but `btm_droop_csa.sv`, `btm_fir_csa_tree.sv` and
   `btm_regs_crc.sv` stay far below them, because they hold constant functions run only at elaboration.
 - No top-level run has C = 128 with the linear 256-tap bank. `top_c128_short` and `top_c128` use the
@@ -340,9 +349,10 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   routing of the whole design have not been run, and the paths between units are timed only against the
   port delays of the constraints. Layout is done unit by unit (see Layout), and `make pnr` with every
   unit fails:
-  - On the present RTL and constraints `btm_local_cfg`, `btm_framer`, `btm_sinc`, `btm_timebase` and
-    `btm_token_gen` met every goal. The token generator, with a row between its stacked macros, has no
-    router violation left.
+  - On the present RTL and constraints `btm_local_cfg`, `btm_framer`, `btm_sinc`, `btm_timebase`,
+    `btm_token_gen`, `btm_pair` (NumChannels 2), `btm_droop`, `btm_modif` (NumChannels 8),
+    `btm_resampler` (NumChannels 16) and `btm_test` met every goal. The test unit's worst hold slack
+    at BC is 0 ps, at the limit.
   - `btm_final_fir` and `btm_halfband` have no finished layout after two attempts each on the present
     constraints, and are listed with their best figures: no failing endpoint after global routing
     (492 and 500 ps of setup slack at WC, 26 and 25 ps of hold at BC, estimated parasitics). Their
@@ -350,10 +360,11 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
     the router's memory on their large dies. `syn/pdn.tcl` now spaces those vias, and the final
     filter's router then reached 8.0 GB at half of its first pass, where it was stopped, and no detailed
     route of either unit has finished with it.
-  - `btm_droop`, `btm_modif`, `btm_test`, `btm_regs` and `btm_resampler` have been laid out only on the
-    earlier constraints (`btm_regs` and `btm_resampler` not to the end), and not on their present RTL
-    where it changed (register unit, resampler). `btm_pair` (62,797 cells at NumChannels 2) has not been
-    laid out (a run begun beside other work was stopped in its synthesis): its detailed routing is expected to need about the whole memory of such a host.
+  - `btm_regs` has no finished layout after two attempts: the first, on the earlier constraints, was
+    stopped in detailed routing for memory, and the second, on the present RTL and constraints, was
+    stopped in detailed routing when no time was left for it. Its best figures are those of the second
+    global route: 45,790 cells, 34 ps of setup slack at WC and 27 ps of hold at BC (estimated
+    parasitics), which leaves little margin for the extracted parasitics.
   - The final filter's `in_i` carried 14 `BUFx2` hold buffers per bit into its input buffer's write
     register, whose clock arrived late at BC (463 against 361 ps for the reference flop). With the
     platform's hold cells allowed in the repair (`syn/cts_pre.tcl`) it carries four, with the register
