@@ -2130,6 +2130,13 @@ jobs, the number of cores unless given. ``make ci`` prints the time at which eac
 compiler cache's hits for the suite's builds and for the mutants, and a closing line with the number
 of the three stages (checks, coverage and mutants) that passed and failed.
 
+The present testbench, with the protocol checkers at the top level and the added checks, ran ``.ci/run``
+once on a clean clone with an empty HOME and compiler cache on the 8-core host without ``taskset``,
+beside a unit layout. It passed in 2,621 s (44 minutes): suite built at 1,477 s, mutants done at
+2,003 s (62 killed, rows 20, 61 and 64 waived), suite done at 2,619 s with 179 tests passed, 98.7 % of
+lines (4,653 of 4,715), 93.2 % of branches (29,563 of 31,707), 57 of 57 cover points and 11 proofs.
+The two-core figures below were not measured again with this testbench.
+
 A cold run is set by its builds and by the top-level runs, since the compiler cache (``build/ccache``)
 starts empty in a clean clone. Verilator inlines a module's tasks into their callers, so a testbench
 written as module tasks becomes one coroutine of several megabytes of C++. The tasks of the top-level

@@ -152,7 +152,7 @@ Each figure names the make target that measured it.
 | Standard cells, macros and flops at full size, present RTL | | 540,661 cells, 70 of them macros, 85,800 flops | `make synth SYNTH_STAGES="floorplan place"` |
 | Worst slack at full size, present RTL, after detailed placement, ideal clock, estimated parasitics | 0 ps or more | 84 ps setup at WC (worst path in the pair estimator's squarer); hold -59 ps at BC on 257 endpoints, output ports among them (missed, left to the repair after clock tree synthesis); 13 slew violations of up to 2.1 ps | `make synth SYNTH_STAGES="floorplan place"` |
 | Layout unit by unit: every net routed, no router DRC violation, setup and hold slack at WC and BC, extracted parasitics | all routed, 0, 0 ps or more | On the present RTL and constraints `btm_local_cfg`, `btm_framer`, `btm_sinc`, `btm_timebase`, `btm_token_gen`, `btm_pair` (NumChannels 2), `btm_droop`, `btm_modif` (NumChannels 8), `btm_resampler` (NumChannels 16) and `btm_test` met every goal (worst setup 215 ps at WC, worst hold 0 ps at BC in `btm_test`). `btm_final_fir`, `btm_halfband` and `btm_regs` have no finished detailed route after two attempts each (missed); after global routing no endpoint fails (492, 500 and 34 ps of setup at WC, estimated parasitics) | `make pnr UNIT=<unit>` for the finished layouts, `make pnr-grt UNIT=<unit>` for the global-route figures |
-| Coverage of the RTL by `make test`, lines and branches (generated sine table left out), and the checkers' cover properties | 90 %, 90 %, every one | 98.7 %, 93.2 %, 57 of 57 (179 tests, in the two-core `.ci/run` of the present design) | `make coverage` (in `make ci`) |
+| Coverage of the RTL by `make test`, lines and branches (generated sine table left out), and the checkers' cover properties | 90 %, 90 %, every one | 98.7 %, 93.2 %, 57 of 57 (179 tests, in the `.ci/run` of the present design and testbench on eight cores shared with a layout) | `make coverage` (in `make ci`) |
 | Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | 62 of 65 killed, rows 20, 61 and 64 waived as equivalent (one more than allowed), in the two-core `.ci/run` of the present design | `make mutants` (in `make ci`) |
 | Wall time of `.ci/run` from a clean clone with an empty compiler cache, two cores (`taskset -c 0,1`) of an otherwise idle host | half an hour (the aim of the requirements) | 4,307 s (72 minutes) (builds 32 minutes, mutants done at 59 minutes); the half-hour aim is missed on two cores | `make ci` |
 | Test sine injected after the sinc, 250 Hz, 0.6 of full scale | A times the chain's gain, at the instant of its words | 1.0000001 of it, -0.23 ns | `make long-top_test_sine` |
