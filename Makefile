@@ -43,7 +43,7 @@ CI_MOVED := servo_noise servo_dropouts servo_khz timebase_servo_return timebase_
 	timebase_servo_missed local_cfg_random top_stop_protect top_reset top_pair_short \
 	top_pair_rate4_short top_crc top_timepulse top_test_counters top_rate3 top_rate4 top_reconfigure \
 	top_unstable top_alias_r0 top_ppm_minus top_pair_low_energy top_m1_c3 pair_lms_s256 top_rate2 \
-	top_test_dac top_lin256_c2
+	top_test_dac top_lin256_c2 $(SERVO_SEED_TESTS)
 TESTS := $(filter-out $(CI_MOVED),$(TESTS))
 LONG_TESTS += $(CI_MOVED)
 

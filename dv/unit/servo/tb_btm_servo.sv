@@ -809,15 +809,16 @@ module tb_btm_servo;
 
   // The onset rises linearly to 0.01 ppm/s over 24 h. Started at -50 ppm, the offset reaches +50 ppm
   // after 41,569 s, where the run ends.
-  task automatic run_onset();
-    scenario_reset(-50.0, 0.01, 15.0, 41);
+  task automatic run_onset(int seed);
+    scenario_reset(-50.0, 0.01, 15.0, seed);
     onset = 86400.0;
     reset_dut();
     for (longint n = 0; n < 41500; n++) begin
       second(n, 1);
       if (first_lock >= 0) measuring = 1;
     end
-    if (report("drift onset 24 h, -50 to +50 ppm", 1)) fail("timing share missed");
+    if (report($sformatf("drift onset 24 h, -50 to +50 ppm, seed %0d", seed), 1))
+      fail("timing share missed");
     if (lock_losses != 0) $display("R3: lock cleared by the bias rule %0d times", lock_losses);
     else $display("R3: lock held through the onset, error inside the budget when no MISS above");
   endtask
@@ -938,7 +939,7 @@ module tb_btm_servo;
     end
     if (!$value$plusargs("test=%s", name)) name = "noise";
     if (!$value$plusargs("seeds=%d", seeds)) seeds = 1;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("seed=%d", seed)) seed = (name == "onset") ? 41 : 1;
     case (name)
       "noise": run_profiles(seed, seeds, 0);
       "dropouts": run_profiles(seed, seeds, 1);
@@ -953,7 +954,7 @@ module tb_btm_servo;
         run_return(10.1e-6, 1);
       end
       "drift_stop": run_drift_stop();
-      "onset": run_onset();
+      "onset": run_onset(seed);
       "khz": run_khz(seed, seeds, 2000);
       "period": run_period();
       "drift_limit": run_drift_limit();

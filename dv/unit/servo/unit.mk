@@ -78,3 +78,22 @@ servo_khz_ARGS := +test=khz +pulse_ms=1 +seeds=2 +seed=1 +track_phase=0013B852 +
 	+settle_count=10 +lock_count=20
 servo_khz_CYCLES := 29000000
 
+
+# the three timing-share runs on eight seeds each, long tier: the onset from seed 41 (servo_onset's
+# own), noise and dropouts one seed a run from 11 and 21 (servo_noise and servo_dropouts run three)
+SERVO_ONSET_SEEDS := 41 42 43 44 45 46 47 48
+SERVO_NOISE_SEEDS := 11 12 13 14 15 16 17 18
+SERVO_DROPOUT_SEEDS := 21 22 23 24 25 26 27 28
+define servo_seed_test
+TESTS += servo_$(1)_s$(2)
+servo_$(1)_s$(2)_TOP := tb_btm_servo
+servo_$(1)_s$(2)_SRC := $$(SERVO_SRC)
+servo_$(1)_s$(2)_BUILD := servo
+servo_$(1)_s$(2)_ARGS := +test=$(1) +seeds=1 +seed=$(2)
+servo_$(1)_s$(2)_CYCLES := $(3)
+SERVO_SEED_TESTS += servo_$(1)_s$(2)
+endef
+SERVO_SEED_TESTS :=
+$(foreach s,$(SERVO_ONSET_SEEDS),$(eval $(call servo_seed_test,onset,$(s),30000000)))
+$(foreach s,$(SERVO_NOISE_SEEDS),$(eval $(call servo_seed_test,noise,$(s),21000000)))
+$(foreach s,$(SERVO_DROPOUT_SEEDS),$(eval $(call servo_seed_test,dropouts,$(s),21000000)))
