@@ -73,14 +73,31 @@ A sixth draw added rows 62 to 66 from the lines added or changed for the grid th
 registered start period of the resampler and the registered inputs of the register unit's transition
 (``draw --since`` the previous table, seed ``batumi-dfe``), one row each. Rows 62, 63, 65 and 66 are
 killed by ``servo_drift_limit``, ``token_rate0``, ``resampler_generation`` and ``regs_stop_bank``
-within 2 s of run time. Row 64 narrows the cast of the trim step into the step mean from 32 to 30 bits
-and survives ``pair_lms_converge``. Its waiver shows it equivalent: the trim step has 26 bits and the sum
-is signed, so both casts give the same value. eqy proved the changed statement, as a module of its own
-with the trim step and ``metric_shift`` as inputs, equal to the original, and failed, as it should, on
-a cast to 24 bits. That proof was a one-off eqy run, and neither its script nor a make target for it
-is in the repository. An eqy run on the whole estimator had not finished its partitioning after 20 minutes
-and was stopped. With rows 20, 61 and 64 the table has three waived rows, one more than the mutant rules
-allow.
+within 2 s of run time. Row 64 narrowed the cast of the trim step into the step mean from 32 to 30
+bits and survived ``pair_lms_converge``. The trim step has 26 bits and the sum is signed, so both casts
+give the same value, and the row was waived as equivalent. eqy proved the changed statement, as a
+module of its own with the trim step and ``metric_shift`` as inputs, equal to the original, and failed,
+as it should, on a cast to 24 bits. That proof was a one-off eqy run, and neither its script nor a make
+target for it is in the repository. An eqy run on the whole estimator had not finished its
+partitioning after 20 minutes and was stopped.
+
+With rows 20, 61 and 64 the table had three waived rows, one more than the mutant rules allow, so row
+64 was taken out and row 67 was added on the same line in its place. Row 64 is the only row that left
+the table for a reason other than a failed build or a gone line, and its line is still in the design.
+Row 67 applies the same operator to the second ``+`` of the line, the one that adds the rounding term.
+The step mean is then biased down by 2 to the power of ``metric_shift`` (64 at the default shift)
+instead of being rounded to the nearest value. The operator's first match on the line is row 64's
+fault, so ``draw`` cannot give row 67, and the row was written by hand. Of the 20 tests of the pair
+unit's benches, run on the row with ``run --every``, only ``pair_lms_rate4`` and
+``pair_lms_startup_rate4`` kill it. The others run at the default metric shift of 6 and update limit of
+8,192, and the bench sees the step mean only through the converged bit of the status readout, which a
+bias of 64 seldom changes. ``pair_lms_rate4`` (metric shift 8, update limit 128) kills the row after
+12 s of run time, at the first status readout whose converged bit differs from the model's.
+
+The table holds 65 rows, and rows 20 and 61 are waived as equivalent. The last run of the whole table,
+given in ``verification.rst`` (CI time), killed every row but the three waived ones. Row 67, run alone
+(``scripts/btm_mutants.py run --ids 67``), is killed, so 63 rows are killed. The whole table has not
+been run since row 64 was replaced.
 
 The same changes moved the lines of rows 33, 34, 35, 38, 40, 51, 52 and 58 without changing their text.
 Their line numbers were set to the new lines, because the text of rows 33, 51 and 52 appears more than
@@ -115,10 +132,11 @@ mutant stage, and with it the run.
 
 Each row names the fastest test that kills it, a unit bench in every row. The candidates of each row
 (its unit's tests, and the smaller builds of the same bench) were run shortest first until one killed
-the fault, and every kill came within 8 s of run time. The rows of the registers unit (27 to 30) were
-not run for this choice and keep their list of tests, shortest first, so the runner still stops at the
-first that kills. Row 20 survives every candidate, as its waiver states. ``scripts/btm_mutants.py run
---every`` runs every test of the selected rows and prints the time and result of each.
+the fault, and every kill but row 67's (12 s) came within 8 s of run time. The rows of the registers
+unit (27 to 30) were not run for this choice and keep their list of tests, shortest first, so the
+runner still stops at the first that kills. Row 20 survives every candidate, as its waiver states.
+``scripts/btm_mutants.py run --every`` runs every test of the selected rows and prints the time and
+result of each.
 
 A test that reports its fault only through the cycle watchdog of a long run can exceed the limit, so
 the testbench checks the faulted behaviour directly where it can. In ``top_test_dac`` every looped DAC
