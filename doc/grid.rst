@@ -413,8 +413,10 @@ chain does not depend on the pulse period.
 ========================  =========  ==============================================================
 Part                      Bound      Measured by
 ========================  =========  ==============================================================
-grid at 1 s pulses        18.28 ns   ``make test-servo_onset`` (16.93 ns in ``make long-servo_noise``,
-                                     15.84 ns in ``make long-servo_dropouts``)
+grid at 1 s pulses        18.28 ns   the worst of eight seeds of the onset (``make long-servo_onset_s41``
+                                     to ``s48``), with 17.15 ns the worst of eight seeds in noise and
+                                     17.06 ns with dropouts (``make long-servo_noise_s11`` to ``s18``,
+                                     ``make long-servo_dropouts_s21`` to ``s28``)
 chain                     0.90 ns    ``make long-top_timing_m50_r2_l64``, the largest of the timing
                                      runs in verification.rst
 pair residual (combined)  0.20 ns    half of B's 0.39 ns at r = 4 in ``make test-pair_lms_rate4``
@@ -449,7 +451,11 @@ r     Chain peak            Pair share   Total
 ====  ====================  ===========  ========
 
 The grid's 18.28 ns comes from the 24 h drift onset at the tracking defaults of timebase.rst
-(w0 = 0.040), whose lower loop noise outweighs the larger onset error.
+(w0 = 0.040), whose lower loop noise outweighs the larger onset error. It is the worst peak over eight
+seeds of each of the three runs that share the grid's budget (timebase.rst, Seeds), so the totals above
+are those of the worst seed. The onset's peaks over its seeds lie between 16.03 and 18.28 ns, so the
+margin of 0.22 ns to the servo's share is that of the worst of eight seeds, and a ninth seed can still
+exceed it.
 
 Records and settling
 --------------------
@@ -464,3 +470,186 @@ therefore set on the records of a generation from its first record up to, and no
 record that is at least ``GridSpan(L)`` records after the first one (dropped records count) and whose
 INVALID flag is clear. INVALID covers the part of the lead and the refill of the local stages that the
 resampler sees.
+
+PTP mode
+--------
+
+With TIME_SOURCE = 1 the grid follows the PTP clock of the PTP document instead of the timepulse and the
+servo. The clock's pulse generator marks every boundary of the pulse period on the PTP time scale, and
+the time base turns each generator pulse (``ptp_pulse_t``) straight into an interval context. Between two
+boundaries the PTP clock advances by one addend every cycle, so it is linear in local time, and the
+context describes that line exactly up to the roundings given under `PTP error budget`_. The acceptance
+window, the glitch count, the stand-ins, holdover, the slew and the servo loop are not used.
+
+The addend in force from the crossing on is A = 2 x 2^32 + ``addend``, in 2^-32 ns per cycle
+(625 x 2^24 nominal). A local period is 400 cycles, so a base tick of 62.5 us of PTP time is
+156.25 / a local periods with a = A / 2^32 in ns per cycle, that is 625 x 2^78 / A in units of 2^-48
+periods (64 periods at the nominal addend). A remainder of p ns of PTP time is p x 2^64 / (400 A) in
+units of 2^-32 periods.
+
+Reciprocal of the addend
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+The time base holds
+
+   R = floor(2^94 / (25 x A))
+
+which has 57 bits (2^56 <= R < 2^57 for every legal addend, 75,557,863,725,914,323 at the nominal
+addend). It is formed by restoring division of 2^94 by the 38-bit divisor 25 x A = 16 A + 8 A + A, one
+quotient bit per cycle over 57 cycles, with no divide operator. R is formed again for the first pulse
+after TIME_SOURCE becomes 1 and for every pulse whose ``addend`` differs from the one that the held R was
+formed for. From R:
+
+   v = floor((15,625 x R + 2^15) / 2^16)
+
+   pc = floor((p x R + 2^33) / 2^34)
+
+where p is the pulse's signed ``remainder``. v is the tick length in Q8.48 and lies between 0.73 units
+of 2^-48 periods below and 0.50 above 625 x 2^78 / A. It is exactly 64 x 2^48 at the nominal addend. pc is
+the remainder in 2^-32 periods, within 0.53 units of p x 2^64 / (400 A), and the product p x R has at most
+86 bits.
+
+Crossing position
+^^^^^^^^^^^^^^^^^
+
+The pulse gives ``period`` and ``phase`` of the crossing cycle and ``delta``, the crossing instant before
+the edge that begins that cycle, in 2^-24 cycles (25 bits, one of them an integer bit). The position of
+the crossing is
+
+   df = floor(delta x PhaseToFrac / 2^24)
+
+   t = (period x 2^32 + phase x PhaseToFrac - df) modulo 2^64
+
+which is the GPS formula of `Pulse position`_ with df in place of ``HalfCycleFrac``. In GPS mode the
+true edge is taken half a cycle before its slot on average, and here the generator gives the exact
+distance.
+
+PTP context
+^^^^^^^^^^^
+
+Every generator pulse that the time base takes gives one context, pushed no later than 2,000 cycles
+after ``ptp_pulse_valid_i``:
+
+================  =================================================================================
+Field             Value
+================  =================================================================================
+position          (t - pc) modulo 2^64
+tick_length       v
+drift             0
+slew              0
+slew_rate         SLEW_RATE at the push
+slew_limit        SLEW_LIMIT at the push
+base_ticks        P = 16 x ``pulse_period_ms`` of the configuration active after the pulse
+label             the epoch label of the applied configuration when an apply took effect at this
+                  pulse, otherwise the pulse's ``label``
+generation, run   of the configuration active after the pulse (after an apply at this pulse)
+epoch             an apply took effect at this pulse
+locked            the pulse's ``synchronized`` bit
+holdover          0
+step              the pulse's ``step`` bit
+================  =================================================================================
+
+The epoch label is the pulse's ``label``, or its ``grid_label`` when the apply changed the pulse period
+(interface document, PTP registers). The contexts pass the token generator by the rules of `Grid
+tokens`_ unchanged. With zero drift and slew every tick of an interval has the tick length v, the
+position of base offset kf is position + floor(kf x v / 2^32), and SLEWING is never set. LOCKED follows
+the synchronized bit that the host writes, and HOLDOVER is clear.
+
+PTP steps
+^^^^^^^^^
+
+A step of D ns applied at a crossing is split as D = q x P_ns + p, with P_ns the pulse period in ns (Step
+split in the PTP document), and the pulse carries the label L + q, the remainder p and the step bit. The
+interval that the pulse starts begins pc before the crossing instant (after it when p is negative), and
+its ticks lie on the stepped PTP time scale extended with the new addend, so its tick m lies m base ticks
+after boundary L + q of the stepped clock.
+
+The interval before is complete, with its 4N ticks on its own context, and the labels jump from L - 1 to
+L + q. With q = 0 the tags stay contiguous. A negative p leaves abs(p) of local data without records. A
+positive p starts the new interval before the crossing, so its first ticks use again the last pc of
+local data, and outputs whose inputs are no longer held in the resampler's history are marked INVALID.
+A negative q repeats labels. The step bit marks the ticks around the step by the StepSpan rule of `Grid
+tokens`_. This is the behaviour of a stepped return in GPS mode.
+
+Period change
+^^^^^^^^^^^^^
+
+An apply that changes the pulse period in PTP mode takes effect only at a pulse that is a boundary of the
+new period and applies no step (interface document). The generator switches to the new period at that
+epoch. Its context has the new base ticks and the label ``grid_label``, in the numbering of the new
+period, and the next pulse is the next boundary of the new period, labelled ``grid_label`` + 1.
+
+Source change
+^^^^^^^^^^^^^
+
+TIME_SOURCE changes only while the data path is stopped and no apply is armed. From the cycle after
+``time_source_i`` changes, the time base takes pulses only from the new source. The first PTP context is
+that of the first generator pulse after the change, formed like every other with a new R. Its run flag
+is clear, and the first running interval begins at the epoch of the next apply that sets RUN. A pulse
+whose context is still being formed when the change comes completes in the mode it started in, and
+carries run clear.
+
+PTP error budget
+^^^^^^^^^^^^^^^^
+
+Within each interval the PTP clock is exactly linear in local time with the addend of the context, so the
+grid matches the PTP clock's grid up to these roundings:
+
+======================================================  ==============  ===============================
+Source                                                  Bound           Where
+======================================================  ==============  ===============================
+``delta`` from the nominal reciprocal of the addend     1.22 ps         0.0005 of a cycle at 500 ppm
+floors of ``delta`` and df, PhaseToFrac in df           0.5 fs
+phase x PhaseToFrac                                     0.022 ps        as in GPS mode
+pc                                                      0.12 fs         0.53 units of 2^-32 periods
+v                                                       0.041 ps        0.73 units of 2^-48 periods a
+                                                                        base tick over 16,000 ticks
+position of base offset kf                              0.23 fs         floor
+total                                                   1.3 ps
+======================================================  ==============  ===============================
+
+These are computed from the formulas above. The chain (0.90 ns) and the pair's share (0.20 ns, 0.34 ns
+at r = 4) of `Timing budget`_ do not depend on the time source, and the servo's share does not arise, so
+a record lies within 1.2 ns of the PTP clock's grid at every rate, inside the +/-20 ns target by more than
+18.8 ns. The PTP-mode runs that will measure this are planned (``timebase_ptp_*`` at 1 s pulses and
+``top_ptp_*`` at the top level). The error against the master's time depends on the host's servo and the
+network and is measured, not bounded.
+
+Host sequence
+^^^^^^^^^^^^^
+
+The host runs IEEE 1588 as a two-step, delay request-response slave. While the data path is stopped it
+sets the clock to the master's time (PTP_SET_*, PTP_COMMAND), enables both capture inputs in
+PTP_EVENT_ENABLE and writes TIME_SOURCE = 1. It then starts the data path with an apply at the label of a
+boundary, (S x K + n) modulo 2^32 for boundary n of second S with
+K = 1,000 / ``pulse_period_ms``. Each exchange gives four times:
+
+==  =====================================================================
+t1  the Sync's send time, from the Follow_Up
+t2  the capture entry of input 0 for the Sync's reception
+t3  the capture entry of input 1 for the Delay_Req that the host sends
+t4  the Delay_Req's reception time, from the Delay_Resp
+==  =====================================================================
+
+With a symmetric path the offset of the PTP clock from the master and the mean path delay are
+
+   offset = ((t2 - t1) - (t4 - t3)) / 2
+
+   delay = ((t2 - t1) + (t4 - t3)) / 2
+
+The host pairs capture entries with its frames by keeping, per input, the event frames in the order in
+which the PHY marked them. Entries are read in FIFO order. Before an entry is matched, the host skips
+``lost0`` frames of input 0 and ``lost1`` frames of input 1, the counts that the entry carries, and then
+matches the entry with the next frame of its own input. Every later entry is then paired with the right
+frame, even when losses of both inputs are mixed.
+
+A PI servo in the host steers the clock once a pulse, after the PULSE interrupt. When abs(offset) is
+above its step threshold, it writes PTP_STEP = -offset in whole ns (at most 1 s a step) and clears its
+integral. Otherwise it adds Ki x offset to the integral y_i, forms y = Kp x offset + y_i (a relative
+frequency correction) and writes PTP_ADDEND = 0x7100_0000 - round(y x 625 x 2^24), limited to 0x70B0_0000
+to 0x7150_0000. Both take effect at the next boundary, together with PTP_SYNC. Exchanges whose t2 or t3
+was taken before the boundary that applied a step (PTP_APPLIED) are on the old time scale, and the host
+drops them. PTP_SYNC is set once abs(offset) has stayed within the host's bound for a number of
+exchanges, and cleared at a step or when the offset leaves the bound, so LOCKED on the records reflects
+the host's judgment from the next boundary on. The gains, the step threshold and the bound are the
+host's.

@@ -34,6 +34,7 @@ mod_rst_o             out  S      reset of each modulator, active high, bit s fo
 mod_data_a_i          in   C      bitstream of modulator A of each channel, asynchronous
 mod_data_b_i          in   C      bitstream of modulator B of each channel, unused when M = 1
 timepulse_i           in   1      GPS timepulse, asynchronous, rising edge marks the second
+ptp_event_i           in   2      PTP event strobes of the PHY, asynchronous, see `PTP registers`_
 paddr                 in   12     APB4 byte address
 psel                  in   1      APB4 select
 penable               in   1      APB4 enable
@@ -147,8 +148,8 @@ Offset    Name                 Access   Reset       Fields
 0x024     ACTIVE0              RO       0x03E80000  0 RUN, 6:4 rate, 8 bank, 12 generation, 25:16 pulse period
 0x028     ACTIVE1              RO       200         8:0 phase offset
 0x030     STATUS               RO       0           see `Status register`_
-0x034     IRQ_STATUS           W1C      0           12:0 one bit per interrupt source, see `Interrupts`_
-0x038     IRQ_ENABLE           RW       0           12:0 one bit per interrupt source
+0x034     IRQ_STATUS           W1C      0           15:0 one bit per interrupt source, see `Interrupts`_
+0x038     IRQ_ENABLE           RW       0           15:0 one bit per interrupt source
 0x03C     ERROR_INFO           W1C      0           8:0 sticky internal overrun per unit
 0x040     CYCLE_LO             RO       counter     31:0 of the cycle counter, bits 63:32 are latched into CYCLE_HI by this read
 0x044     CYCLE_HI             RO       0           upper half latched by the last CYCLE_LO read
@@ -214,11 +215,34 @@ Offset    Name                 Access   Reset       Fields
 0x1A8     SLEW_LIMIT           RW       3518437     21:0 slew above which records are SLEWING, 2^-32 periods, at most 3,518,437
 0x1AC     BIAS_LIMIT           RW       13194140    31:0 tracking bias bound, 2^-32 periods
 0x1B0     LOCK_COUNT           RW       256         15:0 pulses in track before lock is reported
+0x300     PTP_TIME_NS          RO       0           29:0 nanoseconds of the PTP clock, the read latches the whole time (three wait states)
+0x304     PTP_TIME_SEC_LO      RO       0           31:0 of the seconds latched by the last PTP_TIME_NS read
+0x308     PTP_TIME_SEC_HI      RO       0           15:0 seconds 47:32, latched
+0x30C     PTP_TIME_FRAC        RO       0           31:0 fraction of a nanosecond, latched
+0x310     PTP_SET_NS           RW       0           29:0 nanoseconds of a set, at most 999,999,999
+0x314     PTP_SET_SEC_LO       RW       0           31:0 seconds of a set
+0x318     PTP_SET_SEC_HI       RW       0           15:0 seconds 47:32 of a set
+0x31C     PTP_COMMAND          WO       0           0 SET (write 1 loads the clock from PTP_SET_*)
+0x320     PTP_STEP             RW       0           31:0 step in ns, signed, pending until the next boundary
+0x324     PTP_ADDEND           RW       0x71000000  31:0 fraction of the addend (2 ns implied), pending until the next boundary
+0x328     PTP_SYNC             RW       0           0 SYNCHRONIZED, pending until the next boundary
+0x32C     PTP_STATUS           RO       0           0 STEP_PENDING, 1 ADDEND_PENDING, 2 SYNC_PENDING, 3 SYNCHRONIZED (in force), 4 SOURCE_PTP, 12:8 capture entries held
+0x330     PTP_ADDEND_ACTIVE    RO       0x71000000  31:0 addend fraction in force
+0x334     PTP_EVENT_ENABLE     RW       0           0 input 0, 1 input 1
+0x338     PTP_CAPTURE_INFO     RO       0           0 VALID, 1 input, 2 LOST, 15:8 events of input 0 lost, 23:16 events of input 1 lost
+0x33C     PTP_CAPTURE_FRAC     RO       0           15:0 stamp fraction, 2^-16 ns
+0x340     PTP_CAPTURE_NS       RO       0           29:0 stamp nanoseconds
+0x344     PTP_CAPTURE_SEC_LO   RO       0           31:0 stamp seconds
+0x348     PTP_CAPTURE_SEC_HI   RO       0           15:0 stamp seconds 47:32, the read pops the entry
+0x34C     PTP_LOST0            RO       0           events of input 0 lost, saturating
+0x350     PTP_LOST1            RO       0           events of input 1 lost, saturating
+0x354     TIME_SOURCE          RW       0           0 source of the grid (0 GPS timepulse and servo, 1 PTP clock)
 0x400+4c  GROUP_DELAY[c]       SH, RAM  0           23:0 group delay of channel c < C in ticks, 16 fraction bits, at most 0x07FFFF
 ========  ===================  =======  ==========  ============================================================================================
 
 
-Counters saturate at 0xFFFFFFFF except RECORD_COUNT, which wraps. A counter counts one per cycle in which
+Counters saturate at 0xFFFFFFFF except RECORD_COUNT, which wraps. PTP_LOST0 and PTP_LOST1 count
+``ptp_lost_i[0]`` and ``ptp_lost_i[1]``, and COUNTER_CLEAR clears them too. A counter counts one per cycle in which
 its input strobe is high (GLITCH_COUNT ``glitch_i``, MISSED_COUNT ``missed_i``, INSTABILITY_COUNT
 ``instability_i``, GAP_COUNT ``gap_i``, RECORD_COUNT ``record_i``, CONFIG_ERROR_COUNT a refused apply).
 Writing COUNTER_CLEAR bit 0 clears all six. INSTABILITY_LAST takes ``instability_stream_i`` with each
@@ -341,6 +365,51 @@ A strobe counts once per cycle in which it is high. ``local_run_i`` rises when t
 running generation and falls when they halt, which after a stop is once the resampler has finished the
 last tick of the running generation.
 
+PTP registers
+^^^^^^^^^^^^^
+
+The PTP clock, its event capture and its pulse generator are defined in the PTP document (ptp.rst),
+which gives the arithmetic of every value below. The data path is stopped when RUN is clear in ACTIVE0
+and the local stages have halted (``local_run_i`` low), and no transition is in progress.
+
+PTP_TIME_NS latches the whole clock as it stood in the read's setup cycle, so reading PTP_TIME_NS and
+then PTP_TIME_SEC_LO, PTP_TIME_SEC_HI and PTP_TIME_FRAC gives one value even across a rollover. A
+PTP_TIME_NS read has three wait states (five cycles from setup to the last access cycle). The latched
+words read zero after reset until the first PTP_TIME_NS read.
+
+A set is written as PTP_SET_NS, PTP_SET_SEC_LO and PTP_SET_SEC_HI, which are ordinary registers, and
+PTP_COMMAND.SET loads them into the clock in the cycle after the access cycle, with the fraction cleared.
+It is accepted only while the data path is stopped. PTP_STEP, PTP_ADDEND and PTP_SYNC hold the value
+written last. Each accepted write also strobes the value into the clock's pending copy in the cycle after
+its access cycle, and the pending values take effect together at the next boundary of the PTP clock, when
+PTP_ADDEND_ACTIVE and PTP_STATUS.SYNCHRONIZED change and PTP_APPLIED is raised. A write with every strobe
+low has no effect. PTP_STEP and PTP_ADDEND are checked on the merged value of the strobed bytes.
+
+The capture FIFO's head entry is read in any order through PTP_CAPTURE_INFO, PTP_CAPTURE_FRAC,
+PTP_CAPTURE_NS and PTP_CAPTURE_SEC_LO, and a read of PTP_CAPTURE_SEC_HI returns the last word and pops
+the entry at the end of its access cycle. With the FIFO empty every entry word reads zero and the pop
+does nothing. PTP_CAPTURE_INFO bits 15:8 and 23:16 count the events of each input lost since the entry
+before this one was written, saturating at 255, and LOST is set when either count is nonzero.
+
+TIME_SOURCE selects the reference of the grid. It changes only while the data path is stopped and no
+apply is armed, so a source change never meets an apply. In PTP mode NEXT_LABEL is refused, the labels
+come from the PTP clock, and the pulse events that the register unit sees (``pulse_valid_i``, PULSE,
+LAST_LABEL, TIMESTAMP_LO) are the generator's. The window, MISS_LIMIT, GLITCH_COUNT and MISSED_COUNT are not
+used. TIME_STATUS shows LOCKED from the synchronized bit of the last pulse, with TRACKING, HOLDOVER and
+SLEWING clear and the servo mode idle. PHASE_ERROR, DRIFT and SLEW_REMAINING read zero, and FREQ_ERROR
+shows the tick length of the last PTP context minus 64 periods (time base document, PTP mode).
+
+In PTP mode an apply at its pulse (d = 0) is also refused with:
+
+* REFUSED_PTP_PERIOD: SH_PULSE_PERIOD does not divide 1,000 ms;
+* REFUSED_PTP_GRID: SH_PULSE_PERIOD differs from the period in force and the pulse is not a boundary of
+  the new period (``ptp_pulse_i.grid_ok`` low, which includes a pulse that applies a step).
+
+An apply that changes the period in PTP mode takes ``grid_label`` as its epoch label, the pulse's label in
+the new numbering, and the generator continues with the new period from that boundary. An armed apply
+whose label is skipped, by a step of the PTP clock or by a NEXT_LABEL write in GPS mode, meets its first
+pulse with d > 0 and is refused with REFUSED_LATE, raising CONFIG_ERROR. It is never left armed.
+
 Refused writes
 ^^^^^^^^^^^^^^
 
@@ -365,6 +434,12 @@ SLEW_LIMIT           the value (bits 21:0) is above 3,518,437 (``MaxSlewLimit``)
 WINDOW               the value is 131,072 (2^17) or above, so one of bits 31:17 is set
                      (``MaxWindow`` is 131,071)
 GROUP_DELAY[c]       PSTRB bits 2:0 are not all set, the value (bits 23:0) is above 0x07FFFF (``MaxGroupDelay``), or a transition is in progress
+NEXT_LABEL           TIME_SOURCE is 1 (PTP)
+PTP_SET_NS           the value (bits 29:0) is above 999,999,999, or one of bits 31:30 is set
+PTP_COMMAND          bit 0 is written 1 and the data path is not stopped
+PTP_STEP             the signed value is below -1,000,000,000 or above 1,000,000,000
+PTP_ADDEND           the value is below 0x70B00000 or above 0x71500000 (more than 500 ppm from nominal)
+TIME_SOURCE          the data path is not stopped, or an apply is armed
 ===================  ==================================================================================================================
 
 
@@ -390,10 +465,12 @@ Bit  Name                 Meaning
 18   REFUSED_BANK         last apply outcome: selected bank not valid
 19   REFUSED_TRANSITION   last apply outcome: transition in progress
 20   REFUSED_LATE         last apply outcome: pulse label past APPLY_LABEL
+21   REFUSED_PTP_PERIOD   last apply outcome: PTP mode and SH_PULSE_PERIOD does not divide 1,000 ms
+22   REFUSED_PTP_GRID     last apply outcome: PTP mode, the period changes and the pulse is off the new period's grid
 ===  ===================  ================================================================================
 
 
-Bits 20:16 are written by every apply outcome: a refused apply sets the reasons it failed (REFUSED_LATE
+Bits 22:16 are written by every apply outcome: a refused apply sets the reasons it failed (REFUSED_LATE
 alone for a late pulse), and an apply that takes effect clears them.
 
 Interrupts
@@ -417,12 +494,15 @@ Bit  Source          Set by
 4    GLITCH          a pulse outside the acceptance window
 5    MISSED_PULSE    a missed pulse
 6    HOLDOVER        the time base entered holdover (``holdover_enter_i``)
-7    STEP            the servo stepped the grid at a holdover return (``step_i``)
+7    STEP            the grid stepped, at a holdover return in GPS mode or at a step of the PTP clock in PTP mode (``step_i``)
 8    INSTABILITY     a modulator instability detection
 9    PAIR_FALLBACK   the combiner fell back to one stream
 10   GAP             a record was dropped
 11   INTERNAL_ERROR  any internal queue overrun (ERROR_INFO)
-12   LOCK_LOST       the servo's lock fell (``lock_lost_i``)
+12   LOCK_LOST       the servo's lock fell, or in PTP mode the synchronized bit fell (``lock_lost_i``)
+13   PTP_CAPTURE     an event entry was written into the capture FIFO
+14   PTP_LOST        an event was lost because the capture FIFO was full
+15   PTP_APPLIED     a pending step, addend or synchronized bit took effect at a boundary
 ===  ==============  =======================================
 
 
@@ -650,7 +730,7 @@ The time tag comes from the grid tokens of the time base. Ticks of a pulse inter
 numbered m = 0 to 4N - 1, and the tag of tick m of the interval that begins at the pulse labelled L is
 (L, m >> 2). A record of index i is made from the outputs of ticks up to 4i + 3, and every channel sample
 of it carries the tag of tick 4i + 3, so beat 1 holds L and i. The record represents the grid instant of
-its tag, the GPS time of pulse L plus i x 0.25 ms x 2^r, when the bank delay register holds the bank's
+its tag, the GPS time of pulse L (in PTP mode, the PTP time of boundary L) plus i x 0.25 ms x 2^r, when the bank delay register holds the bank's
 group delay in ticks. Each channel is evaluated GROUP_DELAY[c] ticks later than that instant, which
 compensates the analog delay ahead of its modulators.
 
@@ -672,7 +752,7 @@ Bit    Record flag   Set when
                      generation that is at least L / 2 + 7 records after it and whose INVALID flag is clear,
                      this one excluded (L is the bank length of the generation)
 2      EPOCH         first record of a configuration (index 0 of the interval of APPLY_LABEL)
-3      LOCKED        the servo was locked after pulse L and the record is not SLEWING
+3      LOCKED        the servo was locked after pulse L (in PTP mode, the synchronized bit in force from pulse L) and the record is not SLEWING
 4      HOLDOVER      the servo was in holdover after pulse L
 5      SLEWING       abs(slew_j(m x 2^r)) > slew_limit_j x 2^8, the slew left at tick m above SLEW_LIMIT
 6      STEP          tick m is one of the 48 + 2 L_b ticks from the first tick whose projected instant lies

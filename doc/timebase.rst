@@ -400,6 +400,58 @@ the servo's estimate of the pulse period, so missed pulses at +/-50 ppm and 0.01
 pulses beyond about 33 ppm would put the third outside the window. During acquisition the nominal
 period is kept, because an early frequency estimate can be further off than the offset itself.
 
+PTP mode
+--------
+
+With ``time_source_i`` high the grid follows the PTP clock, and the time base forms one interval context
+from every generator pulse of ``btm_ptp`` as defined in the Grid time specification, section PTP mode.
+``time_source_i`` is TIME_SOURCE, which the registers change only while the data path is stopped and no
+apply is armed. It is registered, and the time base follows the new value from the next cycle.
+
+While the source is PTP the front end ignores ``timepulse_i``. It is held in acquisition, so
+``glitch_o``, ``missed_o`` and ``holdover_enter_o`` never strobe and ``tracking_o`` and ``holdover_o``
+stay low. ``pulse_valid_o`` strobes in the cycle after each ``ptp_pulse_valid_i``, and ``pulse_o`` then
+carries the generator pulse's ``label``, ``timestamp``, ``period`` and ``phase`` with ``predicted``
+clear, so the registers see the generator's pulses and labels. NEXT_LABEL is refused by the registers in
+this mode. The label register takes every emitted label, so after a change back to GPS the first
+timepulse is labelled with the last generator label plus one unless NEXT_LABEL is written.
+
+The servo's loop is bypassed. A generator pulse enters the servo's inbox like a pulse event, with
+``cfg_i`` and ``epoch_i`` taken in the same way, and the servo forms the context on its own datapath: the
+crossing position t with the ALU, the reciprocal R with the restoring divider when the addend has changed,
+then v, pc and the position, and it pushes the context within the 2,000-cycle bound. Generator pulses
+are at least P / 2 apart while the data path runs. Only a set can bring two pulses closer than a context
+takes (100 ns apart at the least), and sets are accepted only while the data path is stopped. A pulse
+that finds the inbox full is then dropped with no context, which affects no running interval.
+
+In PTP mode the servo stays in idle and its loop state is not updated. A change of the source in either
+direction returns the front end to acquisition and the servo to idle, so a return to GPS acquires from
+the first accepted timepulse as after reset. The outputs in PTP mode are:
+
+=====================  ====================================================================================
+Output                 Value in PTP mode
+=====================  ====================================================================================
+``servo_status_o``     mode idle, ``locked`` the locked flag of the last context, ``slewing`` clear,
+                       ``phase_error``, ``drift`` and ``slew_remaining`` zero, ``freq_error`` formed from
+                       the last context's tick length as in GPS mode (v - 64 periods)
+``lock_lost_o``        strobes with ``ctx_valid_o`` when the context is not locked and the one before was
+``step_o``             strobes with ``ctx_valid_o`` when the context has the step flag
+pulse spacing          not offered, the front end is held in acquisition
+=====================  ====================================================================================
+
+The time base gets these ports for PTP mode:
+
+=======================  ===  ===========  ===================================================================
+Port                     Dir  Width        Description
+=======================  ===  ===========  ===================================================================
+``time_source_i``        in   1            grid source, 0 GPS timepulse and servo, 1 PTP clock (TIME_SOURCE)
+``ptp_pulse_valid_i``    in   1            strobe, one per generator pulse of ``btm_ptp``
+``ptp_pulse_i``          in   ptp_pulse_t  generator pulse (``btm_ptp_pkg``), held between strobes
+=======================  ===  ===========  ===================================================================
+
+``ptp_pulse_i`` must hold its value from ``ptp_pulse_valid_i`` until the servo has taken the pulse into
+its inbox, one cycle later. In GPS mode both PTP inputs are ignored.
+
 Verification
 ------------
 
@@ -552,6 +604,28 @@ Test (make target)          Outcome                                 Figures
 ``test-servo_drift_limit``  passes                                  every rule value as stated, 149 contexts at the
                                                                     upper limit of d and 148 at the lower
 ==========================  ======================================  ================================================
+
+Seeds
+^^^^^
+
+The timing share rests on three runs, so each is also run on eight seeds, one seed a make target in the
+long tier (``long-servo_onset_s41`` to ``s48``, ``long-servo_noise_s11`` to ``s18`` and
+``long-servo_dropouts_s21`` to ``s28``). Seed 41 is that of ``servo_onset``, and seeds 11 to 13 and 21
+to 23 are those of ``servo_noise`` and ``servo_dropouts``. A noise or dropouts seed runs the four drift
+profiles, and the figures below are over its four runs. Every seed passes.
+
+===================  =================================  ===================================
+Run                  Loop noise (rms about the mean)     Peak
+===================  =================================  ===================================
+onset, 8 seeds       3.71 to 4.00 ns (seed 44); rms       16.03 to 18.28 ns (seed 41)
+                     about zero 4.11 to 4.35 ns
+noise, 8 seeds       3.65 to 3.86 ns (seed 17)           13.54 to 17.15 ns (seed 14)
+dropouts, 8 seeds    3.57 to 3.83 ns (seed 23)           13.13 to 17.06 ns (seed 28)
+===================  =================================  ===================================
+
+The worst loop noise is 4.00 ns against the 4.4 ns of the budget, and the worst peak 18.28 ns against
+the 18.5 ns share. The onset's means lie within -1.79 to -1.69 ns and the other runs' within -0.51 to
++0.54 ns. The record error bound in grid.rst (Timing budget) takes the worst peak.
 
 ``servo_noise``, every run (every peak lies at least 300 pulses after the first lock):
 

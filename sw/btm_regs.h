@@ -40,6 +40,13 @@
  *   address, a write to a read-only register and a refused write end with PSLVERR and change
  *   nothing.
  *
+ * PTP clock
+ *   Read PTP_TIME_NS first, it latches the whole time for PTP_TIME_SEC_LO, PTP_TIME_SEC_HI and
+ *   PTP_TIME_FRAC. Read a capture entry's other words before PTP_CAPTURE_SEC_HI, whose read pops
+ *   it. PTP_STEP, PTP_ADDEND and PTP_SYNC wait for the next boundary of the pulse period and take
+ *   effect together there (PTP_APPLIED). A set and a TIME_SOURCE write need the data path
+ *   stopped, and NEXT_LABEL is refused while TIME_SOURCE selects PTP.
+ *
  * Records
  *   Take each tdata beat as one uint64_t. When the first record of a configuration is dropped,
  *   the next one carries GAP but not EPOCH, so detect an epoch by a change of
@@ -141,6 +148,28 @@
 #define BTM_REG_COUNT_INSTABILITY    0x258u  /* RO */
 #define BTM_REG_COUNT_CLEAR          0x25Cu  /* WO */
 #define BTM_REG_COUNT_STATUS         0x260u  /* RO */
+#define BTM_REG_PTP_TIME_NS          0x300u  /* RO */
+#define BTM_REG_PTP_TIME_SEC_LO      0x304u  /* RO */
+#define BTM_REG_PTP_TIME_SEC_HI      0x308u  /* RO */
+#define BTM_REG_PTP_TIME_FRAC        0x30Cu  /* RO */
+#define BTM_REG_PTP_SET_NS           0x310u  /* RW */
+#define BTM_REG_PTP_SET_SEC_LO       0x314u  /* RW */
+#define BTM_REG_PTP_SET_SEC_HI       0x318u  /* RW */
+#define BTM_REG_PTP_COMMAND          0x31Cu  /* WO */
+#define BTM_REG_PTP_STEP             0x320u  /* RW */
+#define BTM_REG_PTP_ADDEND           0x324u  /* RW */
+#define BTM_REG_PTP_SYNC             0x328u  /* RW */
+#define BTM_REG_PTP_STATUS           0x32Cu  /* RO */
+#define BTM_REG_PTP_ADDEND_ACTIVE    0x330u  /* RO */
+#define BTM_REG_PTP_EVENT_ENABLE     0x334u  /* RW */
+#define BTM_REG_PTP_CAPTURE_INFO     0x338u  /* RO */
+#define BTM_REG_PTP_CAPTURE_FRAC     0x33Cu  /* RO */
+#define BTM_REG_PTP_CAPTURE_NS       0x340u  /* RO */
+#define BTM_REG_PTP_CAPTURE_SEC_LO   0x344u  /* RO */
+#define BTM_REG_PTP_CAPTURE_SEC_HI   0x348u  /* RO */
+#define BTM_REG_PTP_LOST0            0x34Cu  /* RO */
+#define BTM_REG_PTP_LOST1            0x350u  /* RO */
+#define BTM_REG_TIME_SOURCE          0x354u  /* RW */
 #define BTM_REG_GROUP_DELAY(c)       (0x400u + 4u * (c))  /* SH, RAM */
 
 #define BTM_ID_VALUE                 0x42544D01u
@@ -212,6 +241,28 @@
 #define BTM_DEFAULT_COUNT_INSTABILITY 0u
 #define BTM_DEFAULT_COUNT_CLEAR      0u
 #define BTM_DEFAULT_COUNT_STATUS     0u
+#define BTM_DEFAULT_PTP_TIME_NS      0u
+#define BTM_DEFAULT_PTP_TIME_SEC_LO  0u
+#define BTM_DEFAULT_PTP_TIME_SEC_HI  0u
+#define BTM_DEFAULT_PTP_TIME_FRAC    0u
+#define BTM_DEFAULT_PTP_SET_NS       0u
+#define BTM_DEFAULT_PTP_SET_SEC_LO   0u
+#define BTM_DEFAULT_PTP_SET_SEC_HI   0u
+#define BTM_DEFAULT_PTP_COMMAND      0u
+#define BTM_DEFAULT_PTP_STEP         0u
+#define BTM_DEFAULT_PTP_ADDEND       BTM_PTP_ADDEND_NOMINAL
+#define BTM_DEFAULT_PTP_SYNC         0u
+#define BTM_DEFAULT_PTP_STATUS       0u
+#define BTM_DEFAULT_PTP_ADDEND_ACTIVE BTM_PTP_ADDEND_NOMINAL
+#define BTM_DEFAULT_PTP_EVENT_ENABLE 0u
+#define BTM_DEFAULT_PTP_CAPTURE_INFO 0u
+#define BTM_DEFAULT_PTP_CAPTURE_FRAC 0u
+#define BTM_DEFAULT_PTP_CAPTURE_NS   0u
+#define BTM_DEFAULT_PTP_CAPTURE_SEC_LO 0u
+#define BTM_DEFAULT_PTP_CAPTURE_SEC_HI 0u
+#define BTM_DEFAULT_PTP_LOST0        0u
+#define BTM_DEFAULT_PTP_LOST1        0u
+#define BTM_DEFAULT_TIME_SOURCE      BTM_TIME_SOURCE_GPS
 #define BTM_DEFAULT_GROUP_DELAY      0u
 
 /* BUILD */
@@ -262,7 +313,9 @@
 #define BTM_STATUS_REFUSED_BANK         (1u << 18)
 #define BTM_STATUS_REFUSED_TRANSITION   (1u << 19)
 #define BTM_STATUS_REFUSED_LATE         (1u << 20)
-#define BTM_STATUS_REFUSED_MASK         0x001F0000u
+#define BTM_STATUS_REFUSED_PTP_PERIOD   (1u << 21)
+#define BTM_STATUS_REFUSED_PTP_GRID     (1u << 22)
+#define BTM_STATUS_REFUSED_MASK         0x007F0000u
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define BTM_IRQ_PULSE                (1u << 0)
@@ -278,7 +331,10 @@
 #define BTM_IRQ_GAP                  (1u << 10)
 #define BTM_IRQ_INTERNAL_ERROR       (1u << 11)
 #define BTM_IRQ_LOCK_LOST            (1u << 12)
-#define BTM_IRQ_ALL                  0x00001FFFu
+#define BTM_IRQ_PTP_CAPTURE          (1u << 13)
+#define BTM_IRQ_PTP_LOST             (1u << 14)
+#define BTM_IRQ_PTP_APPLIED          (1u << 15)
+#define BTM_IRQ_ALL                  0x0000FFFFu
 
 /* ERROR_INFO, one sticky bit per unit */
 #define BTM_ERROR_MODIF              (1u << 0)
@@ -468,6 +524,49 @@
 #define BTM_GROUP_DELAY_MASK         0x00FFFFFFu
 #define BTM_GROUP_DELAY_MAX          0x0007FFFFu
 #define BTM_GROUP_DELAY_FRACTION_BITS 16
+
+/* PTP clock time: 48-bit seconds, nanoseconds below 10^9, 32-bit fraction of a ns */
+#define BTM_PTP_TIME_NS_MASK         0x3FFFFFFFu
+#define BTM_PTP_TIME_SEC_HI_MASK     0x0000FFFFu
+#define BTM_PTP_SET_NS_MASK          0x3FFFFFFFu
+#define BTM_PTP_SET_NS_MAX           999999999u
+#define BTM_PTP_SET_SEC_HI_MASK      0x0000FFFFu
+#define BTM_PTP_COMMAND_SET          (1u << 0)
+
+/* PTP_STEP in signed ns, PTP_ADDEND as the fraction of a ns per cycle above an implied 2 ns */
+#define BTM_PTP_STEP_LIMIT           1000000000
+#define BTM_PTP_ADDEND_WHOLE_NS      2u
+#define BTM_PTP_ADDEND_NOMINAL       0x71000000u  /* 2.44140625 ns, one cycle */
+#define BTM_PTP_ADDEND_MIN           0x70B00000u  /* -500 ppm */
+#define BTM_PTP_ADDEND_MAX           0x71500000u  /* +500 ppm */
+#define BTM_PTP_SYNC_SYNCHRONIZED    (1u << 0)
+
+/* PTP_STATUS */
+#define BTM_PTP_STATUS_STEP_PENDING     (1u << 0)
+#define BTM_PTP_STATUS_ADDEND_PENDING   (1u << 1)
+#define BTM_PTP_STATUS_SYNC_PENDING     (1u << 2)
+#define BTM_PTP_STATUS_SYNCHRONIZED     (1u << 3)
+#define BTM_PTP_STATUS_SOURCE_PTP       (1u << 4)
+#define BTM_PTP_STATUS_ENTRIES_SHIFT    8
+#define BTM_PTP_STATUS_ENTRIES_MASK     0x00001F00u
+
+/* capture inputs: 0 received event frames, 1 sent event frames */
+#define BTM_PTP_EVENT_ENABLE_INPUT0  (1u << 0)
+#define BTM_PTP_EVENT_ENABLE_INPUT1  (1u << 1)
+#define BTM_PTP_CAPTURE_INFO_VALID   (1u << 0)
+#define BTM_PTP_CAPTURE_INFO_INPUT   (1u << 1)
+#define BTM_PTP_CAPTURE_INFO_LOST    (1u << 2)
+#define BTM_PTP_CAPTURE_INFO_LOST0_SHIFT 8
+#define BTM_PTP_CAPTURE_INFO_LOST0_MASK  0x0000FF00u  /* saturates at 255 */
+#define BTM_PTP_CAPTURE_INFO_LOST1_SHIFT 16
+#define BTM_PTP_CAPTURE_INFO_LOST1_MASK  0x00FF0000u  /* saturates at 255 */
+#define BTM_PTP_CAPTURE_FRAC_MASK    0x0000FFFFu  /* 2^-16 ns */
+#define BTM_PTP_CAPTURE_NS_MASK      0x3FFFFFFFu
+#define BTM_PTP_CAPTURE_SEC_HI_MASK  0x0000FFFFu
+
+/* TIME_SOURCE */
+#define BTM_TIME_SOURCE_GPS          0u
+#define BTM_TIME_SOURCE_PTP          (1u << 0)
 
 /* record layout, in 64-bit beats */
 #define BTM_RECORD_HEADER_BEATS      2u
