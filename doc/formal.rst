@@ -1,12 +1,12 @@
 Formal proofs
 =============
 
-Eleven proofs cover the properties that simulation misses most easily: the atomic configuration switch
+Thirteen proofs cover the properties that simulation misses most easily: the atomic configuration switch
 of the registers, the job scheduler of the halfband engine, the holding buffer and serializer of the
 modulator interface, the record FIFO of the framer, the stream schedulers of the sinc, the droop and the
-final filter, the local configuration switch, the publication of the pair trim, and the control of the
-resampler and the grid token generator. Each proof has one harness
-module ``dv/formal/btm_<unit>_fv.sv`` that instantiates the unit at a small size, drives every input
+final filter, the local configuration switch, the publication of the pair trim, the control of the
+resampler and the grid token generator, and the capture FIFO and pending adjustments of the PTP unit.
+Each proof has one harness module ``dv/formal/btm_<unit>_fv.sv`` that instantiates the unit at a small size, drives every input
 freely under assumptions taken from the unit's documented interface, and states the properties. Each
 proof has one SymbiYosys file ``dv/formal/btm_<unit>.sby``, whose tasks run in parallel.
 
@@ -574,3 +574,68 @@ token_epochs, token_reset and token_field, and every test of both units passes w
 assertions. Not proved for these units: any behaviour beyond the stated depths, rates other than 0 in
 the resampler, the arithmetic of positions, coefficients and slews, the pacing rule, and bank delays of
 3 ticks or more.
+
+PTP capture FIFO and pending adjustments
+----------------------------------------
+
+Two proofs cover the control of the PTP unit (``btm_ptp``): the order and count of its capture FIFO,
+and the rule by which a pending step, addend or synchronized bit is applied at a crossing. The clock
+arithmetic, the stamps and the generator's division are checked in simulation only.
+
+Capture FIFO
+^^^^^^^^^^^^
+
+``btm_ptp_fifo`` at a depth of 4 entries of 5 bits (task ``order``) and at the shipped depth of 16
+entries of 6 bits (task ``order16``). Both push requests and the pop are free in every cycle. The harness
+writes into every entry its own number in the order of writing, input 0 before input 1, and counts the
+entries written and popped.
+
+====================================  ======================================================================
+Property                              Statement
+====================================  ======================================================================
+``fifo_count``                        the count equals the entries written less the entries popped
+``fifo_bound``                        the count never exceeds the depth
+``fifo_head_order``                   while the FIFO holds an entry, the head is the oldest entry not
+                                      yet popped
+``fifo_empty_zero``                   an empty FIFO shows a zero head
+``fifo_ready_first``                  input 0 is taken exactly when a slot is free, counting the slot that
+                                      a pop in the same cycle frees
+``fifo_ready_second``                 input 1 is taken exactly when a slot is left after input 0
+====================================  ======================================================================
+
+Both tasks are unbounded proofs with ``abc pdr``. Task ``order`` takes about 2 s and ``order16`` about
+220 s. Task ``reach`` covers two entries written with a pop in the cycle that fills the FIFO, and both
+inputs arriving at a full FIFO. A copy of the FIFO that took input 1 whenever one slot was free, without
+counting input 0's entry, failed ``fifo_bound`` and ``fifo_head_order`` at step 6.
+
+Pending adjustments
+^^^^^^^^^^^^^^^^^^^
+
+``btm_ptp_pending`` holds the pending copy of one kind of adjustment. It is instantiated once for the
+step, the addend and the synchronized bit, so the proof of one 4-bit copy covers all three. The write
+strobe, the discard (a set, for the step) and the crossing are free inputs, so crossings may also come
+in consecutive cycles. Each write carries its own number. The harness keeps a reference of two slots:
+the latest write strobed two or more cycles ago and not yet applied (due), and the write of the cycle
+before (young). A crossing applies the due write and keeps the young one.
+
+====================================  ======================================================================
+Property                              Statement
+====================================  ======================================================================
+``pending_apply_due``                 a crossing applies an adjustment exactly when a write is due
+``pending_apply_value``               the adjustment applied is the due write, so a later write of the
+                                      same kind replaces an earlier one, a write of the cycle before the
+                                      crossing waits for the next, and no write is applied twice
+``pending_status``                    the pending status is high exactly while a write is due or young
+``pending_status_value``              the pending value is the young write, or else the due one
+====================================  ======================================================================
+
+Task ``apply`` is an unbounded proof with ``abc pdr`` and takes under a second. Task ``reach`` covers a
+crossing that applies a due write while a young one waits, and a second application. A copy that did
+not clear the eligible copy at a crossing failed ``pending_apply_due`` at step 5.
+
+The same rules run as concurrent SVA in ``btm_ptp_chk``, bound into ``btm_ptp``, on the three copies at
+once (``pending_apply_due``, ``pending_status``), together with the FIFO count and bound, the resolved
+nanoseconds of the clock, the time read and the head entry (below 10^9), one pulse exactly 10 cycles
+after each crossing, and ``applied_o`` with the pulse of a crossing that applied an adjustment. Not
+proved: the clock, the stamps, the target and the pulse fields, and the crossing rule itself (which
+cycle is a crossing), since the crossing is a free input of the pending proof.

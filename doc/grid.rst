@@ -495,8 +495,9 @@ The time base holds
    R = floor(2^94 / (25 x A))
 
 which has 57 bits (2^56 <= R < 2^57 for every legal addend, 75,557,863,725,914,323 at the nominal
-addend). It is formed by restoring division of 2^94 by the 38-bit divisor 25 x A = 16 A + 8 A + A, one
-quotient bit per cycle over 57 cycles, with no divide operator. R is formed again for the first pulse
+addend). It is formed by restoring division of 2^94 by the 38-bit divisor 25 x A, with no divide operator.
+Each of the 57 quotient bits takes two cycles, because the 39-bit trial subtraction is split into its low
+32 bits and the rest, so the division takes 114 cycles. R is formed again for the first pulse
 after TIME_SOURCE becomes 1 and for every pulse whose ``addend`` differs from the one that the held R was
 formed for. From R:
 
@@ -585,7 +586,8 @@ Source change
 TIME_SOURCE changes only while the data path is stopped and no apply is armed. From the cycle after
 ``time_source_i`` changes, the time base takes pulses only from the new source. The first PTP context is
 that of the first generator pulse after the change, formed like every other with a new R. Its run flag
-is clear, and the first running interval begins at the epoch of the next apply that sets RUN. A pulse
+is that of the configuration after the pulse, clear unless an apply at that pulse sets RUN, and the first
+running interval begins at the epoch of the apply that sets RUN. A pulse
 whose context is still being formed when the change comes completes in the mode it started in, and
 carries run clear.
 

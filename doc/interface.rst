@@ -113,7 +113,8 @@ unmapped read (GROUP_DELAY[c] with c >= C included) has that of a register read.
 
 ``pready``, ``pslverr`` and ``prdata`` are low while the unit is in reset. No input of the unit reaches
 them without passing a flop of the unit, except in the test unit window, where ``prdata`` and
-``pslverr`` come straight from the test unit's response registers. ``pslverr`` is high, with ``pready``,
+``pslverr`` come straight from the test unit's response registers, and in a PTP_TIME_NS read, whose last
+access cycle returns ``ptp_time_i.ns`` from the PTP unit's latch register. ``pslverr`` is high, with ``pready``,
 for an unmapped address (including GROUP_DELAY[c] with c >= C), a write to a read-only register and a
 refused write (`Refused writes`_). Such a transfer has no effect, and a read returns zero. ``pprot`` is
 accepted and ignored, and ``pstrb`` must be zero in a read, as APB4 requires.
@@ -245,7 +246,7 @@ Counters saturate at 0xFFFFFFFF except RECORD_COUNT, which wraps. PTP_LOST0 and 
 ``ptp_lost_i[0]`` and ``ptp_lost_i[1]``, and COUNTER_CLEAR clears them too. A counter counts one per cycle in which
 its input strobe is high (GLITCH_COUNT ``glitch_i``, MISSED_COUNT ``missed_i``, INSTABILITY_COUNT
 ``instability_i``, GAP_COUNT ``gap_i``, RECORD_COUNT ``record_i``, CONFIG_ERROR_COUNT a refused apply).
-Writing COUNTER_CLEAR bit 0 clears all six. INSTABILITY_LAST takes ``instability_stream_i`` with each
+Writing COUNTER_CLEAR bit 0 clears all eight. INSTABILITY_LAST takes ``instability_stream_i`` with each
 detection. The pulse timestamp and LAST_LABEL take ``pulse_i`` at every ``pulse_valid_i`` and change
 together. TIMESTAMP_LO returns bits 31:0 of the timestamp and latches bits 63:32 into TIMESTAMP_HI at
 the same edge, as CYCLE_LO does for the cycle counter, so reading LO and then HI gives one 64-bit value
@@ -359,6 +360,16 @@ Input                              Width  Kind            Effect
 ``local_start_i``                  32     level           LOCAL_START
 ``local_run_i``                    1      level           high while the local stages run, see `Configuration apply`_
 ``group_delay_rd_generation_i``    1      with the read   generation of an engine read, see `Group delays`_
+``ptp_time_i``                     110    level           time latched by ``ptp_latch_o`` (``ptp_time_t``), PTP_TIME_*
+``ptp_capture_i``                  112    level           head entry of the capture FIFO (``ptp_capture_t``)
+``ptp_capture_count_i``            5      level           entries held, PTP_STATUS 12:8 and PTP_CAPTURE_INFO.VALID
+``ptp_captured_i``                 1      one cycle       sets IRQ_STATUS bit 13 (PTP_CAPTURE) in the next cycle
+``ptp_lost_i``                     2      one cycle       counts in PTP_LOST0 and PTP_LOST1, either sets bit 14
+``ptp_pending_i``                  3      level           PTP_STATUS 2:0 (step, addend, synchronized bit pending)
+``ptp_addend_i``                   32     level           PTP_ADDEND_ACTIVE
+``ptp_synchronized_i``             1      level           PTP_STATUS.SYNCHRONIZED
+``ptp_applied_i``                  1      one cycle       sets IRQ_STATUS bit 15 (PTP_APPLIED) in the next cycle
+``ptp_pulse_i``                    269    with the pulse  generator pulse (``ptp_pulse_t``), read at ``pulse_valid_i``
 =================================  =====  ==============  ==============================================================
 
 A strobe counts once per cycle in which it is high. ``local_run_i`` rises when the local stages start a
@@ -395,15 +406,17 @@ TIME_SOURCE selects the reference of the grid. It changes only while the data pa
 apply is armed, so a source change never meets an apply. In PTP mode NEXT_LABEL is refused, the labels
 come from the PTP clock, and the pulse events that the register unit sees (``pulse_valid_i``, PULSE,
 LAST_LABEL, TIMESTAMP_LO) are the generator's. The window, MISS_LIMIT, GLITCH_COUNT and MISSED_COUNT are not
-used. TIME_STATUS shows LOCKED from the synchronized bit of the last pulse, with TRACKING, HOLDOVER and
-SLEWING clear and the servo mode idle. PHASE_ERROR, DRIFT and SLEW_REMAINING read zero, and FREQ_ERROR
+used. TIME_STATUS shows LOCKED from the ``synchronized`` bit of ``ptp_pulse_i`` at the last
+``pulse_valid_i`` since TIME_SOURCE was set, with TRACKING, HOLDOVER and SLEWING clear and the servo mode
+idle. PHASE_ERROR, DRIFT and SLEW_REMAINING read zero, and FREQ_ERROR
 shows the tick length of the last PTP context minus 64 periods (time base document, PTP mode).
 
 In PTP mode an apply at its pulse (d = 0) is also refused with:
 
 * REFUSED_PTP_PERIOD: SH_PULSE_PERIOD does not divide 1,000 ms;
-* REFUSED_PTP_GRID: SH_PULSE_PERIOD differs from the period in force and the pulse is not a boundary of
-  the new period (``ptp_pulse_i.grid_ok`` low, which includes a pulse that applies a step).
+* REFUSED_PTP_GRID: SH_PULSE_PERIOD differs from the period in force, and the pulse is not a boundary of
+  the new period (``ptp_pulse_i.grid_ok`` low, which includes a pulse that applies a step) or its grid
+  fields were formed for another shadow period (``ptp_pulse_i.grid_period`` differs from SH_PULSE_PERIOD).
 
 An apply that changes the period in PTP mode takes ``grid_label`` as its epoch label, the pulse's label in
 the new numbering, and the generator continues with the new period from that boundary. An armed apply
@@ -439,7 +452,7 @@ PTP_SET_NS           the value (bits 29:0) is above 999,999,999, or one of bits 
 PTP_COMMAND          bit 0 is written 1 and the data path is not stopped
 PTP_STEP             the signed value is below -1,000,000,000 or above 1,000,000,000
 PTP_ADDEND           the value is below 0x70B00000 or above 0x71500000 (more than 500 ppm from nominal)
-TIME_SOURCE          the data path is not stopped, or an apply is armed
+TIME_SOURCE          any strobe is high and the data path is not stopped or an apply is armed
 ===================  ==================================================================================================================
 
 
@@ -466,7 +479,7 @@ Bit  Name                 Meaning
 19   REFUSED_TRANSITION   last apply outcome: transition in progress
 20   REFUSED_LATE         last apply outcome: pulse label past APPLY_LABEL
 21   REFUSED_PTP_PERIOD   last apply outcome: PTP mode and SH_PULSE_PERIOD does not divide 1,000 ms
-22   REFUSED_PTP_GRID     last apply outcome: PTP mode, the period changes and the pulse is off the new period's grid
+22   REFUSED_PTP_GRID     last apply outcome: PTP mode, the period changes and the pulse is off the new period's grid, or its grid fields are for another shadow period
 ===  ===================  ================================================================================
 
 
@@ -661,6 +674,7 @@ An engine read of the new generation from the first cycle after the pulse   It r
 An engine read of the old generation from the first cycle after the pulse   It returns the value active before the apply, until the next accepted write of that channel.
 A GROUP_DELAY write and the end of a transition in one cycle                The transition is judged before the edge, so the write is refused.
 ``local_run_i`` falling and an apply, a GROUP_DELAY or a protected write    Judged before the edge on the registered input: the apply and the write are refused in that cycle and in the first cycle with ``local_run_i`` low.
+A SH_PULSE_PERIOD write between a crossing and its pulse (PTP mode)         The pulse's ``grid_period`` is the shadow period before the write, so an apply at that pulse that changes the period is refused with REFUSED_PTP_GRID.
 ``record_i`` or ``gap_i`` that ends a transition, and an apply pulse        The apply is judged with the transition still in progress and is refused. A ``framer_generation_i`` that already equalled the active generation in the cycle before the pulse cycle counts as caught up.
 ``step_i`` or ``lock_lost_i`` and a write one to clear of its bit           The bit stays set.
 A coefficient write and an engine read of that bank                         They never meet, see below.

@@ -41,7 +41,8 @@ Set
 A set loads the clock with S and N from the PTP_SET registers and F = 0. The register unit gives it as a
 one-cycle strobe in cycle t, the cycle after the write's access cycle, and Z_{t+1} is the set value.
 The set value replaces whatever the clock would have counted, including a rollover or a crossing that
-falls in cycle t. A set is accepted only while the data path is stopped (interface document). A set
+falls in cycle t. ``set_time_i`` is {seconds 47:0, nanoseconds 29:0} (``ptp_set_t``). A set also
+discards a step strobed in its own cycle, which the register unit never produces. A set is accepted only while the data path is stopped (interface document). A set
 discards a pending step and keeps a pending addend and synchronized bit, which are applied at the next
 crossing of the set clock.
 
@@ -52,7 +53,10 @@ A step D is a signed whole number of nanoseconds with abs(D) <= 10^9. A step, an
 synchronized bit are written to a pending copy and take effect together at the next crossing (see
 `Pulse generator`_). A later write replaces the pending value of the same kind. The register unit gives
 each write as a one-cycle strobe in cycle t, the cycle after the access cycle. An adjustment strobed in
-cycle t is applied at a crossing in cycle c when t <= c - 2, and otherwise at the next crossing. At the
+cycle t is applied at a crossing in cycle c when t <= c - 2, and otherwise at the next crossing. So a
+crossing in cycle c applies, of each kind, the last write strobed in cycle c - 2 or earlier that no
+earlier crossing applied, and a write strobed in cycle c - 1 or c stays pending for the next crossing,
+even when an older write of its kind is applied at c. At the
 crossing cycle c that applies them:
 
    Z_{c+1} = Z_c + A' + D x 2^32
@@ -154,8 +158,10 @@ The generator holds one target boundary. The crossing cycle of the target B is t
 Z_c >= B. After the crossing, the target is the next boundary, B + P x 10^6 x 2^32, or, when the crossing
 applies a step, the boundary after the stepped one (below). After reset, after a set and after a change of
 the period in force, the target is the first boundary B with B > Z_t + 100 ns, where t is the cycle in
-which the new value or period takes effect (``period_ms_i`` changes in cycle t). A boundary closer than
-100 ns to such a change is therefore skipped.
+which the new value or period takes effect (``period_ms_i`` changes in cycle t), and after a set
+this is the first boundary B with B > (set value) + 100 ns. A boundary closer than 100 ns to such a
+change is therefore skipped, and a crossing that falls in the cycle of a set or of a change of the
+period is not marked, because the target is realigned instead.
 
 Stamp
 ^^^^^
@@ -193,9 +199,12 @@ Field             Width  Value
 ================  =====  ======================================================================
 label             32     L + q, modulo 2^32
 grid_ok           1      the boundary is a multiple of ``shadow_period_ms_i`` within its second,
-                         that period divides 1,000 ms, and the crossing applies no step
+                         that period divides 1,000 ms, and the crossing applies no step other
+                         than zero
 grid_label        32     (S x K' + n x P / P') modulo 2^32, with P' = ``shadow_period_ms_i`` and
                          K' = 1,000 / P', when grid_ok, else 0
+grid_period       10     P', the shadow period that grid_ok and grid_label were formed for (0 when it
+                         does not divide 1,000 ms)
 timestamp         64     ``cycle_i`` in the crossing cycle
 period, phase     32, 9  ``mod_period_i`` and ``mod_phase_i`` in the crossing cycle
 delta             25     crossing instant before that cycle's edge, 2^-24 cycles
@@ -205,7 +214,9 @@ step              1      a step D other than zero was applied
 synchronized      1      the synchronized bit in force from the crossing on
 ================  =====  ======================================================================
 
-``pulse_o`` changes only with ``pulse_valid_o`` and holds the last pulse in between. ``applied_o`` strobes in the cycle of the pulse when the crossing applied a pending adjustment.
+``pulse_o`` changes only with ``pulse_valid_o`` and holds the last pulse in between. ``addend_o`` and
+``synchronized_o`` show the values in force from cycle c + 1 of the crossing that applied them, and
+``captured_o`` strobes once in a cycle that writes one or two entries. ``applied_o`` strobes in the cycle of the pulse when the crossing applied a pending adjustment.
 
 Requests that meet
 ------------------
@@ -263,3 +274,110 @@ Reset
 A reset clears the clock to zero with the nominal addend, empties the FIFO, clears the lost counts and
 the pending adjustments, clears the synchronized bit and sets the generator's target to the first boundary
 (1 s with the reset period of 1,000 ms). Nothing of the unit is kept across a reset.
+
+Verification
+------------
+
+The unit testbench ``tb_btm_ptp`` (dv/unit/ptp) runs ``btm_ptp`` beside ``btm_ptp_model``
+(dv/model/btm_ptp_model.svh), a class that follows this document cycle by cycle in integer arithmetic
+and that the top-level testbench can use as well. The model keeps Z in units of 2^-32 ns without
+reducing it modulo 2^48 s, so that targets and crossings compare across the wrap, and resolves it into
+seconds, nanoseconds and fraction only where a value leaves the unit.
+
+In every cycle the bench compares ``pending_o``, ``addend_o`` and ``synchronized_o`` exactly, and
+``time_o`` from the third cycle after each ``latch_i`` on. Pulses are matched in order to the model's
+crossings by content (every field of ``ptp_pulse_t`` and ``applied_o``), each must arrive within 16
+cycles of its crossing cycle, and ``pulse_o`` must hold between pulses. ``captured_o`` and ``lost_o``
+must follow the model's write cycles and losses within two cycles. The FIFO's count and head entry are
+compared whenever no write or pop has happened in the three cycles before, and the head again in the
+cycle of every pop.
+
+The write latency of the capture path is not fixed by this document. The bench takes it from the first
+entry after power-up, as the cycle before ``capture_count_o`` first rises less the cycle c_s of the edge,
+and then holds the unit to it, which places every loss of a full FIFO and every pop that meets a write
+exactly. The present unit writes an entry 2 cycles after c_s and strobes a pulse 10 cycles after its
+crossing cycle (``make test-ptp_random``).
+
+The strobes on ``ptp_event_i`` are driven at sub-cycle offsets with 1 ps resolution (clock period
+2.442 ns), at least 2 cycles high and 2 low, and at least 5 ps from a clock edge. For an edge driven a
+fraction x of a cycle into cycle k - 1, the model's stamp is checked against the true PTP time of that
+instant, Z_k - (1 - x) A_{k-1}, to within 1.25 ns. A host model counts its own strobes per input. For
+every entry it pops, it skips the lost counts of both inputs, pairs the entry with the next strobe of its
+input and checks the stamp against that strobe's instant. Each entry is thus checked against the model
+bit-exactly and against its own strobe.
+
+Each of these changes to the model makes at least one test fail: the two-cycle rule at one cycle, a guard
+of 100 ns or more instead of more than 100 ns, a stamp one cycle late, a stamp with the addend of the
+next cycle, a set that keeps the step, the split rounded the other way at P_ns / 2, the next target
+without q, grid_ok with a step, input 1 before input 0, a reciprocal one LSB low, lost counts saturating
+at 254, and a pending bit that falls a cycle early.
+
+Where this document leaves a choice, the model takes the following reading:
+
+* The cycle in which reset is released has Z = 0, and the first clock edge after it adds the addend.
+  After reset the target is the first boundary of the period on ``period_ms_i`` after 100 ns.
+* grid_ok is cleared only by a step other than zero, as the step flag is.
+* grid_ok and grid_label use ``shadow_period_ms_i`` of the crossing cycle.
+* An input that is high when reset is released gives an event in the cycle its synchronizer's output
+  first goes high, stamped from Z_1.
+
+The tests change ``period_ms_i`` up to the crossing cycle or after the pulse has been strobed, as an
+apply does, never in between.
+
+===================  ====================================================================================  ==========
+Test                 Scenario                                                                              Cycles
+===================  ====================================================================================  ==========
+ptp_rollover         rollovers of the second at 1 s pulses near 0, 2^31, 2^32 and 2^48 s with reads and    9.2 k
+                     captures, reads with their setup cycle from 2 before to 3 after the rollover, and
+                     rollovers at a period that marks no boundary
+ptp_epoch            the 2^48 s wrap at 1,000, 1 and 250 ms, stamps of edges just after a set to zero      0.21 M
+                     (below zero), a step of -1.500010 ms at 1 ms taking the clock below zero and the
+                     boundary after it
+ptp_set              sets 100 ns (skipped) and 101 ns (marked) before boundaries at 1 s and 1 ms, sets     3.2 k
+                     inside the guard before a rollover, a set in the cycle of a crossing and rollover
+                     (both lost), one cycle before and after a crossing, a set with a step, an addend and
+                     the synchronized bit pending, edges and a read on both sides of a set
+ptp_step_second      steps of -1 s, -0.6 s, -30 ns, -1, 0, +1 and +30 ns, +0.6 s, +1 s and the split at    15 k
+                     +/-0.5 s at 1 s pulses, and steps that land 1, 2 and 3 ns before a second from above
+                     and below, with reads and edges in the three cycles after
+ptp_step_period      steps of whole periods of both signs (up to +/-1,000 at 1 ms), the split at +/-P/2,   0.42 M
+                     -0.7 ms at 1 ms, at 1, 8, 25, 125 and 500 ms, and the next boundary of the stepped
+                     clock after two of them
+ptp_addend           addends at both limits, nominal, +/-0.5 ppm and random, with a step or the            28 k
+                     synchronized bit at the same crossing, captures and reads after each, a crossing
+                     exactly on its boundary, the largest overshoot at +500 ppm (delta above one cycle),
+                     the smallest and largest at -500 ppm
+ptp_adjust_edge      addend, synchronized bit and step strobed 1, 2 and 3 cycles before a crossing, a      0.25 M
+                     late addend or bit kept across a set, a late step discarded by one, two steps around
+                     one crossing at 1 ms applied at it and at the next
+ptp_latch            reads with the setup cycle from 2 before to 3 after a boundary, with a step at it,    3.0 k
+                     at 1 s and 1 ms, and reads at the shortest spacing across a rollover
+ptp_capture          240 edges at random offsets, widths and spacing at nominal, +500 ppm and -500 ppm,    5.0 k
+                     both inputs in one cycle, bursts at 2 cycles high and 2 low, edges from 2 before to
+                     2 after a stepping crossing, enables sampled in the edge's cycle
+ptp_fifo             an empty pop, a full FIFO losing edges of both inputs in mixed order, input 1 lost    2.1 k
+                     in the cycle input 0 takes the last slot, the host re-pairing every entry, lost
+                     counts saturating at 255
+ptp_pop              a pop from 3 cycles before to 2 cycles after the write of an edge, with the FIFO      0.9 k
+                     full and with 5 entries
+ptp_pulse_short      pulses from boundary to boundary at 1 ms (five, across a second) and 2 ms, and at 4,  2.5 M
+                     5, 8 and 10 ms from sets, shadow periods changed between them
+ptp_pulse_long       every legal period at the first, second, middle, last and a random boundary of the    57 k
+                     second, random legal and illegal shadow periods
+ptp_period           1 to 4 ms a microsecond before a 4 ms boundary, a change in the cycle the clock       0.41 M
+                     enters the guard (skipped) and one cycle earlier (marked), a period that does not
+                     divide 1,000 ms and back, 4 to 1 ms 20 cycles after a common boundary
+ptp_reset            reset between a crossing and its pulse with adjustments pending and strobes and       0.41 M
+                     reads running, the first boundary after reset at 1 ms, a strobe high through
+                     release, a reset of a full FIFO with lost counts
+ptp_random           250 boundaries at random periods and guard distances with steps, addends, the         0.13 M
+                     synchronized bit, reads, sets and period changes from 40 cycles before to 3 after
+                     the crossing
+ptp_random_dense     the same with edges faster than the host pops and pops in any cycle (about 21,000     0.13 M
+                     edges lost, every entry re-paired)
+ptp_shadow           ``shadow_period_ms_i`` changed at every cycle from 2 before to 12 after a crossing    4.8 k
+===================  ====================================================================================  ==========
+
+Every test passes (``make test-ptp_NAME``). The cycles are those of the run, and the budget in
+dv/unit/ptp/unit.mk is about 1.3 times as many. The bench simulates about 0.45 M cycles a second, so
+``ptp_pulse_short`` takes about 6 s and the whole set about 20 s.

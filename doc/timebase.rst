@@ -424,7 +424,9 @@ are at least P / 2 apart while the data path runs. Only a set can bring two puls
 takes (100 ns apart at the least), and sets are accepted only while the data path is stopped. A pulse
 that finds the inbox full is then dropped with no context, which affects no running interval.
 
-In PTP mode the servo stays in idle and its loop state is not updated. A change of the source in either
+In PTP mode the servo stays in idle and its loop state is not updated. At a change of the source the
+status shows mode idle with SLEWING clear and PHASE_ERROR, DRIFT and SLEW_REMAINING zero, and LOCKED and
+FREQ_ERROR keep the last context's values. A change of the source in either
 direction returns the front end to acquisition and the servo to idle, so a return to GPS acquires from
 the first accepted timepulse as after reset. The outputs in PTP mode are:
 
@@ -433,8 +435,10 @@ Output                 Value in PTP mode
 =====================  ====================================================================================
 ``servo_status_o``     mode idle, ``locked`` the locked flag of the last context, ``slewing`` clear,
                        ``phase_error``, ``drift`` and ``slew_remaining`` zero, ``freq_error`` formed from
-                       the last context's tick length as in GPS mode (v - 64 periods)
-``lock_lost_o``        strobes with ``ctx_valid_o`` when the context is not locked and the one before was
+                       the last context's tick length as in GPS mode (v - 64 periods), saturating beyond
+                       +/-488 ppm
+``lock_lost_o``        strobes with ``ctx_valid_o`` when the context is not locked and the one pushed
+                       before it was, whatever the source of either
 ``step_o``             strobes with ``ctx_valid_o`` when the context has the step flag
 pulse spacing          not offered, the front end is held in acquisition
 =====================  ====================================================================================

@@ -728,6 +728,22 @@ final design`_, taken with about 8 jobs on the 8 cores.
      - 200 M
      - 1,673 s
      - long
+   * - top_timing_c4_p50_r0_l64, top_timing_c4_m50_r0_l64
+     - C4 M2
+     - timing target on every channel with the pair loop closed, +50 and -50 ppm, 0.01 ppm/s, 15 ns
+       rms jitter, r = 0, 64-tap linear bank, tones of 500 x (1 + 0.05 c) Hz, B with a skew and gain of
+       its own on each channel: the quick steps until every channel converges, then the register
+       defaults, then 160 records from the first locked one, each the average on every channel,
+       fitted per channel in blocks of 8 (`Several channels`_)
+     - 60 M
+     - 1,200 s, 1,191 s (about 400 s of CPU)
+     - long
+   * - top_timing_c16_p50_r0_l256, top_timing_c16_m50_r0_l256
+     - C16 M2
+     - the same with 16 channels and the 256-tap linear bank
+     - 60 M
+     - 1,325 s, 1,321 s (about 500 s of CPU)
+     - long
 
 The fast tier is what CI can run on a two-core host within its time. The runs below were moved from
 it to the long tier, which ``make test-long`` runs and ``make long-NAME`` runs one at a time. The table
@@ -1176,6 +1192,107 @@ long-top_rate_epoch_none``, 45.6 M cycles).
 flagged 44 records STEP and none SLEWING. The model agreed on
 every record and flag in both. With the halved gains the records of the first lock had lain 40 to 48 ns
 off and those after the step 25 to 29 ns off.
+
+Several channels
+^^^^^^^^^^^^^^^^
+
+The runs above have one channel, and B has no skew there. Four runs measure every channel with the pair
+loop closed, at r = 0 with the same oscillator: ``top_timing_c4_p50_r0_l64`` and
+``top_timing_c4_m50_r0_l64`` (C = 4, 64-tap linear bank) and ``top_timing_c16_p50_r0_l256`` and
+``top_timing_c16_m50_r0_l256`` (C = 16, 256-tap linear bank). Channel c carries a tone of 500 x (1 +
+0.05 c) Hz at 0.25 of full scale, and B sees the same tone late by the channel's skew and scaled by its
+gain (tables below). The quick steps of the pair document (energy_shift 4, metric_shift 3,
+converge_count 32, crossfade 16) run until every channel reports convergence. The register defaults,
+which are the settings for r = 0, are then written between two pair ticks with the crossfade kept at 16,
+and after 32 more pair ticks every channel must average. From the first record that is locked and past
+settling, 160 records follow. Each must carry the average on every channel (source 2, neither INVALID
+nor the pair's settling bit), and each channel's tone is fitted in blocks of 8 against the true instants
+as for one channel. A has no skew, so the true instant of the average is A's, and a residual delay d of
+B moves the fitted instant by d / 2. A run fails when a block of any channel lies outside +/-20 ns, when
+a channel has fewer than 16 blocks, or when a measured record is not the average. The model checks every
+record, and the trim, gain and status readouts are checked against it after the quick steps, after the
+32 ticks and at the end. Each channel's figures are printed on a line that starts with ``RESULT``.
+
+All four runs passed with 20 blocks (160 records) on every channel, and every record was equal to the
+model's. Every channel converged at pair tick 280, the defaults took effect from tick 282, and the first
+locked, settled record belonged to label 1042 to 1044 (pulses 42 to 44). At the end every trim lay
+within 0.06 ns of its skew and every gain within 0.00003 % of its target. The runs were made side by
+side with two C = 1 runs on the shared host (load 10 to 15). A first pass on the same design, without
+the grid trace of the first blocks, had taken 442, 429, 600 and 588 s with the same records and figures.
+
+==========================================  ==========  ===========  ========  ===============  =======
+Make target                                 Wall time   Processor    Cycles    Grid mean, peak  Records
+==========================================  ==========  ===========  ========  ===============  =======
+``make long-top_timing_c4_p50_r0_l64``      1,200 s     about 395 s  37.2 M    -11.90, 17.15    337
+``make long-top_timing_c4_m50_r0_l64``      1,191 s     about 395 s  36.8 M    -1.91, 6.75      333
+``make long-top_timing_c16_p50_r0_l256``    1,325 s     about 495 s  42.1 M    1.34, 8.77       337
+``make long-top_timing_c16_m50_r0_l256``    1,321 s     about 505 s  41.3 M    2.74, 6.27       329
+==========================================  ==========  ===========  ========  ===============  =======
+
+The grid column is the traced grid error as the fit sees it, in ns, common to every channel. The
+processor times were sampled every 15 s. The record error of each channel (mean and peak over its 20
+blocks, in ns) was:
+
+=======  ========  ======  ========  ==============  ==============  ==============  ==============
+Channel  Skew      B gain  Tone, Hz  C4, +50 ppm     C4, -50 ppm     C16, +50 ppm    C16, -50 ppm
+=======  ========  ======  ========  ==============  ==============  ==============  ==============
+0        +300 ns   1.0050  500       -11.71, 16.91   -1.82, 6.62     1.45, 8.56      2.87, 6.53
+1        -300 ns   0.9950  525       -12.00, 17.24   -2.02, 6.74     1.04, 9.02      2.41, 5.48
+2        +170 ns   0.9970  550       -11.85, 17.18   -1.83, 6.86     1.52, 9.30      2.90, 6.46
+3        -60 ns    1.0020  575       -11.88, 17.25   -1.89, 6.80     1.27, 8.27      2.65, 6.31
+4        +240 ns   1.0040  600                                       1.53, 8.52      2.95, 6.76
+5        -220 ns   0.9960  625                                       1.42, 9.17      2.79, 6.42
+6        +90 ns    1.0010  650                                       1.29, 8.31      2.66, 6.22
+7        -150 ns   0.9980  675                                       1.52, 9.66      2.90, 6.28
+8        +30 ns    1.0030  700                                       1.35, 8.47      2.67, 6.23
+9        -270 ns   0.9955  725                                       1.22, 8.94      2.63, 5.98
+10       +210 ns   1.0045  750                                       1.44, 8.64      2.85, 6.55
+11       -30 ns    0.9985  775                                       1.30, 8.72      2.65, 6.29
+12       +130 ns   1.0025  800                                       1.47, 9.38      2.86, 6.52
+13       -110 ns   0.9965  825                                       1.18, 7.69      2.65, 6.29
+14       +270 ns   1.0015  850                                       1.43, 8.72      2.84, 6.54
+15       -190 ns   0.9975  875                                       1.44, 9.14      2.80, 6.27
+=======  ========  ======  ========  ==============  ==============  ==============  ==============
+
+The channels share the grid, so within a run their means lie within 0.55 ns of each other and within
+0.33 ns of the grid's part. The largest error, 17.25 ns on channel 3 at +50 ppm with C = 4, is the
+grid's. The servo locked at pulse 44 with the tick length still 0.86 ppm off. The grid's position lagged
+by 14 to 17 ns over the next 14 pulses and by 8.6 to 15.4 ns over the 20 after them, and it came within
+1.3 ns only in the last seven pulses of the run. This is the lock behaviour described above for 1 ms
+pulses, and it leaves 2.75 ns of margin in this run. The chain's part of each channel (record less
+traced grid, mean and peak in ns) was:
+
+=======  ========  ======  ========  ==============  ==============  ==============  ==============
+Channel  Skew      B gain  Tone, Hz  C4, +50 ppm     C4, -50 ppm     C16, +50 ppm    C16, -50 ppm
+=======  ========  ======  ========  ==============  ==============  ==============  ==============
+0        +300 ns   1.0050  500       0.18, 0.42      0.09, 0.47      0.11, 0.33      0.13, 0.56
+1        -300 ns   0.9950  525       -0.10, 0.61     -0.11, 0.51     -0.30, 1.08     -0.33, 1.10
+2        +170 ns   0.9970  550       0.04, 0.33      0.08, 0.31      0.19, 1.16      0.16, 1.19
+3        -60 ns    1.0020  575       0.02, 0.22      0.02, 0.24      -0.07, 0.71     -0.09, 0.77
+4        +240 ns   1.0040  600                                       0.19, 0.49      0.21, 0.63
+5        -220 ns   0.9960  625                                       0.09, 0.40      0.05, 0.27
+6        +90 ns    1.0010  650                                       -0.04, 0.46     -0.08, 0.47
+7        -150 ns   0.9980  675                                       0.18, 0.95      0.16, 1.15
+8        +30 ns    1.0030  700                                       0.02, 0.30      -0.07, 0.37
+9        -270 ns   0.9955  725                                       -0.11, 0.45     -0.11, 0.42
+10       +210 ns   1.0045  750                                       0.11, 0.34      0.11, 0.49
+11       -30 ns    0.9985  775                                       -0.04, 0.19     -0.09, 0.48
+12       +130 ns   1.0025  800                                       0.14, 0.98      0.12, 1.01
+13       -110 ns   0.9965  825                                       -0.15, 1.08     -0.09, 1.07
+14       +270 ns   1.0015  850                                       0.09, 0.45      0.10, 0.30
+15       -190 ns   0.9975  875                                       0.11, 0.37      0.06, 0.40
+=======  ========  ======  ========  ==============  ==============  ==============  ==============
+
+Channel 1 (-300 ns) is the only one whose chain part has a mean beyond 0.21 ns, and it follows B's
+residual delay. Its trim readout lay 0.65 ns from the skew after the 32 settling ticks at C = 4 and 1.03
+and 1.08 ns at C = 16, and within 0.03 ns at the end. At C = 16 the chain part of channel 1 reached -1.1 ns
+in the fifth and sixth blocks and stayed below 0.25 ns from the thirteenth on, at both offsets. The
+other peaks above 0.63 ns (channels 2, 3, 7, 12 and 13 at C = 16) all lie in the first five blocks after
+lock, where the grid moved by up to 2 ns a millisecond. The tone fit weights the records of a block by
+the tone's phase, while the grid's part is their plain mean, so a grid that moves within a block leaves
+a difference (as at r = 2 above). With tones other than 500 Hz a block does not hold a whole period, so
+the weights are uneven as well. From the sixth block on every channel other than channel 1 lies within
+0.63 ns.
 
 Grid within the interval
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -2104,7 +2221,9 @@ C (M = 2)  Cycles per wall second  Wall time of 1 ms signal
 
 Under a heavier load (about 25) the same binaries ran at 24,000 to 45,000 cycles per second. With the
 servo, token generator and resampler in the design, the C = 1 build ran at about 93,000 cycles per
-second at a load of about 12 (24 M cycles in 248 s). Every output instant costs 102,400 x 2^r cycles.
+second at a load of about 12 (24 M cycles in 248 s). The timing runs with the pair loop closed ran at
+about 94,000 cycles a processor second at C = 4 and 83,000 at C = 16 (`Several channels`_). Every
+output instant costs 102,400 x 2^r cycles.
 The first record of a generation waits for the lead (D0 = 12 + L - 1 ticks, 7 M cycles with 256 taps
 at r = 0 and 27 M cycles at r = 2), SETTLING then holds for at least L / 2 + 7 records, and the servo
 needs about 20 to 60 pulses to lock, so a timing run at r = 0 with 64 taps takes 24 M cycles and one
@@ -2661,3 +2780,66 @@ ten after it, all within 6.79 ns, and it now takes 80 records a phase.
 drift onset peaked at 19.03 ns against the servo's 18.5 ns share. At the present defaults (w0 = 0.040,
 bias limit 3.0 ns) it peaks at 18.28 ns with no lock loss and is no longer listed (timebase.rst gives
 the study).
+
+PTP top-level tests
+-------------------
+
+The PTP tests run ``tb_btm_dfe`` in PTP mode at 1 ms pulses (``make test-NAME`` or ``make long-NAME``,
+``+test=ptp_*``). The testbench drives ``ptp_event_i`` low in every other test. A reference PTP clock
+(``btm_ptp_model``) is stepped once a cycle from the top's ports alone: a bus monitor turns each
+accepted APB write of PTP_SET, PTP_STEP, PTP_ADDEND, PTP_SYNC, PTP_EVENT_ENABLE and SH_PULSE_PERIOD into
+the strobe of the cycle after its access cycle, each PTP_TIME_NS setup cycle into a latch and each
+PTP_CAPTURE_SEC_HI read into a pop. Its origin, the first cycle out of reset, is checked against a
+CYCLE_LO read and a latched time read. Every generator pulse of the reference becomes an interval
+context for the chain model with the formulas of the grid document (``btm_ptp_grid_model``), so every
+record is compared with the model sample by sample, and every capture entry that the host reads is
+compared bit by bit with the entry that the reference wrote.
+
+The network is modelled in the testbench. The master's time is the testbench's true time plus an
+offset, with seconds above 2^32 so that the upper seconds words are used. The master sends a Sync every
+0.5 ms, and the host sends a Delay_Req 0.1 ms after each Sync arrives. Each frame crosses 1.5 us of
+cable with 15 ns rms of Gaussian variation, and the PHY strobe (4 cycles high) marks its arrival or
+departure on input 0 or 1. The exchange rate is 32 times the field rate of 16 a second, because a
+top-level run covers only tens of milliseconds. The host sets the clock from its first exchange while
+the data path is stopped, enables both inputs and writes TIME_SOURCE = 1. The first boundary of the
+next second then applies the 1 ms period with RUN clear, its epoch labelled in the 1 ms numbering, and
+RUN is applied three pulses later. After each PULSE interrupt the host pairs the capture entries with
+its frames (skipping the lost counts), fits the frequency over its first six exchanges and then runs a
+PI loop (Kp 0.3, Ki 0.05 a pulse) on the newest exchange with addend writes, a step beyond 20 us, and
+PTP_SYNC after 8 exchanges within 40 ns.
+
+The scoreboard keeps its invariants: every interval yields exactly its records with contiguous
+indices, the tags follow the epoch, and a pure tone must satisfy its recurrence across every gap-free
+run. At a step the label jump that the reference made is handed to the scoreboard, which then checks
+the new interval from index 0. Each record's label must be a boundary of the reference clock, and HOLDOVER
+and SLEWING must stay clear. The tone phase of the settled records is fitted in blocks of 8 against the
+instants at which the reference clock reads each tag (the PTP clock's grid, limit +/-20 ns), and that of
+the locked records against the master's time of the tag (reported only).
+
+=================  =====  ====================================================================================  ========  =====
+Test               Build  Scenario                                                                              Budget    Tier
+=================  =====  ====================================================================================  ========  =====
+top_ptp_run_c1     C1 M2  +50 ppm, 0.01 ppm/s, r = 0, 64-tap linear bank, 500 Hz tone, 200 records, host servo  40 M      long
+top_ptp_run_c2     C2 M2  as top_ptp_run_c1 at -50 ppm on two channels                                          40 M      long
+top_ptp_steps      C1 M2  running at r = 0: steps of -0.7 ms (q = -1, p = +0.3 ms), +2 ms, -3 ms and -30 ns,   30 M      long
+                          each pending until the next boundary, the reference's label, remainder and step
+                          bit against the split, LAST_LABEL, the STEP and PTP_APPLIED interrupts
+top_ptp_period     C1 M2  SH_PULSE_PERIOD 3 ms refused (REFUSED_PTP_PERIOD and REFUSED_PTP_GRID); 1 to 4 ms      45 M      long
+                          with r from 0 to 4 at n mod 4 = 2 refused (REFUSED_PTP_GRID alone, CONFIG_ERROR_COUNT),
+                          then at n mod 4 = 0 with the epoch labelled S x 250 + n / 4, records at r = 4 on the
+                          4 ms labels, no glitch or missed pulse
+top_ptp_refusals   C1 M2  while running: PTP_COMMAND, TIME_SOURCE and NEXT_LABEL refused, PTP_SET_NS above          26 M      long
+                          999,999,999, PTP_ADDEND outside 0x70B00000 to 0x71500000 and PTP_STEP beyond +/-1 s
+                          with PSLVERR, the limits accepted with the last write of each kind pending, an apply
+                          armed 3 pulses ahead skipped by a 5 ms step (REFUSED_LATE, CONFIG_ERROR), latched
+                          time reads against the reference
+top_ptp_capture    C1 M2  the FIFO filled with 16 entries and 3 and 2 events of inputs 0 and 1 lost across an    20 M      long
+                          epoch: PTP_STATUS count, PTP_LOST0/1, PTP_LOST interrupt, the counts in the next
+                          entry; strobes at the minimum width and spacing (2 cycles high, 2 low) on one input
+                          and on both in the same cycles
+top_ptp_reset      C1 M2  a reset while records run and the master's strobes arrive, the first access in the     30 M      long
+                          first cycle after it, the PTP registers at their reset values, then the host's
+                          whole sequence again with records checked
+top_ptp_gps_late   C1 M2  GPS mode: NEXT_LABEL written past an armed label refuses the apply (REFUSED_LATE        3 M       fast
+                          alone, CONFIG_ERROR, the arm cleared)
+=================  =====  ====================================================================================  ========  =====

@@ -1,4 +1,5 @@
 rtl/btm_pkg.sv
+rtl/btm_ptp_pkg.sv
 rtl/btm_coef_pkg.sv
 rtl/btm_hb_pkg.sv
 rtl/btm_resampler_pkg.sv
@@ -53,6 +54,7 @@ rtl/btm_regs_chain.sv
 rtl/btm_regs_servo.sv
 rtl/btm_regs_shadow.sv
 rtl/btm_regs_time.sv
+rtl/btm_regs_ptp.sv
 rtl/btm_reset_sync.sv
 rtl/btm_sinc.sv
 rtl/btm_sync.sv
@@ -77,3 +79,12 @@ rtl/btm_test_sine.sv
 rtl/btm_test_signal.sv
 rtl/btm_test_count.sv
 rtl/btm_test.sv
+rtl/btm_ptp_table.sv
+rtl/btm_ptp_pending.sv
+rtl/btm_ptp_clock.sv
+rtl/btm_ptp_resolve.sv
+rtl/btm_ptp_fifo.sv
+rtl/btm_ptp_capture.sv
+rtl/btm_ptp_divide.sv
+rtl/btm_ptp_generator.sv
+rtl/btm_ptp.sv

@@ -1,5 +1,6 @@
 module btm_dfe
   import btm_pkg::*;
+  import btm_ptp_pkg::*;
 #(
     parameter int unsigned NumChannels = 128,
     parameter int unsigned NumModulators = 2,
@@ -16,6 +17,7 @@ module btm_dfe
     input  logic [NumChannels-1:0] mod_data_b_i,
     // time
     input  logic                   timepulse_i,
+    input  logic [  PtpEvents-1:0] ptp_event_i,
     // apb4 slave
     input  logic [      AddrW-1:0] paddr,
     input  logic                   psel,
@@ -68,6 +70,32 @@ module btm_dfe
   servo_status_t timebase_regs_servo_status;
   logic timebase_regs_lock_lost;
   logic timebase_regs_step;
+
+  // ptp clock
+  logic regs_timebase_time_source;
+  logic [PulsePeriodW-1:0] regs_ptp_shadow_period;
+  logic regs_ptp_set_valid;
+  ptp_set_t regs_ptp_set_time;
+  logic regs_ptp_step_valid;
+  logic [PtpStepW-1:0] regs_ptp_step;
+  logic regs_ptp_addend_valid;
+  logic [PtpAddendW-1:0] regs_ptp_addend;
+  logic regs_ptp_sync_valid;
+  logic regs_ptp_sync;
+  logic [PtpEvents-1:0] regs_ptp_event_enable;
+  logic regs_ptp_latch;
+  logic regs_ptp_pop;
+  ptp_time_t ptp_regs_time;
+  ptp_capture_t ptp_regs_capture;
+  logic [PtpFifoCountW-1:0] ptp_regs_capture_count;
+  logic ptp_regs_captured;
+  logic [PtpEvents-1:0] ptp_regs_lost;
+  logic [2:0] ptp_regs_pending;
+  logic [PtpAddendW-1:0] ptp_regs_addend;
+  logic ptp_regs_synchronized;
+  logic ptp_timebase_pulse_valid;
+  ptp_pulse_t ptp_timebase_pulse;
+  logic ptp_regs_applied;
 
   // grid tokens and local configuration
   logic token_resampler_valid;
@@ -185,6 +213,9 @@ module btm_dfe
       .next_label_i      (regs_timebase_next_label),
       .epoch_i           (regs_epoch),
       .servo_cfg_i       (regs_timebase_servo_cfg),
+      .time_source_i     (regs_timebase_time_source),
+      .ptp_pulse_valid_i (ptp_timebase_pulse_valid),
+      .ptp_pulse_i       (ptp_timebase_pulse),
       .cycle_o           (timebase_regs_cycle),
       .mod_phase_o       (timebase_modif_phase),
       .mod_period_o      (timebase_modif_period),
@@ -200,6 +231,39 @@ module btm_dfe
       .servo_status_o    (timebase_regs_servo_status),
       .lock_lost_o       (timebase_regs_lock_lost),
       .step_o            (timebase_regs_step)
+  );
+
+  btm_ptp u_ptp (
+      .clk               (clk),
+      .rst_ni            (rst_sync_n),
+      .ptp_event_i       (ptp_event_i),
+      .cycle_i           (timebase_regs_cycle),
+      .mod_period_i      (timebase_modif_period),
+      .mod_phase_i       (timebase_modif_phase),
+      .period_ms_i       (regs_cfg.pulse_period_ms),
+      .shadow_period_ms_i(regs_ptp_shadow_period),
+      .set_valid_i       (regs_ptp_set_valid),
+      .set_time_i        (regs_ptp_set_time),
+      .step_valid_i      (regs_ptp_step_valid),
+      .step_i            (regs_ptp_step),
+      .addend_valid_i    (regs_ptp_addend_valid),
+      .addend_i          (regs_ptp_addend),
+      .sync_valid_i      (regs_ptp_sync_valid),
+      .sync_i            (regs_ptp_sync),
+      .event_enable_i    (regs_ptp_event_enable),
+      .latch_i           (regs_ptp_latch),
+      .pop_i             (regs_ptp_pop),
+      .time_o            (ptp_regs_time),
+      .capture_o         (ptp_regs_capture),
+      .capture_count_o   (ptp_regs_capture_count),
+      .captured_o        (ptp_regs_captured),
+      .lost_o            (ptp_regs_lost),
+      .pending_o         (ptp_regs_pending),
+      .addend_o          (ptp_regs_addend),
+      .synchronized_o    (ptp_regs_synchronized),
+      .pulse_valid_o     (ptp_timebase_pulse_valid),
+      .pulse_o           (ptp_timebase_pulse),
+      .applied_o         (ptp_regs_applied)
   );
 
   btm_token_gen u_token_gen (
@@ -297,7 +361,30 @@ module btm_dfe
       .test_wdata_o               (regs_test_wdata),
       .test_strb_o                (regs_test_strb),
       .test_rdata_i               (test_regs_rdata),
-      .test_error_i               (test_regs_error)
+      .test_error_i               (test_regs_error),
+      .time_source_o              (regs_timebase_time_source),
+      .shadow_pulse_period_o      (regs_ptp_shadow_period),
+      .ptp_set_valid_o            (regs_ptp_set_valid),
+      .ptp_set_time_o             (regs_ptp_set_time),
+      .ptp_step_valid_o           (regs_ptp_step_valid),
+      .ptp_step_o                 (regs_ptp_step),
+      .ptp_addend_valid_o         (regs_ptp_addend_valid),
+      .ptp_addend_o               (regs_ptp_addend),
+      .ptp_sync_valid_o           (regs_ptp_sync_valid),
+      .ptp_sync_o                 (regs_ptp_sync),
+      .ptp_event_enable_o         (regs_ptp_event_enable),
+      .ptp_latch_o                (regs_ptp_latch),
+      .ptp_pop_o                  (regs_ptp_pop),
+      .ptp_time_i                 (ptp_regs_time),
+      .ptp_capture_i              (ptp_regs_capture),
+      .ptp_capture_count_i        (ptp_regs_capture_count),
+      .ptp_captured_i             (ptp_regs_captured),
+      .ptp_lost_i                 (ptp_regs_lost),
+      .ptp_pending_i              (ptp_regs_pending),
+      .ptp_addend_i               (ptp_regs_addend),
+      .ptp_synchronized_i         (ptp_regs_synchronized),
+      .ptp_applied_i              (ptp_regs_applied),
+      .ptp_pulse_i                (ptp_timebase_pulse)
   );
 
   btm_modif #(

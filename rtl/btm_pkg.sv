@@ -292,10 +292,13 @@ package btm_pkg;
     IrqPairFallback  = 9,
     IrqGap           = 10,
     IrqInternalError = 11,
-    IrqLockLost      = 12
+    IrqLockLost      = 12,
+    IrqPtpCapture    = 13,
+    IrqPtpLost       = 14,
+    IrqPtpApplied    = 15
   } irq_source_e;
 
-  localparam int unsigned IrqCount = 13;
+  localparam int unsigned IrqCount = 16;
 
   // internal queue overrun sources
   typedef enum int unsigned {
@@ -394,6 +397,28 @@ package btm_pkg;
   localparam logic [AddrW-1:0] RegSlewLimit = 12'h1a8;
   localparam logic [AddrW-1:0] RegBiasLimit = 12'h1ac;
   localparam logic [AddrW-1:0] RegLockCount = 12'h1b0;
+  localparam logic [AddrW-1:0] RegPtpTimeNs = 12'h300;
+  localparam logic [AddrW-1:0] RegPtpTimeSecLo = 12'h304;
+  localparam logic [AddrW-1:0] RegPtpTimeSecHi = 12'h308;
+  localparam logic [AddrW-1:0] RegPtpTimeFrac = 12'h30c;
+  localparam logic [AddrW-1:0] RegPtpSetNs = 12'h310;
+  localparam logic [AddrW-1:0] RegPtpSetSecLo = 12'h314;
+  localparam logic [AddrW-1:0] RegPtpSetSecHi = 12'h318;
+  localparam logic [AddrW-1:0] RegPtpCommand = 12'h31c;
+  localparam logic [AddrW-1:0] RegPtpStep = 12'h320;
+  localparam logic [AddrW-1:0] RegPtpAddend = 12'h324;
+  localparam logic [AddrW-1:0] RegPtpSync = 12'h328;
+  localparam logic [AddrW-1:0] RegPtpStatus = 12'h32c;
+  localparam logic [AddrW-1:0] RegPtpAddendActive = 12'h330;
+  localparam logic [AddrW-1:0] RegPtpEventEnable = 12'h334;
+  localparam logic [AddrW-1:0] RegPtpCaptureInfo = 12'h338;
+  localparam logic [AddrW-1:0] RegPtpCaptureFrac = 12'h33c;
+  localparam logic [AddrW-1:0] RegPtpCaptureNs = 12'h340;
+  localparam logic [AddrW-1:0] RegPtpCaptureSecLo = 12'h344;
+  localparam logic [AddrW-1:0] RegPtpCaptureSecHi = 12'h348;
+  localparam logic [AddrW-1:0] RegPtpLost0 = 12'h34c;
+  localparam logic [AddrW-1:0] RegPtpLost1 = 12'h350;
+  localparam logic [AddrW-1:0] RegTimeSource = 12'h354;
   localparam logic [AddrW-1:0] RegTestBase = 12'h200;
   localparam logic [AddrW-1:0] RegGroupDelayBase = 12'h400;
 

@@ -3,6 +3,7 @@ module btm_pulse_tracker
 (
     input  logic              clk,
     input  logic              rst_ni,
+    input  logic              hold_i,
     input  logic              edge_valid_i,
     input  logic [CycleW-1:0] edge_stamp_i,
     input  logic [      31:0] edge_period_i,
@@ -66,6 +67,7 @@ module btm_pulse_tracker
   logic [HalfW-1:0] predicted_high_q;
   logic [CycleW-1:0] predicted_q;
 
+  logic edge_seen;
   logic elapsed_early;
   logic elapsed_late;
   logic elapsed_closed;
@@ -141,6 +143,8 @@ module btm_pulse_tracker
   end
 
   // slot decision
+  // While held the tracker stays in acquisition and takes no edge.
+  assign edge_seen = edge_valid_i && !hold_i;
   assign elapsed_early = elapsed_q < window_low_q;
   assign elapsed_late = elapsed_q > window_high_q;
   assign elapsed_closed = elapsed_q <= closed_until_q;
@@ -150,18 +154,18 @@ module btm_pulse_tracker
 
   always_comb begin
     unique case (state_q)
-      StateAcquire: accept = edge_valid_i;
-      StateTrack: accept = edge_valid_i && !elapsed_early && !elapsed_late && !elapsed_closed;
-      StateHoldover: accept = edge_valid_i && candidate_fits;
+      StateAcquire: accept = edge_seen;
+      StateTrack: accept = edge_seen && !elapsed_early && !elapsed_late && !elapsed_closed;
+      StateHoldover: accept = edge_seen && candidate_fits;
       default: accept = 1'b0;
     endcase
   end
 
   // A stand-in waits one slot when the next slot holds a rising edge, so that edge is judged first
   // and two pulse strobes never fall in adjacent cycles.
-  assign stand_in = !accept && (state_q != StateAcquire) && elapsed_late && !edge_next_i;
-  assign glitch = edge_valid_i && (state_q == StateTrack) && !accept;
-  assign candidate_take = edge_valid_i && (state_q == StateHoldover) && !accept;
+  assign stand_in = !accept && !hold_i && (state_q != StateAcquire) && elapsed_late && !edge_next_i;
+  assign glitch = edge_seen && (state_q == StateTrack) && !accept;
+  assign candidate_take = edge_seen && (state_q == StateHoldover) && !accept;
   assign enter = stand_in && (state_q == StateTrack) && (misses_q >= miss_limit_less_q);
 
   // A confirmation less than half a period after a stand-in belongs to the interval that the stand-in
@@ -171,7 +175,9 @@ module btm_pulse_tracker
 
   always_comb begin
     state_d = state_q;
-    if (accept) begin
+    if (hold_i) begin
+      state_d = StateAcquire;
+    end else if (accept) begin
       state_d = StateTrack;
     end else if (enter) begin
       state_d = StateHoldover;

@@ -78,7 +78,31 @@ module btm_regs #(
     output logic [31:0] test_wdata_o,
     output logic [ 3:0] test_strb_o,
     input  logic [31:0] test_rdata_i,
-    input  logic        test_error_i
+    input  logic        test_error_i,
+
+    output logic                                                       time_source_o,
+    output logic                      [     btm_pkg::PulsePeriodW-1:0] shadow_pulse_period_o,
+    output logic                                                       ptp_set_valid_o,
+    output btm_ptp_pkg::ptp_set_t                                      ptp_set_time_o,
+    output logic                                                       ptp_step_valid_o,
+    output logic                      [     btm_ptp_pkg::PtpStepW-1:0] ptp_step_o,
+    output logic                                                       ptp_addend_valid_o,
+    output logic                      [   btm_ptp_pkg::PtpAddendW-1:0] ptp_addend_o,
+    output logic                                                       ptp_sync_valid_o,
+    output logic                                                       ptp_sync_o,
+    output logic                      [    btm_ptp_pkg::PtpEvents-1:0] ptp_event_enable_o,
+    output logic                                                       ptp_latch_o,
+    output logic                                                       ptp_pop_o,
+    input  btm_ptp_pkg::ptp_time_t                                     ptp_time_i,
+    input  btm_ptp_pkg::ptp_capture_t                                  ptp_capture_i,
+    input  logic                      [btm_ptp_pkg::PtpFifoCountW-1:0] ptp_capture_count_i,
+    input  logic                                                       ptp_captured_i,
+    input  logic                      [    btm_ptp_pkg::PtpEvents-1:0] ptp_lost_i,
+    input  logic                      [                           2:0] ptp_pending_i,
+    input  logic                      [   btm_ptp_pkg::PtpAddendW-1:0] ptp_addend_i,
+    input  logic                                                       ptp_synchronized_i,
+    input  logic                                                       ptp_applied_i,
+    input  btm_ptp_pkg::ptp_pulse_t                                    ptp_pulse_i
 );
 
   import btm_pkg::*;
@@ -148,7 +172,10 @@ module btm_regs #(
       .ext_i           (read_index == IdxTest),
       .ext_req_o       (test_req_o),
       .ext_rdata_i     (test_rdata_i),
-      .ext_error_i     (test_error_i)
+      .ext_error_i     (test_error_i),
+      .time_read_i     (read_index == IdxPtpTimeNs),
+      .time_latch_o    (ptp_latch_o),
+      .time_data_i     ({2'd0, ptp_time_i.ns})
   );
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -205,7 +232,7 @@ module btm_regs #(
   logic                         armed;
   logic                         apply_done;
   logic                         apply_refused;
-  logic      [             4:0] apply_reasons;
+  logic      [             6:0] apply_reasons;
   logic                         in_transition;
   logic                         local_run_seen;
   bank_cfg_t                    bank_cfg                 [2];
@@ -237,6 +264,11 @@ module btm_regs #(
   logic                         chain_refuse;
   logic                         time_refuse;
   logic                         coef_refuse;
+  logic                         ptp_refuse;
+  logic      [            31:0] ptp_lost0_count;
+  logic      [            31:0] ptp_lost1_count;
+  logic                         ptp_locked;
+  logic                         data_path_stopped;
 
   // register words as read
   logic      [            31:0] word_build;
@@ -259,7 +291,7 @@ module btm_regs #(
   };
   assign word_active1 = {23'd0, cfg_o.phase_offset};
   assign word_status = {
-    11'd0,
+    9'd0,
     apply_reasons,
     6'd0,
     framer_generation_i,
@@ -271,15 +303,47 @@ module btm_regs #(
   };
 
 
+  // in PTP mode the servo idles and LOCKED is the host's synchronized bit
   logic [31:0] word_time_status;
+  logic [31:0] word_phase_error;
+  logic [31:0] word_drift;
+  logic [31:0] word_slew_remaining;
 
-  assign word_time_status = {
-    26'd0,
-    servo_status_i.mode,
-    servo_status_i.slewing,
-    servo_status_i.locked,
-    holdover_i,
-    tracking_i
+  always_comb begin
+    if (time_source_o) begin
+      word_time_status    = {29'd0, ptp_locked, 2'b00};
+      word_phase_error    = '0;
+      word_drift          = '0;
+      word_slew_remaining = '0;
+    end else begin
+      word_time_status = {
+        26'd0,
+        servo_status_i.mode,
+        servo_status_i.slewing,
+        servo_status_i.locked,
+        holdover_i,
+        tracking_i
+      };
+      word_phase_error = servo_status_i.phase_error;
+      word_drift = servo_status_i.drift;
+      word_slew_remaining = servo_status_i.slew_remaining;
+    end
+  end
+
+  logic [31:0] word_ptp_status;
+  logic [31:0] word_ptp_capture_info;
+
+  assign word_ptp_status = {
+    19'd0, ptp_capture_count_i, 3'd0, time_source_o, ptp_synchronized_i, ptp_pending_i
+  };
+  assign word_ptp_capture_info = {
+    8'd0,
+    ptp_capture_i.lost1,
+    ptp_capture_i.lost0,
+    5'd0,
+    ptp_capture_i.lost,
+    ptp_capture_i.event_index,
+    ptp_capture_count_i != '0
   };
 
   logic [31:0] register_word[IdxTest+1];
@@ -313,10 +377,10 @@ module btm_regs #(
     register_word[IdxMissedCount] = missed_count;
     register_word[IdxTimeStatus] = word_time_status;
     register_word[IdxLocalStart] = local_start_i;
-    register_word[IdxPhaseError] = servo_status_i.phase_error;
+    register_word[IdxPhaseError] = word_phase_error;
     register_word[IdxFreqError] = servo_status_i.freq_error;
-    register_word[IdxDrift] = servo_status_i.drift;
-    register_word[IdxSlewRemaining] = servo_status_i.slew_remaining;
+    register_word[IdxDrift] = word_drift;
+    register_word[IdxSlewRemaining] = word_slew_remaining;
     register_word[IdxCapture] = {7'd0, capture_cfg_o.capture_b, 7'd0, capture_cfg_o.capture_a};
     register_word[IdxInstRunLimit] = {16'd0, inst_cfg_o.run_limit};
     register_word[IdxInstDensityWindow] = {24'd0, inst_cfg_o.density_window};
@@ -365,6 +429,27 @@ module btm_regs #(
     register_word[IdxSlewLimit] = {10'd0, servo_cfg_o.slew_limit};
     register_word[IdxBiasLimit] = servo_cfg_o.bias_limit;
     register_word[IdxLockCount] = {16'd0, servo_cfg_o.lock_count};
+    register_word[IdxPtpTimeNs] = {2'd0, ptp_time_i.ns};
+    register_word[IdxPtpTimeSecLo] = ptp_time_i.sec[31:0];
+    register_word[IdxPtpTimeSecHi] = {16'd0, ptp_time_i.sec[47:32]};
+    register_word[IdxPtpTimeFrac] = ptp_time_i.frac;
+    register_word[IdxPtpSetNs] = {2'd0, ptp_set_time_o.ns};
+    register_word[IdxPtpSetSecLo] = ptp_set_time_o.sec[31:0];
+    register_word[IdxPtpSetSecHi] = {16'd0, ptp_set_time_o.sec[47:32]};
+    register_word[IdxPtpStep] = ptp_step_o;
+    register_word[IdxPtpAddend] = ptp_addend_o;
+    register_word[IdxPtpSync] = {31'd0, ptp_sync_o};
+    register_word[IdxPtpStatus] = word_ptp_status;
+    register_word[IdxPtpAddendActive] = ptp_addend_i;
+    register_word[IdxPtpEventEnable] = {30'd0, ptp_event_enable_o};
+    register_word[IdxPtpCaptureInfo] = word_ptp_capture_info;
+    register_word[IdxPtpCaptureFrac] = {16'd0, ptp_capture_i.frac};
+    register_word[IdxPtpCaptureNs] = {2'd0, ptp_capture_i.ns};
+    register_word[IdxPtpCaptureSecLo] = ptp_capture_i.sec[31:0];
+    register_word[IdxPtpCaptureSecHi] = {16'd0, ptp_capture_i.sec[47:32]};
+    register_word[IdxPtpLost0] = ptp_lost0_count;
+    register_word[IdxPtpLost1] = ptp_lost1_count;
+    register_word[IdxTimeSource] = {31'd0, time_source_o};
   end
 
   // registers are read from the index registered in the setup cycle
@@ -432,7 +517,7 @@ module btm_regs #(
   assign local_refuse = req_group_delay & group_delay_refuse;
 
   assign write_error = (cmd_index_q == IdxNone) | cmd_read_only_q | local_refuse | coef_refuse |
-                       servo_refuse | chain_refuse | time_refuse | shadow_refuse;
+                       servo_refuse | chain_refuse | time_refuse | shadow_refuse | ptp_refuse;
 
   btm_regs_shadow u_shadow (
       .clk                (clk),
@@ -477,6 +562,10 @@ module btm_regs #(
       .local_generation_i   (local_generation_i),
       .pulse_valid_i        (pulse_valid_i),
       .pulse_label_i        (pulse_i.label),
+      .ptp_mode_i           (time_source_o),
+      .grid_ok_i            (ptp_pulse_i.grid_ok),
+      .grid_label_i         (ptp_pulse_i.grid_label),
+      .grid_period_i        (ptp_pulse_i.grid_period),
       .armed_o              (armed),
       .transition_o         (in_transition),
       .local_run_o          (local_run_seen),
@@ -567,6 +656,9 @@ module btm_regs #(
       .gap_i(gap_i),
       .record_i(record_i),
       .overrun_i(overrun_i),
+      .ptp_captured_i(ptp_captured_i),
+      .ptp_lost_i(ptp_lost_i),
+      .ptp_applied_i(ptp_applied_i),
       .irq_clear_i({IrqCount{write_done & req_irq_status}} & written_bytes[IrqCount-1:0]),
       .irq_enable_write_i(write_done & req_irq_enable),
       .irq_enable_i(merged[IrqCount-1:0]),
@@ -581,6 +673,8 @@ module btm_regs #(
       .gap_count_o(gap_count),
       .config_error_count_o(config_error_count),
       .record_count_o(record_count),
+      .ptp_lost0_count_o(ptp_lost0_count),
+      .ptp_lost1_count_o(ptp_lost1_count),
       .irq_o(irq_o)
   );
 
@@ -599,6 +693,7 @@ module btm_regs #(
       .cycle_i           (cycle_i),
       .pulse_valid_i     (pulse_valid_i),
       .pulse_i           (pulse_i),
+      .ptp_mode_i        (time_source_o),
       .window_o          (window_o),
       .miss_limit_o      (miss_limit_o),
       .next_label_valid_o(next_label_valid_o),
@@ -661,8 +756,54 @@ module btm_regs #(
       .pair_read_data_word_o(pair_read_data_word)
   );
 
+  assign shadow_pulse_period_o = shadow_pulse_period_q;
+
+  // PTP clock, capture and source; the data path is stopped once RUN is clear, the local stages
+  // have halted and no transition is left
+  assign data_path_stopped = ~cfg_o.run & ~local_run_seen & ~in_transition;
+
+  btm_regs_ptp u_ptp (
+      .clk                 (clk),
+      .rst_ni              (rst_ni),
+      .index_i             (cmd_index_q),
+      .request_i           (write_req),
+      .commit_i            (write_done),
+      .read_sample_i       (read_sample),
+      .wdata_i             (cmd_wdata),
+      .byte_mask_i         (byte_mask),
+      .refuse_o            (ptp_refuse),
+      .stopped_i           (data_path_stopped),
+      .armed_i             (armed),
+      .pulse_valid_i       (pulse_valid_i),
+      .pulse_synchronized_i(ptp_pulse_i.synchronized),
+      .set_valid_o         (ptp_set_valid_o),
+      .set_time_o          (ptp_set_time_o),
+      .step_valid_o        (ptp_step_valid_o),
+      .step_o              (ptp_step_o),
+      .addend_valid_o      (ptp_addend_valid_o),
+      .addend_o            (ptp_addend_o),
+      .sync_valid_o        (ptp_sync_valid_o),
+      .sync_o              (ptp_sync_o),
+      .event_enable_o      (ptp_event_enable_o),
+      .pop_o               (ptp_pop_o),
+      .time_source_o       (time_source_o),
+      .locked_o            (ptp_locked)
+  );
+
   // pprot is accepted and ignored
   logic unused_inputs;
-  assign unused_inputs = ^{penable_i, pprot_i, paddr_i[1:0]};
+  assign unused_inputs = ^{
+    penable_i,
+    pprot_i,
+    paddr_i[1:0],
+    ptp_pulse_i.label,
+    ptp_pulse_i.timestamp,
+    ptp_pulse_i.period,
+    ptp_pulse_i.phase,
+    ptp_pulse_i.delta,
+    ptp_pulse_i.remainder,
+    ptp_pulse_i.addend,
+    ptp_pulse_i.step
+  };
 
 endmodule

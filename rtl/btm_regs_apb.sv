@@ -34,7 +34,12 @@ module btm_regs_apb (
     input  logic        ext_i,
     output logic        ext_req_o,
     input  logic [31:0] ext_rdata_i,
-    input  logic        ext_error_i
+    input  logic        ext_error_i,
+
+    // PTP time read, three wait states
+    input  logic        time_read_i,
+    output logic        time_latch_o,
+    input  logic [31:0] time_data_i
 );
 
   logic        access_q;
@@ -52,6 +57,8 @@ module btm_regs_apb (
   logic        cmd_ext_q;
   logic        ext_req_q;
   logic        ext_resp_q;
+  logic        cmd_time_q;
+  logic [ 3:0] time_stage_q;
   logic        ready;
 
   // a transfer starts when psel is seen outside an access phase
@@ -139,12 +146,26 @@ module btm_regs_apb (
 
   assign ext_req_o = ext_req_q;
 
+  // PTP time read: the latch strobe in the first access cycle, the latched time three cycles later
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_time_q   <= 1'b0;
+      time_stage_q <= '0;
+    end else begin
+      if (start_o) cmd_time_q <= time_read_i & ~pwrite_i;
+      time_stage_q <= {time_stage_q[2:0], start_o & time_read_i & ~pwrite_i};
+    end
+  end
+
+  assign time_latch_o = time_stage_q[0];
+
   // response
   always_comb begin
     ready = cmd_write_q | ~first_q;
     if (cmd_ram_read_q) ready = ram_read_s2_q;
     if (cmd_ram_write_q) ready = ~ram_write_busy_i;
     if (cmd_ext_q) ready = ext_resp_q;
+    if (cmd_time_q) ready = time_stage_q[3];
   end
 
   assign pready_o = access_q & ready;
@@ -161,6 +182,7 @@ module btm_regs_apb (
     prdata_o = '0;
     if (pready_o && !cmd_write_q) begin
       if (cmd_ext_q) prdata_o = ext_rdata_i;
+      else if (cmd_time_q) prdata_o = time_data_i;
       else prdata_o = cmd_ram_read_q ? {8'd0, ram_read_data_i} : read_data_q;
     end
   end

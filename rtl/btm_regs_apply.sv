@@ -21,6 +21,12 @@ module btm_regs_apply (
     input logic                       pulse_valid_i,
     input logic [btm_pkg::LabelW-1:0] pulse_label_i,
 
+    // PTP mode: the generator's boundary of the shadow period, taken with the pulse
+    input logic                             ptp_mode_i,
+    input logic                             grid_ok_i,
+    input logic [      btm_pkg::LabelW-1:0] grid_label_i,
+    input logic [btm_pkg::PulsePeriodW-1:0] grid_period_i,
+
     output logic                armed_o,
     output logic                transition_o,
     output logic                local_run_o,
@@ -29,12 +35,14 @@ module btm_regs_apply (
     output logic                epoch_o,
     output logic                done_o,
     output logic                refused_o,
-    output logic          [4:0] reasons_o
+    output logic          [6:0] reasons_o
 );
 
   import btm_pkg::*;
 
   typedef struct packed {
+    logic ptp_grid;
+    logic ptp_period;
     logic late;
     logic in_transition;
     logic bank_invalid;
@@ -61,6 +69,9 @@ module btm_regs_apply (
   logic     [PulsePeriodW+1:0] rate_mask;
   reasons_t                    checks;
   logic                        refuse_checks;
+  logic                        period_change;
+  logic                        period_divides;
+  logic                        grid_match;
   cfg_t                        cfg_next;
 
   assign armed = (armed_q | arm_i) & ~cancel_i;
@@ -110,12 +121,28 @@ module btm_regs_apply (
   assign quarter_ms       = {shadow_pulse_period_i, 2'b00};
   assign rate_mask        = (PulsePeriodW + 2)'((1 << shadow_rate_i) - 1);
 
+  // the generator marks boundaries only of a period that divides the second
+  always_comb begin
+    case (shadow_pulse_period_i)
+      10'd1, 10'd2, 10'd4, 10'd5, 10'd8, 10'd10, 10'd20, 10'd25, 10'd40, 10'd50, 10'd100, 10'd125,
+      10'd200, 10'd250, 10'd500, 10'd1000:
+      period_divides = 1'b1;
+      default: period_divides = 1'b0;
+    endcase
+  end
+
+  // in PTP mode a new period starts only at a boundary of its own grid
+  assign period_change = (shadow_pulse_period_i != cfg_q.pulse_period_ms);
+  assign grid_match = grid_ok_i & (grid_period_i == shadow_pulse_period_i);
+
   always_comb begin
     checks               = '0;
     checks.not_whole     = |(quarter_ms & rate_mask);
     checks.rate          = shadow_rate_i > RateW'(MaxRate);
     checks.bank_invalid  = shadow_run_i & ~bank_valid_i[shadow_bank_i];
     checks.in_transition = transition_o;
+    checks.ptp_period    = ptp_mode_i & ~period_divides;
+    checks.ptp_grid      = ptp_mode_i & period_change & ~grid_match;
   end
 
   assign refuse_checks = |checks;
@@ -146,7 +173,7 @@ module btm_regs_apply (
     cfg_next.bank            = shadow_bank_i;
     cfg_next.phase_offset    = shadow_phase_i;
     cfg_next.pulse_period_ms = shadow_pulse_period_i;
-    cfg_next.epoch_label     = pulse_label_i;
+    cfg_next.epoch_label     = (ptp_mode_i && period_change) ? grid_label_i : pulse_label_i;
     cfg_next.generation      = ~cfg_q.generation;
   end
 

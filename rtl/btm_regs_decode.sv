@@ -101,6 +101,28 @@ module btm_regs_decode
         RegSlewLimit:            index = IdxSlewLimit;
         RegBiasLimit:            index = IdxBiasLimit;
         RegLockCount:            index = IdxLockCount;
+        RegPtpTimeNs:            index = IdxPtpTimeNs;
+        RegPtpTimeSecLo:         index = IdxPtpTimeSecLo;
+        RegPtpTimeSecHi:         index = IdxPtpTimeSecHi;
+        RegPtpTimeFrac:          index = IdxPtpTimeFrac;
+        RegPtpSetNs:             index = IdxPtpSetNs;
+        RegPtpSetSecLo:          index = IdxPtpSetSecLo;
+        RegPtpSetSecHi:          index = IdxPtpSetSecHi;
+        RegPtpCommand:           index = IdxPtpCommand;
+        RegPtpStep:              index = IdxPtpStep;
+        RegPtpAddend:            index = IdxPtpAddend;
+        RegPtpSync:              index = IdxPtpSync;
+        RegPtpStatus:            index = IdxPtpStatus;
+        RegPtpAddendActive:      index = IdxPtpAddendActive;
+        RegPtpEventEnable:       index = IdxPtpEventEnable;
+        RegPtpCaptureInfo:       index = IdxPtpCaptureInfo;
+        RegPtpCaptureFrac:       index = IdxPtpCaptureFrac;
+        RegPtpCaptureNs:         index = IdxPtpCaptureNs;
+        RegPtpCaptureSecLo:      index = IdxPtpCaptureSecLo;
+        RegPtpCaptureSecHi:      index = IdxPtpCaptureSecHi;
+        RegPtpLost0:             index = IdxPtpLost0;
+        RegPtpLost1:             index = IdxPtpLost1;
+        RegTimeSource:           index = IdxTimeSource;
         default:                 index = IdxNone;
       endcase
     end
@@ -112,7 +134,10 @@ module btm_regs_decode
       IdxTimestampHi, IdxLastLabel, IdxGlitchCount, IdxMissedCount, IdxTimeStatus, IdxLocalStart,
       IdxPhaseError, IdxFreqError, IdxDrift, IdxSlewRemaining,
       IdxInstabilityCount, IdxInstabilityLast, IdxCoefAddr, IdxCoefCrcActual, IdxGapCount,
-      IdxConfigErrorCount, IdxRecordCount, IdxPairReadData: begin
+      IdxConfigErrorCount, IdxRecordCount, IdxPairReadData, IdxPtpTimeNs, IdxPtpTimeSecLo,
+      IdxPtpTimeSecHi, IdxPtpTimeFrac, IdxPtpStatus, IdxPtpAddendActive, IdxPtpCaptureInfo,
+      IdxPtpCaptureFrac, IdxPtpCaptureNs, IdxPtpCaptureSecLo, IdxPtpCaptureSecHi, IdxPtpLost0,
+      IdxPtpLost1: begin
         read_only_o = 1'b1;
       end
       default: read_only_o = 1'b0;

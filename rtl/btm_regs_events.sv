@@ -2,20 +2,23 @@ module btm_regs_events (
     input logic clk,
     input logic rst_ni,
 
-    input logic                             pulse_i,
-    input logic                             apply_done_i,
-    input logic                             apply_refused_i,
-    input logic                             crc_error_i,
-    input logic                             glitch_i,
-    input logic                             missed_i,
-    input logic                             holdover_enter_i,
-    input logic                             step_i,
-    input logic                             lock_lost_i,
-    input logic                             instability_i,
-    input logic                             pair_fallback_i,
-    input logic                             gap_i,
-    input logic                             record_i,
-    input logic [btm_pkg::OverrunCount-1:0] overrun_i,
+    input logic                              pulse_i,
+    input logic                              apply_done_i,
+    input logic                              apply_refused_i,
+    input logic                              crc_error_i,
+    input logic                              glitch_i,
+    input logic                              missed_i,
+    input logic                              holdover_enter_i,
+    input logic                              step_i,
+    input logic                              lock_lost_i,
+    input logic                              instability_i,
+    input logic                              pair_fallback_i,
+    input logic                              gap_i,
+    input logic                              record_i,
+    input logic [ btm_pkg::OverrunCount-1:0] overrun_i,
+    input logic                              ptp_captured_i,
+    input logic [btm_ptp_pkg::PtpEvents-1:0] ptp_lost_i,
+    input logic                              ptp_applied_i,
 
     // host writes, already qualified by the commit
     input logic [    btm_pkg::IrqCount-1:0] irq_clear_i,
@@ -33,6 +36,8 @@ module btm_regs_events (
     output logic [                     31:0] gap_count_o,
     output logic [                     31:0] config_error_count_o,
     output logic [                     31:0] record_count_o,
+    output logic [                     31:0] ptp_lost0_count_o,
+    output logic [                     31:0] ptp_lost1_count_o,
     output logic                             irq_o
 );
 
@@ -59,6 +64,9 @@ module btm_regs_events (
     irq_events[IrqGap]           = gap_i;
     irq_events[IrqInternalError] = |overrun_i;
     irq_events[IrqLockLost]      = lock_lost_i;
+    irq_events[IrqPtpCapture]    = ptp_captured_i;
+    irq_events[IrqPtpLost]       = |ptp_lost_i;
+    irq_events[IrqPtpApplied]    = ptp_applied_i;
   end
 
   // an event in the cycle of a write-one-to-clear keeps its bit set
@@ -147,6 +155,26 @@ module btm_regs_events (
       .clear_i(counter_clear_i),
       .event_i(record_i),
       .count_o(record_count_o)
+  );
+
+  btm_regs_counter #(
+      .Saturate(1'b1)
+  ) u_ptp_lost0 (
+      .clk    (clk),
+      .rst_ni (rst_ni),
+      .clear_i(counter_clear_i),
+      .event_i(ptp_lost_i[0]),
+      .count_o(ptp_lost0_count_o)
+  );
+
+  btm_regs_counter #(
+      .Saturate(1'b1)
+  ) u_ptp_lost1 (
+      .clk    (clk),
+      .rst_ni (rst_ni),
+      .clear_i(counter_clear_i),
+      .event_i(ptp_lost_i[1]),
+      .count_o(ptp_lost1_count_o)
   );
 
   assign irq_status_o = irq_status_q;

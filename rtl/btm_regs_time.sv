@@ -17,6 +17,7 @@ module btm_regs_time
     input logic            [63:0] cycle_i,
     input logic                   pulse_valid_i,
     input btm_pkg::pulse_t        pulse_i,
+    input logic                   ptp_mode_i,
 
     output logic [31:0] window_o,
     output logic [ 7:0] miss_limit_o,
@@ -43,6 +44,7 @@ module btm_regs_time
   logic              req_miss_limit;
   logic              req_next_label;
   logic              window_refuse;
+  logic              next_label_refuse;
   logic [      31:0] merged_window;
 
   assign req_window = request_i & (index_i == IdxWindow);
@@ -52,7 +54,10 @@ module btm_regs_time
   // wider windows of successive pulses could overlap, and a glitch would then pass
   assign merged_window = (window_q & ~byte_mask_i) | (wdata_i & byte_mask_i);
   assign window_refuse = merged_window > MaxWindow;
-  assign refuse_o = req_window & window_refuse;
+
+  // the generator labels the pulses in PTP mode
+  assign next_label_refuse = ptp_mode_i;
+  assign refuse_o = (req_window & window_refuse) | (req_next_label & next_label_refuse);
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -62,7 +67,7 @@ module btm_regs_time
     end else if (commit_i) begin
       if (req_window && !window_refuse) window_q <= merged_window;
       if (req_miss_limit) miss_limit_q <= merged_i[7:0];
-      if (req_next_label) next_label_q <= merged_i;
+      if (req_next_label && !next_label_refuse) next_label_q <= merged_i;
     end
   end
 
@@ -70,7 +75,7 @@ module btm_regs_time
     if (!rst_ni) begin
       next_label_valid_q <= 1'b0;
     end else begin
-      next_label_valid_q <= commit_i & req_next_label;
+      next_label_valid_q <= commit_i & req_next_label & ~next_label_refuse;
     end
   end
 

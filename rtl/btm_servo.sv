@@ -1,6 +1,7 @@
 module btm_servo
   import btm_pkg::*;
   import btm_servo_pkg::*;
+  import btm_ptp_pkg::*;
 (
     input  logic                           clk,
     input  logic                           rst_ni,
@@ -12,6 +13,8 @@ module btm_servo
     input  cfg_t                           cfg_i,
     input  logic                           epoch_i,
     input  servo_cfg_t                     servo_cfg_i,
+    input  logic                           ptp_i,
+    input  ptp_pulse_t                     ptp_pulse_i,
     output logic                           ctx_valid_o,
     output interval_ctx_t                  ctx_o,
     output servo_status_t                  status_o,
@@ -31,6 +34,7 @@ module btm_servo
   localparam int unsigned SettleW = 8;
   localparam int unsigned FracW = 32;
   localparam logic [SettleW-1:0] SettleOne = SettleW'(1);
+  localparam int unsigned TickRoundShift = 16;
 
   // event
   logic event_take;
@@ -45,6 +49,29 @@ module btm_servo
   logic [PulsePeriodW-1:0] event_period_ms_q;
   logic event_epoch_q;
   servo_cfg_t event_servo_cfg_q;
+  logic event_ptp_q;
+  logic [LabelW-1:0] event_epoch_label_q;
+  logic [PtpDeltaW-1:0] event_delta_q;
+  logic [PtpRemW-1:0] event_remainder_q;
+  logic [PtpAddendW-1:0] event_addend_q;
+  logic event_step_q;
+  logic event_synchronized_q;
+  logic other_waiting;
+
+  // source change
+  logic source_q;
+  logic loop_reset_pending_q;
+  logic loop_reset;
+
+  // ptp reciprocal and tick length
+  logic recip_valid_q;
+  logic [PtpAddendW-1:0] recip_addend_q;
+  logic recip_needed;
+  logic recip_start;
+  logic [RecipW-1:0] recip;
+  logic [TickLenW-1:0] ptp_tick_q;
+  logic ptp_push;
+  logic [LabelW-1:0] ptp_label;
 
   // servo state
   servo_mode_e mode_q;
@@ -118,30 +145,57 @@ module btm_servo
   logic spacing_wanted;
 
   btm_servo_inbox u_inbox (
-      .clk               (clk),
-      .rst_ni            (rst_ni),
-      .pulse_valid_i     (pulse_valid_i),
-      .pulse_i           (pulse_i),
-      .holdover_enter_i  (holdover_enter_i),
-      .late_valid_i      (late_valid_i),
-      .late_i            (late_i),
-      .cfg_i             (cfg_i),
-      .epoch_i           (epoch_i),
-      .servo_cfg_i       (servo_cfg_i),
-      .idle_i            (step_state_q == StepIdle),
-      .take_o            (event_take),
-      .event_label_o     (event_label_q),
-      .event_period_o    (event_period_q),
-      .event_phase_o     (event_phase_q),
-      .event_predicted_o (event_predicted_q),
-      .event_enter_o     (event_enter_q),
-      .event_late_o      (event_late_q),
-      .event_run_o       (event_run_q),
-      .event_generation_o(event_generation_q),
-      .event_period_ms_o (event_period_ms_q),
-      .event_epoch_o     (event_epoch_q),
-      .event_servo_cfg_o (event_servo_cfg_q)
+      .clk                 (clk),
+      .rst_ni              (rst_ni),
+      .pulse_valid_i       (pulse_valid_i),
+      .pulse_i             (pulse_i),
+      .holdover_enter_i    (holdover_enter_i),
+      .late_valid_i        (late_valid_i),
+      .late_i              (late_i),
+      .cfg_i               (cfg_i),
+      .epoch_i             (epoch_i),
+      .servo_cfg_i         (servo_cfg_i),
+      .ptp_i               (ptp_i),
+      .ptp_pulse_i         (ptp_pulse_i),
+      .idle_i              (step_state_q == StepIdle),
+      .take_o              (event_take),
+      .event_label_o       (event_label_q),
+      .event_period_o      (event_period_q),
+      .event_phase_o       (event_phase_q),
+      .event_predicted_o   (event_predicted_q),
+      .event_enter_o       (event_enter_q),
+      .event_late_o        (event_late_q),
+      .event_run_o         (event_run_q),
+      .event_generation_o  (event_generation_q),
+      .event_period_ms_o   (event_period_ms_q),
+      .event_epoch_o       (event_epoch_q),
+      .event_servo_cfg_o   (event_servo_cfg_q),
+      .event_ptp_o         (event_ptp_q),
+      .event_epoch_label_o (event_epoch_label_q),
+      .event_delta_o       (event_delta_q),
+      .event_remainder_o   (event_remainder_q),
+      .event_addend_o      (event_addend_q),
+      .event_step_o        (event_step_q),
+      .event_synchronized_o(event_synchronized_q),
+      .other_waiting_o     (other_waiting)
   );
+
+  // A change of the source returns the loop to idle once the events of the old source are done.
+  assign loop_reset = loop_reset_pending_q && (step_state_q == StepIdle) && !other_waiting;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      source_q <= 1'b0;
+      loop_reset_pending_q <= 1'b0;
+    end else begin
+      source_q <= ptp_i;
+      if (ptp_i != source_q) begin
+        loop_reset_pending_q <= 1'b1;
+      end else if (loop_reset) begin
+        loop_reset_pending_q <= 1'b0;
+      end
+    end
+  end
 
   // error limit
   assign error_in_range = (&error_q[GridPosW-1:ClampW-1]) || !(|error_q[GridPosW-1:ClampW-1]);
@@ -190,6 +244,11 @@ module btm_servo
       .slew_rate_i         (slew_rate_q),
       .spacing_estimate_i  (spacing_estimate_q),
       .spacing_phase_next_i(spacing_phase_next_q),
+      .ptp_delta_i         (event_delta_q),
+      .ptp_remainder_i     (event_remainder_q),
+      .ptp_addend_i        (event_addend_q),
+      .recip_i             (recip),
+      .ptp_tick_i          (ptp_tick_q),
       .multiply_o          (alu_multiply),
       .x_o                 (alu_x),
       .y_o                 (alu_y),
@@ -207,12 +266,15 @@ module btm_servo
       .mode_i           (mode_q),
       .spacing_wanted_i (spacing_wanted),
       .rescale_i        (rescale),
+      .ptp_i            (event_ptp_q),
+      .recip_needed_i   (recip_needed),
       .divide_done_i    (divide_done),
       .result_negative_i(result_negative),
       .alu_done_i       (alu_done),
       .step_o           (step_state_q),
       .alu_start_o      (alu_start),
       .divide_start_o   (divide_start),
+      .recip_start_o    (recip_start),
       .step_done_o      (step_done)
   );
 
@@ -234,16 +296,37 @@ module btm_servo
       .result_o    (alu_result)
   );
 
-  // drift per tick, divided by the base ticks of the interval the event ends
+  // drift per tick, divided by the base ticks of the interval the event ends, and the reciprocal of
+  // the ptp addend from 25 A
   btm_servo_divider u_divider (
-      .clk       (clk),
-      .rst_ni    (rst_ni),
-      .start_i   (divide_start),
-      .drift_i   (drift_q),
-      .ticks_i   (ticks_q),
-      .done_o    (divide_done),
-      .quotient_o(divide_quotient)
+      .clk            (clk),
+      .rst_ni         (rst_ni),
+      .start_i        (divide_start),
+      .drift_i        (drift_q),
+      .ticks_i        (ticks_q),
+      .recip_start_i  (recip_start),
+      .recip_divisor_i(product_q[RecipDivisorW-1:0]),
+      .done_o         (divide_done),
+      .quotient_o     (divide_quotient),
+      .recip_o        (recip)
   );
+
+  // The divider holds R until its next division.
+  assign recip_needed = !recip_valid_q || (event_addend_q != recip_addend_q);
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recip_valid_q  <= 1'b0;
+      recip_addend_q <= '0;
+      ptp_tick_q     <= '0;
+    end else if ((ptp_i != source_q) || divide_start || recip_start) begin
+      recip_valid_q <= 1'b0;
+    end else if (step_done && (step_state_q == StepPtpTickRound)) begin
+      recip_valid_q  <= 1'b1;
+      recip_addend_q <= event_addend_q;
+      ptp_tick_q     <= alu_result[TickLenW+TickRoundShift-1:TickRoundShift];
+    end
+  end
 
   // event temporaries
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -258,13 +341,14 @@ module btm_servo
     end else if (step_done) begin
       unique case (step_state_q)
         StepStamp: stamp_q <= {event_period_q, alu_result[FracW-1:0]};
-        StepSlot: stamp_q <= alu_result[GridPosW-1:0];
+        StepSlot, StepPtpSlot: stamp_q <= alu_result[GridPosW-1:0];
         StepError, StepLateError: error_q <= alu_result[GridPosW-1:0];
-        StepMagnitude, StepBiasMagnitude, StepSlewMagnitude: magnitude_q <= alu_result;
+        StepMagnitude, StepBiasMagnitude, StepSlewMagnitude, StepPtpMagnitude:
+        magnitude_q <= alu_result;
         StepPhaseProduct, StepFreqProduct, StepDriftProduct, StepPredictProduct, StepSlewProduct,
-        StepSpacingCycles:
+        StepSpacingCycles, StepPtpDelta, StepPtpDivisor, StepPtpTick, StepPtpProduct:
         product_q <= alu_result;
-        StepFreqBase, StepBiasDiff, StepSlewRemain: scratch_q <= alu_result;
+        StepFreqBase, StepBiasDiff, StepSlewRemain, StepPtpRemainder: scratch_q <= alu_result;
         StepMean: mean_q <= alu_result[TickLenW-1:0];
         default: stamp_q <= stamp_q;
       endcase
@@ -286,6 +370,9 @@ module btm_servo
       bias_q <= '0;
       step_q <= 1'b0;
       accepted_q <= 1'b0;
+    end else if (loop_reset) begin
+      mode_q <= ServoIdle;
+      step_q <= 1'b0;
     end else if (step_done) begin
       unique case (step_state_q)
         StepStamp: accepted_q <= !event_predicted_q && (mode_q != ServoIdle);
@@ -392,6 +479,10 @@ module btm_servo
     end
   end
 
+  // A ptp context is pushed from the position step, with the loop left alone.
+  assign ptp_push  = step_done && (step_state_q == StepPtpPosition);
+  assign ptp_label = event_epoch_q ? event_epoch_label_q : event_label_q;
+
   // lock and context
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -407,6 +498,12 @@ module btm_servo
         locked_q <= lock_now;
         lock_lost_q <= locked_q && !lock_now;
         step_strobe_q <= step_q;
+        ctx_valid_q <= 1'b1;
+      end
+      if (ptp_push) begin
+        locked_q <= event_synchronized_q;
+        lock_lost_q <= locked_q && !event_synchronized_q;
+        step_strobe_q <= event_step_q;
         ctx_valid_q <= 1'b1;
       end
     end
@@ -430,6 +527,21 @@ module btm_servo
       ctx_q.locked <= lock_now;
       ctx_q.holdover <= (mode_q == ServoHoldover);
       ctx_q.step <= step_q;
+    end else if (ptp_push) begin
+      ctx_q.position <= alu_result[GridPosW-1:0];
+      ctx_q.tick_length <= ptp_tick_q;
+      ctx_q.drift <= '0;
+      ctx_q.slew <= '0;
+      ctx_q.slew_rate <= event_servo_cfg_q.slew_rate;
+      ctx_q.slew_limit <= event_servo_cfg_q.slew_limit;
+      ctx_q.base_ticks <= event_ticks;
+      ctx_q.label <= ptp_label;
+      ctx_q.generation <= event_generation_q;
+      ctx_q.run <= event_run_q;
+      ctx_q.epoch <= event_epoch_q;
+      ctx_q.locked <= event_synchronized_q;
+      ctx_q.holdover <= 1'b0;
+      ctx_q.step <= event_step_q;
     end
   end
 
@@ -448,7 +560,15 @@ module btm_servo
         status_q.drift <= saturate(sext48(drift_q));
         status_q.slew_remaining <= saturate(shift_right(sext48(slew_q), 6'(SlewReadShift)));
       end
-      if (step_done && (step_state_q == StepFreqError)) begin
+      if (loop_reset || ptp_push) begin
+        status_q.mode <= ServoIdle;
+        status_q.slewing <= 1'b0;
+        status_q.phase_error <= '0;
+        status_q.drift <= '0;
+        status_q.slew_remaining <= '0;
+      end
+      if (ptp_push) status_q.locked <= event_synchronized_q;
+      if (step_done && (step_state_q inside {StepFreqError, StepPtpFreqError})) begin
         status_q.freq_error <= saturate(shift_right(alu_result, 6'(FreqReadShift)));
       end
     end
@@ -478,6 +598,8 @@ module btm_servo
       spacing_periods_q <= '0;
       spacing_phase_q   <= '0;
       spacing_ticks_q   <= '0;
+    end else if (loop_reset) begin
+      spacing_valid_q <= 1'b0;
     end else if (step_done) begin
       if ((step_state_q == StepLock) && !spacing_wanted) spacing_valid_q <= 1'b0;
       if (step_state_q == StepSpacingSum) begin

@@ -1,6 +1,7 @@
 module btm_servo_operands
   import btm_pkg::*;
   import btm_servo_pkg::*;
+  import btm_ptp_pkg::*;
 (
     input  step_e                         step_i,
     input  servo_mode_e                   mode_i,
@@ -26,6 +27,11 @@ module btm_servo_operands
     input  logic        [  SlewRateW-1:0] slew_rate_i,
     input  logic        [   GridPosW-1:0] spacing_estimate_i,
     input  logic        [     PhaseW-1:0] spacing_phase_next_i,
+    input  logic        [  PtpDeltaW-1:0] ptp_delta_i,
+    input  logic        [    PtpRemW-1:0] ptp_remainder_i,
+    input  logic        [ PtpAddendW-1:0] ptp_addend_i,
+    input  logic        [     RecipW-1:0] recip_i,
+    input  logic        [   TickLenW-1:0] ptp_tick_i,
     output logic                          multiply_o,
     output operand_t                      x_o,
     output operand_t                      y_o,
@@ -40,10 +46,25 @@ module btm_servo_operands
   localparam int unsigned ThresholdScale = 16;
   localparam int unsigned FracW = 32;
   localparam logic [CountW-1:0] StampBits = CountW'(PhaseW);
-  localparam logic [CountW-1:0] GainBits = CountW'(MultiplierW);
+  localparam int unsigned GainMantissaW = 16;
+  localparam logic [CountW-1:0] GainBits = CountW'(GainMantissaW);
   localparam logic [CountW-1:0] TickBits = CountW'(BaseTicksW);
   localparam logic [CountW-1:0] CycleBits = CountW'(PhaseW);
   localparam logic [MultiplierW-1:0] CycleMultiplier = MultiplierW'(CyclesPerPeriod);
+
+  // ptp context: 25 A is the divisor of the reciprocal, v = (15,625 R + 2^15) / 2^16 and
+  // pc = (p R + 2^33) / 2^34
+  localparam int unsigned PtpAddendFullW = PtpAddendW + 2;
+  localparam int unsigned TickRoundShift = 16;
+  localparam int unsigned RemainderRoundShift = 34;
+  localparam logic [MultiplierW-1:0] DivisorMultiplier = MultiplierW'(25);
+  localparam logic [MultiplierW-1:0] TickMultiplier = MultiplierW'(15_625);
+  localparam logic [CountW-1:0] DivisorBits = CountW'(5);
+  localparam logic [CountW-1:0] TickMultiplierBits = CountW'(14);
+  localparam logic [CountW-1:0] DeltaBits = CountW'(PtpDeltaW);
+  localparam logic [CountW-1:0] RemainderBits = CountW'(PtpRemW);
+  localparam operand_t TickRound = operand_t'(1) << (TickRoundShift - 1);
+  localparam operand_t RemainderRound = operand_t'(1) << (RemainderRoundShift - 1);
 
   servo_gain_t gain_phase;
   servo_gain_t gain_freq;
@@ -58,6 +79,8 @@ module btm_servo_operands
   logic alu_carry;
   logic [MultiplierW-1:0] alu_multiplier;
   logic [CountW-1:0] alu_count;
+  logic remainder_sign;
+  logic [PtpAddendFullW-1:0] addend_full;
 
   // only the gains and limits of the configuration are used
   logic unused_cfg;
@@ -72,6 +95,9 @@ module btm_servo_operands
   assign error_sign = error_i[GridPosW-1];
   assign bias_sign = bias_i[DriftW-1];
   assign slew_sign = slew_i[SlewW-1];
+  assign remainder_sign = ptp_remainder_i[PtpRemW-1];
+
+  assign addend_full = {PtpAddendWhole, ptp_addend_i};
 
   // the frequency and drift gains carry 16 more fraction bits than the phase gain
   assign gain_product = operand_t'(product_i << GainPreShift);
@@ -117,7 +143,7 @@ module btm_servo_operands
       StepPhaseProduct: begin
         alu_multiply = 1'b1;
         alu_x = sext44(clamped_i);
-        alu_multiplier = gain_phase.mantissa;
+        alu_multiplier = MultiplierW'(gain_phase.mantissa);
       end
       StepPhase: begin
         alu_x = zext(OperandW'(theta_pred_i));
@@ -126,7 +152,7 @@ module btm_servo_operands
       StepFreqProduct: begin
         alu_multiply = 1'b1;
         alu_x = sext44(clamped_i);
-        alu_multiplier = gain_freq.mantissa;
+        alu_multiplier = MultiplierW'(gain_freq.mantissa);
       end
       StepFreq: begin
         alu_x = scratch_i;
@@ -135,7 +161,7 @@ module btm_servo_operands
       StepDriftProduct: begin
         alu_multiply = 1'b1;
         alu_x = sext44(clamped_i);
-        alu_multiplier = gain_drift.mantissa;
+        alu_multiplier = MultiplierW'(gain_drift.mantissa);
       end
       StepDrift: begin
         alu_x = sext48(drift_i);
@@ -238,6 +264,59 @@ module btm_servo_operands
       StepSpacingSum: begin
         alu_x = product_i;
         alu_y = zext(OperandW'(spacing_phase_next_i));
+      end
+      StepPtpDelta: begin
+        alu_multiply = 1'b1;
+        alu_x = zext(OperandW'(PhaseToFrac));
+        alu_multiplier = MultiplierW'(ptp_delta_i);
+        alu_count = DeltaBits;
+      end
+      StepPtpSlot: begin
+        alu_x = zext(OperandW'(stamp_i));
+        alu_y = ~(product_i >> PtpDeltaFracW);
+        alu_carry = 1'b1;
+      end
+      StepPtpDivisor: begin
+        alu_multiply = 1'b1;
+        alu_x = zext(OperandW'(addend_full));
+        alu_multiplier = DivisorMultiplier;
+        alu_count = DivisorBits;
+      end
+      StepPtpTick: begin
+        alu_multiply = 1'b1;
+        alu_x = zext(OperandW'(recip_i));
+        alu_multiplier = TickMultiplier;
+        alu_count = TickMultiplierBits;
+      end
+      StepPtpTickRound: begin
+        alu_x = product_i;
+        alu_y = TickRound;
+      end
+      StepPtpMagnitude: begin
+        alu_y = {{(OperandW - PtpRemW) {remainder_sign}}, ptp_remainder_i} ^
+            {OperandW{remainder_sign}};
+        alu_carry = remainder_sign;
+      end
+      StepPtpProduct: begin
+        alu_multiply = 1'b1;
+        alu_x = zext(OperandW'(recip_i));
+        alu_multiplier = magnitude_i[MultiplierW-1:0];
+        alu_count = RemainderBits;
+      end
+      StepPtpRemainder: begin
+        alu_x = RemainderRound;
+        alu_y = product_i ^ {OperandW{remainder_sign}};
+        alu_carry = remainder_sign;
+      end
+      StepPtpPosition: begin
+        alu_x = zext(OperandW'(stamp_i));
+        alu_y = ~shift_right(scratch_i, 6'(RemainderRoundShift));
+        alu_carry = 1'b1;
+      end
+      StepPtpFreqError: begin
+        alu_x = zext(OperandW'(ptp_tick_i));
+        alu_y = ~zext(OperandW'(NominalTickLength));
+        alu_carry = 1'b1;
       end
       default: begin
         alu_multiply = 1'b0;

@@ -1,10 +1,14 @@
 package btm_servo_pkg;
 
   localparam int unsigned OperandW = 96;
-  localparam int unsigned MultiplierW = 16;
+  localparam int unsigned MultiplierW = 32;
   localparam int unsigned CountW = 5;
   localparam int unsigned ClampW = 44;
   localparam int unsigned ReadW = 32;
+
+  // reciprocal of the ptp addend, floor(2^94 / (25 A))
+  localparam int unsigned RecipW = 57;
+  localparam int unsigned RecipDivisorW = 38;
 
   typedef logic [OperandW-1:0] operand_t;
 
@@ -45,7 +49,18 @@ package btm_servo_pkg;
     StepSlewSign,
     StepSpacingPhase,
     StepSpacingCycles,
-    StepSpacingSum
+    StepSpacingSum,
+    StepPtpDelta,
+    StepPtpSlot,
+    StepPtpDivisor,
+    StepPtpRecip,
+    StepPtpTick,
+    StepPtpTickRound,
+    StepPtpMagnitude,
+    StepPtpProduct,
+    StepPtpRemainder,
+    StepPtpPosition,
+    StepPtpFreqError
   } step_e;
 
   // operand helpers

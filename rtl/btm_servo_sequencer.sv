@@ -10,12 +10,15 @@ module btm_servo_sequencer
     input  servo_mode_e mode_i,
     input  logic        spacing_wanted_i,
     input  logic        rescale_i,
+    input  logic        ptp_i,
+    input  logic        recip_needed_i,
     input  logic        divide_done_i,
     input  logic        result_negative_i,
     input  logic        alu_done_i,
     output step_e       step_o,
     output logic        alu_start_o,
     output logic        divide_start_o,
+    output logic        recip_start_o,
     output logic        step_done_o
 );
 
@@ -25,22 +28,26 @@ module btm_servo_sequencer
   logic  issued_q;
   logic  alu_start;
   logic  divide_start;
+  logic  recip_start;
   logic  step_done;
 
   assign after_slew = spacing_wanted_i ? StepSpacingPhase : StepIdle;
 
-  // the drift per tick runs on the divider, every other step but the first pulse on the alu
-  assign alu_start = !issued_q && !(step_state_q inside {StepIdle, StepInit, StepDriftTick});
+  // the drift per tick and the reciprocal run on the divider, every other step but the first pulse
+  // on the alu
+  assign alu_start = !issued_q &&
+      !(step_state_q inside {StepIdle, StepInit, StepDriftTick, StepPtpRecip});
   assign divide_start = !issued_q && (step_state_q == StepDriftTick);
+  assign recip_start = !issued_q && (step_state_q == StepPtpRecip);
   assign step_done = alu_done_i || (step_state_q == StepInit) ||
-      ((step_state_q == StepDriftTick) && divide_done_i);
+      ((step_state_q inside {StepDriftTick, StepPtpRecip}) && divide_done_i);
 
   // step order
   always_comb begin
     step_next = step_state_q;
     unique case (step_state_q)
       StepIdle: step_next = take_i ? StepStamp : StepIdle;
-      StepStamp: step_next = StepSlot;
+      StepStamp: step_next = ptp_i ? StepPtpDelta : StepSlot;
       StepSlot: begin
         if (late_i) step_next = (mode_i == ServoHoldover) ? StepLateError : StepIdle;
         else if (mode_i == ServoIdle) step_next = StepInit;
@@ -88,6 +95,19 @@ module btm_servo_sequencer
       StepSpacingPhase: step_next = StepSpacingCycles;
       StepSpacingCycles: step_next = StepSpacingSum;
       StepSpacingSum: step_next = StepIdle;
+
+      // ptp context, the reciprocal only for a new addend
+      StepPtpDelta: step_next = StepPtpSlot;
+      StepPtpSlot: step_next = recip_needed_i ? StepPtpDivisor : StepPtpMagnitude;
+      StepPtpDivisor: step_next = StepPtpRecip;
+      StepPtpRecip: step_next = StepPtpTick;
+      StepPtpTick: step_next = StepPtpTickRound;
+      StepPtpTickRound: step_next = StepPtpMagnitude;
+      StepPtpMagnitude: step_next = StepPtpProduct;
+      StepPtpProduct: step_next = StepPtpRemainder;
+      StepPtpRemainder: step_next = StepPtpPosition;
+      StepPtpPosition: step_next = StepPtpFreqError;
+      StepPtpFreqError: step_next = StepIdle;
       default: step_next = StepIdle;
     endcase
   end
@@ -102,7 +122,7 @@ module btm_servo_sequencer
     end else if (step_done) begin
       step_state_q <= step_next;
       issued_q <= 1'b0;
-    end else if (alu_start || divide_start) begin
+    end else if (alu_start || divide_start || recip_start) begin
       issued_q <= 1'b1;
     end
   end
@@ -110,6 +130,7 @@ module btm_servo_sequencer
   assign step_o = step_state_q;
   assign alu_start_o = alu_start;
   assign divide_start_o = divide_start;
+  assign recip_start_o = recip_start;
   assign step_done_o = step_done;
 
 endmodule

@@ -1,5 +1,6 @@
 module btm_timebase
   import btm_pkg::*;
+  import btm_ptp_pkg::*;
 #(
     // counter value at reset, nonzero only in unit tests of the half wrap
     parameter logic [CycleW-1:0] CycleStart = '0
@@ -14,6 +15,9 @@ module btm_timebase
     input  logic          [LabelW-1:0] next_label_i,
     input  logic                       epoch_i,
     input  servo_cfg_t                 servo_cfg_i,
+    input  logic                       time_source_i,
+    input  logic                       ptp_pulse_valid_i,
+    input  ptp_pulse_t                 ptp_pulse_i,
     output logic          [CycleW-1:0] cycle_o,
     output logic          [PhaseW-1:0] mod_phase_o,
     output logic          [      31:0] mod_period_o,
@@ -72,6 +76,11 @@ module btm_timebase
   logic state_tracking;
   logic state_holdover;
 
+  logic source_q;
+  logic pulse_source_q;
+  logic gps_event;
+  logic ptp_take;
+
   logic label_pending_q;
   logic [LabelW-1:0] label_written_q;
   logic [LabelW-1:0] label_last_q;
@@ -126,9 +135,26 @@ module btm_timebase
       32'(period_x1_late_q) << PeriodsPerMsShift;
   assign period_phases = spacing_use ? spacing_phase : '0;
 
+  // time source
+  // The registered source holds the tracker in acquisition in ptp mode and picks the pulses that reach
+  // the servo. Its second copy marks each pulse with the source it came from.
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      source_q <= 1'b0;
+      pulse_source_q <= 1'b0;
+    end else begin
+      source_q <= time_source_i;
+      pulse_source_q <= source_q;
+    end
+  end
+
+  assign gps_event = event_valid && !source_q;
+  assign ptp_take  = ptp_pulse_valid_i && source_q;
+
   btm_pulse_tracker u_tracker (
       .clk              (clk),
       .rst_ni           (rst_ni),
+      .hold_i           (source_q),
       .edge_valid_i     (edge_valid),
       .edge_stamp_i     (edge_stamp),
       .edge_period_i    (edge_period),
@@ -162,9 +188,12 @@ module btm_timebase
       label_pending_q <= 1'b0;
       label_written_q <= '0;
       label_last_q <= '1;
-    end else if (event_valid) begin
+    end else if (gps_event) begin
       label_pending_q <= 1'b0;
       label_last_q <= label_next;
+    end else if (ptp_take) begin
+      label_pending_q <= 1'b0;
+      label_last_q <= ptp_pulse_i.label;
     end else if (next_label_valid_i) begin
       label_pending_q <= 1'b1;
       label_written_q <= next_label_i;
@@ -181,12 +210,12 @@ module btm_timebase
       tracking_o <= 1'b0;
       holdover_o <= 1'b0;
     end else begin
-      pulse_valid_o <= event_valid;
-      glitch_o <= event_glitch;
-      missed_o <= event_missed;
-      holdover_enter_o <= event_holdover_enter;
-      tracking_o <= state_tracking;
-      holdover_o <= state_holdover;
+      pulse_valid_o <= gps_event || ptp_take;
+      glitch_o <= event_glitch && !source_q;
+      missed_o <= event_missed && !source_q;
+      holdover_enter_o <= event_holdover_enter && !source_q;
+      tracking_o <= state_tracking && !source_q;
+      holdover_o <= state_holdover && !source_q;
     end
   end
 
@@ -195,7 +224,7 @@ module btm_timebase
     if (!rst_ni) begin
       late_valid_q <= 1'b0;
     end else begin
-      late_valid_q <= event_late;
+      late_valid_q <= event_late && !source_q;
     end
   end
 
@@ -212,12 +241,18 @@ module btm_timebase
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       pulse_o <= '0;
-    end else if (event_valid) begin
+    end else if (gps_event) begin
       pulse_o.label <= label_next;
       pulse_o.timestamp <= event_stamp;
       pulse_o.period <= event_period;
       pulse_o.phase <= event_phase;
       pulse_o.predicted <= event_predicted;
+    end else if (ptp_take) begin
+      pulse_o.label <= ptp_pulse_i.label;
+      pulse_o.timestamp <= ptp_pulse_i.timestamp;
+      pulse_o.period <= ptp_pulse_i.period;
+      pulse_o.phase <= ptp_pulse_i.phase;
+      pulse_o.predicted <= 1'b0;
     end
   end
 
@@ -235,6 +270,8 @@ module btm_timebase
       .cfg_i            (cfg_i),
       .epoch_i          (epoch_i),
       .servo_cfg_i      (servo_cfg_i),
+      .ptp_i            (pulse_source_q),
+      .ptp_pulse_i      (ptp_pulse_i),
       .ctx_valid_o      (ctx_valid_o),
       .ctx_o            (ctx_o),
       .status_o         (servo_status_o),

@@ -18,6 +18,8 @@ export SYNTH_MEMORY_MAX_BITS = 32768
 BTM_SIZE_btm_modif = NumChannels 8 NumModulators 2
 BTM_SIZE_btm_resampler = NumChannels 16 NumModulators 2
 BTM_SIZE_btm_pair = NumChannels 2 NumModulators 2
+BTM_SIZE_btm_final_fir = NumChannels 16 MaxTaps 256
+BTM_SIZE_btm_halfband = NumStreams 64
 export VERILOG_TOP_PARAMS ?= $(BTM_SIZE_$(DESIGN_NAME))
 
 BTM_MACROS = fakeram7_64x256 fakeram7_128x64 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39
@@ -32,6 +34,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # units with many ports for their area get a sparser core, so the pins fit around it
 BTM_UTIL_btm_local_cfg = 10
 BTM_UTIL_btm_timebase = 15
+# at NumChannels 16 the final filter's two history macros (166.6 um tall) set the core's height
+BTM_UTIL_btm_final_fir = 28
 export CORE_UTILIZATION ?= $(or $(BTM_UTIL_$(DESIGN_NAME)),40)
 export PLACE_DENSITY ?= 0.55
 # repair leaves a margin, because hold at the ports and setup both lose a few ps from the estimated

@@ -26,7 +26,18 @@ module btm_regs_chk
     input logic                       apply_done,
     input logic                       apply_refused,
     input logic                       in_transition,
-    input logic        [        31:0] window_o
+    input logic        [        31:0] window_o,
+    input logic                       armed,
+    input logic                       data_path_stopped,
+    input logic                       time_source_o,
+    input logic                       ptp_set_valid_o,
+    input logic                       ptp_step_valid_o,
+    input logic        [        31:0] ptp_step_o,
+    input logic                       ptp_addend_valid_o,
+    input logic        [        31:0] ptp_addend_o,
+    input logic                       ptp_sync_valid_o,
+    input logic                       ptp_latch_o,
+    input logic                       ptp_pop_o
 );
 
   logic       framer_generation_q;
@@ -184,6 +195,59 @@ module btm_regs_chk
   a_slew_limit_legal :
   assert property (@(posedge clk) disable iff (!rst_ni) servo_cfg_o.slew_limit <= MaxSlewLimit);
 
+  // PTP strobes come from single transfers
+  a_ptp_set_strobe :
+  assert property (@(posedge clk) disable iff (!rst_ni) ptp_set_valid_o |=> !ptp_set_valid_o);
+
+  a_ptp_step_strobe :
+  assert property (@(posedge clk) disable iff (!rst_ni) ptp_step_valid_o |=> !ptp_step_valid_o);
+
+  a_ptp_addend_strobe :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      ptp_addend_valid_o |=> !ptp_addend_valid_o);
+
+  a_ptp_sync_strobe :
+  assert property (@(posedge clk) disable iff (!rst_ni) ptp_sync_valid_o |=> !ptp_sync_valid_o);
+
+  a_ptp_latch_strobe :
+  assert property (@(posedge clk) disable iff (!rst_ni) ptp_latch_o |=> !ptp_latch_o);
+
+  a_ptp_pop_strobe :
+  assert property (@(posedge clk) disable iff (!rst_ni) ptp_pop_o |=> !ptp_pop_o);
+
+  // the clock is set and the source changed only while the data path is stopped
+  a_ptp_set_stopped :
+  assert property (@(posedge clk) disable iff (!rst_ni) ptp_set_valid_o |-> $past(
+      data_path_stopped
+  ));
+
+  a_time_source_change :
+  assert property (@(posedge clk) disable iff (!rst_ni) time_source_o != $past(
+      time_source_o
+  ) |-> $past(
+      data_path_stopped
+  ) && !$past(
+      armed
+  ));
+
+  a_ptp_step_legal :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      ptp_step_valid_o |-> $signed(ptp_step_o) <= 32'sd1_000_000_000 &&
+      $signed(ptp_step_o) >= -32'sd1_000_000_000);
+
+  a_ptp_addend_legal :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      ptp_addend_o >= 32'h70b0_0000 && ptp_addend_o <= 32'h7150_0000);
+
+  a_ptp_period_divides :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      epoch_o && time_source_o |-> (1000 % int'(cfg_o.pulse_period_ms)) == 0);
+
+  a_next_label_gps_only :
+  assert property (@(posedge clk) disable iff (!rst_ni) next_label_valid_o |-> !$past(
+      time_source_o
+  ));
+
   // engine reads stay inside the table
   a_group_delay_channel :
   assert property (@(posedge clk) disable iff (!rst_ni)
@@ -217,5 +281,16 @@ bind btm_regs btm_regs_chk #(
     .apply_done              (apply_done),
     .apply_refused           (apply_refused),
     .in_transition           (in_transition),
-    .window_o                (window_o)
+    .window_o                (window_o),
+    .armed                   (armed),
+    .data_path_stopped       (data_path_stopped),
+    .time_source_o           (time_source_o),
+    .ptp_set_valid_o         (ptp_set_valid_o),
+    .ptp_step_valid_o        (ptp_step_valid_o),
+    .ptp_step_o              (ptp_step_o),
+    .ptp_addend_valid_o      (ptp_addend_valid_o),
+    .ptp_addend_o            (ptp_addend_o),
+    .ptp_sync_valid_o        (ptp_sync_valid_o),
+    .ptp_latch_o             (ptp_latch_o),
+    .ptp_pop_o               (ptp_pop_o)
 );

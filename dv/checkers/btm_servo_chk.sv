@@ -18,12 +18,35 @@ module btm_servo_chk
     input logic                 lock_ready_i,
     input logic          [15:0] lock_count_i,
     input logic                 divider_busy_i,
-    input logic                 inbox_late_i
+    input logic                 inbox_late_i,
+    input logic                 ptp_i,
+    input logic                 event_ptp_i,
+    input logic                 event_synchronized_i,
+    input logic                 event_step_i,
+    input servo_mode_e          servo_mode_i,
+    input logic                 spacing_valid_o,
+    input logic                 recip_valid_i,
+    input logic          [31:0] recip_addend_i,
+    input logic          [56:0] recip_i,
+    input logic          [55:0] ptp_tick_i
 );
 
   localparam int unsigned CountW = 8;
   localparam int unsigned LatencyW = 12;
   localparam logic [LatencyW-1:0] PushBound = LatencyW'(2000);
+  localparam logic [31:0] AddendMin = 32'h70B0_0000;
+  localparam logic [31:0] AddendMax = 32'h7150_0000;
+
+  logic pulse_dropped;
+
+  // reciprocal and tick length of the ptp addend, from the formulas
+  function automatic logic [127:0] recip_of(input logic [31:0] addend);
+    return (128'd1 << 94) / (128'd25 * {94'd0, 2'b10, addend});
+  endfunction
+
+  function automatic logic [127:0] tick_of(input logic [56:0] recip);
+    return (128'd15_625 * {71'd0, recip} + (128'd1 << 15)) >> 16;
+  endfunction
 
   logic [CountW-1:0] owed_q;
   logic [LatencyW-1:0] age_q;
@@ -32,11 +55,14 @@ module btm_servo_chk
   servo_mode_e mode_q;
 
   // events owed a context, and the age of the oldest
+  // A generator pulse that finds the inbox full is dropped and owes nothing.
+  assign pulse_dropped = pulse_valid_i && ptp_i && inbox_valid_i && !take_i;
+
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       owed_q <= '0;
     end else begin
-      owed_q <= owed_q + CountW'(pulse_valid_i) - CountW'(ctx_valid_o);
+      owed_q <= owed_q + CountW'(pulse_valid_i && !pulse_dropped) - CountW'(ctx_valid_o);
     end
   end
 
@@ -99,7 +125,7 @@ module btm_servo_chk
 
   inbox_never_overruns :
   assert property (@(posedge clk) disable iff (!rst_ni)
-    ((pulse_valid_i || late_valid_i) && inbox_valid_i) |-> take_i);
+    ((pulse_valid_i || late_valid_i) && inbox_valid_i && !ptp_i) |-> take_i);
 
   push_in_time :
   assert property (@(posedge clk) disable iff (!rst_ni) age_q < PushBound);
@@ -110,12 +136,13 @@ module btm_servo_chk
   // context flags and modes
   locked_means_track :
   assert property (@(posedge clk) disable iff (!rst_ni)
-    ctx_valid_o |-> (ctx_o.locked ==
+    (ctx_valid_o && !event_ptp_i) |-> (ctx_o.locked ==
       ((status_o.mode == ServoTrack) && !status_o.slewing && lock_ready_i)));
 
   return_waits_for_lock :
   assert property (@(posedge clk) disable iff (!rst_ni)
-    (ctx_valid_o && (mode_q == ServoHoldover) && (lock_count_i != '0)) |-> !ctx_o.locked);
+    (ctx_valid_o && !event_ptp_i && (mode_q == ServoHoldover) && (lock_count_i != '0)) |->
+      !ctx_o.locked);
 
   holdover_flag :
   assert property (@(posedge clk) disable iff (!rst_ni)
@@ -123,11 +150,12 @@ module btm_servo_chk
 
   step_only_on_return :
   assert property (@(posedge clk) disable iff (!rst_ni)
-    (ctx_valid_o && ctx_o.step) |->
+    (ctx_valid_o && !event_ptp_i && ctx_o.step) |->
       ((mode_q == ServoHoldover) && (late_seen_q || (status_o.mode == ServoTrack))));
 
   never_back_to_idle :
-  assert property (@(posedge clk) disable iff (!rst_ni) ctx_valid_o |-> (status_o.mode != ServoIdle));
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    (ctx_valid_o && !event_ptp_i) |-> (status_o.mode != ServoIdle));
 
   holdover_from_stand_in :
   assert property (@(posedge clk) disable iff (!rst_ni)
@@ -136,7 +164,7 @@ module btm_servo_chk
 
   leaves_holdover_to_track :
   assert property (@(posedge clk) disable iff (!rst_ni)
-    (ctx_valid_o && (mode_q == ServoHoldover) && !late_seen_q) |->
+    (ctx_valid_o && !event_ptp_i && (mode_q == ServoHoldover) && !late_seen_q) |->
       (status_o.mode inside {ServoHoldover, ServoTrack}));
 
   // drift per tick
@@ -149,6 +177,34 @@ module btm_servo_chk
 
   slewing_is_unlocked :
   assert property (@(posedge clk) disable iff (!rst_ni) status_o.slewing |-> !status_o.locked);
+
+  // ptp contexts, the loop bypassed
+  ptp_context_fields :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    (ctx_valid_o && event_ptp_i) |->
+      ((ctx_o.drift == '0) && (ctx_o.slew == '0) && !ctx_o.holdover &&
+       (ctx_o.locked == event_synchronized_i) && (ctx_o.step == event_step_i) &&
+       (ctx_o.tick_length == ptp_tick_i) && recip_valid_i));
+
+  ptp_status :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    (ctx_valid_o && event_ptp_i) |->
+      ((status_o.mode == ServoIdle) && !status_o.slewing && (status_o.locked == ctx_o.locked) &&
+       (status_o.phase_error == '0) && (status_o.drift == '0) && (status_o.slew_remaining == '0)));
+
+  ptp_loop_idle :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    (ctx_valid_o && event_ptp_i) |-> ((servo_mode_i == ServoIdle) && !spacing_valid_o));
+
+  ptp_recip_exact :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    recip_valid_i |->
+      ((128'(recip_i) == recip_of(recip_addend_i)) && (128'(ptp_tick_i) == tick_of(recip_i))));
+
+  ptp_recip_range :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    (recip_valid_i && (recip_addend_i >= AddendMin) && (recip_addend_i <= AddendMax)) |->
+      recip_i[56]);
 
   // reset state of the event register
   assert property (@(posedge clk) !rst_ni |-> !inbox_valid_i && !event_run_i);
@@ -174,25 +230,41 @@ module btm_servo_chk
 
   cover_late_return :
   cover property (@(posedge clk) disable iff (!rst_ni) late_valid_i && (mode_q == ServoHoldover));
+
+  cover_ptp_step :
+  cover property (@(posedge clk) disable iff (!rst_ni) ctx_valid_o && event_ptp_i && ctx_o.step);
+
+  cover_ptp_dropped :
+  cover property (@(posedge clk) disable iff (!rst_ni) pulse_dropped);
 endmodule
 
 bind btm_servo btm_servo_chk u_servo_chk (
-    .clk             (clk),
-    .rst_ni          (rst_ni),
-    .pulse_valid_i   (pulse_valid_i),
-    .holdover_enter_i(holdover_enter_i),
-    .pulse_i         (pulse_i),
-    .late_valid_i    (late_valid_i),
-    .ctx_valid_o     (ctx_valid_o),
-    .ctx_o           (ctx_o),
-    .status_o        (status_o),
-    .lock_lost_o     (lock_lost_o),
-    .step_o          (step_o),
-    .inbox_valid_i   (u_inbox.inbox_valid_q),
-    .take_i          (event_take),
-    .event_run_i     (event_run_q),
-    .lock_ready_i    (lock_ready),
-    .lock_count_i    (event_servo_cfg_q.lock_count),
-    .divider_busy_i  (u_divider.busy_q),
-    .inbox_late_i    (u_inbox.inbox_late_q)
+    .clk                 (clk),
+    .rst_ni              (rst_ni),
+    .pulse_valid_i       (pulse_valid_i),
+    .holdover_enter_i    (holdover_enter_i),
+    .pulse_i             (pulse_i),
+    .late_valid_i        (late_valid_i),
+    .ctx_valid_o         (ctx_valid_o),
+    .ctx_o               (ctx_o),
+    .status_o            (status_o),
+    .lock_lost_o         (lock_lost_o),
+    .step_o              (step_o),
+    .inbox_valid_i       (u_inbox.inbox_valid_q),
+    .take_i              (event_take),
+    .event_run_i         (event_run_q),
+    .lock_ready_i        (lock_ready),
+    .lock_count_i        (event_servo_cfg_q.lock_count),
+    .divider_busy_i      (u_divider.busy_q),
+    .inbox_late_i        (u_inbox.inbox_late_q),
+    .ptp_i               (ptp_i),
+    .event_ptp_i         (event_ptp_q),
+    .event_synchronized_i(event_synchronized_q),
+    .event_step_i        (event_step_q),
+    .servo_mode_i        (mode_q),
+    .spacing_valid_o     (spacing_valid_o),
+    .recip_valid_i       (recip_valid_q),
+    .recip_addend_i      (recip_addend_q),
+    .recip_i             (recip),
+    .ptp_tick_i          (ptp_tick_q)
 );

@@ -1,29 +1,62 @@
 module btm_timebase_chk
   import btm_pkg::*;
+  import btm_ptp_pkg::*;
 (
-    input logic                clk,
-    input logic                rst_ni,
-    input logic   [CycleW-1:0] cycle_o,
-    input logic   [PhaseW-1:0] mod_phase_o,
-    input logic   [      31:0] mod_period_o,
-    input logic                pulse_valid_o,
-    input pulse_t              pulse_o,
-    input logic                glitch_o,
-    input logic                missed_o,
-    input logic                holdover_o,
-    input logic                tracking_o,
-    input logic                holdover_enter_o,
-    input logic                late_valid_i,
-    input pulse_t              late_i,
-    input logic   [      31:0] period_i,
-    input logic   [      31:0] periods_i,
-    input logic   [PhaseW-1:0] phases_i,
-    input logic   [      31:0] window_low_i,
-    input logic   [      31:0] window_high_i
+    input logic                    clk,
+    input logic                    rst_ni,
+    input logic       [CycleW-1:0] cycle_o,
+    input logic       [PhaseW-1:0] mod_phase_o,
+    input logic       [      31:0] mod_period_o,
+    input logic                    pulse_valid_o,
+    input pulse_t                  pulse_o,
+    input logic                    glitch_o,
+    input logic                    missed_o,
+    input logic                    holdover_o,
+    input logic                    tracking_o,
+    input logic                    holdover_enter_o,
+    input logic                    late_valid_i,
+    input pulse_t                  late_i,
+    input logic       [      31:0] period_i,
+    input logic       [      31:0] periods_i,
+    input logic       [PhaseW-1:0] phases_i,
+    input logic       [      31:0] window_low_i,
+    input logic       [      31:0] window_high_i,
+    input logic                    source_i,
+    input logic                    pulse_source_i,
+    input logic                    ptp_pulse_valid_i,
+    input ptp_pulse_t              ptp_pulse_i,
+    input logic                    ptp_write_i,
+    input logic                    ctx_valid_o,
+    input logic                    ctx_ptp_i
 );
 
   localparam logic [PhaseW-1:0] LastPhase = PhaseW'(CyclesPerPeriod - 1);
   localparam logic [CycleW-1:0] PulseLatency = CycleW'(4);
+  localparam int unsigned OwedW = 4;
+  localparam int unsigned AgeW = 12;
+  localparam logic [AgeW-1:0] PushBound = AgeW'(2000);
+
+  // ptp contexts owed, counted from the servo's inbox one cycle after the generator pulse
+  logic [OwedW-1:0] ptp_owed_q;
+  logic [ AgeW-1:0] ptp_age_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ptp_owed_q <= '0;
+    end else begin
+      ptp_owed_q <= ptp_owed_q + OwedW'(ptp_write_i) - OwedW'(ctx_valid_o && ctx_ptp_i);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ptp_age_q <= '0;
+    end else if ((ctx_valid_o && ctx_ptp_i) || (ptp_owed_q == '0)) begin
+      ptp_age_q <= '0;
+    end else if (!(&ptp_age_q)) begin
+      ptp_age_q <= ptp_age_q + 1'b1;
+    end
+  end
 
   // history
   logic [2:0] settled_q;
@@ -144,7 +177,9 @@ module btm_timebase_chk
   )));
 
   holdover_leaves_on_pulse :
-  assert property (@(posedge clk) disable iff (!rst_ni) ((settled_q != '0) && $past(
+  assert property (@(posedge clk) disable iff (!rst_ni) ((settled_q != '0) && !$past(
+      source_i
+  ) && $past(
       holdover_o
   ) && !holdover_o) |-> (((pulse_valid_o && !pulse_o.predicted) || late_valid_i) && tracking_o));
 
@@ -160,7 +195,8 @@ module btm_timebase_chk
   // one pulse per interval
   accepted_pulse_latency :
   assert property (@(posedge clk) disable iff (!rst_ni)
-    (pulse_valid_o && !pulse_o.predicted) |-> (cycle_o == pulse_o.timestamp + PulseLatency));
+    (pulse_valid_o && !pulse_o.predicted && !pulse_source_i) |->
+      (cycle_o == pulse_o.timestamp + PulseLatency));
 
   stamps_increase :
   assert property (@(posedge clk) disable iff (!rst_ni)
@@ -168,7 +204,7 @@ module btm_timebase_chk
 
   accepted_inside_window :
   assert property (@(posedge clk) disable iff (!rst_ni)
-    (pulse_valid_o && !pulse_o.predicted && last_valid_q && (settled_q > 3'd2) &&
+    (pulse_valid_o && !pulse_o.predicted && !pulse_source_i && last_valid_q && (settled_q > 3'd2) &&
      $past(
       tracking_o
   )) |-> ((spacing >= CycleW'($past(
@@ -192,6 +228,42 @@ module btm_timebase_chk
   )))));
 
 
+  // ptp mode
+  ptp_pulse_forwarded :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    (source_i && ptp_pulse_valid_i) |=>
+      (pulse_valid_o && pulse_source_i && !pulse_o.predicted &&
+       (pulse_o.label == $past(
+      ptp_pulse_i.label
+  )) && (pulse_o.timestamp == $past(
+      ptp_pulse_i.timestamp
+  )) && (pulse_o.period == $past(
+      ptp_pulse_i.period
+  )) && (pulse_o.phase == $past(
+      ptp_pulse_i.phase
+  ))));
+
+  ptp_pulses_only :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    (pulse_valid_o && pulse_source_i) |-> ($past(
+      ptp_pulse_valid_i
+  ) && $past(
+      source_i
+  )));
+
+  ptp_front_end_held :
+  assert property (@(posedge clk) disable iff (!rst_ni) ((settled_q != '0) && $past(
+      source_i
+  )) |->
+      (!glitch_o && !missed_o && !holdover_enter_o && !tracking_o && !holdover_o && !late_valid_i));
+
+  ptp_push_in_time :
+  assert property (@(posedge clk) disable iff (!rst_ni) ptp_age_q < (PushBound - 1'b1));
+
+  ptp_no_context_unowed :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    (ctx_valid_o && ctx_ptp_i) |-> (ptp_owed_q != '0));
+
   // holdover
   cover_holdover_entry :
   cover property (@(posedge clk) disable iff (!rst_ni) holdover_enter_o);
@@ -204,23 +276,30 @@ module btm_timebase_chk
 endmodule
 
 bind btm_timebase btm_timebase_chk u_timebase_chk (
-    .clk             (clk),
-    .rst_ni          (rst_ni),
-    .cycle_o         (cycle_o),
-    .mod_phase_o     (mod_phase_o),
-    .mod_period_o    (mod_period_o),
-    .pulse_valid_o   (pulse_valid_o),
-    .pulse_o         (pulse_o),
-    .glitch_o        (glitch_o),
-    .missed_o        (missed_o),
-    .holdover_o      (holdover_o),
-    .tracking_o      (tracking_o),
-    .holdover_enter_o(holdover_enter_o),
-    .late_valid_i    (late_valid_q),
-    .late_i          (late_pulse_q),
-    .period_i        (u_tracker.period_q),
-    .periods_i       (u_tracker.periods_q),
-    .phases_i        (u_tracker.phases_q),
-    .window_low_i    (u_tracker.window_low_q),
-    .window_high_i   (u_tracker.window_high_q)
+    .clk              (clk),
+    .rst_ni           (rst_ni),
+    .cycle_o          (cycle_o),
+    .mod_phase_o      (mod_phase_o),
+    .mod_period_o     (mod_period_o),
+    .pulse_valid_o    (pulse_valid_o),
+    .pulse_o          (pulse_o),
+    .glitch_o         (glitch_o),
+    .missed_o         (missed_o),
+    .holdover_o       (holdover_o),
+    .tracking_o       (tracking_o),
+    .holdover_enter_o (holdover_enter_o),
+    .late_valid_i     (late_valid_q),
+    .late_i           (late_pulse_q),
+    .period_i         (u_tracker.period_q),
+    .periods_i        (u_tracker.periods_q),
+    .phases_i         (u_tracker.phases_q),
+    .window_low_i     (u_tracker.window_low_q),
+    .window_high_i    (u_tracker.window_high_q),
+    .source_i         (source_q),
+    .pulse_source_i   (pulse_source_q),
+    .ptp_pulse_valid_i(ptp_pulse_valid_i),
+    .ptp_pulse_i      (ptp_pulse_i),
+    .ptp_write_i      (u_servo.u_inbox.ptp_write),
+    .ctx_valid_o      (ctx_valid_o),
+    .ctx_ptp_i        (u_servo.event_ptp_q)
 );

@@ -16,7 +16,7 @@ proof: abc pdr
 reach: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS --blackboxed-module btm_regs_crc --top btm_regs_fv btm_pkg.sv btm_pair_pkg.sv btm_regs_pkg.sv btm_ram_1r1w.sv btm_regs_crc.sv btm_regs_decode.sv btm_regs_apb.sv btm_regs_counter.sv btm_regs_events.sv btm_regs_apply.sv btm_regs_coef.sv btm_regs_group_delay.sv btm_regs_chain.sv btm_regs_servo.sv btm_regs_shadow.sv btm_regs_time.sv btm_regs.sv btm_regs_fv.sv
+read_slang -D SYNTHESIS --blackboxed-module btm_regs_crc --top btm_regs_fv btm_pkg.sv btm_ptp_pkg.sv btm_pair_pkg.sv btm_regs_pkg.sv btm_ram_1r1w.sv btm_regs_crc.sv btm_regs_decode.sv btm_regs_apb.sv btm_regs_counter.sv btm_regs_events.sv btm_regs_apply.sv btm_regs_coef.sv btm_regs_group_delay.sv btm_regs_chain.sv btm_regs_servo.sv btm_regs_shadow.sv btm_regs_time.sv btm_regs_ptp.sv btm_regs.sv btm_regs_fv.sv
 hierarchy -top btm_regs_fv
 cutpoint -blackbox
 prep -top btm_regs_fv
@@ -30,6 +30,7 @@ reach: chformal -assert -remove
 [files]
 rtl/btm_pkg.sv
 rtl/btm_pair_pkg.sv
+rtl/btm_ptp_pkg.sv
 rtl/btm_regs_pkg.sv
 rtl/btm_ram_1r1w.sv
 rtl/btm_regs_crc.sv
@@ -44,5 +45,6 @@ rtl/btm_regs_chain.sv
 rtl/btm_regs_servo.sv
 rtl/btm_regs_shadow.sv
 rtl/btm_regs_time.sv
+rtl/btm_regs_ptp.sv
 rtl/btm_regs.sv
 dv/formal/btm_regs_fv.sv

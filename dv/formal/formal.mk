@@ -32,10 +32,10 @@ formal: | $(BUILD)
 	[ $$fail -eq 0 ]
 
 # the properties of the proofs, bound as checkers into the units' own testbenches
-REGS_FV_SRC := rtl/btm_pkg.sv rtl/btm_pair_pkg.sv rtl/btm_regs_pkg.sv rtl/btm_ram_core.sv rtl/btm_ram_1r1w.sv \
+REGS_FV_SRC := rtl/btm_pkg.sv rtl/btm_ptp_pkg.sv rtl/btm_pair_pkg.sv rtl/btm_regs_pkg.sv rtl/btm_ram_core.sv rtl/btm_ram_1r1w.sv \
 	rtl/btm_regs_crc.sv rtl/btm_regs_decode.sv rtl/btm_regs_apb.sv rtl/btm_regs_counter.sv rtl/btm_regs_events.sv rtl/btm_regs_apply.sv \
 	rtl/btm_regs_coef.sv rtl/btm_regs_group_delay.sv rtl/btm_regs_chain.sv \
-	rtl/btm_regs_servo.sv rtl/btm_regs_shadow.sv rtl/btm_regs_time.sv rtl/btm_regs.sv \
+	rtl/btm_regs_servo.sv rtl/btm_regs_shadow.sv rtl/btm_regs_time.sv rtl/btm_regs_ptp.sv rtl/btm_regs.sv \
 	dv/checkers/btm_apb_chk.sv dv/checkers/btm_regs_chk.sv dv/checkers/btm_regs_fv_chk.sv \
 	dv/unit/regs/tb_btm_regs.sv
 
@@ -141,3 +141,6 @@ formal-sim:
 FORMAL_PROOFS += resampler token
 FORMAL_SIM_TESTS += resampler_ratio resampler_generation resampler_restart resampler_wrap \
 	token_rate0 token_epochs token_reset token_field
+
+# PTP capture FIFO (order and count, unbounded at depths 4 and 16) and the pending adjustments (unbounded)
+FORMAL_PROOFS += ptp_fifo ptp_pending

@@ -454,6 +454,7 @@ package btm_model_pkg;
   endclass
 
   `include "btm_grid_model.svh"
+  `include "btm_ptp_grid_model.svh"
   `include "btm_test_model.svh"
   `include "btm_pair_model.svh"
 

@@ -404,6 +404,7 @@ task automatic run_test(input string name);
     "stop_bank": test_stop_bank();
     "capture": test_capture();
     "drift": test_drift();
+    "timing_channels": test_timing_channels();
     "test_pulse", "test_step", "test_sine", "test_dac", "test_counters": test_unit_test(name);
     default: run_pair_test(name);
   endcase
@@ -758,3 +759,4 @@ endtask
 `include "btm_tests_regs.svh"
 `include "btm_tests_capture.svh"
 `include "btm_tests_drift.svh"
+`include "btm_tests_timing_mc.svh"

@@ -21,6 +21,7 @@ module tb_btm_dfe #(
   logic clk = 1'b0;
   logic rst_n = 1'b1;
   logic timepulse = 1'b0;
+  logic [1:0] ptp_event = '0;
   logic mod_clk_a;
   logic mod_clk_b;
   logic [S-1:0] mod_rst;
@@ -48,6 +49,7 @@ module tb_btm_dfe #(
       .mod_data_a_i(mod_data_a),
       .mod_data_b_i(mod_data_b),
       .timepulse_i(timepulse),
+      .ptp_event_i(ptp_event),
       .paddr(apb.paddr),
       .psel(apb.psel),
       .penable(apb.penable),
@@ -358,12 +360,14 @@ module tb_btm_dfe #(
 
   `include "btm_tb_env_data.svh"
   `include "btm_tests_data.svh"
+  `include "btm_tb_ptp.svh"
 
   // the tasks are class methods because Verilator inlines module tasks into their callers, which
   // made the whole testbench one coroutine that took the compiler half an hour
   class btm_top_tests;
     `include "btm_tb_env.svh"
     `include "btm_tests.svh"
+    `include "btm_tests_ptp.svh"
   endclass
 
   btm_top_tests tests;
@@ -407,7 +411,8 @@ module tb_btm_dfe #(
       advance_pulses();
       tests.poll_local_start();
     join_none
-    tests.run_test(test);
+    if (test.len() > 4 && test.substr(0, 3) == "ptp_") tests.run_ptp_test(test);
+    else tests.run_test(test);
     tests.finish_test();
   end
 

@@ -274,3 +274,36 @@ TOP_FAST += top_drift_short top_drift_short_4ms
 TESTS += top_drift_short top_drift_short_4ms
 TOP_LONG += top_timing_drift_p50_r0_l64
 LONG_TESTS += top_timing_drift_p50_r0_l64
+
+# timing target on every channel with the pair loop closed: b of each channel lags by a skew of its
+# own with a gain of its own, the quick steps bring the loop in, the r = 0 defaults follow, and from
+# the first locked record on every record must be the average and each channel's tone is fitted in
+# blocks of 8. the tones are 500 Hz times 1 + 0.05 c
+TIMING_CHANNELS := +test=timing_channels +grid_trace +jitter_ns=15 +drift_ppm=0.01 +tone_hz=500 +rate=0
+TIMING_MC := top_timing_c4_p50_r0_l64 top_timing_c4_m50_r0_l64 top_timing_c16_p50_r0_l256 \
+	top_timing_c16_m50_r0_l256
+$(eval $(call top_test,top_timing_c4_p50_r0_l64,top_c4_m2,$(C4M2),$(TIMING_CHANNELS) +offset_ppm=50 +taps=64 +records=160 +timing_blocks=16 +seed=93,60000000))
+$(eval $(call top_test,top_timing_c4_m50_r0_l64,top_c4_m2,$(C4M2),$(TIMING_CHANNELS) +offset_ppm=-50 +taps=64 +records=160 +timing_blocks=16 +seed=94,60000000))
+$(eval $(call top_test,top_timing_c16_p50_r0_l256,top_c16_m2,$(C16M2),$(TIMING_CHANNELS) +offset_ppm=50 +taps=256 +records=160 +timing_blocks=16 +seed=95,60000000))
+$(eval $(call top_test,top_timing_c16_m50_r0_l256,top_c16_m2,$(C16M2),$(TIMING_CHANNELS) +offset_ppm=-50 +taps=256 +records=160 +timing_blocks=16 +seed=96,60000000))
+TOP_LONG += $(TIMING_MC)
+LONG_TESTS += $(TIMING_MC)
+
+# ptp mode at 1 kHz pulses: master, 1.5 us of cable with 15 ns rms each way, phy strobes into
+# ptp_event_i and the host servo on the apb host; every record against the model and the tone
+# phase against the ptp clock's grid and the master. the corner cases share the binaries
+PTP_RUN := +test=ptp_run +drift_ppm=0.01 +rate=0 +taps=64 +records=200 +timing_blocks=8
+$(eval $(call top_test,top_ptp_run_c1,top_c1_m2,$(C1M2),$(PTP_RUN) +offset_ppm=50 +seed=100,40000000))
+$(eval $(call top_test,top_ptp_run_c2,top_c2_m2,$(C2M2),$(PTP_RUN) +offset_ppm=-50 +seed=101,40000000))
+$(eval $(call top_test,top_ptp_steps,top_c1_m2,$(C1M2),+test=ptp_steps +offset_ppm=20 +seed=102,30000000))
+$(eval $(call top_test,top_ptp_period,top_c1_m2,$(C1M2),+test=ptp_period +offset_ppm=-20 +records=6 +seed=103,45000000))
+$(eval $(call top_test,top_ptp_refusals,top_c1_m2,$(C1M2),+test=ptp_refusals +offset_ppm=10 +seed=104,26000000))
+$(eval $(call top_test,top_ptp_capture,top_c1_m2,$(C1M2),+test=ptp_capture +offset_ppm=-10 +seed=105,20000000))
+$(eval $(call top_test,top_ptp_reset,top_c1_m2,$(C1M2),+test=ptp_reset +offset_ppm=30 +seed=106,30000000))
+$(eval $(call top_test,top_ptp_gps_late,top_c1_m2,$(C1M2),+test=ptp_gps_late +seed=107,3000000))
+PTP_TOP_FAST := top_ptp_gps_late
+PTP_TOP_LONG := top_ptp_refusals top_ptp_run_c1 top_ptp_run_c2 top_ptp_steps top_ptp_period top_ptp_capture top_ptp_reset
+TOP_FAST += $(PTP_TOP_FAST)
+TESTS += $(PTP_TOP_FAST)
+TOP_LONG += $(PTP_TOP_LONG)
+LONG_TESTS += $(PTP_TOP_LONG)

@@ -84,6 +84,32 @@ module tb_btm_regs;
   logic local_run;
   servo_cfg_t servo_cfg;
 
+  // PTP side: the outputs as seen, and a stand-in for btm_ptp that tests may drive (a clock at
+  // zero, an empty capture FIFO, the nominal addend, no pulse)
+  logic time_source;
+  logic [PulsePeriodW-1:0] shadow_pulse_period;
+  logic ptp_set_valid;
+  btm_ptp_pkg::ptp_set_t ptp_set_time;
+  logic ptp_step_valid;
+  logic [31:0] ptp_step_value;
+  logic ptp_addend_valid;
+  logic [31:0] ptp_addend_value;
+  logic ptp_sync_valid;
+  logic ptp_sync_value;
+  logic [1:0] ptp_event_enable;
+  logic ptp_latch;
+  logic ptp_pop;
+  btm_ptp_pkg::ptp_time_t ptp_time = '0;
+  btm_ptp_pkg::ptp_capture_t ptp_capture = '0;
+  logic [4:0] ptp_capture_count = '0;
+  logic ptp_captured = 1'b0;
+  logic [1:0] ptp_lost = '0;
+  logic [2:0] ptp_pending = '0;
+  logic [31:0] ptp_addend_active = 32'h7100_0000;
+  logic ptp_synchronized = 1'b0;
+  logic ptp_applied = 1'b0;
+  btm_ptp_pkg::ptp_pulse_t ptp_pulse = '0;
+
   always #1.2207 clk = ~clk;
 
   btm_regs #(
@@ -157,7 +183,30 @@ module tb_btm_regs;
       .test_wdata_o               (),
       .test_strb_o                (),
       .test_rdata_i               ('0),
-      .test_error_i               (1'b1)
+      .test_error_i               (1'b1),
+      .time_source_o              (time_source),
+      .shadow_pulse_period_o      (shadow_pulse_period),
+      .ptp_set_valid_o            (ptp_set_valid),
+      .ptp_set_time_o             (ptp_set_time),
+      .ptp_step_valid_o           (ptp_step_valid),
+      .ptp_step_o                 (ptp_step_value),
+      .ptp_addend_valid_o         (ptp_addend_valid),
+      .ptp_addend_o               (ptp_addend_value),
+      .ptp_sync_valid_o           (ptp_sync_valid),
+      .ptp_sync_o                 (ptp_sync_value),
+      .ptp_event_enable_o         (ptp_event_enable),
+      .ptp_latch_o                (ptp_latch),
+      .ptp_pop_o                  (ptp_pop),
+      .ptp_time_i                 (ptp_time),
+      .ptp_capture_i              (ptp_capture),
+      .ptp_capture_count_i        (ptp_capture_count),
+      .ptp_captured_i             (ptp_captured),
+      .ptp_lost_i                 (ptp_lost),
+      .ptp_pending_i              (ptp_pending),
+      .ptp_addend_i               (ptp_addend_active),
+      .ptp_synchronized_i         (ptp_synchronized),
+      .ptp_applied_i              (ptp_applied),
+      .ptp_pulse_i                (ptp_pulse)
   );
 
   int errors = 0;
@@ -489,7 +538,7 @@ module tb_btm_regs;
       RegActive1: r = '{1, 1, 0, 0, 200};
       RegStatus: r = '{1, 1, 0, 0, 0};
       RegIrqStatus: r = '{1, 0, 0, 0, 0};
-      RegIrqEnable: r = '{1, 0, 1, 32'h1fff, 0};
+      RegIrqEnable: r = '{1, 0, 1, 32'hffff, 0};
       RegErrorInfo: r = '{1, 0, 0, 0, 0};
       RegCycleLo: r = '{1, 1, 0, 0, 0};
       RegCycleHi: r = '{1, 1, 0, 0, 0};
@@ -537,6 +586,22 @@ module tb_btm_regs;
       RegConfigErrorCount: r = '{1, 1, 0, 0, 0};
       RegRecordCount: r = '{1, 1, 0, 0, 0};
       RegCounterClear: r = '{1, 0, 0, 0, 0};
+      // PTP group; registers that strobe the clock or change the mode are left to directed tests
+      RegPtpTimeNs, RegPtpTimeSecLo, RegPtpTimeSecHi, RegPtpTimeFrac: r = '{1, 1, 0, 0, 0};
+      RegPtpSetNs: r = '{1, 0, 1, 32'hffff_ffff, 0};
+      RegPtpSetSecLo: r = '{1, 0, 1, 32'hffff_ffff, 0};
+      RegPtpSetSecHi: r = '{1, 0, 1, 32'hffff, 0};
+      RegPtpCommand: r = '{1, 0, 0, 0, 0};
+      RegPtpStep: r = '{1, 0, 0, 0, 0};
+      RegPtpAddend: r = '{1, 0, 0, 0, 32'h7100_0000};
+      RegPtpSync: r = '{1, 0, 0, 0, 0};
+      RegPtpStatus: r = '{1, 1, 0, 0, 0};
+      RegPtpAddendActive: r = '{1, 1, 0, 0, 32'h7100_0000};
+      RegPtpEventEnable: r = '{1, 0, 1, 32'h3, 0};
+      RegPtpCaptureInfo, RegPtpCaptureFrac, RegPtpCaptureNs, RegPtpCaptureSecLo,
+      RegPtpCaptureSecHi, RegPtpLost0, RegPtpLost1:
+      r = '{1, 1, 0, 0, 0};
+      RegTimeSource: r = '{1, 0, 0, 0, 0};
       default: r = '{0, 0, 0, 0, 0};
     endcase
     return r;
@@ -553,6 +618,7 @@ module tb_btm_regs;
       RegBank0Cfg, RegBank1Cfg: return value[0] || value[8:0] < 64 || value[8:0] > MaxTaps;
       RegSlewLimit: return value[21:0] > 3_518_437;
       RegWindow: return value > 131_071;
+      RegPtpSetNs: return value > 999_999_999;
       default: begin
         if (word >= RegGroupDelayBase) return strb[2:0] != 3'b111 || value[23:0] > 24'h07_ffff;
         return 1'b0;

@@ -14,10 +14,10 @@ regs_prototype_CYCLES := 60000
 regs_stop_bank_CYCLES := 20000
 regs_time_CYCLES := 2000
 
-REGS_SRC := rtl/btm_pkg.sv rtl/btm_pair_pkg.sv rtl/btm_regs_pkg.sv rtl/btm_ram_core.sv rtl/btm_ram_1r1w.sv \
+REGS_SRC := rtl/btm_pkg.sv rtl/btm_ptp_pkg.sv rtl/btm_pair_pkg.sv rtl/btm_regs_pkg.sv rtl/btm_ram_core.sv rtl/btm_ram_1r1w.sv \
 	rtl/btm_regs_crc.sv rtl/btm_regs_decode.sv rtl/btm_regs_apb.sv rtl/btm_regs_counter.sv rtl/btm_regs_events.sv rtl/btm_regs_apply.sv \
 	rtl/btm_regs_coef.sv rtl/btm_regs_group_delay.sv rtl/btm_regs_chain.sv \
-	rtl/btm_regs_servo.sv rtl/btm_regs_shadow.sv rtl/btm_regs_time.sv rtl/btm_regs.sv \
+	rtl/btm_regs_servo.sv rtl/btm_regs_shadow.sv rtl/btm_regs_time.sv rtl/btm_regs_ptp.sv rtl/btm_regs.sv \
 	dv/checkers/btm_apb_chk.sv dv/checkers/btm_regs_chk.sv dv/unit/regs/tb_btm_regs.sv
 
 REGS_TESTS := reset_values apb_protocol apb_random pslverr coef apply irq reset_traffic servo \

@@ -49,6 +49,8 @@ module tb_btm_servo;
       .cfg_i            (cfg),
       .epoch_i          (epoch),
       .servo_cfg_i      (servo_cfg),
+      .ptp_i            (1'b0),
+      .ptp_pulse_i      ('0),
       .ctx_valid_o      (ctx_valid),
       .ctx_o            (ctx),
       .status_o         (status),

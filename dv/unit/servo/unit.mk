@@ -1,5 +1,5 @@
 # servo, fed with pulse events from an oscillator and gps model at 1 s pulses
-SERVO_SRC := rtl/btm_pkg.sv rtl/btm_servo_pkg.sv rtl/btm_servo_divider.sv rtl/btm_servo_alu.sv rtl/btm_servo_inbox.sv \
+SERVO_SRC := rtl/btm_pkg.sv rtl/btm_ptp_pkg.sv rtl/btm_servo_pkg.sv rtl/btm_servo_divider.sv rtl/btm_servo_alu.sv rtl/btm_servo_inbox.sv \
 	rtl/btm_servo_operands.sv rtl/btm_servo_sequencer.sv rtl/btm_servo.sv dv/checkers/btm_servo_chk.sv \
 	dv/unit/servo/btm_servo_ref_pkg.sv dv/unit/servo/tb_btm_servo.sv
 

@@ -1,5 +1,5 @@
 # time base front end, cycle budgets in the NAME_CYCLES notes
-TIMEBASE_SRC := rtl/btm_pkg.sv rtl/btm_sync.sv rtl/btm_cycle_counter.sv rtl/btm_pulse_frontend.sv \
+TIMEBASE_SRC := rtl/btm_pkg.sv rtl/btm_ptp_pkg.sv rtl/btm_sync.sv rtl/btm_cycle_counter.sv rtl/btm_pulse_frontend.sv \
 	rtl/btm_pulse_tracker.sv rtl/btm_servo_pkg.sv rtl/btm_servo_divider.sv rtl/btm_servo_alu.sv rtl/btm_servo_inbox.sv \
 	rtl/btm_servo_operands.sv rtl/btm_servo_sequencer.sv rtl/btm_servo.sv rtl/btm_timebase.sv \
 	dv/checkers/btm_timebase_chk.sv dv/checkers/btm_servo_chk.sv \
