@@ -624,6 +624,20 @@ task automatic case_fifo();
   strobe_from(1, done_cycle + 2);
   run(30);
   drain();
+
+  // the same with the inputs swapped
+  fill(16);
+  for (int i = 0; i < 300; i++) begin
+    strobe_from(1, done_cycle + 2);
+    if (i % 60 == 0) strobe_from(0, done_cycle + 2);
+    run(4);
+  end
+  run(30);
+  pop_entry();
+  run(5);
+  strobe_from(0, done_cycle + 2);
+  run(30);
+  drain();
 endtask
 
 // a pop in the cycles around the write of an edge, with the fifo full and partly full
