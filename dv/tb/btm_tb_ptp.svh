@@ -34,6 +34,10 @@ localparam bit [31:0] RefusedMask = 32'h007f_0000;
 localparam longint PtpPulseBound = 18;
 localparam int unsigned PtpStrobeCycles = 4;
 
+// the ptp document leaves the capture write latency open and gives the present unit's value, which
+// the unit bench measures; it decides which event a full fifo loses when a pop meets a write
+localparam int PtpFifoLatency = 2;
+
 // reference clock, stepped once per cycle from the bus as the register unit strobes it
 btm_ptp_model ptp_ref;
 bit ptp_live = 0;
@@ -104,7 +108,7 @@ endfunction
 function automatic void ptp_restart(input longint first_cycle);
   if (ptp_ref == null) ptp_ref = new();
   ptp_ref.reset(1000);
-  ptp_ref.set_fifo_latency(0);
+  ptp_ref.set_fifo_latency(PtpFifoLatency);
   ptp_origin = first_cycle;
   ptp_in = '{default: 0};
   ptp_in.period_ms = 1000;
@@ -267,6 +271,16 @@ function automatic void ptp_take_pulse(input ptp_model_pulse_t pulse);
       apply_cycle = crossing.crossing + PtpPulseBound;
       label = ptp_armed_epoch;
       epoch = 1;
+
+      // a period change labels the epoch interval in the new numbering, at the same instant
+      if (label != pulse.label) begin
+        ptp_crossing_t renamed;
+        renamed = crossing;
+        renamed.label = label;
+        renamed.index = crossing.index * longint'(crossing.period_ms) / longint'(ptp_armed_period);
+        renamed.period_ms = ptp_armed_period;
+        ptp_by_label[label] = renamed;
+      end
       ptp_in.period_ms = ptp_armed_period;
       ptp_armed = 0;
       ptp_applies++;

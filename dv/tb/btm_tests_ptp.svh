@@ -460,6 +460,9 @@ task automatic ptp_report_timing();
     else if (ptp_grid_meters[c].peak_s() > plusarg_real("timing_limit_ns", 20.0) * 1e-9)
       fail($sformatf("channel %0d: peak error %.2f ns against the ptp grid", c,
                      ptp_grid_meters[c].peak_s() * 1e9));
+    if (ptp_master_meters[c].errors_s.size() < plusarg_int("master_blocks", 4))
+      fail($sformatf("channel %0d: %0d locked timing blocks against the master", c,
+                     ptp_master_meters[c].errors_s.size()));
   end
   sum = 0.0;
   squares = 0.0;
@@ -517,6 +520,11 @@ task automatic run_ptp_test(input string name);
     "ptp_gps_late": test_ptp_gps_late();
     default: $fatal(1, "unknown test %s", name);
   endcase
+
+  // records still waiting for a local start count as unchecked
+  model.finish();
+  if (model.checked != board.records)
+    fail($sformatf("%0d records received, %0d compared with the model", board.records, model.checked));
 endtask
 
 `include "btm_tests_ptp_corners.svh"

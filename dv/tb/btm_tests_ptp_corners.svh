@@ -41,7 +41,7 @@ task automatic ptp_step(input longint step_ns);
   read_register(PtpStatusAddr, value);
   if (value[0]) fail($sformatf("PTP_STATUS %08h: step still pending after its boundary", value));
   read_register(RegLastLabel, value);
-  if (value != crossing.label && value != crossing.label + 1)
+  if (value != crossing.label)
     fail($sformatf("LAST_LABEL %0d after a step to label %0d", value, crossing.label));
   read_register(RegIrqStatus, value);
   value |= host_irq_seen;
@@ -50,7 +50,8 @@ task automatic ptp_step(input longint step_ns);
   $display("ptp: step %0d ns at label %0d, q %0d, p %0d ns", step_ns, crossing.label, q, p);
 endtask
 
-// finding 14: -0.7 ms (q = -1, p = +0.3 ms), whole periods of both signs and a few ns
+// finding 14: more than half a period (-0.7 ms is q = -1, p = +0.3 ms, and +0.7 ms is q = 1,
+// p = -0.3 ms), whole periods of both signs and a few ns of both signs
 task automatic test_ptp_steps();
   ptp_running(0);
   run_records(48);
@@ -60,10 +61,14 @@ task automatic test_ptp_steps();
   run_records(24);
   ptp_step(-3_000_000);
   run_records(24);
+  ptp_step(700_000);
+  run_records(24);
   ptp_step(-30);
   run_records(24);
+  ptp_step(25);
+  run_records(24);
   ptp_read_time();
-  if (ptp_label_jumps != 3) fail($sformatf("%0d label jumps followed, expected 3", ptp_label_jumps));
+  if (ptp_label_jumps != 4) fail($sformatf("%0d label jumps followed, expected 4", ptp_label_jumps));
   if (ptp_step_records == 0) fail("no record carried the STEP flag");
 endtask
 
@@ -152,6 +157,9 @@ task automatic test_ptp_refusals();
   // the limits themselves are taken, and the last write of each kind is the one pending
   ptp_next_pulse();
   repeat (1000) @(posedge clk);
+  read_register(RegIrqStatus, value);
+  host.write(RegIrqStatus, value);
+  host_irq_seen = 0;
   host.write(PtpAddendAddr, 32'h70B0_0000);
   host.write(PtpAddendAddr, 32'h7150_0000);
   host.write(PtpStepAddr, 32'd1_000_000_000);
@@ -164,7 +172,10 @@ task automatic test_ptp_refusals();
   repeat (1000) @(posedge clk);
   host.check(PtpStatusAddr, 32'h0000_0010, 32'h0000_001f);
   host.check(PtpAddendActiveAddr, btm_ptp_pkg::PtpAddendNominal);
-  if (ptp_last_crossing.pulse.step) fail("a pending step of zero set the step bit");
+  read_register(RegIrqStatus, value);
+  value |= host_irq_seen;
+  if (value[IrqStep] || !value[IrqPtpApplied])
+    fail($sformatf("IRQ_STATUS %08h after a pending step of zero: PTP_APPLIED alone expected", value));
   ptp_read_time();
   run_records(8);
 
@@ -265,7 +276,13 @@ task automatic test_ptp_capture();
   ptp_drain_all(11, "strobes at the minimum spacing");
   host.check(PtpLost0Addr, 32'd3);
   host.check(PtpLost1Addr, 32'd2);
+
+  // the records of the new generation follow the epoch that the full fifo straddled
+  while (board.epochs < 2) run_records(1);
   run_records(8);
+  if (board.first_records[$].label != label)
+    fail($sformatf("first record of the new generation has label %0d, the epoch is %0d",
+                   board.first_records[$].label, label));
 endtask
 
 // a reset with records running and strobes arriving, the first access in the first cycle after
@@ -290,6 +307,14 @@ task automatic test_ptp_reset();
   period0_cycle = ptp_origin;
   model.calibrate(ptp_origin);
   active_generation = 0;
+
+  // stopped, but an armed apply still holds the source
+  host.write(RegApplyLabel, 32'hffff_0000);
+  host.write(RegCtrl, 32'h1);
+  host.write(TimeSourceAddr, 32'h1, 1);
+  host.check(TimeSourceAddr, 32'h0);
+  host.write(RegCtrl, 32'h2);
+  host.check(RegCtrl, 32'h0);
 
   // the master kept sending through the reset: captures again, then the host's whole sequence
   ptp_stop_master();

@@ -292,17 +292,17 @@ LONG_TESTS += $(TIMING_MC)
 # ptp mode at 1 kHz pulses: master, 1.5 us of cable with 15 ns rms each way, phy strobes into
 # ptp_event_i and the host servo on the apb host; every record against the model and the tone
 # phase against the ptp clock's grid and the master. the corner cases share the binaries
-PTP_RUN := +test=ptp_run +drift_ppm=0.01 +rate=0 +taps=64 +records=200 +timing_blocks=8
-$(eval $(call top_test,top_ptp_run_c1,top_c1_m2,$(C1M2),$(PTP_RUN) +offset_ppm=50 +seed=100,40000000))
-$(eval $(call top_test,top_ptp_run_c2,top_c2_m2,$(C2M2),$(PTP_RUN) +offset_ppm=-50 +seed=101,40000000))
-$(eval $(call top_test,top_ptp_steps,top_c1_m2,$(C1M2),+test=ptp_steps +offset_ppm=20 +seed=102,30000000))
+PTP_RUN := +test=ptp_run +drift_ppm=0.01 +rate=0 +taps=64 +timing_blocks=8
+$(eval $(call top_test,top_ptp_run_c1,top_c1_m2,$(C1M2),$(PTP_RUN) +records=400 +master_blocks=24 +offset_ppm=50 +seed=100,60000000))
+$(eval $(call top_test,top_ptp_run_c2,top_c2_m2,$(C2M2),$(PTP_RUN) +records=200 +master_blocks=8 +offset_ppm=-50 +seed=101,34000000))
+$(eval $(call top_test,top_ptp_steps,top_c1_m2,$(C1M2),+test=ptp_steps +offset_ppm=20 +seed=102,36000000))
 $(eval $(call top_test,top_ptp_period,top_c1_m2,$(C1M2),+test=ptp_period +offset_ppm=-20 +records=6 +seed=103,45000000))
-$(eval $(call top_test,top_ptp_refusals,top_c1_m2,$(C1M2),+test=ptp_refusals +offset_ppm=10 +seed=104,26000000))
-$(eval $(call top_test,top_ptp_capture,top_c1_m2,$(C1M2),+test=ptp_capture +offset_ppm=-10 +seed=105,20000000))
-$(eval $(call top_test,top_ptp_reset,top_c1_m2,$(C1M2),+test=ptp_reset +offset_ppm=30 +seed=106,30000000))
-$(eval $(call top_test,top_ptp_gps_late,top_c1_m2,$(C1M2),+test=ptp_gps_late +seed=107,3000000))
-PTP_TOP_FAST := top_ptp_gps_late
-PTP_TOP_LONG := top_ptp_refusals top_ptp_run_c1 top_ptp_run_c2 top_ptp_steps top_ptp_period top_ptp_capture top_ptp_reset
+$(eval $(call top_test,top_ptp_refusals,top_c1_m2,$(C1M2),+test=ptp_refusals +offset_ppm=10 +seed=104,14000000))
+$(eval $(call top_test,top_ptp_capture,top_c1_m2,$(C1M2),+test=ptp_capture +offset_ppm=-10 +seed=105,14000000))
+$(eval $(call top_test,top_ptp_reset,top_c1_m2,$(C1M2),+test=ptp_reset +offset_ppm=30 +seed=106,18000000))
+$(eval $(call top_test,top_ptp_gps_late,top_c1_m2,$(C1M2),+test=ptp_gps_late +seed=107,2000000))
+PTP_TOP_FAST := top_ptp_gps_late top_ptp_refusals
+PTP_TOP_LONG := top_ptp_run_c1 top_ptp_run_c2 top_ptp_steps top_ptp_period top_ptp_capture top_ptp_reset
 TOP_FAST += $(PTP_TOP_FAST)
 TESTS += $(PTP_TOP_FAST)
 TOP_LONG += $(PTP_TOP_LONG)
