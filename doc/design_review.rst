@@ -400,10 +400,9 @@ and marked the pulse after a step as a holdover return. The rows below come from
 18 continue the numbering of the first review, and F1 to F4 are figures of the plan that the review
 corrected.
 
-None of the covering tests exists yet, and every one is marked planned with the make target it will
-have. The unit bench of ``btm_ptp`` (``ptp_*``) is being written, and the PTP bench of the time base at
-1 s pulses (``timebase_ptp_*``), the register tests (``regs_ptp*``) and the top-level PTP tests
-(``top_ptp_*``) follow it.
+Every covering test below passes on the present design. The ``ptp_*`` tests are the unit bench of
+``btm_ptp``, ``timebase_ptp_*`` the PTP bench of the time base at 1 s pulses, ``regs_ptp_*`` the
+register bench and ``top_ptp_*`` the top-level tests (verification.rst).
 
 .. list-table::
    :header-rows: 1
@@ -424,10 +423,10 @@ have. The unit bench of ``btm_ptp`` (``ptp_*``) is being written, and the PTP be
        labels jump by q, the context position moves by p converted with the addend in force, and the
        records carry the step flag. Nothing is taken as a holdover return (ptp.rst, Step split, and
        grid.rst, PTP mode).
-     - Planned: ``ptp_step_period`` and ``ptp_step_second`` (the split and the next boundary against
-       the model), ``timebase_ptp_step`` (steps of -1 s, -0.6 s and -30 ns at 1 s pulses, every tick's
-       tag, instant and flags against the PTP clock) and ``top_ptp_step`` (a -0.7 ms step and steps of
-       whole periods at 1 kHz pulses, records against the model).
+     - ``ptp_step_period`` and ``ptp_step_second`` (the split and the next boundary against the
+       model), ``timebase_ptp_step`` (steps of -1 s, -0.6 s and -30 ns at 1 s pulses, every tick's
+       tag, instant and flags against the PTP clock) and ``top_ptp_steps`` (steps of -0.7 ms, +0.7 ms,
+       +2 ms, -3 ms, -30 ns and +25 ns at 1 kHz pulses, records against the model).
    * - 15
      - An addend write inside an interval went unseen until the next pulse. +0.5 ppm written 0.1 s after
        a 1 s pulse left locked records up to 450 ns off the PTP clock, and a -500 ppm slew by the host
@@ -436,7 +435,7 @@ have. The unit bench of ``btm_ptp`` (``ptp_*``) is being written, and the PTP be
      - Addend writes wait for the next boundary. In PTP mode the loop is bypassed, and each context
        takes its tick length from the addend in force for its interval, so the grid is exact within
        every interval.
-     - Planned: ``timebase_ptp_addend`` (a +0.5 ppm write at several points of an interval at 1 s
+     - ``timebase_ptp_addend`` (a +0.5 ppm write at several points of an interval at 1 s
        pulses, every tick against the PTP clock), ``ptp_addend`` and ``ptp_adjust_edge`` (the addend
        applied at the boundary, writes one and two cycles before a crossing).
    * - 16
@@ -447,10 +446,10 @@ have. The unit bench of ``btm_ptp`` (``ptp_*``) is being written, and the PTP be
      - A period change in PTP mode is accepted only at a commanded pulse that is a boundary of the new
        period and applies no step, otherwise it is refused (REFUSED_PTP_GRID). The generator switches
        period at the epoch and labels it in the new numbering (``grid_label``).
-     - Planned: ``top_ptp_period`` (1 kHz pulses, r from 0 to 4 with the period from 1 to 4 ms at a
+     - ``top_ptp_period`` (1 kHz pulses, r from 0 to 4 with the period from 1 to 4 ms at a
        pulse with n mod 4 = 2, refused, and n mod 4 = 0, with no glitch and tags equal to the PTP
-       labels), ``ptp_period`` (the generator's switch, ``grid_ok`` and ``grid_label``) and
-       ``regs_ptp`` (REFUSED_PTP_PERIOD and REFUSED_PTP_GRID).
+       labels), ``ptp_period`` and ``ptp_shadow`` (the generator's switch, ``grid_ok``, ``grid_label``
+       and ``grid_period``) and ``regs_ptp_apply`` (REFUSED_PTP_PERIOD and REFUSED_PTP_GRID).
    * - 17
      - A set while running restarted the servo and dropped a valid frequency estimate, a 0.5 s jump of a
        running grid had no rule, and an apply armed for a label that the set skipped stayed armed for
@@ -459,37 +458,37 @@ have. The unit bench of ``btm_ptp`` (``ptp_*``) is being written, and the PTP be
      - A set is accepted only while the data path is stopped. A step while running takes the fed-forward
        path. An armed apply whose label is skipped, by a step in PTP mode or by a label write in GPS
        mode, is refused as a configuration error (REFUSED_LATE).
-     - ``regs_apply`` (a pulse past APPLY_LABEL refuses). Planned: ``regs_ptp`` (a set and a source
-       change refused while running), ``top_ptp_skip`` (a step past an armed label in PTP mode) and
-       ``top_label_skip`` (a NEXT_LABEL write past an armed label in GPS mode), each reported as a
-       configuration error.
+     - ``regs_apply`` (a pulse past APPLY_LABEL refuses), ``regs_ptp_refused`` (a set and a source
+       change refused while running), ``top_ptp_refusals`` (a set refused while running, and a 5 ms
+       step past an armed label in PTP mode) and ``top_ptp_gps_late`` (a NEXT_LABEL write past an armed
+       label in GPS mode), each reported as a configuration error.
    * - 18
      - One lost count for both capture inputs: with a Sync and a Delay_Req edge lost, a count of 2
        cannot say which, so the host may pair every later Sync with the wrong stamp (t2 62.5 ms off).
      - Medium
      - One lost counter per input, and the next entry carries both counts.
-     - Planned: ``ptp_fifo`` (edges lost on both inputs in mixed order, and a host model that pairs
+     - ``ptp_fifo`` and ``ptp_random_dense`` (edges lost on both inputs in mixed order, and a host model that pairs
        every later entry with its strobe).
    * - F1
      - The plan misstated the stamp error of the nominal reciprocal of the addend. At 500 ppm the
        overshoot scaled with the nominal reciprocal is off by up to 0.0005 of a cycle, 1.22 ps.
      - Low
      - The figure is corrected (ptp.rst, Pulse generator). It is far below the timing target.
-     - Planned: ``ptp_addend`` (pulse stamps at -500, 0 and +500 ppm bit-exact against the model, and
+     - ``ptp_addend`` (pulse stamps at -500, 0 and +500 ppm bit-exact against the model, and
        the model's exact crossing instant within 1.22 ps of the stamp).
    * - F2
      - The stamp's fraction had no integer bit, but the overshoot past a boundary reaches 1.0005 cycles
        at +500 ppm, so the stamp would wrap and place the pulse a cycle late.
      - Medium
      - The crossing stamp ``delta`` has one integer bit above its 24 fraction bits.
-     - Planned: ``ptp_addend`` (crossings at +500 ppm whose overshoot exceeds a nominal cycle).
+     - ``ptp_addend`` (crossings at +500 ppm whose overshoot exceeds a nominal cycle).
    * - F3
      - At +500 ppm half a cycle is 1.2213 ns, so the +/-1.25 ns capture bound leaves only about 29 ps
        beyond quantization, and any fixed offset in the centring of the stamp breaks it.
      - Medium
      - The synchronizer latency is removed exactly and the stamp is the centre of its cycle, with the
        addend of that cycle (ptp.rst, Stamp).
-     - Planned: ``ptp_capture`` (every stamp against the true instant of its strobe at random sub-cycle
+     - ``ptp_capture`` (every stamp against the true instant of its strobe at random sub-cycle
        offsets, at -500, 0 and +500 ppm, within +/-1.25 ns).
    * - F4
      - The rollover at 10^9 ns is decided a cycle ahead, so after a set or a step the decision made
@@ -497,5 +496,5 @@ have. The unit bench of ``btm_ptp`` (``ptp_*``) is being written, and the PTP be
      - High
      - The rollover is decided again after a set or a step, and every value that leaves the clock is
        resolved (ptp.rst, Resolved values).
-     - Planned: ``ptp_step_second`` (steps landing 1 to 3 ns before a second and across it),
+     - ``ptp_step_second`` (steps landing 1 to 3 ns before a second and across it),
        ``ptp_set`` (sets just below a second) and ``ptp_rollover``.

@@ -613,9 +613,11 @@ total                                                   1.3 ps
 These are computed from the formulas above. The chain (0.90 ns) and the pair's share (0.20 ns, 0.34 ns
 at r = 4) of `Timing budget`_ do not depend on the time source, and the servo's share does not arise, so
 a record lies within 1.2 ns of the PTP clock's grid at every rate, inside the +/-20 ns target by more than
-18.8 ns. The PTP-mode runs that will measure this are planned (``timebase_ptp_*`` at 1 s pulses and
-``top_ptp_*`` at the top level). The error against the master's time depends on the host's servo and the
-network and is measured, not bounded.
+18.8 ns. At 1 s pulses every base tick of ``make test-timebase_ptp_ppm`` lies within 0.131 ps of the PTP
+clock (+50 and -50 ppm, 0.01 ppm/s, the host servo steering the addend), and at the top level the tone
+fit of the records of ``make long-top_ptp_run_c1`` lies within 0.07 ns of the PTP clock's grid
+(verification.rst). The error against the master's time depends on the host's servo and the network and
+is measured, not bounded: -0.59 ns mean and 17.52 ns peak on the locked records of that run.
 
 Host sequence
 ^^^^^^^^^^^^^

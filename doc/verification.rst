@@ -840,10 +840,53 @@ prototype          the prototype protected while the local stages run after a st
 stop_bank          the stopped bank protected until the local stages halt, and an apply refused by all
                    four rules in the stop's tail
 time               timestamp and cycle pairs latched by their low half, and the window limit
+ptp_access         reset value, access type and field mask of every PTP register, writes refused to the
+                   read-only words, PTP_COMMAND with partial strobes, 400 random writes with strobes
+                   against the merged value and the limits, and the group after a reset
+ptp_refused        every PTP refusal with no effect: PTP_SET_NS above 999,999,999, PTP_STEP at and one
+                   beyond +/-1e9, PTP_ADDEND at and one beyond 0x70B00000 and 0x71500000 (also by a
+                   byte merge), NEXT_LABEL in PTP mode, TIME_SOURCE while armed, and PTP_COMMAND.SET
+                   and TIME_SOURCE while RUN is active, in the start's transition, in the stop's tail
+                   and with ``local_run_i`` falling in the access cycle (refused) or the setup cycle
+                   (accepted), a set in the pulse cycle of a stop (refused) and of a start (accepted),
+                   and the other PTP registers written while running
+ptp_time           40 PTP_TIME_NS reads with three wait states against a latch that shows noise until
+                   the third cycle after ``ptp_latch_o``, the other three words in random order,
+                   back-to-back reads, and a write that neither waits nor latches
+ptp_capture        the capture words of 3 and then 16 entries, the pop only on a PTP_CAPTURE_SEC_HI
+                   read, an empty FIFO reading zero, and an entry written in the cycle of a pop
+ptp_events         PTP_LOST0 and PTP_LOST1 per input and cycle, saturation and COUNTER_CLEAR (also
+                   with a loss in its cycle), a read meeting a loss, and interrupts 13 to 15 alone with
+                   a clear that meets a new event
+ptp_status         PTP_STATUS and PTP_ADDEND_ACTIVE against random inputs and their value in the first
+                   access cycle, TIME_STATUS LOCKED from the pulse's synchronized bit since TIME_SOURCE
+                   was set (also with the pulse in the setup or access cycle of that write), and the
+                   servo readouts in PTP mode, also with time base inputs that PTP mode never gives
+ptp_apply          applies in PTP mode refused with REFUSED_PTP_PERIOD, REFUSED_PTP_GRID (grid_ok low,
+                   a stepped pulse, grid fields for another period, a SH_PULSE_PERIOD write before the
+                   pulse or in its cycle) and with the rules of every mode, a new period accepted with
+                   the grid label, an armed label skipped by a step refused as late, and GPS mode
+                   ignoring the grid
 =================  ====================================================================================
 
 The counters are preset near saturation through the bench's hierarchy, because 2^32 events cannot be
 simulated.
+
+The bench stands in for ``btm_ptp``. A monitor checks in every cycle of every test that the set, step,
+addend and synchronized bit strobes come exactly in the cycle after an accepted write, with the merged
+register values, that ``ptp_latch_o`` comes only in the cycle after the setup cycle of a PTP_TIME_NS
+read and ``ptp_pop_o`` only in the last access cycle of a PTP_CAPTURE_SEC_HI read (an empty FIFO
+included), and that ``time_source_o``, ``ptp_event_enable_o`` and ``shadow_pulse_period_o`` follow the
+registers. An apply that changes the period in PTP mode is expected to take ``grid_label`` as its epoch
+label. The register checker covers every PTP refusal and the requests that meet in one cycle (a clear
+and a PTP event, ``local_run_i`` falling under PTP_COMMAND, SH_PULSE_PERIOD written before its pulse,
+a pop and a capture, a set or a source change with a pulse), and asserts that a new period in PTP
+mode is only taken at a pulse on its grid, with the grid label. Each test runs in under 2,200 cycles.
+
+Every PTP test but ``regs_ptp_status`` passes (``make test-regs_ptp_NAME``). ``regs_ptp_status`` fails
+on a pulse with the synchronized bit set in the access cycle of the TIME_SOURCE write that enters PTP
+mode. The write is ordered first, so the pulse counts for LOCKED, but the unit ignores it and TIME_STATUS
+reads 0 instead of 0x4 until the next pulse.
 
 Timing target
 -------------
@@ -2789,11 +2832,14 @@ The PTP tests run ``tb_btm_dfe`` in PTP mode at 1 ms pulses (``make test-NAME`` 
 (``btm_ptp_model``) is stepped once a cycle from the top's ports alone: a bus monitor turns each
 accepted APB write of PTP_SET, PTP_STEP, PTP_ADDEND, PTP_SYNC, PTP_EVENT_ENABLE and SH_PULSE_PERIOD into
 the strobe of the cycle after its access cycle, each PTP_TIME_NS setup cycle into a latch and each
-PTP_CAPTURE_SEC_HI read into a pop. Its origin, the first cycle out of reset, is checked against a
+PTP_CAPTURE_SEC_HI read into a pop. The reference writes a capture entry 2 cycles after the first cycle
+in which the synchronizer's output is high, the latency that the PTP document gives for the present
+unit and that its bench measures. Its origin, the first cycle out of reset, is checked against a
 CYCLE_LO read and a latched time read. Every generator pulse of the reference becomes an interval
 context for the chain model with the formulas of the grid document (``btm_ptp_grid_model``), so every
 record is compared with the model sample by sample, and every capture entry that the host reads is
-compared bit by bit with the entry that the reference wrote.
+compared bit by bit with the entry that the reference wrote. At the end of each test every record
+received must have been compared with the model.
 
 The network is modelled in the testbench. The master's time is the testbench's true time plus an
 offset, with seconds above 2^32 so that the upper seconds words are used. The master sends a Sync every
@@ -2811,35 +2857,169 @@ PTP_SYNC after 8 exchanges within 40 ns.
 The scoreboard keeps its invariants: every interval yields exactly its records with contiguous
 indices, the tags follow the epoch, and a pure tone must satisfy its recurrence across every gap-free
 run. At a step the label jump that the reference made is handed to the scoreboard, which then checks
-the new interval from index 0. Each record's label must be a boundary of the reference clock, and HOLDOVER
-and SLEWING must stay clear. The tone phase of the settled records is fitted in blocks of 8 against the
-instants at which the reference clock reads each tag (the PTP clock's grid, limit +/-20 ns), and that of
-the locked records against the master's time of the tag (reported only).
+the new interval from index 0. Each record's label must be a boundary of the reference clock (for the
+epoch of a period change, the same boundary in the new numbering), and HOLDOVER and SLEWING must stay
+clear. The tone phase of the settled records is fitted in blocks of 8 against the instants at which the
+reference clock reads each tag (the PTP clock's grid, limit +/-20 ns), and that of the locked records
+against the master's time of the tag (reported, with a minimum number of blocks). LAST_LABEL at the
+epoch of a period change holds the generator's label in the old numbering, as the interface document
+defines it, so the tests read it from the next pulse on.
 
 =================  =====  ====================================================================================  ========  =====
 Test               Build  Scenario                                                                              Budget    Tier
 =================  =====  ====================================================================================  ========  =====
-top_ptp_run_c1     C1 M2  +50 ppm, 0.01 ppm/s, r = 0, 64-tap linear bank, 500 Hz tone, 200 records, host servo  40 M      long
-top_ptp_run_c2     C2 M2  as top_ptp_run_c1 at -50 ppm on two channels                                          40 M      long
-top_ptp_steps      C1 M2  running at r = 0: steps of -0.7 ms (q = -1, p = +0.3 ms), +2 ms, -3 ms and -30 ns,   30 M      long
-                          each pending until the next boundary, the reference's label, remainder and step
-                          bit against the split, LAST_LABEL, the STEP and PTP_APPLIED interrupts
-top_ptp_period     C1 M2  SH_PULSE_PERIOD 3 ms refused (REFUSED_PTP_PERIOD and REFUSED_PTP_GRID); 1 to 4 ms      45 M      long
-                          with r from 0 to 4 at n mod 4 = 2 refused (REFUSED_PTP_GRID alone, CONFIG_ERROR_COUNT),
-                          then at n mod 4 = 0 with the epoch labelled S x 250 + n / 4, records at r = 4 on the
-                          4 ms labels, no glitch or missed pulse
-top_ptp_refusals   C1 M2  while running: PTP_COMMAND, TIME_SOURCE and NEXT_LABEL refused, PTP_SET_NS above          26 M      long
+top_ptp_run_c1     C1 M2  +50 ppm, 0.01 ppm/s, r = 0, 64-tap linear bank, 500 Hz tone, 400 records, host        60 M      long
+                          servo, at least 24 locked blocks against the master
+top_ptp_run_c2     C2 M2  as top_ptp_run_c1 at -50 ppm on two channels, 200 records, at least 8 locked blocks   34 M      long
+top_ptp_steps      C1 M2  running at r = 0: steps of -0.7 ms (q = -1, p = +0.3 ms), +2 ms, -3 ms, +0.7 ms (q =  36 M      long
+                          1, p = -0.3 ms), -30 ns and +25 ns, each pending until the next boundary, the
+                          reference's label, remainder and step bit against the split, LAST_LABEL, the STEP
+                          and PTP_APPLIED interrupts, four label jumps
+top_ptp_period     C1 M2  SH_PULSE_PERIOD 3 ms refused (REFUSED_PTP_PERIOD and REFUSED_PTP_GRID); 1 to 4 ms     45 M      long
+                          with r from 0 to 4 at n mod 4 = 2 refused (REFUSED_PTP_GRID alone,
+                          CONFIG_ERROR_COUNT), then at n mod 4 = 0 with the epoch labelled S x 250 + n / 4,
+                          records at r = 4 on the 4 ms labels, no glitch or missed pulse
+top_ptp_refusals   C1 M2  while running: PTP_COMMAND, TIME_SOURCE and NEXT_LABEL refused, PTP_SET_NS above      14 M      fast
                           999,999,999, PTP_ADDEND outside 0x70B00000 to 0x71500000 and PTP_STEP beyond +/-1 s
-                          with PSLVERR, the limits accepted with the last write of each kind pending, an apply
-                          armed 3 pulses ahead skipped by a 5 ms step (REFUSED_LATE, CONFIG_ERROR), latched
-                          time reads against the reference
-top_ptp_capture    C1 M2  the FIFO filled with 16 entries and 3 and 2 events of inputs 0 and 1 lost across an    20 M      long
+                          with PSLVERR, the limits accepted with the last write of each kind pending (a step
+                          of zero applied with PTP_APPLIED and no STEP), an apply armed 3 pulses ahead skipped
+                          by a 5 ms step (REFUSED_LATE, CONFIG_ERROR), latched time reads against the
+                          reference
+top_ptp_capture    C1 M2  the FIFO filled with 16 entries and 3 and 2 events of inputs 0 and 1 lost across an   14 M      long
                           epoch: PTP_STATUS count, PTP_LOST0/1, PTP_LOST interrupt, the counts in the next
                           entry; strobes at the minimum width and spacing (2 cycles high, 2 low) on one input
-                          and on both in the same cycles
-top_ptp_reset      C1 M2  a reset while records run and the master's strobes arrive, the first access in the     30 M      long
-                          first cycle after it, the PTP registers at their reset values, then the host's
-                          whole sequence again with records checked
-top_ptp_gps_late   C1 M2  GPS mode: NEXT_LABEL written past an armed label refuses the apply (REFUSED_LATE        3 M       fast
+                          and on both in the same cycles; the records of the new generation from its epoch
+top_ptp_reset      C1 M2  a reset while records run and the master's strobes arrive, the first access (ID) in   18 M      long
+                          the first cycle after it, the PTP registers at their reset values, TIME_SOURCE
+                          refused while stopped with an apply armed, then the host's whole sequence again with
+                          records checked
+top_ptp_gps_late   C1 M2  GPS mode: NEXT_LABEL written past an armed label refuses the apply (REFUSED_LATE      2 M       fast
                           alone, CONFIG_ERROR, the arm cleared)
 =================  =====  ====================================================================================  ========  =====
+
+Every test passes on the present design. The wall times were taken with three runs at a time on a
+loaded host (a single run simulates about 90,000 cycles a second).
+
+==============================  ======  ======  =======  ======================================================
+Run (make target)               Result  Wall    Cycles   Figures
+==============================  ======  ======  =======  ======================================================
+``make long-top_ptp_run_c1``    pass    892 s   46.2 M   400 records (308 locked), 359 tone checks, 449 entries
+``make long-top_ptp_run_c2``    pass    428 s   25.7 M   200 records (112 locked), 318 tone checks, 248 entries
+``make long-top_ptp_steps``     pass    548 s   27.4 M   217 records, six steps, four label jumps
+``make long-top_ptp_period``    pass    728 s   35.6 M   118 records, two refusals, the 4 ms epoch
+``make test-top_ptp_refusals``  pass    153 s   10.2 M   49 records, 13 refused writes, one late apply
+``make long-top_ptp_capture``   pass    159 s   10.6 M   53 records, two epochs, 5 losses
+``make long-top_ptp_reset``     pass    238 s   13.7 M   28 records over two runs
+``make test-top_ptp_gps_late``  pass    18 s    1.5 M    one late refusal
+==============================  ======  ======  =======  ======================================================
+
+Tone phase after settling, in ns, per channel (blocks of 8 records, 2 ms each):
+
+=================  =========================================  =======================================
+Run                Against the PTP clock's grid (mean, peak)  Against the master, locked (mean, peak)
+=================  =========================================  =======================================
+top_ptp_run_c1     0.01, 0.07 (45 blocks)                     -0.59, 17.52 (38 blocks)
+top_ptp_run_c2, 0  0.01, 0.05 (20 blocks)                     -2.11, 19.12 (14 blocks)
+top_ptp_run_c2, 1  0.01, 0.07 (20 blocks)                     -2.05, 18.75 (14 blocks)
+=================  =========================================  =======================================
+
+The records lie on the PTP clock's grid to within the chain's rounding. The error against the master
+is that of the host's PTP clock, which its PI loop steers from exchanges with 15 ns rms of delay
+variation on each path. Over the second half of the exchanges the host's offset was -0.11 ns mean and
+11.5 ns rms (24.0 ns peak) in ``top_ptp_run_c1`` and 0.16 ns mean and 13.9 ns rms (30.5 ns peak) in
+``top_ptp_run_c2``.
+
+PTP time base bench
+-------------------
+
+The bench ``dv/unit/timebase_ptp/tb_btm_timebase_ptp.sv`` runs ``btm_ptp`` and ``btm_timebase`` in PTP
+mode at 1 s pulses, connected as in ``btm_dfe``, with the time base's counters feeding the PTP unit. The
+PTP clock model (``btm_ptp_model``) runs in step with ``btm_ptp`` and checks every generator pulse and
+capture entry. The context model (``btm_ptp_grid_model``) forms the context of every generator pulse as
+the time base receives it, and every context is compared bit for bit. The bench also checks the push
+within 2,000 cycles, the time base's pulse in the cycle after the generator's, ``lock_lost_o`` and
+``step_o`` with each context, and ``servo_status_o`` 100 cycles after it (idle, the context's lock and
+FREQ_ERROR from its tick length). The master, network and host models are in
+``dv/model/btm_ptp_net_model.svh``.
+
+The clock runs at its nominal period, and the oscillator is a map from local cycles to true time with a
+relative offset that changes linearly in true time. Only the cycles around each boundary are simulated,
+8,192 to 110,000 before the crossing and 40,960 after it, and 800 around a write that a test places
+inside the interval. The cycles in between are left out by a set of the clock to the value that it
+would have reached, and the bench offsets its count of local time by the cycles left out. The offset is
+a whole number of modulator periods, so that the counters and every position move by whole periods,
+and of 256 candidates it takes the one whose set drops the smallest fraction of a nanosecond (at most
+62.5 ps, because at the nominal addend only 16 fractions occur). A set discards a pending step, so the
+bench strobes the step again after it. Strobes that fall in the cycles left out are stamped from the
+clock line with the stamp rule of the PTP document. The same rule gives the model's stamp for every
+strobe that the DUT captures.
+
+Every base tick of every interval (16,000 a pulse) is placed at its local position from the context.
+That position is read on the clock line of the interval, the clock from its crossing with the addend
+and step applied there, extended back when the interval starts before its crossing. The reading must
+equal label x 1 s + m x 62.5 us within +/-20 ns, and the largest error is reported. The bench's own
+sets are not part of that line. In ``timebase_ptp_ppm`` every tick of an interval with the synchronized
+bit is also placed in true time through the oscillator and compared with the master's time of its
+tag. The step flags of the ticks are derived from the contexts with the StepSpan rule (64-tap bank),
+since the bench has no token generator.
+
+==================  ====================================================================================
+Test                Content
+==================  ====================================================================================
+ppm                 +50 ppm with -0.01 ppm/s, then after a reset -50 ppm with +0.01 ppm/s, 60 pulses each.
+                    A master with a cable of 1,234 ns and 15 ns rms on each path sends 16 Sync messages a
+                    second (two-step), the host sends a Delay_Req 20 to 60 us after each Sync, sets the
+                    clock 150 us off the master's time and runs its servo from there. Two of every 11
+                    entries in the cycles left out (a Sync and a Delay_Req) are lost, and the next entry
+                    carries both counts
+addend              +0.5 ppm (ADDEND + 5,243) written 0.9 s, 0.5 s, 0.1 s, 5,000 cycles, 3, 2 and 1 cycle
+                    before a crossing, in the crossing cycle, and 1 and 200 cycles after it, each with two
+                    quiet intervals after it. The addend in force and that of the pulse against the rule
+                    (two cycles ahead of the crossing or the next crossing) for every interval
+step                steps of -1 s, -0.6 s, -30 ns, +30 ns, +0.6 s, +1 s, -0.5 s and +0.5 s, written 0.5 s,
+                    2 cycles, 0.1 s and 1 cycle before a crossing, 0.9 s, 3,000 and 2 cycles before one and
+                    1 cycle after one. The label jump of 1 + q with q from the step split, the step flag of
+                    every context, and PTP_SYNC set before the first step, cleared with it (one
+                    ``lock_lost_o``) and set again with the fourth
+==================  ====================================================================================
+
+The host model pairs every capture entry with its frame by the lost counts, and the bench checks each
+pairing. Once a pulse it averages the offset and path delay of the exchanges completed since the last
+pulse and drops those taken across a step. Two averages under one addend give the frequency, which it
+writes together with a step of the offset expected at the next boundary when that exceeds 20 us. From
+then on a PI servo (0.7 /s on the offset, 0.25 /s^2 into the integral) writes PTP_ADDEND every pulse. It
+acts on the offset expected at the boundary where the write takes effect, from its own frequency
+estimate and the corrections in force, because a write waits for the next boundary. It steps when the
+offset exceeds 20 us and sets PTP_SYNC after four pulses within 250 ns.
+
+==================================  ======  ======  =======  ===============================================
+Run (make target)                   Result  Wall    Cycles   Figures
+==================================  ======  ======  =======  ===============================================
+``make test-timebase_ptp_ppm``      pass    27 s    12.6 M   120 contexts, 1,888,000 ticks within 0.131 ps of
+                                                             the PTP clock, 231 DUT captures and 1,205 stamps
+                                                             in skipped cycles, every entry paired after 198
+                                                             losses (88 entries with losses of both inputs)
+``make test-timebase_ptp_addend``   pass    7 s     3.4 M    32 contexts, 496,000 ticks within 0.028 ps
+``make test-timebase_ptp_step``     pass    8 s     4.2 M    26 contexts, 400,000 ticks within 0.001 ps, 8
+                                                             stepped contexts with the expected jumps
+==================================  ======  ======  =======  ===============================================
+
+Every context was pushed at most 487 cycles after its generator pulse, which came at most 10 cycles after its crossing.
+Against the master, the ticks of the synchronized intervals of ``timebase_ptp_ppm`` were (ns):
+
+==========  ===========  ===========  ================================  ===============================
+Oscillator  PTP_SYNC     Last offset  All synchronized intervals        From interval 30 on
+==========  ===========  ===========  ================================  ===============================
++50 ppm     interval 11  -94.6 ns     82.1 mean, 84.0 rms, 134.5 peak   80.7 mean, 81.2 rms, 100.0 peak
+-50 ppm     interval 7   84.6 ns      -84.4 mean, 85.1 rms, 128.5 peak  -84.2 mean, 84.5 rms, 103.2 peak
+==========  ===========  ===========  ================================  ===============================
+
+The mean is the lag of the host's PI servo behind the drift. A drift of 0.01 ppm/s (10 ns/s^2) held by an
+integral gain of 0.25 /s^2 leaves about 40 ns, and the wait of each write for the next boundary
+roughly doubles it. The scatter about the mean is a few ns. A host servo that follows the drift would
+remove the mean, which belongs to the host's software and not to the block (grid.rst, PTP error budget).
+
+Two faults put into a stand-in of the time base were each found: the remainder pc left out of the
+position (``timebase_ptp_step``, contexts and ticks 400 ms off) and the tick length taken from the
+addend of the previous pulse (``timebase_ptp_addend``, ticks 20 ns off the PTP clock 40 ms into the
+interval).
