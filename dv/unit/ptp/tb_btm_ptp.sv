@@ -173,6 +173,7 @@ module tb_btm_ptp;
   int host_list[2][$];
   int host_next[2] = '{0, 0};
   int host_paired = 0;
+  ptp_wide_t host_worst = 0;
   longint pulse_lag_max = -1;
 
   // background traffic
@@ -585,6 +586,8 @@ module tb_btm_ptp;
       return;
     end
     error = time_difference(units_of_entry(entry), strobes[index].true_time);
+    if (error > host_worst) host_worst = error;
+    if (-error > host_worst) host_worst = -error;
     if (error > CaptureBound || -error > CaptureBound)
       fail($sformatf(
            "host: input %0d strobe %0d stamp %0d.%09d+%04h is %0d units off its instant",
@@ -854,6 +857,11 @@ module tb_btm_ptp;
            total_edges, pulses_seen.size(), pulse_lag_max);
     $display("%0d events, %0d lost, %0d entries popped, %0d paired, %0d errors", events_model,
              losses_model, entries_checked, host_paired, errors);
+    if (host_paired > 0)
+      $display(
+          "RESULT largest stamp error of a paired entry against its strobe %.4f ns",
+          real'(host_worst) / 4294967296.0
+      );
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

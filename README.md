@@ -3,7 +3,8 @@
 Batumi-DFE is the decimation and timing front end of a seabed seismic array. It turns up to 256
 single-bit sigma-delta streams (two modulators on each of up to 128 channels) into 24-bit samples at
 0.25 to 4 ms, framed as records on a 64-bit AXI4-Stream, with registers on APB4. Every sample is placed
-on the GPS time grid by a servo and a fractional-delay resampler while the local oscillator runs free. The
+on the GPS time grid by a servo and a fractional-delay resampler while the local oscillator runs free,
+or, in a cabled spread, on the grid of an IEEE 1588 PTP clock that the block keeps for the host. The
 RTL is SystemVerilog for one 409.6 MHz clock on ASAP7.
 
 ```
@@ -17,7 +18,8 @@ RTL is SystemVerilog for one 409.6 MHz clock on ASAP7.
                |                              btm_halfband H6 /2 --> btm_pair --> btm_final_fir --> btm_framer --> tdata/tvalid/tlast
                |                                                     combiner     FIR /2, 2 banks   record FIFO
  timepulse ----> btm_timebase: counter, pulse tracker, servo --> btm_token_gen: interval contexts,  |
-               |                                                 one grid token per tick ----------+ (resampler)
+               |      ^ PTP mode: contexts from the PTP pulses   one grid token per tick ----------+ (resampler)
+ ptp_event ----> btm_ptp: PTP clock, event capture FIFO, pulse generator                           |
                | btm_local_cfg: local stages switch after the last old tick                          |
  APB4 <-------> btm_regs: shadow configuration, apply at a pulse, coefficients, CRC, servo, irq ------> irq_o
             +-----------------------------------------------------------------------------------------+
@@ -82,6 +84,14 @@ not laid out (see Layout). The known issues are listed below.
   test DAC stream from a second-order digital sigma-delta modulator of the test sine, per-stream clip and
   instability counters. Each injected value is bound to its word number, so it holds under every sinc
   stall that the modulator interface allows.
+- IEEE 1588 time input: a PTP clock (48-bit seconds, nanoseconds, 32-bit fraction) advanced by a
+  host-written addend within 500 ppm, set while stopped, stepped by up to 1 s at the next pulse
+  boundary, with latched time reads; hardware timestamps of two asynchronous PHY event strobes into a
+  16-entry FIFO, centred within their cycle, with per-input lost counts; a pulse generator at every
+  boundary of the pulse period on the PTP time scale. In PTP mode (TIME_SOURCE) the time base takes
+  each interval context straight from the generator's pulse, with the tick length from the addend and
+  a step fed forward as whole periods and a remainder, and the records' LOCKED flag follows the
+  host's synchronized bit. The IEEE 1588 protocol itself runs in the host's software.
 - Registers: APB4 with the address and decode registered in the setup cycle (one wait state on register reads, two on GROUP_DELAY reads)
   and PSLVERR, shadow configuration applied at a commanded timepulse label, coefficient loading with
   CRC-32 (final filter banks and the 8,192-entry resampler prototype), bank and prototype protection
@@ -141,6 +151,15 @@ Each figure names the make target that measured it.
 | The same at r = 4 (4 ms pulses), 64-tap bank, +50 and -50 ppm, seven blocks each | +/-20 ns | -2.25 ns, 4.25 ns; -0.95 ns, 4.25 ns | `make long-top_timing_p50_r4_l64`, `make long-top_timing_m50_r4_l64` |
 | Chain's part of the time error (record less the traced grid error of the same records), every run above | 0.5 ns (the resampler's share) | within +/-0.19 ns mean after the minimum-phase bank's 0.24 ns of register rounding, 0.90 ns peak (r = 2, -50 ppm, missed; at r = 4 the fit resolves steps of 0.61 ns only) | `make test-top_timing_p50_r0_l64` and the `make long-top_timing_*` runs above |
 | Record error bound at 1 s pulses: servo's worst peak plus the chain's peak, plus half the pair residual | +/-20 ns | 18.28 + 0.90 = 19.18 ns; 19.38 ns with the pair's 0.20 ns at r = 4 in its bench, 19.52 ns with its 0.34 ns at r = 4 at the top level, 19.20 ns with its 0.02 ns at r = 0; with each rate's own chain peak 18.91 to 19.45 ns (`doc/grid.rst`, Timing budget) | `make test-servo_onset`, `make long-top_timing_m50_r2_l64`, `make test-pair_lms_rate4`, `make long-top_pair_target_r4`, `make long-top_pair_target_r0` |
+| The same on every channel with the pair loop closed, C = 4, B skews +300, -300, +170 and -60 ns and gains 1.005, 0.995, 0.997 and 1.002, 64-tap bank, +50 ppm (mean, peak per channel) | +/-20 ns | -11.71, 16.91; -12.00, 17.24; -11.85, 17.18; -11.88, 17.25 ns | `make long-top_timing_c4_p50_r0_l64` |
+| The same at -50 ppm | +/-20 ns | -1.82, 6.62; -2.02, 6.74; -1.83, 6.86; -1.89, 6.80 ns | `make long-top_timing_c4_m50_r0_l64` |
+| The same with C = 16 and the 256-tap bank, skews within +/-300 ns and gains within 0.5 %, +50 and -50 ppm | +/-20 ns | +50 ppm: means 1.04 to 1.53 ns, peaks 7.69 to 9.66 ns; -50 ppm: means 2.41 to 2.95 ns, peaks 5.48 to 6.76 ns (every channel in `doc/verification.rst`, Several channels) | `make long-top_timing_c16_p50_r0_l256`, `make long-top_timing_c16_m50_r0_l256` |
+| Time error of the records in PTP mode against the PTP clock's grid, tone-phase fit (mean, peak), 1 kHz pulses, r = 0, +50 ppm, 0.01 ppm/s, master with 1.5 us of cable and 15 ns rms each way, host PI servo, 64-tap bank | +/-20 ns | 0.01 ns, 0.07 ns | `make long-top_ptp_run_c1` |
+| The same at -50 ppm on two channels | +/-20 ns | 0.01 ns, 0.05 ns; 0.01 ns, 0.07 ns | `make long-top_ptp_run_c2` |
+| Time error of the locked records in PTP mode against the master's time, the same runs | measured, not bounded | -0.59 ns, 17.52 ns (C = 1); -2.11 ns, 19.12 ns and -2.05 ns, 18.75 ns (C = 2) | `make long-top_ptp_run_c1`, `make long-top_ptp_run_c2` |
+| Grid in PTP mode at 1 s pulses, every base tick against the PTP clock, +50 and -50 ppm, 0.01 ppm/s, host servo; addend writes at ten points of an interval; steps of -1 s, -0.6 s and -30 ns and five others | +/-20 ns | 0.131 ps; 0.028 ps; 0.001 ps, every context bit-exact | `make test-timebase_ptp_ppm`, `make test-timebase_ptp_addend`, `make test-timebase_ptp_step` |
+| The same against the master's time, from the 30th interval | measured, not bounded | +50 ppm: 80.7 ns mean, 100.0 ns peak; -50 ppm: -84.2 ns, 103.2 ns (the host's PI servo lagging the 0.01 ppm/s drift) | `make test-timebase_ptp_ppm` |
+| Capture stamps of the PTP event strobes against the true instant, at -500, 0 and +500 ppm | +/-1.25 ns | 1.2113 ns at most in `ptp_capture` (1.2163 ns over the random edges of `ptp_random`), every stamp bit-exact against the model | `make test-ptp_capture`, `make test-ptp_random` |
 | The same after a late holdover return, +20 ppm | +/-20 ns | 1.94 ns mean, 4.81 ns peak | `make long-top_holdover_late` |
 | A and B tone instants at r = 0, phase offsets 0, 1, 200, 399, capture cycles (0, 399), (399, 0), (200, 200), the fit on B alone after A is stuck | within 0.5 ns, trim within 2 ns | B - A -0.020 to 0.030 ns, trim at most 0.023 ns, every record as the model | `make long-top_capture_p0_a0_b399` and the eleven other `top_capture_*` runs |
 | Servo loop noise at 1 s pulses, +/-50 ppm, 0.01 ppm/s, 15 ns rms jitter, all runs together | 4.4 ns rms | 3.77 ns rms | `make long-servo_noise` |
