@@ -677,6 +677,7 @@ A GROUP_DELAY write and the end of a transition in one cycle                The 
 A SH_PULSE_PERIOD write between a crossing and its pulse (PTP mode)         The pulse's ``grid_period`` is the shadow period before the write, so an apply at that pulse that changes the period is refused with REFUSED_PTP_GRID.
 ``record_i`` or ``gap_i`` that ends a transition, and an apply pulse        The apply is judged with the transition still in progress and is refused. A ``framer_generation_i`` that already equalled the active generation in the cycle before the pulse cycle counts as caught up.
 ``step_i`` or ``lock_lost_i`` and a write one to clear of its bit           The bit stays set.
+A TIME_SOURCE write and a pulse in its access cycle                         The pulse belongs to the old source, because the time base takes the new source from the next cycle, so a generator pulse there sets no LOCKED.
 A coefficient write and an engine read of that bank                         They never meet, see below.
 A CYCLE_LO read and a carry into the upper half                             Both halves are taken at the same edge, so the pair is coherent.
 A TIMESTAMP_LO read and a pulse                                             The read returns the low half from before the pulse and latches the upper half from before it.

@@ -11,8 +11,8 @@ The lines were drawn once with ``shuf`` by ``scripts/btm_mutants.py draw`` from 
 unit (declarations, reset conditions, loop headers and elaboration checks are left out, while reset
 values are drawn like other assignments). A draw takes half of a unit's share, rounded up, from its
 control lines and the rest from its data path lines, and a unit without lines of one kind gives that
-part from all its lines. An odd share therefore adds a control row, and the table holds 39 control rows
-and 26 data path rows, not the half in control logic that the mutant rules ask for. Each row's fault is
+part from all its lines. An odd share therefore adds a control row, and the table holds 45 control rows
+and 28 data path rows, not the half in control logic that the mutant rules ask for. Each row's fault is
 the first operator of a fixed list that applies to the line: negate an ``if`` condition, swap ``&&`` and
 ``||``, swap ``==`` and ``!=``, ``<`` to ``<=``, ``>=`` to ``>``, swap ``1'b1`` and ``1'b0``, swap ``+``
 and ``-``, drop a ``~``, ``<<`` to ``>>``, ``^`` to ``|`` and ``&`` to ``|``. The seed is
@@ -94,14 +94,57 @@ unit's benches, run on the row with ``run --every``, only ``pair_lms_rate4`` and
 bias of 64 seldom changes. ``pair_lms_rate4`` (metric shift 8, update limit 128) kills the row after
 12 s of run time, at the first status readout whose converged bit differs from the model's.
 
-The table holds 65 rows, and rows 20 and 61 are waived as equivalent. The last run of the whole table,
-given in ``verification.rst`` (CI time), killed every row but the three waived ones. Row 67, run alone
-(``scripts/btm_mutants.py run --ids 67``), is killed, so 63 rows are killed. The whole table has not
-been run since row 64 was replaced.
-
 The same changes moved the lines of rows 33, 34, 35, 38, 40, 51, 52 and 58 without changing their text.
 Their line numbers were set to the new lines, because the text of rows 33, 51 and 52 appears more than
 once in its file.
+
+A seventh draw added rows 68 to 76 for the IEEE 1588 time input, from the lines added or changed since
+the table of the sixth draw (``draw --since`` that revision, seed ``batumi-dfe``). It took four rows
+from the PTP unit, two from the PTP lines of the register unit, and one each from the time base and
+the servo. The PTP unit is the script's unit ``ptp``, the files whose names begin with ``btm_ptp``, and
+its package is left out like every other. Row 70 fell on the second line of a product in the
+generator's grid label, where ``plus-to-minus`` turned the width of a cast, ``PtpPeriodMsW +
+PtpRecipW``, into a negative one. It did not build and left the table, and a further draw of one PTP
+row with the same seed added row 76 in its place. A share of one is a control row, so the eight rows
+hold six control rows and two data path rows.
+
+Each row was run alone with ``run --every`` against a list of candidates and names the fastest test
+that killed it. The PTP rows ran the 18 tests of the PTP unit bench and the register rows the 20 tests
+of the four-channel register build, the seven ``regs_ptp`` tests among them. Row 74 ran the three
+tests of the PTP time base bench, ``timebase_reset``, ``timebase_glitch``, ``timebase_missing`` and
+``timebase_holdover``, and row 75 the PTP time base bench, ``servo_drift_limit`` and
+``timebase_reset``.
+
+===  ========  ==========================  ========================================  =====================  ====
+Row  Unit      File                        Fault                                     Killed by              Run
+===  ========  ==========================  ========================================  =====================  ====
+68   ptp       ``btm_ptp_clock.sv``        new addend applied before the crossing    ``ptp_latch``          1 s
+69   ptp       ``btm_ptp_generator.sv``    realign index loaded outside its stage    ``ptp_latch``          1 s
+71   ptp       ``btm_ptp_generator.sv``    reach0 never set                          ``ptp_latch``          1 s
+72   regs      ``btm_regs_time.sv``        NEXT_LABEL strobe only when refused       ``regs_apb_protocol``  1 s
+73   regs      ``btm_regs_apply.sv``       PTP period change inverted                ``regs_ptp_apply``     1 s
+74   timebase  ``btm_pulse_tracker.sv``    holdover candidate on every edge          ``timebase_holdover``  16 s
+75   servo     ``btm_servo.sv``            reciprocal valid from reset               ``servo_drift_limit``  1 s
+76   ptp       ``btm_ptp_capture.sv``      capture lost when the FIFO has room       ``ptp_pop``            1 s
+===  ========  ==========================  ========================================  =====================  ====
+
+Row 72 is also killed by ``regs_ptp_refused``, which writes NEXT_LABEL in PTP mode, and the row names
+both. Row 73 changes only the PTP grid check and the epoch label of a PTP period change, and of the 20
+register tests only ``regs_ptp_apply`` kills it. Row 74's line changed only because the tracker is
+held in PTP mode, and the held tracker takes no edge, so the PTP time base bench, ``timebase_reset``,
+``timebase_glitch`` and ``timebase_missing`` pass with it. Of the tests run, only
+``timebase_holdover``, which takes the tracker through holdover, kills it. Row 75 leaves reset with
+a reciprocal of zero marked valid, which the servo checker's ``ptp_recip_exact`` compares with the
+reciprocal of its zero addend in the first cycle after reset, so every bench with the servo kills it.
+
+The PTP changes moved the lines of rows 26, 30, 32, 33, 34, 51, 52, 53, 55, 62 and 66 without changing
+their text, and ``locate`` set them to the new lines.
+
+The table holds 73 rows, and rows 20 and 61 are waived as equivalent. The last run of the whole table,
+given in ``verification.rst`` (CI time), killed every row but the three waived ones. Row 67 and the
+eight rows of the seventh draw, each run alone (``scripts/btm_mutants.py run --ids``), are killed, so
+71 rows are killed. The whole
+table has not been run since row 64 was replaced.
 
 Running
 -------
@@ -132,9 +175,9 @@ mutant stage, and with it the run.
 
 Each row names the fastest test that kills it, a unit bench in every row. The candidates of each row
 (its unit's tests, and the smaller builds of the same bench) were run shortest first until one killed
-the fault, and every kill but row 67's (12 s) came within 8 s of run time. The rows of the registers
-unit (27 to 30) were not run for this choice and keep their list of tests, shortest first, so the
-runner still stops at the first that kills. Row 20 survives every candidate, as its waiver states.
+the fault, and every kill but those of rows 67 (12 s) and 74 (16 s) came within 8 s of run time. The
+rows of the registers unit (27 to 30) were not run for this choice and keep their list of tests,
+shortest first, so the runner still stops at the first that kills. Row 20 survives every candidate, as its waiver states.
 ``scripts/btm_mutants.py run --every`` runs every test of the selected rows and prints the time and
 result of each.
 

@@ -883,10 +883,12 @@ and a PTP event, ``local_run_i`` falling under PTP_COMMAND, SH_PULSE_PERIOD writ
 a pop and a capture, a set or a source change with a pulse), and asserts that a new period in PTP
 mode is only taken at a pulse on its grid, with the grid label. Each test runs in under 2,200 cycles.
 
-Every PTP test but ``regs_ptp_status`` passes (``make test-regs_ptp_NAME``). ``regs_ptp_status`` fails
-on a pulse with the synchronized bit set in the access cycle of the TIME_SOURCE write that enters PTP
-mode. The write is ordered first, so the pulse counts for LOCKED, but the unit ignores it and TIME_STATUS
-reads 0 instead of 0x4 until the next pulse.
+Every PTP test passes (``make test-regs_ptp_NAME``). ``regs_ptp_status`` first failed on a pulse with
+the synchronized bit set in the access cycle of the TIME_SOURCE write that enters PTP mode: the general
+rule orders a write before an event of its access cycle, so the test expected LOCKED, and the unit
+ignored the pulse. In the whole design the time base takes the new source a cycle later, so that pulse
+is still of the old source. The interface document now says so (Where requests meet), and the test
+expects TIME_STATUS to stay 0.
 
 Timing target
 -------------

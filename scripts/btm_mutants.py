@@ -71,6 +71,7 @@ UNIT_FILES = {
     "resampler": ["btm_resampler"],
     "local": ["btm_local_cfg"],
     "test": ["btm_test"],
+    "ptp": ["btm_ptp"],
 }
 
 

@@ -37,7 +37,21 @@ module btm_regs_chk
     input logic        [        31:0] ptp_addend_o,
     input logic                       ptp_sync_valid_o,
     input logic                       ptp_latch_o,
-    input logic                       ptp_pop_o
+    input logic                       ptp_pop_o,
+    input logic        [        11:0] paddr_i,
+    input logic                       psel_i,
+    input logic                       penable_i,
+    input logic                       pwrite_i,
+    input logic        [        31:0] pwdata_i,
+    input logic        [         3:0] pstrb_i,
+    input logic                       pready_o,
+    input logic                       pslverr_o,
+    input logic                       pulse_valid_i,
+    input btm_ptp_pkg::ptp_pulse_t    ptp_pulse_i,
+    input logic        [         9:0] shadow_pulse_period_o,
+    input logic                       ptp_captured_i,
+    input logic        [         1:0] ptp_lost_i,
+    input logic                       ptp_applied_i
 );
 
   logic       framer_generation_q;
@@ -248,6 +262,152 @@ module btm_regs_chk
       time_source_o
   ));
 
+  // PTP refusals, each refused write seen in its access cycle
+  logic [11:0] apb_word;
+  logic        apb_write_done;
+  logic        apb_write_refused;
+  logic        set_command;
+
+  assign apb_word = {paddr_i[11:2], 2'b00};
+  assign apb_write_done = psel_i && penable_i && pready_o && pwrite_i;
+  assign apb_write_refused = apb_write_done && pslverr_o && pstrb_i != '0;
+  assign set_command = apb_write_refused && apb_word == RegPtpCommand && pwdata_i[0] && pstrb_i[0];
+
+  c_ptp_set_ns_refused :
+  cover property (@(posedge clk) disable iff (!rst_ni)
+      apb_write_refused && apb_word == RegPtpSetNs);
+
+  c_ptp_command_refused_run :
+  cover property (@(posedge clk) disable iff (!rst_ni) set_command && cfg_o.run);
+
+  c_ptp_command_refused_local_run :
+  cover property (@(posedge clk) disable iff (!rst_ni) set_command && !cfg_o.run && local_run_i);
+
+  // local_run_i falls in the access cycle, still a transition on the registered input
+  c_ptp_command_refused_transition :
+  cover property (@(posedge clk) disable iff (!rst_ni)
+      set_command && !cfg_o.run && !local_run_i && local_run_q);
+
+  c_ptp_step_refused :
+  cover property (@(posedge clk) disable iff (!rst_ni) apb_write_refused && apb_word == RegPtpStep);
+
+  c_ptp_addend_refused :
+  cover property (@(posedge clk) disable iff (!rst_ni)
+      apb_write_refused && apb_word == RegPtpAddend);
+
+  c_time_source_refused_running :
+  cover property (@(posedge clk) disable iff (!rst_ni)
+      apb_write_refused && apb_word == RegTimeSource && !data_path_stopped);
+
+  c_time_source_refused_armed :
+  cover property (@(posedge clk) disable iff (!rst_ni)
+      apb_write_refused && apb_word == RegTimeSource && data_path_stopped && armed);
+
+  c_next_label_refused_ptp :
+  cover property (@(posedge clk) disable iff (!rst_ni)
+      apb_write_refused && apb_word == RegNextLabel && time_source_o);
+
+  // applies at a generator pulse, judged one cycle later: a refusal clears the arm without an epoch
+  logic              ptp_pulse_armed_q;
+  logic              period_illegal_q;
+  logic              period_change_q;
+  logic              grid_ok_q;
+  logic              grid_period_match_q;
+  logic              pulse_step_q;
+  logic [LabelW-1:0] grid_label_q;
+  logic              period_illegal;
+  logic              ptp_apply_refused;
+
+  assign period_illegal = shadow_pulse_period_o != '0 && (1000 % int'(shadow_pulse_period_o)) != 0;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ptp_pulse_armed_q   <= 1'b0;
+      period_illegal_q    <= 1'b0;
+      period_change_q     <= 1'b0;
+      grid_ok_q           <= 1'b0;
+      grid_period_match_q <= 1'b0;
+      pulse_step_q        <= 1'b0;
+      grid_label_q        <= '0;
+    end else begin
+      ptp_pulse_armed_q   <= armed && pulse_valid_i && time_source_o;
+      period_illegal_q    <= period_illegal;
+      period_change_q     <= shadow_pulse_period_o != cfg_o.pulse_period_ms;
+      grid_ok_q           <= ptp_pulse_i.grid_ok;
+      grid_period_match_q <= ptp_pulse_i.grid_period == shadow_pulse_period_o;
+      pulse_step_q        <= ptp_pulse_i.step;
+      grid_label_q        <= ptp_pulse_i.grid_label;
+    end
+  end
+
+  assign ptp_apply_refused = ptp_pulse_armed_q && !armed && !epoch_o;
+
+  c_ptp_apply_refused_period :
+  cover property (@(posedge clk) disable iff (!rst_ni) ptp_apply_refused && period_illegal_q);
+
+  c_ptp_apply_refused_grid_off :
+  cover property (@(posedge clk) disable iff (!rst_ni)
+      ptp_apply_refused && !period_illegal_q && period_change_q && !grid_ok_q);
+
+  c_ptp_apply_refused_grid_period :
+  cover property (@(posedge clk) disable iff (!rst_ni)
+      ptp_apply_refused && !period_illegal_q && period_change_q && grid_ok_q && !grid_period_match_q);
+
+  c_ptp_apply_refused_step :
+  cover property (@(posedge clk) disable iff (!rst_ni)
+      ptp_apply_refused && !period_change_q && pulse_step_q);
+
+  c_ptp_apply_new_period :
+  cover property (@(posedge clk) disable iff (!rst_ni)
+      epoch_o && ptp_pulse_armed_q && period_change_q);
+
+  a_ptp_apply_on_grid :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      epoch_o && ptp_pulse_armed_q && period_change_q |->
+      !period_illegal_q && grid_ok_q && grid_period_match_q && cfg_o.epoch_label == grid_label_q);
+
+  // requests that meet in one cycle
+  c_ptp_period_written_before_pulse :
+  cover property (@(posedge clk) disable iff (!rst_ni)
+      armed && pulse_valid_i && time_source_o && ptp_pulse_i.grid_ok &&
+      ptp_pulse_i.grid_period != shadow_pulse_period_o);
+
+  c_ptp_lost_with_clear :
+  cover property (@(posedge clk) disable iff (!rst_ni)
+      apb_write_done && apb_word == RegCounterClear && pwdata_i[0] && pstrb_i[0] && ptp_lost_i != '0);
+
+  c_ptp_lost_in_read :
+  cover property (@(posedge clk) disable iff (!rst_ni)
+      psel_i && penable_i && !pready_o && !pwrite_i && apb_word == RegPtpLost0 && ptp_lost_i[0]);
+
+  c_ptp_capture_with_clear :
+  cover property (@(posedge clk) disable iff (!rst_ni)
+      apb_write_done && apb_word == RegIrqStatus && pstrb_i[1] && pwdata_i[IrqPtpCapture] &&
+      ptp_captured_i);
+
+  c_ptp_lost_with_irq_clear :
+  cover property (@(posedge clk) disable iff (!rst_ni)
+      apb_write_done && apb_word == RegIrqStatus && pstrb_i[1] && pwdata_i[IrqPtpLost] &&
+      ptp_lost_i != '0);
+
+  c_ptp_applied_with_clear :
+  cover property (@(posedge clk) disable iff (!rst_ni)
+      apb_write_done && apb_word == RegIrqStatus && pstrb_i[1] && pwdata_i[IrqPtpApplied] &&
+      ptp_applied_i);
+
+  c_ptp_command_with_apply :
+  cover property (@(posedge clk) disable iff (!rst_ni)
+      apb_write_done && apb_word == RegPtpCommand && pwdata_i[0] && pstrb_i[0] && armed &&
+      pulse_valid_i);
+
+  c_time_source_with_pulse :
+  cover property (@(posedge clk) disable iff (!rst_ni)
+      apb_write_done && !pslverr_o && apb_word == RegTimeSource && pstrb_i[0] &&
+      pwdata_i[0] != time_source_o && pulse_valid_i);
+
+  c_ptp_pop_with_capture :
+  cover property (@(posedge clk) disable iff (!rst_ni) ptp_pop_o && ptp_captured_i);
+
   // engine reads stay inside the table
   a_group_delay_channel :
   assert property (@(posedge clk) disable iff (!rst_ni)
@@ -292,5 +452,19 @@ bind btm_regs btm_regs_chk #(
     .ptp_addend_o            (ptp_addend_o),
     .ptp_sync_valid_o        (ptp_sync_valid_o),
     .ptp_latch_o             (ptp_latch_o),
-    .ptp_pop_o               (ptp_pop_o)
+    .ptp_pop_o               (ptp_pop_o),
+    .paddr_i                 (paddr_i),
+    .psel_i                  (psel_i),
+    .penable_i               (penable_i),
+    .pwrite_i                (pwrite_i),
+    .pwdata_i                (pwdata_i),
+    .pstrb_i                 (pstrb_i),
+    .pready_o                (pready_o),
+    .pslverr_o               (pslverr_o),
+    .pulse_valid_i           (pulse_valid_i),
+    .ptp_pulse_i             (ptp_pulse_i),
+    .shadow_pulse_period_o   (shadow_pulse_period_o),
+    .ptp_captured_i          (ptp_captured_i),
+    .ptp_lost_i              (ptp_lost_i),
+    .ptp_applied_i           (ptp_applied_i)
 );

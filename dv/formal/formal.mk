@@ -47,6 +47,7 @@ regs_fv_$(1)_SRC := $$(REGS_FV_SRC)
 regs_fv_$(1)_BUILD := regs_fv_c4
 regs_fv_$(1)_PARAMS := -GNumChannels=4 -GNumModulators=2 -GMaxTaps=256
 regs_fv_$(1)_ARGS := +test=$(1)
+regs_fv_$(1)_CFLAGS := $$(REGS_CFLAGS)
 endef
 $(foreach t,apply coef reset_traffic apb_random,$(eval $(call regs_fv_test,$(t))))
 regs_fv_apply_CYCLES := 20000

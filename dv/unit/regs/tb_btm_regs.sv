@@ -449,17 +449,29 @@ module tb_btm_regs;
   int epochs = 0;
   int pulse_cycle = -10;
   logic [31:0] pulse_label_seen;
+  logic [31:0] pulse_epoch_label;
+
+  // in PTP mode an apply that changes the period takes the pulse's label in the new numbering
+  always @(negedge clk) begin
+    if (pulse_valid) begin
+      pulse_epoch_label = (time_source && shadow_pulse_period != cfg.pulse_period_ms) ?
+          ptp_pulse.grid_label : pulse.label;
+    end
+  end
 
   // an apply takes effect at the edge that ends its pulse cycle
   always @(posedge clk) begin
     if (rst_ni) begin
       if (epoch) begin
-        check(pulse_cycle == cycles - 1 && cfg.epoch_label == pulse_label_seen,
-              "epoch_o not in the cycle after its pulse");
+        check(pulse_cycle == cycles - 1 && cfg.epoch_label == pulse_label_seen, $sformatf(
+              "epoch_o not in the cycle after its pulse, or label %08h, expected %08h",
+              cfg.epoch_label,
+              pulse_label_seen
+              ));
       end
       if (pulse_valid) begin
         pulse_cycle = cycles;
-        pulse_label_seen = pulse.label;
+        pulse_label_seen = pulse_epoch_label;
       end
     end
   end
@@ -657,6 +669,13 @@ module tb_btm_regs;
     step              = 1'b0;
     lock_lost         = 1'b0;
     local_run         = 1'b0;
+    ptp_captured      = 1'b0;
+    ptp_lost          = '0;
+    ptp_applied       = 1'b0;
+    ptp_pending       = '0;
+    ptp_synchronized  = 1'b0;
+    ptp_addend_active = btm_ptp_pkg::PtpAddendNominal;
+    ptp_pulse         = '0;
     for (int c = 0; c < NumChannels; c++) begin
       gd_shadow[c]   = '0;
       gd_active[c]   = '0;
@@ -2336,6 +2355,1065 @@ module tb_btm_regs;
     rd_expect(RegWindow, 32'd0, "zero window");
   endtask
 
+  // PTP group
+
+  localparam logic [6:0] ReasonPtpPeriod = 7'b010_0000;
+  localparam logic [6:0] ReasonPtpGrid = 7'b100_0000;
+  localparam logic [6:0] ReasonLatePtp = 7'b001_0000;
+
+  // btm_ptp stand-in: the latch register shows noise for two cycles after latch_o and the chosen
+  // time from the third, and the capture FIFO pops at the edge that ends the pop cycle
+  btm_ptp_pkg::ptp_time_t ptp_time_next = '0;
+  btm_ptp_pkg::ptp_capture_t ptp_fifo[$];
+  int ptp_latch_cycle = -100;
+  int ptp_pop_cycle = -100;
+  int ptp_latches = 0;
+  int ptp_pops = 0;
+  int ptp_sets = 0;
+  int ptp_steps = 0;
+  int ptp_addends = 0;
+  int ptp_syncs = 0;
+
+  always @(negedge clk) begin
+    if (rst_ni && ptp_latch) begin
+      ptp_latch_cycle = cycles;
+      ptp_latches++;
+    end
+    if (rst_ni && ptp_pop) begin
+      ptp_pop_cycle = cycles;
+      ptp_pops++;
+    end
+  end
+
+  always @(posedge clk) begin
+    #0.1;
+    if (!rst_ni) begin
+      ptp_time = '0;
+      ptp_fifo.delete();
+      ptp_latch_cycle = -100;
+      ptp_pop_cycle   = -100;
+    end else begin
+      if (cycles - ptp_latch_cycle == 3) ptp_time = ptp_time_next;
+      else if (cycles - ptp_latch_cycle inside {1, 2}) begin
+        ptp_time = 110'({$urandom, $urandom, $urandom, $urandom});
+      end
+      if (cycles - ptp_pop_cycle == 1 && ptp_fifo.size() > 0) void'(ptp_fifo.pop_front());
+    end
+    ptp_capture = (ptp_fifo.size() > 0) ? ptp_fifo[0] : '0;
+    ptp_capture_count = 5'(ptp_fifo.size());
+  end
+
+  // the stored PTP registers as written on APB, and the strobes and outputs they must give; the
+  // monitor samples just after the falling edge, when the bench's inputs of the cycle are set
+  logic [31:0] ptp_reg[logic [11:0]];
+  bit apb_setup_q = 1'b0;
+  bit apb_done_q = 1'b0;
+  bit apb_write_q = 1'b0;
+  bit apb_error_q = 1'b0;
+  logic [11:0] apb_word_q = '0;
+  logic [31:0] apb_wdata_q = '0;
+  logic [3:0] apb_strb_q = '0;
+
+  function automatic logic [31:0] ptp_field_mask(input logic [11:0] word);
+    case (word)
+      RegPtpSetNs: return 32'h3fff_ffff;
+      RegPtpSetSecHi: return 32'h0000_ffff;
+      RegPtpSync, RegTimeSource: return 32'h1;
+      RegPtpEventEnable: return 32'h3;
+      RegShPulsePeriod: return 32'h3ff;
+      default: return 32'hffff_ffff;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] byte_mask(input logic [3:0] strb);
+    return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+  endfunction
+
+  // refusal of a merged value, judged before the field mask
+  function automatic bit ptp_value_refused(input logic [11:0] word, input logic [31:0] value);
+    case (word)
+      RegPtpSetNs: return value > 32'd999_999_999;
+      RegPtpStep:
+      return $signed(value) > 32'sd1_000_000_000 || $signed(value) < -32'sd1_000_000_000;
+      RegPtpAddend: return value < 32'h70b0_0000 || value > 32'h7150_0000;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  task automatic ptp_model_reset();
+    ptp_reg.delete();
+    ptp_reg[RegPtpSetNs] = '0;
+    ptp_reg[RegPtpSetSecLo] = '0;
+    ptp_reg[RegPtpSetSecHi] = '0;
+    ptp_reg[RegPtpStep] = '0;
+    ptp_reg[RegPtpAddend] = 32'h7100_0000;
+    ptp_reg[RegPtpSync] = '0;
+    ptp_reg[RegPtpEventEnable] = '0;
+    ptp_reg[RegTimeSource] = '0;
+    ptp_reg[RegShPulsePeriod] = 32'd1000;
+  endtask
+
+  function automatic bit accepted_q(input logic [11:0] word);
+    return apb_done_q && apb_write_q && !apb_error_q && apb_word_q == word && apb_strb_q != 0;
+  endfunction
+
+  always @(negedge clk) begin
+    #0.2;
+    if (!rst_ni) begin
+      ptp_model_reset();
+      apb_setup_q = 1'b0;
+      apb_done_q  = 1'b0;
+    end else begin
+      logic [11:0] word;
+      bit done;
+      word = {paddr[11:2], 2'b00};
+      done = psel && penable && pready;
+
+      // strobes in the cycle after the access cycle
+      check(ptp_set_valid == (accepted_q(RegPtpCommand) && apb_strb_q[0] && apb_wdata_q[0]),
+            $sformatf("ptp_set_valid_o %0d", ptp_set_valid));
+      if (ptp_set_valid) begin
+        ptp_sets++;
+        check(
+            ptp_set_time == {ptp_reg[RegPtpSetSecHi][15:0], ptp_reg[RegPtpSetSecLo],
+                               ptp_reg[RegPtpSetNs][29:0]},
+            $sformatf("ptp_set_time_o %h", ptp_set_time));
+      end
+      check(ptp_step_valid == accepted_q(RegPtpStep), $sformatf(
+            "ptp_step_valid_o %0d", ptp_step_valid));
+      if (ptp_step_valid) begin
+        ptp_steps++;
+        check(ptp_step_value == ptp_reg[RegPtpStep], $sformatf("ptp_step_o %08h", ptp_step_value));
+      end
+      check(ptp_addend_valid == accepted_q(RegPtpAddend), $sformatf(
+            "ptp_addend_valid_o %0d", ptp_addend_valid));
+      if (ptp_addend_valid) begin
+        ptp_addends++;
+        check(ptp_addend_value == ptp_reg[RegPtpAddend], $sformatf(
+              "ptp_addend_o %08h", ptp_addend_value));
+      end
+      check(ptp_sync_valid == accepted_q(RegPtpSync), $sformatf(
+            "ptp_sync_valid_o %0d", ptp_sync_valid));
+      if (ptp_sync_valid) begin
+        ptp_syncs++;
+        check(ptp_sync_value == ptp_reg[RegPtpSync][0], "ptp_sync_o");
+      end
+
+      // latch in the cycle after the setup cycle, pop in the last access cycle
+      check(ptp_latch == (apb_setup_q && !apb_write_q && apb_word_q == RegPtpTimeNs), $sformatf(
+            "ptp_latch_o %0d", ptp_latch));
+      check(ptp_pop == (done && !pwrite && word == RegPtpCaptureSecHi), $sformatf(
+            "ptp_pop_o %0d", ptp_pop));
+
+      // outputs driven by the registers
+      check(time_source == ptp_reg[RegTimeSource][0], "time_source_o");
+      check(ptp_event_enable == ptp_reg[RegPtpEventEnable][1:0], "ptp_event_enable_o");
+      check(shadow_pulse_period == ptp_reg[RegShPulsePeriod][9:0], "shadow_pulse_period_o");
+
+      if (done && pwrite && !pslverr && pstrb != 0 && ptp_reg.exists(word)) begin
+        ptp_reg[word] = ((ptp_reg[word] & ~byte_mask(pstrb)) | (pwdata & byte_mask(pstrb))) &
+            ptp_field_mask(word);
+      end
+      apb_setup_q = psel && !penable;
+      apb_done_q  = done;
+      apb_write_q = pwrite;
+      apb_error_q = pslverr;
+      apb_word_q  = word;
+      apb_wdata_q = pwdata;
+      apb_strb_q  = pstrb;
+    end
+  end
+
+  // one cycle of the unit's event strobes
+  task automatic ptp_strobe(input bit captured, input logic [1:0] lost, input bit applied);
+    ptp_captured = captured;
+    ptp_lost     = lost;
+    ptp_applied  = applied;
+    @(negedge clk);
+    ptp_captured = 1'b0;
+    ptp_lost     = '0;
+    ptp_applied  = 1'b0;
+  endtask
+
+  // a generator pulse as the time base passes it on
+  task automatic send_ptp_pulse(input logic [31:0] label, input bit grid_ok,
+                                input logic [31:0] grid_label, input logic [9:0] grid_period,
+                                input bit stepped = 1'b0, input bit synchronized = 1'b0);
+    ptp_pulse.label        = label;
+    ptp_pulse.grid_ok      = grid_ok;
+    ptp_pulse.grid_label   = grid_label;
+    ptp_pulse.grid_period  = grid_period;
+    ptp_pulse.timestamp    = cycle;
+    ptp_pulse.step         = stepped;
+    ptp_pulse.synchronized = synchronized;
+    ptp_pulse.addend       = ptp_addend_active;
+    send_pulse(label);
+  endtask
+
+  function automatic logic [31:0] capture_info(input btm_ptp_pkg::ptp_capture_t entry,
+                                               input bit valid);
+    return valid ? {8'd0, entry.lost1, entry.lost0, 5'd0, entry.lost, entry.event_index, 1'b1} : '0;
+  endfunction
+
+  function automatic btm_ptp_pkg::ptp_capture_t random_capture();
+    btm_ptp_pkg::ptp_capture_t entry;
+    entry = 112'({$urandom, $urandom, $urandom, $urandom});
+    entry.lost = entry.lost0 != 0 || entry.lost1 != 0;
+    return entry;
+  endfunction
+
+  // reset values, access types, field masks and merged byte strobes, with the strobes to btm_ptp
+  task automatic test_ptp_access();
+    logic [11:0] read_only[12];
+    logic [11:0] writable[8];
+    logic [31:0] expected[logic [11:0]];
+    int accepted = 0;
+    int refused = 0;
+    int partial = 0;
+    int sets_expected = 0;
+    int sets_before;
+    wait_group_delay_init();
+    read_only = '{
+        RegPtpTimeNs,
+        RegPtpTimeSecLo,
+        RegPtpTimeSecHi,
+        RegPtpTimeFrac,
+        RegPtpStatus,
+        RegPtpAddendActive,
+        RegPtpCaptureInfo,
+        RegPtpCaptureFrac,
+        RegPtpCaptureNs,
+        RegPtpCaptureSecLo,
+        RegPtpCaptureSecHi,
+        RegPtpLost0
+    };
+    writable = '{
+        RegPtpSetNs,
+        RegPtpSetSecLo,
+        RegPtpSetSecHi,
+        RegPtpStep,
+        RegPtpAddend,
+        RegPtpSync,
+        RegPtpEventEnable,
+        RegTimeSource
+    };
+
+    // reset values of the group
+    for (logic [11:0] a = RegPtpTimeNs; a <= RegTimeSource; a += 4) begin
+      logic [31:0] reset_value;
+      reset_value = (a == RegPtpAddend || a == RegPtpAddendActive) ? 32'h7100_0000 : '0;
+      rd_expect(a, reset_value, "PTP reset value");
+    end
+    check(ptp_latches == 1 && ptp_pops == 1, "one latch and one pop from the reads");
+
+    // read-only words refuse writes, also without strobes, and keep their value
+    foreach (read_only[i]) begin
+      wr_refused(read_only[i], 32'hffff_ffff);
+      wr_refused(read_only[i], 32'hffff_ffff, 4'h0);
+    end
+    wr_refused(RegPtpLost1, 32'h1);
+    rd_expect(RegPtpAddendActive, 32'h7100_0000, "after refused writes");
+    rd_expect(RegPtpLost1, 0, "after refused writes");
+    check(ptp_latches == 1 && ptp_pops == 1, "writes neither latch nor pop");
+
+    // field masks
+    wr(RegPtpSetSecLo, 32'hffff_ffff);
+    rd_expect(RegPtpSetSecLo, 32'hffff_ffff, "PTP_SET_SEC_LO mask");
+    wr(RegPtpSetSecHi, 32'hffff_ffff);
+    rd_expect(RegPtpSetSecHi, 32'h0000_ffff, "PTP_SET_SEC_HI mask");
+    wr(RegPtpSetNs, 32'd999_999_999);
+    rd_expect(RegPtpSetNs, 32'd999_999_999, "PTP_SET_NS largest");
+    wr(RegPtpSync, 32'hffff_ffff);
+    rd_expect(RegPtpSync, 32'h1, "PTP_SYNC mask");
+    wr(RegPtpEventEnable, 32'hffff_ffff);
+    rd_expect(RegPtpEventEnable, 32'h3, "PTP_EVENT_ENABLE mask");
+    wr(RegTimeSource, 32'hffff_fffe);
+    rd_expect(RegTimeSource, 32'h0, "TIME_SOURCE mask");
+    wr(RegTimeSource, 32'hffff_ffff);
+    rd_expect(RegTimeSource, 32'h1, "TIME_SOURCE mask");
+    wr(RegTimeSource, 32'h0);
+    wr(RegPtpStep, 32'hc465_3600);
+    rd_expect(RegPtpStep, 32'hc465_3600, "PTP_STEP -1e9");
+    wr(RegPtpAddend, 32'h7150_0000);
+    rd_expect(RegPtpAddend, 32'h7150_0000, "PTP_ADDEND largest");
+    idle(2);
+    check(ptp_steps == 1 && ptp_addends == 1 && ptp_syncs == 1, "one strobe per accepted write");
+
+    // PTP_COMMAND: write only, and lanes without a strobe taken as zero
+    sets_before = ptp_sets;
+    wr(RegPtpCommand, 32'h1);
+    rd_expect(RegPtpCommand, 0, "PTP_COMMAND reads zero");
+    wr(RegPtpCommand, 32'hffff_ffff, 4'b1110);
+    wr(RegPtpCommand, 32'h1, 4'b0000);
+    wr(RegPtpCommand, 32'hffff_fffe);
+    wr(RegPtpCommand, 32'hffff_ffff);
+    idle(2);
+    check(ptp_sets == sets_before + 2, $sformatf("sets %0d", ptp_sets - sets_before));
+
+    // random writes with strobes against the merged value and the limits
+    foreach (writable[i]) begin
+      logic [31:0] data;
+      rd(writable[i], data);
+      expected[writable[i]] = data;
+    end
+    repeat (400) begin
+      logic [11:0] word;
+      logic [31:0] value;
+      logic [31:0] merged;
+      logic [3:0] strb;
+      bit error;
+      bit refuse;
+      if ($urandom_range(0, 9) == 0) begin
+        value = $urandom;
+        strb  = 4'($urandom);
+        wr(RegPtpCommand, value, strb);
+        if (value[0] && strb[0]) sets_expected++;
+        continue;
+      end
+      word  = writable[$urandom_range(0, 7)];
+      value = $urandom;
+      case (word)
+        RegPtpSetNs: if ($urandom_range(0, 1) == 0) value = $urandom_range(0, 1_100_000_000);
+        RegPtpStep:
+        if ($urandom_range(0, 1) == 0)
+          value = 32'($urandom_range(0, 2_400_000_000) - 1_200_000_000);
+        RegPtpAddend:
+        if ($urandom_range(0, 1) == 0) value = 32'h70a0_0000 + $urandom_range(0, 32'hc0_0000);
+        default: ;
+      endcase
+      strb   = ($urandom_range(0, 2) == 0) ? 4'hf : 4'($urandom);
+      merged = (expected[word] & ~byte_mask(strb)) | (value & byte_mask(strb));
+      refuse = strb != 0 && ptp_value_refused(word, merged);
+      write_status(word, value, strb, error);
+      check(error == refuse, $sformatf(
+            "write %08h/%h to %03h: PSLVERR %0d", value, strb, word, error));
+      if (refuse) refused++;
+      else if (strb != 0) begin
+        expected[word] = merged & ptp_field_mask(word);
+        accepted++;
+        if (strb != 4'hf) partial++;
+      end
+      rd_expect(word, expected[word], "after a random write");
+    end
+    idle(2);
+    $display("random PTP writes: %0d accepted (%0d with partial strobes), %0d refused", accepted,
+             partial, refused);
+    check(accepted > 150 && partial > 60 && refused > 40, "random PTP writes coverage");
+    check(ptp_sets == sets_before + 2 + sets_expected, "sets from random commands");
+
+    // a reset returns the group and its outputs to their reset values
+    apply_reset();
+    wait_group_delay_init();
+    foreach (writable[i]) begin
+      rd_expect(writable[i], (writable[i] == RegPtpAddend) ? 32'h7100_0000 : 32'h0, "after reset");
+    end
+    check(time_source == 1'b0 && ptp_event_enable == '0, "outputs after reset");
+  endtask
+
+  // each refused write completes with PSLVERR and changes nothing
+  task automatic test_ptp_refused();
+    logic [31:0] status;
+    int strobes_before;
+    wait_group_delay_init();
+
+    // PTP_SET_NS above 999,999,999, also by a merge
+    wr(RegPtpSetNs, 32'd999_999_999);
+    wr_refused(RegPtpSetNs, 32'd1_000_000_000);
+    wr_refused(RegPtpSetNs, 32'h4000_0000);
+    wr_refused(RegPtpSetNs, 32'h8000_0001);
+    wr_refused(RegPtpSetNs, 32'h3c00_0000, 4'b1000);
+    wr_refused(RegPtpSetNs, 32'hc000_0000, 4'b1000);
+    rd_expect(RegPtpSetNs, 32'd999_999_999, "refused PTP_SET_NS kept");
+    wr(RegPtpSetNs, 32'h0000_0000, 4'b0001);
+    rd_expect(RegPtpSetNs, 32'h3b9a_c900, "PTP_SET_NS merged");
+
+    // PTP_STEP at and beyond +/-1e9
+    wr(RegPtpStep, 32'd1_000_000_000);
+    rd_expect(RegPtpStep, 32'd1_000_000_000, "step +1e9");
+    wr_refused(RegPtpStep, 32'd1_000_000_001);
+    wr_refused(RegPtpStep, 32'h8000_0000);
+    wr_refused(RegPtpStep, 32'h7fff_ffff);
+    rd_expect(RegPtpStep, 32'd1_000_000_000, "refused step kept");
+    wr(RegPtpStep, -32'sd1_000_000_000);
+    rd_expect(RegPtpStep, -32'sd1_000_000_000, "step -1e9");
+    wr_refused(RegPtpStep, -32'sd1_000_000_001);
+    wr_refused(RegPtpStep, 32'h0000_0000, 4'b0111);
+    rd_expect(RegPtpStep, -32'sd1_000_000_000, "refused step kept");
+    wr(RegPtpStep, 32'h0, 4'b1111);
+    wr_refused(RegPtpStep, 32'h3c00_0000, 4'b1000);
+    wr(RegPtpStep, 32'h3b00_0000, 4'b1000);
+    rd_expect(RegPtpStep, 32'h3b00_0000, "step merged");
+
+    // PTP_ADDEND at and beyond +/-500 ppm
+    wr(RegPtpAddend, 32'h70b0_0000);
+    rd_expect(RegPtpAddend, 32'h70b0_0000, "lowest addend");
+    wr_refused(RegPtpAddend, 32'h70af_ffff);
+    wr(RegPtpAddend, 32'h7150_0000);
+    rd_expect(RegPtpAddend, 32'h7150_0000, "highest addend");
+    wr_refused(RegPtpAddend, 32'h7150_0001);
+    wr_refused(RegPtpAddend, 32'h0000_0000);
+    wr_refused(RegPtpAddend, 32'h0000_0001, 4'b0001);
+    wr_refused(RegPtpAddend, 32'h7200_0000, 4'b1000);
+    rd_expect(RegPtpAddend, 32'h7150_0000, "refused addend kept");
+    wr(RegPtpAddend, 32'h0010_0000, 4'b0100);
+    rd_expect(RegPtpAddend, 32'h7110_0000, "addend merged");
+    idle(2);
+
+    // NEXT_LABEL only in GPS mode
+    wr(RegNextLabel, 32'h0000_0042);
+    wr(RegTimeSource, 32'h1);
+    strobes_before = next_label_strobes;
+    wr_refused(RegNextLabel, 32'h0000_0099);
+    wr_refused(RegNextLabel, 32'h0000_0099, 4'b0001);
+    idle(2);
+    check(next_label_strobes == strobes_before && next_label == 32'h42, "NEXT_LABEL in PTP mode");
+    rd_expect(RegNextLabel, 32'h42, "refused NEXT_LABEL kept");
+    wr(RegTimeSource, 32'h0);
+    wr(RegNextLabel, 32'h0000_0099);
+    idle(2);
+    check(next_label_strobes == strobes_before + 1 && next_label == 32'h99,
+          "NEXT_LABEL in GPS mode");
+
+    // TIME_SOURCE while an apply is armed; PTP_COMMAND is still accepted
+    strobes_before = ptp_sets;
+    wr(RegApplyLabel, 32'd50);
+    wr(RegCtrl, 32'h1);
+    wr_refused(RegTimeSource, 32'h1);
+    wr_refused(RegTimeSource, 32'h0);
+    wr_refused(RegTimeSource, 32'h0, 4'b0010);
+    wr(RegTimeSource, 32'h1, 4'b0000);
+    rd_expect(RegTimeSource, 0, "TIME_SOURCE kept while armed");
+    wr(RegPtpCommand, 32'h1);
+    wr(RegCtrl, 32'h2);
+    wr(RegTimeSource, 32'h1);
+    rd_expect(RegTimeSource, 1, "TIME_SOURCE after the cancel");
+    wr(RegTimeSource, 32'h0);
+    idle(2);
+    check(ptp_sets == strobes_before + 1, "set while armed");
+
+    // RUN active, first in the start's transition, then with the framer caught up
+    load_bank(1'b0, 1'b0, 64);
+    write_shadow(1'b1, 3'd0, 1'b0, 9'd200, 10'd1000);
+    apply_at(32'd60, 1'b1);
+    strobes_before = ptp_sets;
+    rd(RegStatus, status);
+    check(status[StatusTransition], "start transition");
+    wr_refused(RegPtpCommand, 32'h1);
+    wr_refused(RegTimeSource, 32'h1);
+    framer_follow();
+    idle(2);
+    rd(RegStatus, status);
+    check(!status[StatusTransition], "running");
+    wr_refused(RegPtpCommand, 32'h1);
+    wr_refused(RegPtpCommand, 32'hffff_ffff, 4'b0001);
+    wr(RegPtpCommand, 32'h0);
+    wr(RegPtpCommand, 32'h1, 4'b1110);
+    wr_refused(RegTimeSource, 32'h1);
+    wr_refused(RegTimeSource, 32'h0);
+    wr(RegTimeSource, 32'h1, 4'b0000);
+    rd_expect(RegTimeSource, 0, "TIME_SOURCE kept while running");
+
+    // the other PTP registers are not protected by RUN
+    wr(RegPtpStep, 32'd5);
+    wr(RegPtpAddend, 32'h7100_0010);
+    wr(RegPtpSync, 32'h1);
+    wr(RegPtpEventEnable, 32'h3);
+    wr(RegPtpSetNs, 32'd7);
+    wr(RegPtpSetSecLo, 32'd8);
+    rd_expect(RegPtpAddend, 32'h7100_0010, "PTP_ADDEND while running");
+
+    // stop with the local stages still running
+    local_run = 1'b1;
+    idle(2);
+    write_shadow(1'b0, 3'd0, 1'b0, 9'd200, 10'd1000);
+
+    // a set in the cycle of the stop's pulse is judged on the running state before it
+    wr(RegApplyLabel, 32'd61);
+    wr(RegCtrl, 32'h1);
+    wr_with_pulse(RegPtpCommand, 32'h1, 32'd61, 1'b1);
+    idle(2);
+    check(!cfg.run, "stop with the set");
+    rd(RegStatus, status);
+    check(status[StatusTransition] && !status[StatusArmed], "stop tail");
+    wr_refused(RegPtpCommand, 32'h1);
+    wr_refused(RegTimeSource, 32'h1);
+
+    // local_run_i falls in the access cycle: still judged as a transition
+    fork
+      wr_refused(RegPtpCommand, 32'h1);
+      begin
+        idle(1);
+        local_run = 1'b0;
+        #0.1 check(psel && penable && pready, "local_run_i fall outside the access cycle");
+      end
+    join
+    local_run = 1'b1;
+    idle(3);
+    fork
+      wr_refused(RegTimeSource, 32'h1);
+      begin
+        idle(1);
+        local_run = 1'b0;
+      end
+    join
+    local_run = 1'b1;
+    idle(3);
+
+    // local_run_i falls in the setup cycle: the access cycle is the second with it low
+    fork
+      wr(RegPtpCommand, 32'h1);
+      local_run = 1'b0;
+    join
+    idle(2);
+    check(ptp_sets == strobes_before + 1, $sformatf(
+          "sets while not stopped: %0d", ptp_sets - strobes_before - 1));
+    wr(RegTimeSource, 32'h1);
+    rd_expect(RegTimeSource, 1, "TIME_SOURCE once stopped");
+    wr(RegTimeSource, 32'h0);
+
+    // a set in the cycle of a start's pulse is judged on the stopped state before it
+    strobes_before = ptp_sets;
+    write_shadow(1'b1, 3'd0, 1'b0, 9'd200, 10'd1000);
+    wr(RegApplyLabel, 32'd62);
+    wr(RegCtrl, 32'h1);
+    wr_with_pulse(RegPtpCommand, 32'h1, 32'd62);
+    idle(2);
+    check(cfg.run && ptp_sets == strobes_before + 1, "set with the start's pulse");
+  endtask
+
+  // PTP_TIME_NS latches the time, with three wait states; the other words return the latched parts
+  task automatic test_ptp_time();
+    logic [31:0] data;
+    bit error;
+    int waits;
+    bit aborted;
+    int latches_before;
+    int pick;
+    wait_group_delay_init();
+    rd_expect(RegPtpTimeSecLo, 0, "latched seconds before the first read");
+    rd_expect(RegPtpTimeSecHi, 0, "latched seconds before the first read");
+    rd_expect(RegPtpTimeFrac, 0, "latched fraction before the first read");
+    check(ptp_latches == 0, "latch without a PTP_TIME_NS read");
+
+    repeat (40) begin
+      btm_ptp_pkg::ptp_time_t value;
+      value.sec = {$urandom, $urandom};
+      value.ns = 30'($urandom_range(0, 999_999_999));
+      value.frac = $urandom;
+      ptp_time_next = value;
+      latches_before = ptp_latches;
+      apb(1'b0, RegPtpTimeNs | 12'($urandom_range(0, 3)), '0, '0, data, error, waits, aborted);
+      check(!error && waits == 3, $sformatf("PTP_TIME_NS read: %0d waits", waits));
+      check(data == {2'b00, value.ns}, $sformatf("PTP_TIME_NS %08h, expected %08h", data, value.ns
+            ));
+      check(ptp_latches == latches_before + 1, "one latch per read");
+
+      // a time chosen for the next latch is not seen before it
+      ptp_time_next = '0;
+      repeat (4) begin
+        pick = $urandom_range(0, 3);
+        case (pick)
+          0: rd_expect(RegPtpTimeSecLo, value.sec[31:0], "latched seconds");
+          1: rd_expect(RegPtpTimeSecHi, 32'(value.sec[47:32]), "latched upper seconds");
+          2: rd_expect(RegPtpTimeFrac, value.frac, "latched fraction");
+          default: rd_expect(RegPtpStatus, 0, "another register between the reads");
+        endcase
+        if ($urandom_range(0, 1) == 0) idle($urandom_range(1, 3));
+      end
+      rd_expect(RegPtpTimeSecLo, value.sec[31:0], "latched seconds");
+      rd_expect(RegPtpTimeSecHi, 32'(value.sec[47:32]), "latched upper seconds");
+      rd_expect(RegPtpTimeFrac, value.frac, "latched fraction");
+    end
+
+    // back to back, and ordinary reads keep one wait state
+    for (int i = 0; i < 3; i++) begin
+      ptp_time_next.ns = 30'(i + 7);
+      apb(1'b0, RegPtpTimeNs, '0, '0, data, error, waits, aborted);
+      check(waits == 3 && data == 32'(i + 7), $sformatf("back-to-back PTP_TIME_NS: %0d waits", waits
+            ));
+    end
+    apb(1'b0, RegPtpTimeFrac, '0, '0, data, error, waits, aborted);
+    check(waits == 1 && !error, "PTP_TIME_FRAC has one wait state");
+
+    // a write to PTP_TIME_NS is refused without waits and latches nothing
+    latches_before = ptp_latches;
+    apb(1'b1, RegPtpTimeNs, 32'h1, 4'hf, data, error, waits, aborted);
+    check(error && waits == 0, $sformatf("write to PTP_TIME_NS: error %0d, %0d waits", error, waits
+          ));
+    idle(4);
+    check(ptp_latches == latches_before, "latch from a write");
+  endtask
+
+  // capture words of the head entry, the pop on PTP_CAPTURE_SEC_HI only, an empty FIFO
+  task automatic test_ptp_capture();
+    btm_ptp_pkg::ptp_capture_t entries[$];
+    logic [11:0] words[4];
+    int pops_before;
+    int pick;
+    wait_group_delay_init();
+    words = '{RegPtpCaptureInfo, RegPtpCaptureFrac, RegPtpCaptureNs, RegPtpCaptureSecLo};
+
+    // empty: every word zero, the pop strobed and harmless
+    foreach (words[i]) rd_expect(words[i], 0, "empty FIFO");
+    rd_expect(RegPtpCaptureSecHi, 0, "empty FIFO");
+    rd_expect(RegPtpStatus, 0, "empty FIFO");
+    check(ptp_pops == 1, "pop of the empty FIFO");
+
+    // three entries, then a full FIFO
+    for (int round = 0; round < 2; round++) begin
+      int count;
+      count = (round == 0) ? 3 : 16;
+      entries.delete();
+      for (int i = 0; i < count; i++) begin
+        btm_ptp_pkg::ptp_capture_t entry;
+        entry = random_capture();
+        if (i == 1) begin
+          entry.lost0 = 8'd255;
+          entry.lost1 = 8'd0;
+          entry.lost  = 1'b1;
+        end
+        if (i == 2) begin
+          entry.lost0 = 8'd0;
+          entry.lost1 = 8'd0;
+          entry.lost  = 1'b0;
+        end
+        entries.push_back(entry);
+        ptp_fifo.push_back(entry);
+      end
+      idle(2);
+      while (entries.size() > 0) begin
+        btm_ptp_pkg::ptp_capture_t head;
+        head = entries[0];
+        rd_expect(RegPtpStatus, {19'd0, 5'(entries.size()), 8'd0}, "entries held");
+        pops_before = ptp_pops;
+        repeat (6) begin
+          pick = $urandom_range(0, 3);
+          case (pick)
+            0: rd_expect(RegPtpCaptureInfo, capture_info(head, 1'b1), "PTP_CAPTURE_INFO");
+            1: rd_expect(RegPtpCaptureFrac, 32'(head.frac), "PTP_CAPTURE_FRAC");
+            2: rd_expect(RegPtpCaptureNs, 32'(head.ns), "PTP_CAPTURE_NS");
+            default: rd_expect(RegPtpCaptureSecLo, head.sec[31:0], "PTP_CAPTURE_SEC_LO");
+          endcase
+        end
+        wr_refused(RegPtpCaptureSecHi, 32'h1);
+        check(ptp_pops == pops_before, "pop from another word or a write");
+        rd_expect(RegPtpCaptureSecHi, 32'(head.sec[47:32]), "PTP_CAPTURE_SEC_HI");
+        check(ptp_pops == pops_before + 1, "pop from PTP_CAPTURE_SEC_HI");
+        void'(entries.pop_front());
+      end
+      foreach (words[i]) rd_expect(words[i], 0, "FIFO emptied");
+      rd_expect(RegPtpStatus, 0, "FIFO emptied");
+    end
+
+    // an entry written in the cycle of a pop goes behind the popped one
+    begin
+      btm_ptp_pkg::ptp_capture_t first;
+      btm_ptp_pkg::ptp_capture_t second;
+      first  = random_capture();
+      second = random_capture();
+      ptp_fifo.push_back(first);
+      idle(2);
+      fork
+        rd_expect(RegPtpCaptureSecHi, 32'(first.sec[47:32]), "pop that meets a write");
+        begin
+          idle(2);
+          #0.1 check(ptp_pop, "entry written outside the pop cycle");
+          ptp_fifo.push_back(second);
+          ptp_strobe(1'b1, 2'b00, 1'b0);
+        end
+      join
+      idle(1);
+      rd_expect(RegPtpStatus, 32'h100, "one entry after the pop");
+      rd_expect(RegPtpCaptureNs, 32'(second.ns), "entry written with the pop");
+      rd_expect(RegPtpCaptureSecHi, 32'(second.sec[47:32]), "entry written with the pop");
+    end
+  endtask
+
+  // one interrupt source of the PTP unit alone, then a clear of its bit that meets a new event
+  task automatic check_ptp_source(input int unsigned source, input bit captured,
+                                  input logic [1:0] lost, input bit applied);
+    logic [31:0] irq_bit;
+    string name;
+    irq_bit = 32'd1 << source;
+    name = $sformatf("interrupt %0d", source);
+    wr(RegIrqStatus, 32'hffff);
+    wr(RegIrqEnable, irq_bit);
+    ptp_strobe(captured, lost, applied);
+    check(!irq, {name, ": irq_o before its status bit"});
+    idle(1);
+    check(irq, {name, ": irq_o"});
+    rd_expect(RegIrqStatus, irq_bit, name);
+    wr(RegIrqEnable, 32'hffff & ~irq_bit);
+    idle(1);
+    check(!irq, {name, ": irq_o with the source masked"});
+    fork
+      wr(RegIrqStatus, irq_bit);
+      begin
+        idle(1);
+        #0.1 check(psel && penable && pready, {name, ": event outside the access cycle"});
+        ptp_strobe(captured, lost, applied);
+      end
+    join
+    rd_expect(RegIrqStatus, irq_bit, {name, " kept through its clear"});
+    wr(RegIrqStatus, irq_bit);
+    rd_expect(RegIrqStatus, 0, {name, " cleared"});
+  endtask
+
+  // PTP_LOST0/1, COUNTER_CLEAR and the three PTP interrupts
+  task automatic test_ptp_events();
+    wait_group_delay_init();
+
+    // a loss counts per input and cycle
+    repeat (3) ptp_strobe(1'b0, 2'b01, 1'b0);
+    repeat (2) ptp_strobe(1'b0, 2'b10, 1'b0);
+    ptp_strobe(1'b0, 2'b11, 1'b0);
+    idle(1);
+    rd_expect(RegPtpLost0, 4, "input 0 losses");
+    rd_expect(RegPtpLost1, 3, "input 1 losses");
+    expect_counts(0, 0, "PTP losses count nowhere else");
+    rd_expect(RegIrqStatus, 32'h4000, "PTP_LOST alone");
+
+    // a read returns the count before an event in its first access cycle
+    fork
+      rd_expect(RegPtpLost0, 4, "loss in the first access cycle");
+      begin
+        idle(1);
+        ptp_strobe(1'b0, 2'b01, 1'b0);
+      end
+    join
+    rd_expect(RegPtpLost0, 5, "after the loss");
+
+    // COUNTER_CLEAR clears both, and a loss in its access cycle counts
+    wr(RegCounterClear, 32'h1, 4'b1110);
+    rd_expect(RegPtpLost0, 5, "clear needs byte lane 0");
+    fork
+      wr(RegCounterClear, 32'h1);
+      begin
+        idle(1);
+        #0.1 check(psel && penable && pready, "loss outside the clear's access cycle");
+        ptp_strobe(1'b0, 2'b11, 1'b0);
+      end
+    join
+    rd_expect(RegPtpLost0, 1, "loss with the clear");
+    rd_expect(RegPtpLost1, 1, "loss with the clear");
+    wr(RegCounterClear, 32'h1);
+    rd_expect(RegPtpLost0, 0, "cleared");
+    rd_expect(RegPtpLost1, 0, "cleared");
+
+    // saturation, from values set up through the hierarchy
+    u_dut.u_events.u_ptp_lost0.count_q = 32'hffff_fffd;
+    u_dut.u_events.u_ptp_lost1.count_q = 32'hffff_fffe;
+    repeat (3) ptp_strobe(1'b0, 2'b11, 1'b0);
+    rd_expect(RegPtpLost0, 32'hffff_ffff, "input 0 saturated");
+    rd_expect(RegPtpLost1, 32'hffff_ffff, "input 1 saturated");
+    wr(RegCounterClear, 32'h1);
+    rd_expect(RegPtpLost0, 0, "cleared from saturation");
+    rd_expect(RegPtpLost1, 0, "cleared from saturation");
+
+    // interrupts 13 to 15
+    check_ptp_source(IrqPtpCapture, 1'b1, 2'b00, 1'b0);
+    check_ptp_source(IrqPtpLost, 1'b0, 2'b01, 1'b0);
+    check_ptp_source(IrqPtpLost, 1'b0, 2'b10, 1'b0);
+    check_ptp_source(IrqPtpApplied, 1'b0, 2'b00, 1'b1);
+    wr(RegCounterClear, 32'h1);
+    wr(RegIrqEnable, 32'hffff);
+    ptp_strobe(1'b1, 2'b11, 1'b1);
+    idle(1);
+    check(irq, "irq_o from the PTP sources");
+    rd_expect(RegIrqStatus, 32'he000, "every PTP source");
+    rd_expect(RegPtpLost0, 1, "loss with the other events");
+    rd_expect(RegPtpLost1, 1, "loss with the other events");
+    wr(RegIrqStatus, 32'h0000_e000, 4'b1101);
+    rd_expect(RegIrqStatus, 32'he000, "clear needs byte lane 1");
+    wr(RegIrqStatus, 32'h0000_e000);
+    rd_expect(RegIrqStatus, 0, "cleared");
+    idle(1);
+    check(!irq, "irq_o after the clear");
+  endtask
+
+  // PTP_STATUS, PTP_ADDEND_ACTIVE, and TIME_STATUS with the readouts in PTP mode
+  task automatic test_ptp_status();
+    logic source = 1'b0;
+    logic [31:0] freq;
+    wait_group_delay_init();
+    repeat (40) begin
+      int count;
+      ptp_pending       = 3'($urandom);
+      ptp_synchronized  = 1'($urandom);
+      ptp_addend_active = $urandom;
+      count             = $urandom_range(0, 16);
+      ptp_fifo.delete();
+      repeat (count) ptp_fifo.push_back(random_capture());
+      if ($urandom_range(0, 1) == 0) begin
+        source = 1'($urandom);
+        wr(RegTimeSource, 32'(source));
+      end
+      idle(2);
+      rd_expect(RegPtpStatus, {19'd0, 5'(count), 3'd0, source, ptp_synchronized, ptp_pending},
+                "PTP_STATUS");
+      rd_expect(RegPtpAddendActive, ptp_addend_active, "PTP_ADDEND_ACTIVE");
+      rd_expect(RegPtpCaptureInfo, (count != 0) ? capture_info(ptp_fifo[0], 1'b1) : 32'h0,
+                "PTP_CAPTURE_INFO.VALID");
+    end
+    ptp_fifo.delete();
+    wr(RegTimeSource, 32'h0);
+
+    // PTP mode with the status the time base gives: servo idle, the last context's lock
+    freq = 32'h0123_4567;
+    servo_status = '0;
+    servo_status.mode = ServoIdle;
+    servo_status.locked = 1'b1;
+    servo_status.freq_error = freq;
+    tracking = 1'b0;
+    holdover = 1'b0;
+    send_ptp_pulse(32'd5, 1'b1, 32'd5, 10'd1000, 1'b0, 1'b1);
+    wr(RegTimeSource, 32'h1);
+    rd_expect(RegTimeStatus, 32'h0, "LOCKED before the first pulse in PTP mode");
+    send_ptp_pulse(32'd6, 1'b1, 32'd6, 10'd1000, 1'b0, 1'b1);
+    servo_status.locked = 1'b0;
+    rd_expect(RegTimeStatus, 32'h4, "LOCKED from the pulse's synchronized bit");
+    ptp_pulse.synchronized = 1'b0;
+    rd_expect(RegTimeStatus, 32'h4, "LOCKED taken only at a pulse");
+    send_ptp_pulse(32'd7, 1'b1, 32'd7, 10'd1000, 1'b0, 1'b0);
+    servo_status.locked = 1'b1;
+    rd_expect(RegTimeStatus, 32'h0, "LOCKED cleared by a pulse");
+    rd_expect(RegFreqError, freq, "FREQ_ERROR in PTP mode");
+    rd_expect(RegPhaseError, 0, "PHASE_ERROR in PTP mode");
+    rd_expect(RegDrift, 0, "DRIFT in PTP mode");
+    rd_expect(RegSlewRemaining, 0, "SLEW_REMAINING in PTP mode");
+    send_ptp_pulse(32'd8, 1'b1, 32'd8, 10'd1000, 1'b0, 1'b1);
+    rd_expect(RegLastLabel, 32'd8, "LAST_LABEL from the generator's pulse");
+
+    // inputs the time base does not give in PTP mode are not shown either
+    tracking                    = 1'b1;
+    holdover                    = 1'b1;
+    servo_status.mode           = ServoTrack;
+    servo_status.slewing        = 1'b1;
+    servo_status.locked         = 1'b0;
+    servo_status.phase_error    = 32'h1111_1111;
+    servo_status.drift          = 32'h2222_2222;
+    servo_status.slew_remaining = 32'h3333_3333;
+    rd_expect(RegTimeStatus, 32'h4, "TIME_STATUS in PTP mode, other inputs active");
+    rd_expect(RegPhaseError, 0, "PHASE_ERROR in PTP mode, servo input active");
+    rd_expect(RegDrift, 0, "DRIFT in PTP mode, servo input active");
+    rd_expect(RegSlewRemaining, 0, "SLEW_REMAINING in PTP mode, servo input active");
+
+    // back in GPS mode every input is shown again
+    wr(RegTimeSource, 32'h0);
+    rd_expect(RegTimeStatus, 32'h2b, "TIME_STATUS in GPS mode");
+    rd_expect(RegPhaseError, 32'h1111_1111, "PHASE_ERROR in GPS mode");
+    rd_expect(RegDrift, 32'h2222_2222, "DRIFT in GPS mode");
+    rd_expect(RegSlewRemaining, 32'h3333_3333, "SLEW_REMAINING in GPS mode");
+
+    // a pulse before the source changes does not count for the new PTP mode
+    servo_status = '0;
+    tracking     = 1'b0;
+    holdover     = 1'b0;
+    send_ptp_pulse(32'd9, 1'b1, 32'd9, 10'd1000, 1'b0, 1'b1);
+    wr(RegTimeSource, 32'h1);
+    rd_expect(RegTimeStatus, 32'h0, "LOCKED after the source is set again");
+    wr(RegTimeSource, 32'h0);
+
+    // a pulse in the setup or the access cycle of the TIME_SOURCE write belongs to the old source
+    fork
+      wr(RegTimeSource, 32'h1);
+      send_ptp_pulse(32'd10, 1'b1, 32'd10, 10'd1000, 1'b0, 1'b1);
+    join
+    rd_expect(RegTimeStatus, 32'h0, "pulse in the setup cycle of the TIME_SOURCE write");
+    wr(RegTimeSource, 32'h0);
+    fork
+      wr(RegTimeSource, 32'h1);
+      begin
+        idle(1);
+        #0.1 check(psel && penable && pready, "pulse outside the access cycle");
+        send_ptp_pulse(32'd11, 1'b1, 32'd11, 10'd1000, 1'b0, 1'b1);
+      end
+    join
+    rd_expect(RegTimeStatus, 32'h0, "pulse in the access cycle of the TIME_SOURCE write");
+    wr(RegTimeSource, 32'h0);
+
+    // a read returns the inputs of its first access cycle
+    fork
+      rd_expect(RegPtpAddendActive, 32'h7100_0001, "input of the first access cycle");
+      begin
+        ptp_addend_active = 32'h7100_0000;
+        idle(1);
+        ptp_addend_active = 32'h7100_0001;
+        idle(1);
+        ptp_addend_active = 32'h7100_0002;
+      end
+    join
+    fork
+      rd_expect(RegPtpStatus, 32'h0000_000a, "input of the first access cycle");
+      begin
+        ptp_pending      = 3'd1;
+        ptp_synchronized = 1'b0;
+        idle(1);
+        ptp_pending      = 3'd2;
+        ptp_synchronized = 1'b1;
+        idle(1);
+        ptp_pending      = 3'd4;
+        ptp_synchronized = 1'b0;
+      end
+    join
+  endtask
+
+  // an apply at its pulse in PTP mode, with the grid fields of that pulse
+  task automatic ptp_apply_at(input logic [31:0] label, input bit grid_ok,
+                              input logic [31:0] grid_label, input logic [9:0] grid_period,
+                              input bit expect_done, input logic [6:0] expect_reasons,
+                              input bit stepped = 1'b0);
+    logic [31:0] status;
+    logic [31:0] errors_before;
+    int epochs_before;
+    rd(RegConfigErrorCount, errors_before);
+    wr(RegIrqStatus, 32'hffff);
+    wr(RegApplyLabel, label);
+    wr(RegCtrl, 32'h1);
+    epochs_before = epochs;
+    send_ptp_pulse(label - 1, grid_ok, grid_label - 1, grid_period);
+    idle(2);
+    rd(RegStatus, status);
+    check(status[StatusArmed] && epochs == epochs_before, "a pulse before the label waits");
+    send_ptp_pulse(label, grid_ok, grid_label, grid_period, stepped);
+    idle(2);
+    check(epochs == epochs_before + int'(expect_done), $sformatf(
+          "apply at %0d: %0d epochs", label, epochs - epochs_before));
+    rd(RegIrqStatus, status);
+    check(status[IrqApplyDone] == expect_done && status[IrqConfigError] == !expect_done, $sformatf(
+          "apply interrupts %04h", status));
+    rd(RegStatus, status);
+    check(!status[StatusArmed], "arm cleared by the apply");
+    check(status[StatusReasons+:7] == expect_reasons, $sformatf(
+          "refusal reasons %07b, expected %07b", status[StatusReasons+:7], expect_reasons));
+    rd_expect(RegConfigErrorCount, errors_before + 32'(!expect_done), "refused applies");
+  endtask
+
+  // applies in PTP mode: the period rules, the epoch label of a new period, a skipped label
+  task automatic test_ptp_apply();
+    logic [31:0] status;
+    logic [31:0] errors_before;
+    wait_group_delay_init();
+    model_cfg_reset();
+
+    // GPS mode ignores the grid fields and takes any legal period
+    write_shadow(1'b0, 3'd0, 1'b0, 9'd200, 10'd3);
+    ptp_apply_at(32'd10, 1'b0, 32'd0, 10'd0, 1'b1, '0);
+    model_apply(1'b0, 3'd0, 1'b0, 9'd200, 10'd3, 32'd10);
+    check_cfg("GPS apply of 3 ms off the grid");
+
+    // PTP mode: the period in force does not divide 1000 ms
+    wr(RegTimeSource, 32'h1);
+    ptp_apply_at(32'd20, 1'b0, 32'd0, 10'd0, 1'b0, ReasonPtpPeriod);
+    wr(RegShPhase, 32'd11);
+    ptp_apply_at(32'd21, 1'b0, 32'd0, 10'd0, 1'b0, ReasonPtpPeriod);
+
+    // a new period that does not divide 1000 ms is off its grid as well
+    wr(RegShPulsePeriod, 32'd7);
+    ptp_apply_at(32'd30, 1'b0, 32'd0, 10'd0, 1'b0, ReasonPtpPeriod | ReasonPtpGrid);
+
+    // a new period at a pulse off its grid, and at a pulse that applies a step
+    wr(RegShPulsePeriod, 32'd500);
+    ptp_apply_at(32'd40, 1'b0, 32'd0, 10'd500, 1'b0, ReasonPtpGrid);
+    ptp_apply_at(32'd41, 1'b0, 32'd0, 10'd500, 1'b0, ReasonPtpGrid, 1'b1);
+
+    // grid fields formed for another shadow period
+    ptp_apply_at(32'd42, 1'b1, 32'd84, 10'd250, 1'b0, ReasonPtpGrid);
+
+    // SH_PULSE_PERIOD written between a crossing and its pulse: the grid is the old shadow's
+    rd(RegConfigErrorCount, errors_before);
+    wr(RegApplyLabel, 32'd50);
+    wr(RegCtrl, 32'h1);
+    send_ptp_pulse(32'd49, 1'b1, 32'd98, 10'd500);
+    idle(2);
+    ptp_pulse.grid_label  = 32'd100;
+    ptp_pulse.grid_period = 10'd500;
+    ptp_pulse.grid_ok     = 1'b1;
+    wr(RegShPulsePeriod, 32'd250);
+    send_ptp_pulse(32'd50, 1'b1, 32'd100, 10'd500);
+    idle(2);
+    rd(RegStatus, status);
+    check(!status[StatusArmed] && status[StatusReasons+:7] == ReasonPtpGrid, $sformatf(
+          "period written before its pulse: status %08h", status));
+    rd_expect(RegConfigErrorCount, errors_before + 1, "refused applies");
+    check_cfg("refusals in PTP mode");
+
+    // accepted at a boundary of the new period, with the label in its numbering
+    ptp_apply_at(32'd60, 1'b1, 32'h0001_2345, 10'd250, 1'b1, '0);
+    model_apply(1'b0, 3'd0, 1'b0, 9'd11, 10'd250, 32'h0001_2345);
+    check_cfg("new period in PTP mode");
+
+    // the period kept: a stepped pulse is accepted and keeps its own label
+    wr(RegShPhase, 32'd12);
+    wr(RegShRate, 32'd2);
+    ptp_apply_at(32'd70, 1'b0, 32'd0, 10'd250, 1'b1, '0, 1'b1);
+    model_apply(1'b0, 3'd2, 1'b0, 9'd12, 10'd250, 32'd70);
+    check_cfg("same period at a stepped pulse");
+
+    // a PTP refusal together with the rules of every mode
+    wr(RegShPulsePeriod, 32'd125);
+    wr(RegShRate, 32'd5);
+    ptp_apply_at(32'd75, 1'b1, 32'd300, 10'd250, 1'b0,
+                 ReasonPtpGrid | 7'(ReasonNotWhole) | 7'(ReasonRate));
+    wr(RegShRate, 32'd3);
+    ptp_apply_at(32'd76, 1'b1, 32'd304, 10'd125, 1'b0, 7'(ReasonNotWhole));
+    wr(RegShRate, 32'd2);
+    wr(RegShPulsePeriod, 32'd250);
+
+    // SH_PULSE_PERIOD written in the pulse cycle is judged against the grid of the old shadow
+    rd(RegConfigErrorCount, errors_before);
+    wr(RegApplyLabel, 32'd78);
+    wr(RegCtrl, 32'h1);
+    fork
+      wr(RegShPulsePeriod, 32'd125);
+      begin
+        idle(1);
+        #0.1 check(psel && penable && pready, "pulse outside the access cycle");
+        send_ptp_pulse(32'd78, 1'b1, 32'd156, 10'd250);
+      end
+    join
+    idle(2);
+    rd(RegStatus, status);
+    check(!status[StatusArmed] && status[StatusReasons+:7] == ReasonPtpGrid, $sformatf(
+          "period written in the pulse cycle: status %08h", status));
+    rd_expect(RegConfigErrorCount, errors_before + 1, "refused applies");
+    wr(RegShPulsePeriod, 32'd250);
+
+    // an armed label skipped by a step is refused as late, also with a new period
+    for (int round = 0; round < 2; round++) begin
+      int epochs_before;
+      if (round == 1) wr(RegShPulsePeriod, 32'd500);
+      rd(RegConfigErrorCount, errors_before);
+      wr(RegIrqStatus, 32'hffff);
+      wr(RegApplyLabel, 32'd80 + 32'(round * 10));
+      wr(RegCtrl, 32'h1);
+      epochs_before = epochs;
+      send_ptp_pulse(32'd79 + 32'(round * 10), 1'b1, 32'd79, 10'(round ? 500 : 250));
+      idle(2);
+      rd_expect(RegCtrl, 32'h1, "armed before the step");
+      send_ptp_pulse(32'd83 + 32'(round * 10), 1'b0, 32'd0, 10'(round ? 500 : 250), 1'b1);
+      idle(2);
+      rd(RegStatus, status);
+      check(!status[StatusArmed] && status[StatusReasons+:7] == ReasonLatePtp, $sformatf(
+            "label skipped by a step: status %08h", status));
+      rd(RegIrqStatus, status);
+      check(status[IrqConfigError] && !status[IrqApplyDone], "CONFIG_ERROR for a skipped label");
+      rd_expect(RegConfigErrorCount, errors_before + 1, "skipped label counted");
+      send_ptp_pulse(32'd80 + 32'(round * 10), 1'b1, 32'd80, 10'(round ? 500 : 250));
+      idle(2);
+      rd_expect(RegConfigErrorCount, errors_before + 1, "never left armed");
+      check(epochs == epochs_before, "no epoch after a skipped label");
+    end
+    check_cfg("after skipped labels");
+
+    // back to GPS: a new period is taken with the pulse's label whatever the grid fields
+    wr(RegShPulsePeriod, 32'd100);
+    wr(RegTimeSource, 32'h0);
+    ptp_apply_at(32'd100, 1'b1, 32'd555, 10'd250, 1'b1, '0);
+    model_apply(1'b0, 3'd2, 1'b0, 9'd12, 10'd100, 32'd100);
+    check_cfg("GPS apply after PTP mode");
+  endtask
+
   initial begin
     rst_ni             = 1'b0;
     psel               = 1'b0;
@@ -2385,6 +3463,13 @@ module tb_btm_regs;
       "prototype": test_prototype();
       "stop_bank": test_stop_bank();
       "time": test_time();
+      "ptp_access": test_ptp_access();
+      "ptp_refused": test_ptp_refused();
+      "ptp_time": test_ptp_time();
+      "ptp_capture": test_ptp_capture();
+      "ptp_events": test_ptp_events();
+      "ptp_status": test_ptp_status();
+      "ptp_apply": test_ptp_apply();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     idle(4);
