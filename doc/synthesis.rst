@@ -587,6 +587,35 @@ first pass, when a synthesis and another unit's router beside it left the host u
 whether the router finishes within the memory of such a host is not shown. Global routing is not the
 limit: it uses 3 % of the final filter's resources and 12 % of the halfband's, with no overflow.
 
+The final filter was then laid out at a reduced size, as the pair, the modulator interface and the
+resampler are, because its full-size detailed router grew past the memory of these hosts in both of
+its attempts. NumChannels 16 with MaxTaps 256 keeps the two history banks as one ``fakeram7_2048x39``
+each and the coefficient banks as one ``fakeram7_256x34`` each, and the two 166.6 um tall history
+macros set the core's height, so ``CORE_UTILIZATION`` is 28 % for this unit (``BTM_UTIL_btm_final_fir``)
+instead of 40 %, which gave a 162 um core that the macros did not fit. It ran alone on the host with
+``make pnr UNIT=btm_final_fir JOBS=4``.
+
+==================  ======  ======  ==================  ======  =====  =====  =====  =====  ===  =========  ======
+Unit                Size    Cells   Hold buffers        Macros  Setup  Setup  Hold   Hold   DRC  Wall time  Memory
+                                                                WC     BC     WC     BC
+==================  ======  ======  ==================  ======  =====  =====  =====  =====  ===  =========  ======
+``btm_final_fir``   C = 16  20,858  129 (89, 2)         4       955    1360   36     29     0    45.4 min   10.4 GB
+==================  ======  ======  ==================  ======  =====  =====  =====  =====  ===  =========  ======
+
+Every one of its 20,725 nets is routed. The input write register of the final filter's buffer, which had
+drawn up to 28 hold buffers a bit from skew inside the unit's tree on the earlier constraints and four
+after global routing on the present ones, now carries at most two on one input path, so the clock tree
+options and the register's placement were left as they are. Whether a larger size (NumChannels 32)
+would stay within about 16 GB of router memory was not tried.
+
+The halfband was run once at NumStreams 64 with ``make pnr UNIT=btm_halfband JOBS=6``. Each of its
+13 window RAMs is one ``fakeram7_64x256`` at any stream count up to 64, so the reduced size keeps every
+macro and most of the die. After global routing it had 45,151 cells, 323 ps of setup slack at WC after
+the repair (estimated parasitics) and 1,318 hold buffers, with 437 endpoints left within the 25 ps
+hold margin. Its detailed router reached 14.5 GB at 80 % of its first pass (10,629 violations) and was
+then ended by the host's out-of-memory handler at 14.8 GB, while a simulation build of 6.5 GB ran
+beside it. No finished layout of the halfband exists.
+
 The time base with its servo, on its present RTL with the drift divider, has 26,020 cells (26,894 in
 its earlier layout). Its tree reaches its flops 286 to 338 ps after the ``clk`` port at WC, and the port
 delays refer to a flop at 306 ps. Of its 391 hold buffers 373 are in the fan-out of its 1,098 input

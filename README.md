@@ -36,6 +36,13 @@ units met every layout goal. `btm_final_fir`, `btm_halfband` and `btm_regs` have
 route after two attempts each and are listed with their global-route figures. The whole design was
 not laid out (see Layout). The known issues are listed below.
 
+Since release 1.0 the IEEE 1588 time input has been added (specification, review, model, RTL, unit,
+time-base and top-level tests, proofs of its capture FIFO and pending adjustments, mutants), and the
+final filter has a finished layout at a reduced size. The RTL of the time base, the servo and the
+register unit changed with it. Release 1.1 is not stated yet, because the closure of the time input is
+not complete: `btm_ptp` has no layout, the time base and the register unit have not been laid out
+again, `make gate` and the long tier have not been run on the present RTL (Known issues).
+
 ## Features
 
 - Build parameters: 1 to 128 channels, one or two modulators per channel, final filters of 64 to
@@ -224,16 +231,23 @@ constraints).
 | `btm_resampler` | NumChannels 16 | 48,824 | 265, 1 | 8 | 270 ps | 748 ps | 48 ps | 23 ps | 0 | 85.7 min | 13.2 GB | met |
 | `btm_test` | full | 39,846 | 26, 1 | 1 | 385 ps | 1091 ps | 38 ps | 0 ps | 0 | 79.0 min | 8.6 GB | met |
 | `btm_regs` | full | 45,790 after global routing | 104, 1 | 0 | 34 ps | 811 ps | 47 ps | 27 ps | not finished | to global routing, then stopped in detailed routing for time | not measured | slacks from `make pnr-grt` |
-| `btm_final_fir` | full | 21,354 after global routing | 795, 4 | 20 | 492 ps | 1167 ps | 83 ps | 26 ps | not finished | 22.1 min to global routing | 8.0 GB halfway through its first pass, then stopped for memory | slacks from `make pnr-grt`'s script |
+| `btm_final_fir` | NumChannels 16, MaxTaps 256 (the full size's router outgrew the host's memory in two attempts) | 20,858 | 129, 2 | 4 | 955 ps | 1360 ps | 36 ps | 29 ps | 0 | 45.4 min | 10.4 GB | met |
 | `btm_halfband` | full | 41,133 after global routing | 598, 1 | 13 | 500 ps | 1109 ps | 29 ps | 25 ps | not run | 44.4 min to global routing | not run | slacks from `make pnr-grt`'s script |
 
 The first three rows are from `make pnr UNIT=<unit> JOBS=3`. The time base and the token generator
 ran the same flow targets with `JOBS=2` in two steps (global routing, then the rest), so that one
 detailed router ran at a time, and were checked by the same report script. The pair ran with `make pnr
 UNIT=btm_pair JOBS=4`, and the other units of this group with `make pnr-grt UNIT=<unit> JOBS=2` and then
-`make pnr UNIT=<unit> JOBS=2`, beside the long tier on the same 8-core host. The final filter and the
-halfband went through global routing only, and their slacks rest on parasitics estimated from the
-global route (`make pnr-grt UNIT=<unit>`). The report first counted both pins of each hold buffer on a
+`make pnr UNIT=<unit> JOBS=2`, beside the long tier on the same 8-core host. The final filter ran
+alone among layouts with `make pnr UNIT=btm_final_fir JOBS=4` at NumChannels 16, the size chosen to
+start from, with `CORE_UTILIZATION` 28 % so that its 166.6 um history macros fit the core. Its input
+write register now carries at most two hold buffers on one input path (89 of its 129 are on input
+paths), so the clock tree options were left as they are. NumChannels 32 was not tried, so whether a
+larger size stays within about 16 GB of router memory is not known. Its full-size global route had no
+failing endpoint (492 ps of setup at WC, 26 ps of hold at BC, estimated parasitics). The halfband went
+through global routing only at full size, and its slacks rest on parasitics estimated from the global
+route (`make pnr-grt UNIT=<unit>`). The register unit and the time base rows are of the RTL before the
+IEEE 1588 time input, which changed both. The report first counted both pins of each hold buffer on a
 path, so the counts of one path are given here at half the figure it printed for the earlier rows.
 
 The rows below were laid out on the earlier constraints, with every port delay taken from the clock at
@@ -273,11 +287,22 @@ method, the per-unit paths and the sizes are in `doc/synthesis.rst`.
 
 Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason.
 
-- The IEEE 1588 time input is specified (`doc/ptp.rst`, the PTP registers of `doc/interface.rst`, PTP
-  mode in `doc/grid.rst` and `doc/timebase.rst`, its review in `doc/design_review.rst`), and
-  `sw/btm_regs.h` carries its registers, but it is not yet built into `btm_dfe`: `ptp_event_i` is not a
-  port, the register unit does not decode 0x300 to 0x354 (an access there gets PSLVERR as an unmapped
-  address), and the time base has no PTP mode. The tests that the review rows name are planned.
+- The closure of the IEEE 1588 time input is not complete, so release 1.1 is not stated. `btm_ptp` has
+  no layout (its trial synthesis has 39,111 cells and +1,033 ps of setup slack at WC, with `syn/unit_run.sh`),
+  and `btm_timebase` (+1,290 ps in the same trial) and `btm_regs` have not been laid out on their
+  present RTL. `make gate` has not been run on the present RTL, and the long tier has not been run whole
+  on it: of the long runs only the PTP top-level tests, the multi-channel timing runs and the servo's
+  seeds ran on the RTL with the time input, beside the fast tier (`doc/verification.rst`). The GPS-mode
+  benches of the servo, the time base and the token generator pass bit-exactly on it.
+- `btm_ptp` has about 5,200 flops against the plan's budget of about 500 for the clock, shadows and
+  generator and 16 FIFO entries of about 110 bits (about 2,300 in all). The three-stage resolvers of
+  the time, capture and pulse values and the two six-stage reciprocal dividers (step split and
+  realignment) hold most of the difference. Its timing has a wide margin, so the pipeline could be
+  shortened; this has not been tried.
+- The PTP top-level runs exchange a Sync every 0.5 ms, 32 times the field rate of 16 a second, because
+  a top-level run covers tens of milliseconds. The field rate runs only in the time base's PTP bench
+  at 1 s pulses (`timebase_ptp_ppm`), which simulates the cycles around each boundary and sets the clock
+  across the rest.
 
 - The timing runs measure 4 to 8 blocks each, over the first 20 to 45 locked pulses at 1 to 4 ms
   pulses, so their means hold the servo's lock transient at those rates (2 to 11 ns) and not its
@@ -285,8 +310,13 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   records of a block fall at the same tone phases, so the fit resolves steps of 0.61 ns only there.
 - The chain's peak of 0.90 ns (`top_timing_m50_r2_l64`) is above the 0.5 ns planned for the resampler,
   though a few tenths of it come from the tone fit's weighting of the records within a block.
-- The timing target is measured at C = 1 only, and a late holdover return that steps has no top-level
-  test. MISS_LIMIT, WINDOW (apart from `top_regs_bus` and `top_holdover_late`) and GROUP_DELAY keep
+- The timing target is measured with several channels only at r = 0 (C = 4 with the 64-tap bank and
+  C = 16 with the 256-tap bank). At C = 4 and +50 ppm every channel peaks at 16.9 to 17.3 ns, 2.75 ns
+  inside the target, from the servo's lock transient at 1 kHz pulses (the tick length still 0.86 ppm
+  off at lock), so another seed can miss there. At C = 16 the chain's part of the error (record less
+  traced grid) reaches 1.16 to 1.19 ns on some channels in the first five blocks after lock, above the
+  0.90 ns of the 1 s budget, and within 0.63 ns from the sixth block on (`doc/verification.rst`,
+  Several channels). A late holdover return that steps has no top-level test. MISS_LIMIT, WINDOW (apart from `top_regs_bus` and `top_holdover_late`) and GROUP_DELAY keep
   their reset values in every top-level test, so the group delay is checked only in `regs_group_delay`
   and `resampler_delays`. STEP_THRESHOLD and SLEW_RATE are not exercised at their reset values at the
   top level (`doc/verification.rst`, Not covered).
@@ -382,13 +412,17 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
     `btm_token_gen`, `btm_pair` (NumChannels 2), `btm_droop`, `btm_modif` (NumChannels 8),
     `btm_resampler` (NumChannels 16) and `btm_test` met every goal. The test unit's worst hold slack
     at BC is 0 ps, at the limit.
-  - `btm_final_fir` and `btm_halfband` have no finished layout after two attempts each on the present
-    constraints, and are listed with their best figures: no failing endpoint after global routing
-    (492 and 500 ps of setup slack at WC, 26 and 25 ps of hold at BC, estimated parasitics). Their
-    detailed routers grew to 16 to 20 GB with the platform's power grid, whose M1 to M2 rail vias set
-    the router's memory on their large dies. `syn/pdn.tcl` now spaces those vias, and the final
-    filter's router then reached 8.0 GB at half of its first pass, where it was stopped, and no detailed
-    route of either unit has finished with it.
+  - `btm_final_fir` has no finished layout at full size after two attempts, so it is laid out at
+    NumChannels 16 with MaxTaps 256, where it met every goal (10.4 GB of router memory). A larger size
+    has not been tried.
+  - `btm_halfband` has no finished layout at full size after two attempts (no failing endpoint after
+    global routing: 500 ps of setup slack at WC, 25 ps of hold at BC, estimated parasitics; its
+    detailed router grew past 16 GB with the platform's power grid). A first run at NumStreams 64 (`BTM_SIZE_btm_halfband`) kept all 13
+    macros, since each window RAM is one 64-word macro at any stream count up to 64, and reached
+    45,151 cells after global routing with 323 ps of setup slack at WC (hold left unrepaired at 437
+    endpoints within the 25 ps margin, estimated parasitics). Its detailed router was ended by the
+    host's out-of-memory handler at 14.8 GB, at 80 % of its first pass, while a 6.5 GB simulation build
+    ran beside it, so it did not run alone as planned.
   - `btm_regs` has no finished layout after two attempts: the first, on the earlier constraints, was
     stopped in detailed routing for memory, and the second, on the present RTL and constraints, was
     stopped in detailed routing when no time was left for it. Its best figures are those of the second
