@@ -1263,7 +1263,9 @@ model's. Every channel converged at pair tick 280, the defaults took effect from
 locked, settled record belonged to label 1042 to 1044 (pulses 42 to 44). At the end every trim lay
 within 0.06 ns of its skew and every gain within 0.00003 % of its target. The runs were made side by
 side with two C = 1 runs on the shared host (load 10 to 15). A first pass on the same design, without
-the grid trace of the first blocks, had taken 442, 429, 600 and 588 s with the same records and figures.
+the grid trace of the first blocks, had taken 442, 429, 600 and 588 s with the same records and figures. The four runs
+were made on the RTL before the IEEE 1588 time input and repeated on the RTL with it (602, 569, 794 and
+743 s), with the same ``RESULT`` lines.
 
 ==========================================  ==========  ===========  ========  ===============  =======
 Make target                                 Wall time   Processor    Cycles    Grid mean, peak  Records
