@@ -137,7 +137,10 @@ COVERAGE_KNOWN :=
 # generator by make test-sine-table
 COVERAGE_EXCLUDE := rtl/btm_test_sine_table.sv
 # cover properties that no test of the suite hits, each listed as a known issue in the README
-COVERAGE_KNOWN_POINTS :=
+# cover_ptp_dropped: a generator pulse that finds the servo's inbox full, which only a set of the PTP
+# clock just before a boundary, within a context's push of the previous pulse, can cause; no test of the
+# suite makes that set (README, known issues)
+COVERAGE_KNOWN_POINTS := cover_ptp_dropped
 # every design file with procedural code must appear in the figures (packages and the top, which only
 # connects the units, may have no line to count)
 COVERAGE_SOURCES = $(shell grep -l -E '^\s*(always|always_ff|always_comb|initial|function|task)\b' \

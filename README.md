@@ -130,7 +130,8 @@ listed failing tests, which do not fail the run). It ends with a line giving how
 stages (checks, coverage, mutants) passed and failed. `make test` runs the same tests without
 coverage. Single tests run as `make test-NAME` in the fast tier and `make long-NAME` in the long tier,
 and `make test-long` runs the whole long tier. From a clean clone with an empty compiler cache on two cores
-`.ci/run` takes about 72 minutes (`doc/verification.rst`, CI time).
+`.ci/run` took about 72 minutes before the IEEE 1588 time input, and with it 41 minutes on eight cores
+shared with other jobs (`doc/verification.rst`, CI time).
 Tools: Verilator 5.052, gcc, slang, Yosys with read_slang, SymbiYosys with Yices, Verible, lcov, ccache
 (optional) and Python 3 with NumPy and SciPy (`.ci/run` installs NumPy 2.4.6 and SciPy 1.17.1, with
 which the committed tables were generated). `make gate` also needs Icarus Verilog (run with version
@@ -299,6 +300,11 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   the time, capture and pulse values and the two six-stage reciprocal dividers (step split and
   realignment) hold most of the difference. Its timing has a wide margin, so the pipeline could be
   shortened; this has not been tried.
+- The servo checker's cover point `cover_ptp_dropped` (a generator pulse that finds the servo's inbox
+  full) is hit by no test of the suite, and `make coverage` lists it as a known cover point. Only a set
+  of the PTP clock to just before a boundary, within a context's push of the previous pulse, can cause
+  it, and no test makes that set. The rule that drops such a pulse (`doc/timebase.rst`, PTP mode) is
+  therefore untested.
 - The PTP top-level runs exchange a Sync every 0.5 ms, 32 times the field rate of 16 a second, because
   a top-level run covers tens of milliseconds. The field rate runs only in the time base's PTP bench
   at 1 s pulses (`timebase_ptp_ppm`), which simulates the cycles around each boundary and sets the clock
@@ -378,11 +384,15 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
 - The mutant table is not half control logic, as the mutant rules ask: 39 of its 65 rows are on
   control lines. The draw gives the odd row of a unit's share to a control line, and most later draws
   took one or three rows from a unit (`doc/mutants.rst`).
-- `.ci/run` takes about 72 minutes on two cores from a cold compiler cache, against the
-  requirements' aim of half an hour, and no run on eight cores is measured in `doc/verification.rst`
-  (CI time). Most of the time is in the 53 builds of the suite (32 minutes on two cores).
-- The long tier has passed whole on the present RTL, in several passes on a host shared with layouts
-  (`doc/verification.rst`, Long tier on the final design). Those runs predate the testbench's
+- `.ci/run` took about 72 minutes on two cores from a cold compiler cache before the IEEE 1588 time
+  input, against the requirements' aim of half an hour. With the time input it was run only on the
+  8-core host beside other jobs (2,467 s, where its coverage stage first failed on the cover point
+  above, which is now listed), so its two-core time is not measured (`doc/verification.rst`, CI time). Before, most of the time was
+  in the 53 builds of the suite (32 minutes on two cores), and the time input added the builds of its
+  unit, time-base and register tests and seven mutant rows.
+- The long tier passed whole on the RTL of release 1.0, in several passes on a host shared with layouts
+  (`doc/verification.rst`, Long tier on the final design), and has not been run whole on the present
+  RTL (see the first item). Those runs predate the testbench's
   protocol checkers at the top level and the newer checks of the fast-tier tests. Several budgets are
   close to the cycles their runs use (`top_precision_r4_min` 96 %, the two epoch runs 95 %).
 - Coverage meets its limits in total, but `btm_droop_csa.sv`, `btm_fir_csa_tree.sv` and
