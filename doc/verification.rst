@@ -2289,9 +2289,10 @@ With the IEEE 1588 time input, ``.ci/run`` on a clean clone with an empty HOME r
 beside a layout, simulations and other builds, without ``taskset``, in 2,467 s: suite built at
 1,272 s, mutants done at 1,895 s (71 killed, rows 20 and 61 waived), 209 tests passed with 98.9 % of
 lines, 91.8 % of branches and 130 of 131 cover points. The coverage stage failed on the one point
-not hit (``cover_ptp_dropped``), which ``COVERAGE_KNOWN_POINTS`` now lists with its reason, and the
-coverage check passes with it on the same data. The two-core time of the present testbench is not
-measured. The figures below are of the design before the time input.
+not hit (``cover_ptp_dropped``), which ``COVERAGE_KNOWN_POINTS`` now lists with its reason. Run again
+on a clean clone of the head with that change, beside a gate-level build, it passed in 1,855 s (suite
+built at 865 s, mutants done at 1,392 s, the same tests and figures). The two-core time of the present
+testbench is not measured. The figures below are of the design before the time input.
 
 ``make ci`` runs three streams side by side. Lint, the coefficient and header checks, elaboration and
 the proofs run at normal priority, and each proof has a limit of 1,800 s. The suite with coverage runs

@@ -130,7 +130,7 @@ listed failing tests, which do not fail the run). It ends with a line giving how
 stages (checks, coverage, mutants) passed and failed. `make test` runs the same tests without
 coverage. Single tests run as `make test-NAME` in the fast tier and `make long-NAME` in the long tier,
 and `make test-long` runs the whole long tier. From a clean clone with an empty compiler cache on two cores
-`.ci/run` took about 72 minutes before the IEEE 1588 time input, and with it 41 minutes on eight cores
+`.ci/run` took about 72 minutes before the IEEE 1588 time input, and with it 1,855 s on eight cores
 shared with other jobs (`doc/verification.rst`, CI time).
 Tools: Verilator 5.052, gcc, slang, Yosys with read_slang, SymbiYosys with Yices, Verible, lcov, ccache
 (optional) and Python 3 with NumPy and SciPy (`.ci/run` installs NumPy 2.4.6 and SciPy 1.17.1, with
@@ -386,7 +386,7 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   took one or three rows from a unit (`doc/mutants.rst`).
 - `.ci/run` took about 72 minutes on two cores from a cold compiler cache before the IEEE 1588 time
   input, against the requirements' aim of half an hour. With the time input it was run only on the
-  8-core host beside other jobs (2,467 s, where its coverage stage first failed on the cover point
+  8-core host beside other jobs (1,855 s; a first run had failed its coverage stage on the cover point
   above, which is now listed), so its two-core time is not measured (`doc/verification.rst`, CI time). Before, most of the time was
   in the 53 builds of the suite (32 minutes on two cores), and the time input added the builds of its
   unit, time-base and register tests and seven mutant rows.
