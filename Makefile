@@ -200,7 +200,7 @@ mutants:
 # flow stages run at full size after synthesis, for example SYNTH_STAGES="floorplan place cts grt"
 SYNTH_STAGES ?= floorplan
 # smallest first
-PNR_UNITS = btm_local_cfg btm_token_gen btm_timebase btm_framer btm_sinc btm_test btm_final_fir \
+PNR_UNITS = btm_local_cfg btm_token_gen btm_timebase btm_ptp btm_framer btm_sinc btm_test btm_final_fir \
 	btm_droop btm_pair btm_modif btm_resampler btm_halfband btm_regs
 UNIT ?= $(PNR_UNITS)
 FLOW_RUN = @test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }; \

@@ -137,7 +137,8 @@ hold a slot, which are the reserved record being written and every published rec
 has not yet been read into the output buffer. It is a register that decrements at a reservation and
 increments when a stop releases a reservation or the last beat of a record is read, so it changes at
 most by one per cycle and follows those events by one cycle. A record fits at its first sample exactly
-when ``free_records_o`` is not zero. The resampler starts a catch-up tick only while it is at least 4.
+when ``free_records_o`` is not zero. The resampler holds a catch-up tick while it is below 4, until the
+stream's 64th input of the generation (see the grid document).
 
 Reads have priority over writes. The pending beat writes (one sample beat, one status beat, beats 0
 and 1) wait in registers, and in every cycle the first of them, in that order, whose bank is not being

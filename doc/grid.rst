@@ -329,11 +329,13 @@ value nor flags. After the token with ``last`` set of generation g has started, 
 has arrived. After reset both generations wait for a strobe and then for such an input, so a token is
 never evaluated against the start of an earlier use of its generation bit, nor against the start period of
 that earlier start. A token whose window is incomplete for any stream (an index below 17) is started only
-while the framer reports at least 4 free record slots, which paces the catch-up ticks after an epoch. Each
-stream's history holds its last 32 inputs. Its input count restarts at its first input of a new generation
-start: an input whose generation differs from the stream's last input, or the first input of generation g
-after a strobe of ``gen_start_i[g]``, which matters when a stop and a start bring the same generation bit
-back.
+while the framer reports at least 4 free record slots, which paces the catch-up ticks after an epoch. A
+token counts as incomplete only while that stream has fewer than 64 inputs of its start, so a tick held
+until then starts without free slots, and its records are dropped and counted as a gap if the FIFO is
+still full. Each stream's history holds its last 32 inputs. Its input count restarts at its first input
+of a new generation start: an input whose generation differs from the stream's last input, or the first
+input of generation g after a strobe of ``gen_start_i[g]``, which matters when a stop and a start bring
+the same generation bit back.
 
 Pair trim
 ^^^^^^^^^
@@ -421,8 +423,15 @@ chain                     0.90 ns    ``make long-top_timing_m50_r2_l64``, the la
                                      runs in verification.rst
 pair residual (combined)  0.20 ns    half of B's 0.39 ns at r = 4 in ``make test-pair_lms_rate4``
                                      (0.02 ns in ``make long-top_pair_target_r0``)
-total                     19.38 ns   within the 20 ns by 0.62 ns
+ports                     0.25 ns    the windows of ``syn/constraint.sdc``: ``timepulse_i`` to its
+                                     first flop within -50 to +100 ps, the modulator clocks 0 to
+                                     150 ps after the clock, held by the layouts (``make pnr``)
+total                     19.63 ns   within the 20 ns by 0.37 ns
 ========================  =========  ==============================================================
+
+The simulations take ideal ports. In the chip a record's instant moves later with the modulator clock
+edges, which leave 0 to 150 ps after the clock, and with the sampling instant of the timepulse, which
+lies 50 ps before to 100 ps after the clock, so the ports add -0.05 to +0.25 ns.
 
 The chain's bound is the largest difference between the tone fit of a block of records and the traced
 grid error of the same records (verification.rst) over r = 0 to 4, linear banks of 64 and 256 taps, a
@@ -432,10 +441,10 @@ share at r = 4 comes from the settings of the interface document (mu_delay 14), 
 bring it from 0.43 ns to 0.20 ns. Over longer runs of the estimator's bench the worst 2,000-tick window
 of B reaches 0.45 to 0.68 ns (pair.rst), and at the top level B is 0.69 ns off on the records of
 ``make long-top_pair_target_r4`` shortly after the quick steps hand over to the r = 4 settings. Either
-makes the pair's share 0.34 ns and the total 19.52 ns.
+makes the pair's share 0.34 ns and the total 19.77 ns.
 
-The bound at each rate takes the grid's 18.28 ns, the largest chain peak of that rate's timing runs and
-half of the pair's residual. The pair's share is 0.20 ns (the estimator's bench at r = 0, the largest
+The bound at each rate takes the grid's 18.28 ns, the largest chain peak of that rate's timing runs,
+half of the pair's residual and the ports' 0.25 ns. The pair's share is 0.20 ns (the estimator's bench at r = 0, the largest
 outside r = 4) up to r = 3, where r = 2 and 3 have no pair measurement of their own, and 0.34 ns at
 r = 4 (the records of ``make long-top_pair_target_r4``). The chain peaks come from the ``top_timing_*``
 runs of the present design (verification.rst).
@@ -443,11 +452,11 @@ runs of the present design (verification.rst).
 ====  ====================  ===========  ========
 r     Chain peak            Pair share   Total
 ====  ====================  ===========  ========
-0     0.43 ns               0.20 ns      18.91 ns
-1     0.44 ns               0.20 ns      18.92 ns
-2     0.90 ns               0.20 ns      19.38 ns
-3     0.58 ns               0.20 ns      19.06 ns
-4     0.83 ns               0.34 ns      19.45 ns
+0     0.43 ns               0.20 ns      19.16 ns
+1     0.44 ns               0.20 ns      19.17 ns
+2     0.90 ns               0.20 ns      19.63 ns
+3     0.58 ns               0.20 ns      19.31 ns
+4     0.83 ns               0.34 ns      19.70 ns
 ====  ====================  ===========  ========
 
 The grid's 18.28 ns comes from the 24 h drift onset at the tracking defaults of timebase.rst
@@ -612,8 +621,8 @@ total                                                   1.3 ps
 
 These are computed from the formulas above. The chain (0.90 ns) and the pair's share (0.20 ns, 0.34 ns
 at r = 4) of `Timing budget`_ do not depend on the time source, and the servo's share does not arise, so
-a record lies within 1.2 ns of the PTP clock's grid at every rate, inside the +/-20 ns target by more than
-18.8 ns. At 1 s pulses every base tick of ``make test-timebase_ptp_ppm`` lies within 0.131 ps of the PTP
+a record lies within 1.2 ns of the PTP clock's grid at every rate with ideal ports, and within 1.4 ns
+with the modulator clocks' window of 0 to 150 ps, inside the +/-20 ns target by more than 18.6 ns. At 1 s pulses every base tick of ``make test-timebase_ptp_ppm`` lies within 0.131 ps of the PTP
 clock (+50 and -50 ppm, 0.01 ppm/s, the host servo steering the addend), and at the top level the tone
 fit of the records of ``make long-top_ptp_run_c1`` lies within 0.07 ns of the PTP clock's grid
 (verification.rst). The error against the master's time depends on the host's servo and the network and

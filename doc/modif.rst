@@ -236,18 +236,19 @@ in one of three modes: normal, reset and blanking. A word is evaluated in these 
    otherwise it enters blanking mode with ``blanking`` words left. Without a detection the word is not
    flagged.
 
-Leaving normal mode clears the run and window state, so detection starts afresh after blanking. Without
-automatic reset a detection is therefore followed by ``blanking`` flagged words, and a modulator that
-stays stuck is detected again once its next run exceeds the limit.
+Leaving normal mode clears the run and window state, which advance only in normal mode, so detection
+starts afresh with the first normal word. Without automatic reset a detection is therefore followed by
+``blanking`` flagged words, and a modulator that stays stuck is detected again once its next run
+exceeds the limit.
 
 Run length. The run length of a bit is the number of consecutive equal bits ending with it, counted
-across word boundaries from the first bit after the state was cleared, saturating at 65,535. A word is
-over the limit when any of its bits has a run length greater than ``run_limit``. A limit of 0 turns
-the check off. A run of exactly ``run_limit`` bits is accepted.
+across word boundaries from the first normal word after the state was cleared, saturating at 65,535. A
+word is over the limit when any of its bits has a run length greater than ``run_limit``. A limit of 0
+turns the check off. A run of exactly ``run_limit`` bits is accepted.
 
 Ones density. Ones are counted over consecutive, non-overlapping windows of ``density_window`` words,
-the first starting with the first word after the state was cleared. At the end of each window (its
-last word counted) the count is compared, and the window is over the limit when the count is below
+the first starting with the first normal word after the state was cleared. At the end of each window
+(its last word counted) the count is compared, and the window is over the limit when the count is below
 ``density_low`` or above ``density_high``. A count equal to either limit is accepted. A window of 0
 turns the check off. The count saturates at 4,095. A window that is shortened while a count is in
 progress ends at the first word that reaches the new length.

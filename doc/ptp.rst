@@ -102,7 +102,10 @@ that cycle,
 
 where A_{k-1} is the addend used for the add from Z_{k-1} to Z_k (a step applied there is not counted).
 Its error against the true PTP time of the edge is within half a cycle of the clock, 1.2207 ns at the
-nominal addend and 1.2213 ns at +500 ppm, inside the +/-1.25 ns of the requirements. The stamp is
+nominal addend and 1.2213 ns at +500 ppm, with ideal ports, inside the +/-1.25 ns of the requirements.
+In the chip the stamp also moves with the path from ``ptp_event_i`` to the synchronizer's first flop,
+whose window is -50 to +100 ps (``syn/constraint.sdc``), so the bound at the port is 1.3213 ns, 71 ps
+beyond the requirement. The port buffer and the flop's setup time alone take about 60 ps at WC. The stamp is
 resolved into seconds, nanoseconds and a fraction, and the fraction is cut to its upper 16 bits (2^-16 ns).
 
 FIFO

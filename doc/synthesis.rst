@@ -3,7 +3,7 @@ Synthesis and timing
 
 The design is synthesized for the ASAP7 PDK with the OpenROAD flow scripts (ORFS), RVT standard cells and
 one clock ``clk`` of 2441 ps (409.6 MHz). Setup is timed at the slow corner (WC: SS, 0.63 V, 100 C) and
-hold at the fast corner (BC: FF, 0.77 V, 25 C), and the finished layouts are timed for both at both
+hold at the fast corner (BC: FF, 0.77 V, 0 C), and the finished layouts are timed for both at both
 corners. The flow is configured by ``syn/config.mk`` and constrained by ``syn/constraint.sdc``, the same
 two files for the whole design and for each unit. ``make synth`` takes the whole design at full size
 through Yosys synthesis, the flow's floorplan stage and, on request, later stages. ``make pnr`` lays out
@@ -135,6 +135,7 @@ Ports                  Units, max and min               Whole design, max and mi
 =====================  ===============================  ===============================
 synchronous inputs     30 % (732 ps), 1 % (24 ps)       30 % (732 ps), 5 % (122 ps)
 asynchronous inputs    as above, false path             as above, false path
+timing inputs          none, window below               none, window below
 all outputs            30 % (732 ps), -1 % (-24 ps)     30 % (732 ps), -5 % (-122 ps)
 =====================  ===============================  ===============================
 
@@ -157,19 +158,42 @@ clock, and an input of the neighbour assumes exactly that. A flop and a port buf
 BC, so with the repair margin of 25 ps neither side of a port needs hold buffers. The whole design keeps
 its delays at the ``clk`` pin and its minimum budgets of 5 %, because its ports are pins of the chip.
 
-============================  =================================================
-Design                        Asynchronous inputs
-============================  =================================================
-``btm_dfe``                   ``rst_n``, ``timepulse_i``, ``mod_data_a_i``, ``mod_data_b_i``
-``btm_timebase``              ``timepulse_i``
-``btm_modif``                 ``mod_data_a_i``, ``mod_data_b_i``
-other units                   none
-============================  =================================================
+============================  ==============================================  ==========================
+Design                        Asynchronous inputs                             Timing inputs
+============================  ==============================================  ==========================
+``btm_dfe``                   ``rst_n``, ``mod_data_a_i``, ``mod_data_b_i``   ``timepulse_i``,
+                                                                              ``ptp_event_i``
+``btm_timebase``              none                                            ``timepulse_i``
+``btm_ptp``                   none                                            ``ptp_event_i``
+``btm_modif``                 ``mod_data_a_i``, ``mod_data_b_i``              none
+other units                   none                                            none
+============================  ==============================================  ==========================
 
-The asynchronous inputs each enter through a two-flop synchronizer (``btm_sync`` or ``btm_reset_sync``),
-so no path from them is timed. This false path is the only timing exception. At a unit's boundary
+Every asynchronous input enters through a two-flop synchronizer (``btm_sync`` or ``btm_reset_sync``).
+The instant of a modulator bit or of the reset release does not matter within a cycle, so no path from
+those inputs is timed (a false path). The instant of a timing input enters a timestamp, so its path to
+the synchronizer's first flop is held in a window by a maximum and a minimum delay (``set_max_delay``
+and ``set_min_delay``). The input is launched at the clock of the reference flop with no input delay,
+and the capture flop's own clock arrival and its setup and hold times enter the checks. The modulator
+clock outputs leave within a window after the clock, set by their output delays.
+
+==========================  ===============  ===================================================
+Port                        Window           Reason
+==========================  ===============  ===================================================
+``ptp_event_i``             -50 to +100 ps   the port buffer and the flop's setup time take about
+                                             60 ps at WC, the rest is left to clock skew
+``timepulse_i``             -50 to +100 ps   as above, part of the ports' 0.25 ns of the
+                                             timing budget (grid.rst, Timing budget)
+``mod_clk_a_o``,            0 to 150 ps      every sample's instant follows these edges, the
+``mod_clk_b_o``                              rest of the ports' 0.25 ns
+==========================  ===============  ===================================================
+
+These windows and the false paths are the only timing exceptions. At a unit's boundary
 ``rst_ni`` comes from the reset synchronizer of the top, so it is synchronous there and its recovery and
-removal checks are timed. In the whole design a minimum output delay of -122 ps asks for 122 ps of hold
+removal checks are timed. Every input but ``clk`` is driven by a ``BUFx2_ASAP7_75t_R``, the port buffer of
+a neighbour, and every output carries 3.898 fF, the net load that the platform gives its mapping (a few
+cell inputs and a short wire). The whole design takes the same drive and load, because its ports meet the
+chip's own logic and pad drivers. In the whole design a minimum output delay of -122 ps asks for 122 ps of hold
 at the receiver, which a flop driving an output port cannot give while the clock is ideal. The hold
 repair at clock tree synthesis buffers these paths.
 

@@ -4,13 +4,15 @@
 Usage: btm_flow_report.py FLOW_DIR UNIT
 
 Exits with 1 when a report or one of its sections is missing or unreadable, and when the layout
-misses a goal: an unrouted net, a router DRC violation, or negative setup or hold slack at WC or BC.
+misses a goal: an unrouted net, a router DRC violation, or negative setup or hold slack at WC or BC
+(the unrounded worst slack below zero, or any failing endpoint).
 """
 import re
 import sys
 from pathlib import Path
 
 CORNER_KEYS = [f"{check}_slack_{corner}" for corner in ("WC", "BC") for check in ("setup", "hold")]
+FAILING_KEYS = [f"{check}_failing_endpoints_{corner}" for corner in ("WC", "BC") for check in ("setup", "hold")]
 FINISH_SECTIONS = ["finish report_tns", "finish report_worst_slack", "finish report_checks -path_delay max",
                    "finish report_checks -path_delay min", "finish hold_violation_count",
                    "finish setup_violation_count"]
@@ -47,7 +49,7 @@ def main(flow_dir, unit):
         if len(fields) != 2:
             raise ReportError(f"unparsed line in btm_corners.rpt: {line!r}")
         corners[fields[0]] = fields[1]
-    required = CORNER_KEYS + ["standard_cells", "macros", "unrouted_nets", "signal_nets", "hold_buffers",
+    required = CORNER_KEYS + FAILING_KEYS + ["standard_cells", "macros", "unrouted_nets", "signal_nets", "hold_buffers",
                               "hold_buffers_input_fanout", "hold_buffers_input_path_max"]
     for key in required:
         if key not in corners:
@@ -56,7 +58,8 @@ def main(flow_dir, unit):
     for key in CORNER_KEYS:
         if corners[key] == "none":
             raise ReportError(f"{key}: no constrained path")
-        slacks[key] = int(corners[key])
+        slacks[key] = float(corners[key])
+    failing = {key: int(corners[key]) for key in FAILING_KEYS}
 
     # the flow's final report must hold its sections
     finish = read(reports / "6_finish.rpt")
@@ -87,14 +90,16 @@ def main(flow_dir, unit):
 
     unrouted = int(corners["unrouted_nets"])
     print(f"{unit} | {size} | {corners['standard_cells']} cells | {corners['macros']} macros | "
-          f"setup WC {slacks['setup_slack_WC']} BC {slacks['setup_slack_BC']} ps | "
-          f"hold WC {slacks['hold_slack_WC']} BC {slacks['hold_slack_BC']} ps | "
+          f"setup WC {slacks['setup_slack_WC']:.1f} BC {slacks['setup_slack_BC']:.1f} ps | "
+          f"hold WC {slacks['hold_slack_WC']:.1f} BC {slacks['hold_slack_BC']:.1f} ps | "
+          f"failing endpoints {sum(failing.values())} | "
           f"hold buffers {corners['hold_buffers']} (inputs {corners['hold_buffers_input_fanout']}, "
           f"one input path at most {corners['hold_buffers_input_path_max']}) | "
           f"DRC {drc} | unrouted {unrouted} of {corners['signal_nets']} | "
           f"{wall / 60:.1f} min | {peak_kb / 1e6:.1f} GB")
 
-    misses = [key for key, value in slacks.items() if value < 0]
+    misses = [f"{key} {value:.3f} ps" for key, value in slacks.items() if value < 0]
+    misses += [f"{key} {value}" for key, value in failing.items() if value]
     if drc:
         misses.append(f"{drc} DRC violations")
     if unrouted:

@@ -8,16 +8,28 @@ if { [llength [get_clocks -quiet clk]] == 0 } {
 # One file constrains the whole design and each unit laid out on its own (the flow's DESIGN_NAME).
 # Inputs that enter through a two-flop synchronizer are asynchronous. Every other input but the clock
 # is synchronous to clk, and at a unit's boundary so is rst_ni, which comes from the reset synchronizer
-# of the top.
+# of the top. The timing inputs are asynchronous inputs whose instant enters a timestamp.
 set design [expr {[info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : "btm_dfe"}]
 set async_patterns_of [dict create \
-  btm_dfe {rst_n timepulse_i mod_data_a_i* mod_data_b_i*} \
+  btm_dfe {rst_n timepulse_i ptp_event_i* mod_data_a_i* mod_data_b_i*} \
   btm_timebase {timepulse_i} \
+  btm_ptp {ptp_event_i*} \
   btm_modif {mod_data_a_i* mod_data_b_i*}]
 set async_patterns {}
 if { [dict exists $async_patterns_of $design] } {
   set async_patterns [dict get $async_patterns_of $design]
 }
+
+# Window of a timing input, in ps: the delay from the port to its synchronizer's first flop less that
+# flop's clock arrival, measured from the clock at the reference below, setup and hold included. Every
+# stamp moves by as much. The port buffer (25 ps) and the flop's setup time (34 ps) at WC already take
+# more than the 29 ps that the capture bound leaves beyond half a cycle at +500 ppm, so the window
+# is sized for what a layout holds, and the stamp bound carries it.
+set timing_window_of [dict create timepulse_i {100 -50} ptp_event_i* {100 -50}]
+
+# Window of the modulator clocks, in ps after the clock at the reference: both leave their flops
+# through a port buffer, and every sample's instant moves with them.
+set modulator_clock_window {0 150}
 
 # Port delays as fractions of the period, from the clock at the reference flop below: input max and
 # min, output max and min. The maximum budgets leave 40 % (976 ps) to a path that crosses a unit.
@@ -37,6 +49,7 @@ lassign $port_budget input_max input_min output_max output_min
 
 set async_inputs {}
 set sync_inputs {}
+set timing_inputs {}
 foreach port [all_inputs] {
   set name [get_full_name $port]
   if { $name eq "clk" } {
@@ -48,13 +61,22 @@ foreach port [all_inputs] {
       set is_async 1
     }
   }
-  if { $is_async } {
+  set window {}
+  dict for {pattern bounds} $timing_window_of {
+    if { [string match $pattern $name] } {
+      set window $bounds
+    }
+  }
+  if { $is_async && [llength $window] } {
+    lappend timing_inputs [list $port $window]
+  } elseif { $is_async } {
     lappend async_inputs $port
   } else {
     lappend sync_inputs $port
   }
 }
 set all_out [all_outputs]
+set modulator_clocks [get_ports -quiet {mod_clk_a_o mod_clk_b_o}]
 
 # A unit's neighbours sit on the same clock tree in the whole design, so a unit's port delays start
 # from the clock at one of its own flops (-reference_pin) and not at the clk port. The analysis takes
@@ -83,6 +105,9 @@ if { $design ne "btm_dfe" } {
 if { [llength $sync_inputs] > 0 } {
   unset_input_delay $sync_inputs
 }
+foreach timing_input $timing_inputs {
+  unset_input_delay [lindex $timing_input 0]
+}
 unset_output_delay $all_out
 
 set_input_delay -max [expr {$clk_period * $input_max}] -clock clk {*}$reference $sync_inputs
@@ -91,10 +116,37 @@ set_input_delay -min [expr {$clk_period * $input_min}] -clock clk {*}$reference 
 set_output_delay -max [expr {$clk_period * $output_max}] -clock clk {*}$reference $all_out
 set_output_delay -min [expr {$clk_period * $output_min}] -clock clk {*}$reference $all_out
 
-# asynchronous inputs are delayed like the others but not timed, because only their synchronizer
-# samples them
+# the modulator clocks leave within their window: max delay is the period less the window's end
+if { [llength $modulator_clocks] > 0 } {
+  lassign $modulator_clock_window window_early window_late
+  set_output_delay -max [expr {$clk_period - $window_late}] -clock clk {*}$reference $modulator_clocks
+  set_output_delay -min [expr {-$window_early}] -clock clk {*}$reference $modulator_clocks
+}
+
+# Asynchronous inputs are delayed like the others but not timed, because only their synchronizer
+# samples them. A timing input launches at the reference clock edge, and its path to the first flop
+# is held inside its window by a maximum and a minimum delay, which replace the clock's check.
 if { [llength $async_inputs] > 0 } {
   set_input_delay -max [expr {$clk_period * $input_max}] -clock clk $async_inputs
   set_input_delay -min [expr {$clk_period * $input_min}] -clock clk $async_inputs
   set_false_path -from $async_inputs
 }
+foreach timing_input $timing_inputs {
+  lassign $timing_input port window
+  lassign $window window_late window_early
+  set_input_delay 0 -clock clk {*}$reference $port
+  set_max_delay $window_late -from $port
+  set_min_delay $window_early -from $port
+}
+
+# Every input is driven by a port buffer of the neighbour, and every output drives the inputs of a
+# few cells and a short wire, the net load that the platform gives its mapping (3.898 fF). The whole
+# design takes the same, because its ports meet the chip's own logic and pad drivers.
+set driven_inputs {}
+foreach port [all_inputs] {
+  if { [get_full_name $port] ne "clk" } {
+    lappend driven_inputs $port
+  }
+}
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $driven_inputs
+set_load 3.898 $all_out

@@ -2,16 +2,22 @@
 # (parasitics from extraction, propagated clock)
 set report [open $::env(REPORTS_DIR)/btm_corners.rpt w]
 
-# a path list is freed by the next search, so each slack is read at once
+# A path list is freed by the next search, so each slack is read at once. Slacks keep three decimals,
+# so the check never passes a slack that only rounds to zero.
 proc worst_slack_of {args} {
   set paths [find_timing_paths {*}$args -group_path_count 1 -sort_by_slack]
   if { [llength $paths] == 0 } { return none }
-  return [format %.0f [get_property [lindex $paths 0] slack]]
+  return [format %.3f [get_property [lindex $paths 0] slack]]
 }
 
+# endpoints with negative slack, zero slack being met
 proc failing_endpoints {args} {
-  return [llength [find_timing_paths {*}$args -slack_max 0 -group_path_count 1000000 \
-    -endpoint_path_count 1]]
+  set failing 0
+  foreach path [find_timing_paths {*}$args -slack_max 0 -group_path_count 1000000 \
+                  -endpoint_path_count 1] {
+    if { [get_property $path slack] < 0 } { incr failing }
+  }
+  return $failing
 }
 
 foreach scene {WC BC} {

@@ -158,7 +158,7 @@ Each figure names the make target that measured it.
 | The same at r = 3 (2 ms pulses), 64-tap bank, +50 and -50 ppm | +/-20 ns | -11.23 ns, 13.66 ns; -2.88 ns, 4.55 ns | `make long-top_timing_p50_r3_l64`, `make long-top_timing_m50_r3_l64` |
 | The same at r = 4 (4 ms pulses), 64-tap bank, +50 and -50 ppm, seven blocks each | +/-20 ns | -2.25 ns, 4.25 ns; -0.95 ns, 4.25 ns | `make long-top_timing_p50_r4_l64`, `make long-top_timing_m50_r4_l64` |
 | Chain's part of the time error (record less the traced grid error of the same records), every run above | 0.5 ns (the resampler's share) | within +/-0.19 ns mean after the minimum-phase bank's 0.24 ns of register rounding, 0.90 ns peak (r = 2, -50 ppm, missed; at r = 4 the fit resolves steps of 0.61 ns only) | `make test-top_timing_p50_r0_l64` and the `make long-top_timing_*` runs above |
-| Record error bound at 1 s pulses: servo's worst peak plus the chain's peak, plus half the pair residual | +/-20 ns | 18.28 + 0.90 = 19.18 ns; 19.38 ns with the pair's 0.20 ns at r = 4 in its bench, 19.52 ns with its 0.34 ns at r = 4 at the top level, 19.20 ns with its 0.02 ns at r = 0; with each rate's own chain peak 18.91 to 19.45 ns (`doc/grid.rst`, Timing budget) | `make test-servo_onset`, `make long-top_timing_m50_r2_l64`, `make test-pair_lms_rate4`, `make long-top_pair_target_r4`, `make long-top_pair_target_r0` |
+| Record error bound at 1 s pulses: servo's worst peak plus the chain's peak, plus half the pair residual, plus the ports' windows (0.25 ns) | +/-20 ns | 18.28 + 0.90 + 0.25 = 19.43 ns; 19.63 ns with the pair's 0.20 ns at r = 4 in its bench, 19.77 ns with its 0.34 ns at r = 4 at the top level, 19.45 ns with its 0.02 ns at r = 0; with each rate's own chain peak 19.16 to 19.70 ns (`doc/grid.rst`, Timing budget) | `make test-servo_onset`, `make long-top_timing_m50_r2_l64`, `make test-pair_lms_rate4`, `make long-top_pair_target_r4`, `make long-top_pair_target_r0` |
 | The same on every channel with the pair loop closed, C = 4, B skews +300, -300, +170 and -60 ns and gains 1.005, 0.995, 0.997 and 1.002, 64-tap bank, +50 ppm (mean, peak per channel) | +/-20 ns | -11.71, 16.91; -12.00, 17.24; -11.85, 17.18; -11.88, 17.25 ns | `make long-top_timing_c4_p50_r0_l64` |
 | The same at -50 ppm | +/-20 ns | -1.82, 6.62; -2.02, 6.74; -1.83, 6.86; -1.89, 6.80 ns | `make long-top_timing_c4_m50_r0_l64` |
 | The same with C = 16 and the 256-tap bank, skews within +/-300 ns and gains within 0.5 %, +50 and -50 ppm | +/-20 ns | +50 ppm: means 1.04 to 1.53 ns, peaks 7.69 to 9.66 ns; -50 ppm: means 2.41 to 2.95 ns, peaks 5.48 to 6.76 ns (every channel in `doc/verification.rst`, Several channels) | `make long-top_timing_c16_p50_r0_l256`, `make long-top_timing_c16_m50_r0_l256` |
@@ -206,7 +206,7 @@ about 60,000 ASAP7 cells (18 GB). Layout is therefore done unit by unit with `ma
 `syn/constraint.sdc`, and checks it with `scripts/btm_flow_report.py`. A unit runs at full size
 where the flow fits and otherwise at the reduced size of `BTM_SIZE_<unit>` in `syn/config.mk`, and
 `make pnr UNIT=btm_timebase` runs one unit. The goal is every net routed, no router DRC violation and no
-negative setup or hold slack at WC (SS, 0.63 V, 100 C) or BC (FF, 0.77 V, 25 C), with extracted
+negative setup or hold slack at WC (SS, 0.63 V, 100 C) or BC (FF, 0.77 V, 0 C), with extracted
 parasitics and a propagated clock. Cells are the standard cells of the routed netlist without fill, tap
 and end cap cells. Wall time is that of `make pnr` for the unit on a machine shared with other jobs.
 
