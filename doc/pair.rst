@@ -67,7 +67,8 @@ Both streams follow the valid/ready rules of the block. The stream number of inp
 is n, so stream 2c is A and stream 2c + 1 is B of channel c. The output carries the channel number, the
 sample, the flags, the pair status, and the generation and time tag of stream A. The trim and readout
 ports can be read in any cycle. A readout returns the value written by the last write-back that
-completed before the read cycle, and a trim read returns a published value (Trim publication below).
+completed before the read cycle, or the start values during a clearing sweep (Readouts below), and a
+trim read returns a published value (Trim publication below).
 
 Estimator
 ---------
@@ -389,6 +390,12 @@ Select  Value
 3       zero
 ======  ============================================================================================
 
+A readout issued while the clearing sweep runs, or in the cycle in which ``cfg_i.run`` rises, returns the
+start values (trim 0, G = 0x0040_0000, status 0) whether or not the sweep has reached the channel. No
+channel is updated before the sweep ends, so these are the values every channel holds from then on
+until its first write-back. The choice is made by a flag registered with the read, so the readout keeps
+its latency of two cycles.
+
 Estimator pipeline
 ^^^^^^^^^^^^^^^^^^
 
@@ -621,14 +628,18 @@ state and, through the combiner model, every output. Every output, every trim re
 readouts of every channel are compared bit-exactly after every tick (every 7 to 50 ticks in the
 back-to-back tests, where the reads in between take the expected value). The testbench counts the
 deferred write-backs. ``pair_lms_c8`` defers history and loop state write-backs, and the smaller builds
-defer only history write-backs. The residuals are measured against the true skew and gain. The delay
+defer only history write-backs. In the two sweep_readout tests the bench issues one readout per cycle
+from the cycle in which reset ends or ``cfg_i.run`` rises, from the last channel down, so that about the
+first half of them meet channels the sweep has not reached, and compares each with the start values. The
+residuals are measured against the true skew and gain. The delay
 residual is the model's trim minus the skew, and the gain residual is G x (B's gain) - 1. The checker
 ``btm_pair_lms_chk`` asserts that no pair of a channel enters before its previous write-back, that
 pairs are spaced, that the deferred writes never meet a read, that g and the trim do not move for a
 flagged pair, below the energy threshold or (the trim) below the slope threshold, that a flagged pair
-clears convergence, that g stays within its limits, and for every trim read while running that the
+clears convergence, that g stays within its limits, for every trim read while running that the
 lead is below K and that the block read is neither published yet nor more than one block ahead of the
-last publication.
+last publication, and that a readout of a channel the current sweep has not yet written, or issued in
+the cycle of a start, returns the start values.
 
 The cycle budgets in ``dv/unit/pair/unit.mk`` are about three times the counts below. Every test is run
 by ``make test-NAME``, except pair_lms_s256, which is in the long tier (``make long-pair_lms_s256``).
@@ -664,6 +675,9 @@ pair_lms_read_at_publish    C = 2         trim reads of channel 1 in the cycle t
                                           pair of a block, 16 block ends: lead 0 (the block's own last
                                           tick) and the first tick of the next block
 pair_lms_s256               C = 128       as converge at 256 streams, readouts every 25 ticks              pass
+pair_lms_sweep_readout      C = 8         readouts in the sweeps after power-up, after a start and after   pass
+                                          a reset, the last two following 300 ticks of a run
+pair_lms_sweep_readout_c128 C = 128       as sweep_readout at 256 streams, after 200 ticks of a run        pass
 ==========================  ============  ===============================================================  ========
 
 Measured residuals, worst over the measuring window (2,000 ticks after 3,000 ticks of settling, 2,000

@@ -53,6 +53,7 @@ module btm_pair_lms
   localparam logic [ChannelAddrW-1:0] LastChannel = ChannelAddrW'(NumChannels - 1);
   localparam int unsigned BlockTickW = PairBlockLog + 1;
   localparam logic [PairBlockLog-1:0] LastBlockTick = PairBlockLog'(PairBlock - 1);
+  localparam logic signed [GainW-1:0] StartGain = GainW'(GainOne >>> GainShift);
 
   typedef struct packed {
     sample_t a1;
@@ -220,6 +221,8 @@ module btm_pair_lms
   logic        [      ReadoutW-1:0] readout_gain_status;
   logic        [ReadoutSelectW-1:0] select_q;
   logic        [ReadoutSelectW-1:0] select_2q;
+  logic                             readout_start_q;
+  logic                             readout_start_2q;
   logic        [   NumChannels-1:0] converged_q;
 
   logic signed [      ProductW-1:0] square;
@@ -462,13 +465,21 @@ module btm_pair_lms
       .rd_data_o(readout_gain_status)
   );
 
+  // a readout issued at a start or in the sweep may meet a channel not yet cleared, and no
+  // channel is updated before the sweep ends, so it returns the start state
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      select_q  <= '0;
-      select_2q <= '0;
+      select_q         <= '0;
+      select_2q        <= '0;
+      readout_start_q  <= 1'b1;
+      readout_start_2q <= 1'b1;
     end else begin
-      if (readout_rd_en_i) select_q <= readout_rd_select_i;
-      select_2q <= select_q;
+      if (readout_rd_en_i) begin
+        select_q        <= readout_rd_select_i;
+        readout_start_q <= sweep_q | start_i;
+      end
+      select_2q        <= select_q;
+      readout_start_2q <= readout_start_q;
     end
   end
 
@@ -479,6 +490,7 @@ module btm_pair_lms
       ReadStatus: readout_o = ReadoutW'(readout_gain_status[ReadoutW-1:GainW]);
       default: readout_o = '0;
     endcase
+    if (readout_start_2q) readout_o = (select_2q == ReadGain) ? ReadoutW'(StartGain) : '0;
   end
 
   // products, three stages each; pairs are at least two cycles apart, so two of the

@@ -4,21 +4,24 @@ module btm_pair_lms_chk
 #(
     parameter int unsigned NumChannels = 128
 ) (
-    input logic                          clk,
-    input logic                          rst_ni,
-    input logic                          run_i,
-    input logic                          start_i,
-    input logic                          pair_valid_i,
-    input logic        [   ChannelW-1:0] pair_channel_i,
-    input logic                          busy_o,
-    input logic                          sweep_o,
-    input logic        [NumChannels-1:0] converged_o,
-    input logic signed [      GainW-1:0] gain_o,
-    input logic                          trim_rd_en_i,
-    input logic        [   ChannelW-1:0] trim_rd_channel_i,
-    input logic        [  TrimTickW-1:0] trim_rd_tick_i,
-    input logic signed [      TrimW-1:0] trim_o,
-    input logic        [   ReadoutW-1:0] readout_o
+    input logic                             clk,
+    input logic                             rst_ni,
+    input logic                             run_i,
+    input logic                             start_i,
+    input logic                             pair_valid_i,
+    input logic        [      ChannelW-1:0] pair_channel_i,
+    input logic                             busy_o,
+    input logic                             sweep_o,
+    input logic        [   NumChannels-1:0] converged_o,
+    input logic signed [         GainW-1:0] gain_o,
+    input logic                             trim_rd_en_i,
+    input logic        [      ChannelW-1:0] trim_rd_channel_i,
+    input logic        [     TrimTickW-1:0] trim_rd_tick_i,
+    input logic signed [         TrimW-1:0] trim_o,
+    input logic                             readout_rd_en_i,
+    input logic        [      ChannelW-1:0] readout_rd_channel_i,
+    input logic        [ReadoutSelectW-1:0] readout_rd_select_i,
+    input logic        [      ReadoutW-1:0] readout_o
 );
 
   localparam int unsigned Last = 15;
@@ -142,10 +145,63 @@ module btm_pair_lms_chk
 
   readout_known :
   assert property (@(posedge clk) disable iff (!rst_ni)
-    u_readout_trim_ram.rd_en_i && !sweep_o |=> ##1 !$isunknown(
+    u_readout_trim_ram.rd_en_i |=> ##1 !$isunknown(
       readout_o
   ))
   else $error("unknown readout");
+
+  // channels written by the current clearing sweep; a start clears the state of every channel
+  logic [NumChannels-1:0] swept_q;
+  logic                   readout_unswept;
+  logic [   ReadoutW-1:0] readout_start_value;
+  logic [   ReadoutW-1:0] readout_start_q     [2];
+  logic                   readout_unswept_q   [2];
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      swept_q <= '0;
+    end else if (start_i) begin
+      swept_q <= '0;
+    end else if (sweep_o && u_readout_gain_ram.wr_en_i) begin
+      swept_q[u_readout_gain_ram.wr_addr_i] <= 1'b1;
+    end
+  end
+
+  assign readout_unswept = readout_rd_en_i && 32'(readout_rd_channel_i) < NumChannels &&
+      (start_i || !swept_q[readout_rd_channel_i]);
+
+  // trim 0, gain one in Q2.22, status 0
+  always_comb begin
+    unique case (readout_rd_select_i)
+      2'd1: readout_start_value = 32'h0040_0000;
+      default: readout_start_value = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      readout_unswept_q[0] <= 1'b0;
+      readout_unswept_q[1] <= 1'b0;
+    end else begin
+      readout_unswept_q[0] <= readout_unswept;
+      readout_unswept_q[1] <= readout_unswept_q[0];
+    end
+    readout_start_q[0] <= readout_start_value;
+    readout_start_q[1] <= readout_start_q[0];
+  end
+
+  readout_unswept_start :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    readout_unswept_q[1] |-> readout_o == readout_start_q[1])
+  else
+    $error(
+        "readout of a channel not yet swept returned %08x, start value %08x",
+        readout_o,
+        readout_start_q[1]
+    );
+
+  cover_readout_unswept :
+  cover property (@(posedge clk) disable iff (!rst_ni) readout_unswept && sweep_o);
 
   // ticks written back and blocks published per channel in the run
   logic [TrimTickW-1:0] done_q        [NumChannels];
@@ -317,19 +373,22 @@ endmodule
 bind btm_pair_lms btm_pair_lms_chk #(
     .NumChannels(NumChannels)
 ) u_btm_pair_lms_chk (
-    .clk              (clk),
-    .rst_ni           (rst_ni),
-    .run_i            (run_i),
-    .start_i          (start_i),
-    .pair_valid_i     (pair_valid_i),
-    .pair_channel_i   (pair_channel_i),
-    .busy_o           (busy_o),
-    .sweep_o          (sweep_o),
-    .converged_o      (converged_o),
-    .gain_o           (gain_o),
-    .trim_rd_en_i     (trim_rd_en_i),
-    .trim_rd_channel_i(trim_rd_channel_i),
-    .trim_rd_tick_i   (trim_rd_tick_i),
-    .trim_o           (trim_o),
-    .readout_o        (readout_o)
+    .clk                 (clk),
+    .rst_ni              (rst_ni),
+    .run_i               (run_i),
+    .start_i             (start_i),
+    .pair_valid_i        (pair_valid_i),
+    .pair_channel_i      (pair_channel_i),
+    .busy_o              (busy_o),
+    .sweep_o             (sweep_o),
+    .converged_o         (converged_o),
+    .gain_o              (gain_o),
+    .trim_rd_en_i        (trim_rd_en_i),
+    .trim_rd_channel_i   (trim_rd_channel_i),
+    .trim_rd_tick_i      (trim_rd_tick_i),
+    .trim_o              (trim_o),
+    .readout_rd_en_i     (readout_rd_en_i),
+    .readout_rd_channel_i(readout_rd_channel_i),
+    .readout_rd_select_i (readout_rd_select_i),
+    .readout_o           (readout_o)
 );

@@ -405,6 +405,7 @@ task automatic run_test(input string name);
     "capture": test_capture();
     "drift": test_drift();
     "timing_channels": test_timing_channels();
+    "pair_read_reset": test_pair_read_reset();
     "test_pulse", "test_step", "test_sine", "test_dac", "test_counters": test_unit_test(name);
     default: run_pair_test(name);
   endcase
@@ -760,3 +761,4 @@ endtask
 `include "btm_tests_capture.svh"
 `include "btm_tests_drift.svh"
 `include "btm_tests_timing_mc.svh"
+`include "btm_tests_pair_read.svh"

@@ -236,6 +236,12 @@ TESTS += $(CHECK_FAST)
 TOP_LONG += $(CHECK_LONG)
 LONG_TESTS += $(CHECK_LONG)
 
+# PAIR_READ of channel 116 and the middle, last and first channel from the first cycle after reset,
+# while the clearing sweep runs over RAMs that start random, then every channel after it
+$(eval $(call top_test,top_pair_read_reset,top_c128_m2,$(C128M2),+test=pair_read_reset +seed=76,20000))
+TOP_FAST += top_pair_read_reset
+TESTS += top_pair_read_reset
+
 # register and bus behaviour of the interface document: wait states, the cycle a read samples,
 # the WINDOW limit, the timestamp pair, and the bank protection after a stop
 REGS_FAST := top_regs_bus top_stop_bank

@@ -463,8 +463,46 @@ module tb_btm_pair_lms;
     restart_run();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    @(negedge clk);
+    if (test_name == "sweep_readout") read_in_sweep("reset");
+    else @(negedge clk);
     while (!in_ready) @(negedge clk);
+  endtask
+
+  // trim 0, gain one, status 0
+  function automatic logic [ReadoutW-1:0] start_readout(input int select);
+    return (select == 1) ? 32'h0040_0000 : 32'h0;
+  endfunction
+
+  // called at the falling edge where the sweep starts: one read a cycle from the last channel
+  // down, so the reads meet channels that the sweep has not reached yet
+  task automatic read_in_sweep(input string when);
+    logic [ReadoutW-1:0] want[$];
+    logic [ReadoutW-1:0] expected_value;
+    for (int k = 0; k < NumChannels + 2; k++) begin
+      if (k >= 2) begin
+        expected_value = want.pop_front();
+        readouts++;
+        if (readout !== expected_value) begin
+          if (errors < 20)
+            $display(
+                "ERROR: %s: readout %0d of the sweep (channel %0d select %0d) %08x, start value %08x",
+                when,
+                k - 2,
+                NumChannels + 1 - k,
+                (k - 2) % 4,
+                readout,
+                expected_value
+            );
+          errors++;
+        end
+      end
+      readout_rd_en = (k < NumChannels);
+      readout_rd_channel = ChannelW'(NumChannels - 1 - k);
+      readout_rd_select = ReadoutSelectW'(k % 4);
+      if (k < NumChannels) want.push_back(start_readout(k % 4));
+      @(negedge clk);
+    end
+    readout_rd_en = 1'b0;
   endtask
 
   // stop and start: the sweep clears every channel's estimator and combiner state
@@ -503,6 +541,40 @@ module tb_btm_pair_lms;
     rst_n = 1'b1;
     @(negedge clk);
     while (!in_ready) @(negedge clk);
+  endtask
+
+  // readouts from the first cycle of the sweep after power-up, after a stop and start and after a
+  // reset, each once the channels hold the state of a run
+  task automatic test_sweep_readout();
+    for (int c = 0; c < NumChannels; c++) begin
+      make_signal(c, -20.0);
+      skew[c]   = ((c % 2) ? -300.0 : 300.0) / PeriodNs;
+      b_gain[c] = (c % 2) ? 0.995 : 1.005;
+    end
+    check_readouts();
+    repeat (settle_ticks) run_tick();
+    repeat (50) @(negedge clk);
+    cfg.run = 1'b0;
+    cfg_gen[0].run = 1'b0;
+    cfg_gen[1].run = 1'b0;
+    repeat (20) @(negedge clk);
+    check_readouts();
+    cfg.run = 1'b1;
+    cfg_gen[0].run = 1'b1;
+    cfg_gen[1].run = 1'b1;
+    model.start_all();
+    combiner.restart_all();
+    restart_run();
+    read_in_sweep("start");
+    while (!in_ready) @(negedge clk);
+    check_readouts();
+    repeat (settle_ticks) run_tick();
+    repeat (50) @(negedge clk);
+    model.start_all();
+    combiner.restart_all();
+    do_reset();
+    check_readouts();
+    repeat (settle_ticks) run_tick();
   endtask
 
   // convergence, a stop and start, a reset in traffic, each followed by convergence again
@@ -979,6 +1051,7 @@ module tb_btm_pair_lms;
       "restart": test_restart();
       "generation": test_generation();
       "read_at_publish": test_read_at_publish();
+      "sweep_readout": test_sweep_readout();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

@@ -184,3 +184,22 @@ pair_lms_s256_SRC := $(PAIR_LMS_SRC)
 pair_lms_s256_BUILD := pair_lms_s256
 pair_lms_s256_PARAMS := -GNumChannels=128
 pair_lms_s256_ARGS := +test=converge +seed=27 +check_every=25 +max_cycles=$(pair_lms_s256_CYCLES)
+
+# readouts issued from the first cycle of the clearing sweep, after power-up, a start and a reset
+TESTS += pair_lms_sweep_readout
+pair_lms_sweep_readout_CYCLES := 400000
+pair_lms_sweep_readout_TOP := tb_btm_pair_lms
+pair_lms_sweep_readout_SRC := $(PAIR_LMS_SRC)
+pair_lms_sweep_readout_BUILD := pair_lms_c8
+pair_lms_sweep_readout_PARAMS := -GNumChannels=8
+pair_lms_sweep_readout_ARGS := +test=sweep_readout +seed=28 +settle_ticks=300 \
+	+max_cycles=$(pair_lms_sweep_readout_CYCLES)
+
+TESTS += pair_lms_sweep_readout_c128
+pair_lms_sweep_readout_c128_CYCLES := 700000
+pair_lms_sweep_readout_c128_TOP := tb_btm_pair_lms
+pair_lms_sweep_readout_c128_SRC := $(PAIR_LMS_SRC)
+pair_lms_sweep_readout_c128_BUILD := pair_lms_s256
+pair_lms_sweep_readout_c128_PARAMS := -GNumChannels=128
+pair_lms_sweep_readout_c128_ARGS := +test=sweep_readout +seed=29 +settle_ticks=200 +check_every=25 \
+	+max_cycles=$(pair_lms_sweep_readout_c128_CYCLES)
