@@ -136,11 +136,8 @@ COVERAGE_KNOWN :=
 # the sine table is a generated constant case list, one line per entry, checked whole against its
 # generator by make test-sine-table
 COVERAGE_EXCLUDE := rtl/btm_test_sine_table.sv
-# cover properties that no test of the suite hits, each listed as a known issue in the README
-# cover_ptp_dropped: a generator pulse that finds the servo's inbox full, which only a set of the PTP
-# clock just before a boundary, within a context's push of the previous pulse, can cause; no test of the
-# suite makes that set (README, known issues)
-COVERAGE_KNOWN_POINTS := cover_ptp_dropped
+# cover properties that no test of the suite hits, each listed as a known issue in the README (none)
+COVERAGE_KNOWN_POINTS :=
 # every design file with procedural code must appear in the figures (packages and the top, which only
 # connects the units, may have no line to count)
 COVERAGE_SOURCES = $(shell grep -l -E '^\s*(always|always_ff|always_comb|initial|function|task)\b' \

@@ -8,7 +8,8 @@ were found while the servo, the token generator and the resampler were designed,
 the pair estimator and the test unit were integrated and the servo was tuned. R16 to R22 were found in
 verification and synthesis of the integrated design. R23 to R27 concern the grid that follows the
 servo's drift within each interval. R23 was found by measurement, and R24 to R27 by a review of the grid
-document, given only the requirements and that document, before the RTL of the change was written.
+document, given only the requirements and that document, before the RTL of the change was written. R28
+to R31 were found by a review of the design against the interface document and the constraints.
 Where the covering test does not exist yet, the row says so.
 
 Tests run by ``make test`` and CI (the fast tier) are named without a tier. A test that runs only in
@@ -388,6 +389,51 @@ would hang, and Medium where a target or a budget would be missed.
      - The term is dropped and the servo's share is measured again on the grid that follows the drift
        (grid.rst, Timing budget).
      - ``servo_onset``, and ``servo_noise`` and ``servo_dropouts`` in the long tier.
+   * - R28
+     - A PAIR_READ issued within the first C cycles after reset or a start, while the estimator's
+       clearing sweep still ran, returned the readout RAMs' power-up or previous contents (channel 116
+       of 128 read converged with a random gain).
+     - Medium
+     - A readout issued during the sweep, or in the cycle of a start, returns the start values (trim 0,
+       gain 0x00400000, status 0). No channel is updated before the sweep ends (interface.rst, Pair
+       estimator registers). The other host reads of swept RAMs were already guarded.
+     - ``top_pair_read_reset`` (C = 128, reads from the first cycle after reset over random RAM
+       contents), ``pair_lms_sweep_readout`` and ``pair_lms_sweep_readout_c128`` (after reset, a stop
+       and start, and a reset in mid-run), the checker's ``readout_unswept_start``.
+   * - R29
+     - In PTP mode, sets brought three generator pulses within the time of one context. The servo's
+       inbox dropped the third, while the time base still passed it to the register unit, so an apply
+       armed for its label started the data path with no context. The first interval's records were
+       neither sent nor counted.
+     - High
+     - The time base passes the register unit only the pulses that the servo's inbox takes, so a
+       dropped pulse raises no PULSE, leaves LAST_LABEL and TIMESTAMP alone, and an apply armed for it
+       is refused as late at the next pulse (timebase.rst and interface.rst, PTP mode).
+     - ``top_ptp_drop`` (fails on the earlier design with the start taken at the dropped pulse),
+       ``timebase_ptp_drop``, the checkers' ``ptp_pulse_taken_by_servo`` and ``ptp_drop_only_stopped``,
+       ``cover_ptp_dropped``.
+   * - R30
+     - A set was judged on the configuration before an apply, so a set committed between the crossing
+       of an armed start's pulse and the cycle its apply took effect was accepted. The data path then
+       started on the time scale before the set, the grid jumped by the set inside a running interval,
+       and the next pulse could be dropped while running.
+     - High
+     - PTP_COMMAND.SET is refused while an apply is armed, as TIME_SOURCE already was, so no start
+       meets a set on its way (interface.rst, PTP registers).
+     - ``regs_ptp_refused`` (a set refused while armed, accepted after the cancel, and a set refused in
+       the cycle of a start's pulse), the checker's ``a_ptp_set_stopped`` and
+       ``c_ptp_command_refused_armed``.
+   * - R31
+     - The constraints timed ``ptp_event_i`` as a synchronous input, left the timing inputs as false
+       paths with no bound and the modulator clocks with a 1.6 ns output window, and set no drive or
+       load, so every stamp and sample instant could move by up to about 1.6 ns unchecked. The layout
+       check rounded slacks before their sign was tested.
+     - Medium
+     - The timing inputs have a window of -50 to +100 ps to their first flop and the modulator clocks
+       of 0 to 150 ps, carried into the timing budget (0.25 ns) and the capture bound (1.3213 ns at the
+       port, a listed miss); drive and load are set; the check tests unrounded slacks and failing
+       endpoints (synthesis.rst, Constraints).
+     - ``make pnr`` of the units (synthesis.rst and the README's layout table).
 
 IEEE 1588 time input
 --------------------

@@ -277,7 +277,8 @@ them equal to the values read. PAIR_READ_DATA shows the answer
 from the second cycle after that access cycle until the next PAIR_READ write, so a read of it whose
 setup phase comes at least one idle cycle after the write returns the new value. Bit 31 of PAIR_READ
 is high in the cycle in between, so a read, whose access cycle comes two cycles after the write's at the
-earliest, always finds it low. PAIR_READ_DATA reads zero until the first PAIR_READ.
+earliest, always finds it low. PAIR_READ_DATA reads zero until the first PAIR_READ. With one modulator
+per channel PAIR_READ_DATA reads zero for every select.
 
 ======  ==============================================================================================
 Select  PAIR_READ_DATA
@@ -292,6 +293,11 @@ Select  PAIR_READ_DATA
 
 The trim read here is the estimator's live value. The resampler uses the published value of two blocks
 earlier, so the two differ by up to 32 ticks of updates while the loop moves.
+
+The estimator's clearing sweep writes the start state into one channel per cycle in the C cycles after
+reset and after a start reaches the pair unit. A PAIR_READ issued in those cycles, or in the cycle in
+which the start arrives, returns the start values (trim 0, gain 0x00400000, status 0) for every channel,
+including one that the sweep has not yet written.
 
 Time base and servo registers
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -390,7 +396,9 @@ words read zero after reset until the first PTP_TIME_NS read.
 
 A set is written as PTP_SET_NS, PTP_SET_SEC_LO and PTP_SET_SEC_HI, which are ordinary registers, and
 PTP_COMMAND.SET loads them into the clock in the cycle after the access cycle, with the fraction cleared.
-It is accepted only while the data path is stopped. PTP_STEP, PTP_ADDEND and PTP_SYNC hold the value
+It is accepted only while the data path is stopped and no apply is armed, because a generator pulse
+already on its way to the register unit carries the time before the set, and an apply armed at it would
+start the data path on that time scale. PTP_STEP, PTP_ADDEND and PTP_SYNC hold the value
 written last. Each accepted write also strobes the value into the clock's pending copy in the cycle after
 its access cycle, and the pending values take effect together at the next boundary of the PTP clock, when
 PTP_ADDEND_ACTIVE and PTP_STATUS.SYNCHRONIZED change and PTP_APPLIED is raised. A write with every strobe
@@ -423,6 +431,13 @@ the new numbering, and the generator continues with the new period from that bou
 whose label is skipped, by a step of the PTP clock or by a NEXT_LABEL write in GPS mode, meets its first
 pulse with d > 0 and is refused with REFUSED_LATE, raising CONFIG_ERROR. It is never left armed.
 
+A generator pulse that the servo cannot take is dropped. This happens only when sets bring pulses closer
+together than the servo forms their contexts (time base document, PTP mode). A dropped pulse is not a
+pulse event of the register unit. ``pulse_valid_i`` stays low for it, so PULSE is not raised, LAST_LABEL
+and the timestamp read through TIMESTAMP_LO and TIMESTAMP_HI keep the values of the pulse before, and no
+apply takes effect or is refused at it. An apply armed for the label of a dropped pulse is refused with
+REFUSED_LATE at the next pulse, raising CONFIG_ERROR.
+
 Refused writes
 ^^^^^^^^^^^^^^
 
@@ -441,15 +456,15 @@ RESET_PULSE          byte lane 0 is strobed and the stream is S or above
 BANKn_CFG            the length is odd, below 64 or above MaxTaps, or bank n is protected
 BANKn_DELAY          bank n is protected
 COEF_SELECT          the target is bank n and bank n is protected, or the target is the prototype and the prototype is protected
-COEF_DATA            PSTRB is not 0xF, no target is selected, the target is protected, or COEF_ADDR has reached the target's word count
+COEF_DATA            PSTRB is neither 0 nor 0xF, no target is selected, the target is protected, or COEF_ADDR has reached the target's word count
 COEF_CHECK           bit 0 is written 1 and no target is selected or the target is protected
 SLEW_LIMIT           the value (bits 21:0) is above 3,518,437 (``MaxSlewLimit``)
 WINDOW               the value is 131,072 (2^17) or above, so one of bits 31:17 is set
                      (``MaxWindow`` is 131,071)
-GROUP_DELAY[c]       PSTRB bits 2:0 are not all set, the value (bits 23:0) is above 0x07FFFF (``MaxGroupDelay``), or a transition is in progress
+GROUP_DELAY[c]       PSTRB is not 0 and bits 2:0 are not all set, the value (bits 23:0) is above 0x07FFFF (``MaxGroupDelay``), or a transition is in progress
 NEXT_LABEL           TIME_SOURCE is 1 (PTP)
 PTP_SET_NS           the value (bits 29:0) is above 999,999,999, or one of bits 31:30 is set
-PTP_COMMAND          bit 0 is written 1 and the data path is not stopped
+PTP_COMMAND          bit 0 is written 1 and the data path is not stopped or an apply is armed
 PTP_STEP             the signed value is below -1,000,000,000 or above 1,000,000,000
 PTP_ADDEND           the value is below 0x70B00000 or above 0x71500000 (more than 500 ppm from nominal)
 TIME_SOURCE          any strobe is high and the data path is not stopped or an apply is armed
@@ -553,7 +568,9 @@ A transition is in progress while samples of the previous generation may still b
 * RUN is active and the framer has not yet started a record of the active generation, which the unit
   takes as ``framer_generation_i`` differing from the active generation;
 * RUN is clear and ``local_run_i`` is high, which is the tail of a stop, while the old generation's
-  ticks up to the stop pulse are still computed.
+  ticks up to the stop pulse are still computed;
+* the local stages have not yet switched to the active generation (``local_generation_i`` differs from
+  it), which after every apply lasts until their next switch point, up to 1,024 periods.
 
 The unit registers ``framer_generation_i``, ``local_run_i`` and ``local_generation_i`` before it uses
 them for the transition and for protection, so these rules take the inputs of the previous cycle. The
@@ -809,11 +826,13 @@ generation bit (beat 0 bit 44) and the EPOCH flag, and every record of the old c
 before it. The local stages keep the old configuration until the resampler has finished the last tick of
 the old generation, because those ticks still need old inputs from after the pulse. They then start the
 new generation at the next period that is a multiple of 1,024 (a word index that is a multiple of 64),
-which LOCAL_START shows. The first records of the new generation are made from ticks whose windows reach
-before its first complete input, so they carry INVALID and SETTLING. The resampler starts such a tick
+which LOCAL_START shows. The first records of the new generation carry SETTLING, and those whose ticks'
+windows reach before its first complete input also carry INVALID. The resampler starts such a tick
 only while the framer has at least 4 free record slots, so the catch-up does not fill the FIFO by
-itself. How many records settle depends on the rate, the bank and the lead between a tick and the arrival
-of its inputs.
+itself. This pacing ends at the streams' 64th input of the generation (at r = 0, 4,096 periods after
+LOCAL_START), so a tick held until then starts without free slots, and its records are dropped and
+counted as a gap if the FIFO is still full. How many records settle depends on the rate, the bank and
+the lead between a tick and the arrival of its inputs.
 
 A start is an apply that sets RUN, and its records begin with the epoch above. A stop at pulse L clears
 RUN at once. H6, the pair unit, the final filter and the framer then discard the samples of the stopped

@@ -42,7 +42,8 @@ A set loads the clock with S and N from the PTP_SET registers and F = 0. The reg
 one-cycle strobe in cycle t, the cycle after the write's access cycle, and Z_{t+1} is the set value.
 The set value replaces whatever the clock would have counted, including a rollover or a crossing that
 falls in cycle t. ``set_time_i`` is {seconds 47:0, nanoseconds 29:0} (``ptp_set_t``). A set also
-discards a step strobed in its own cycle, which the register unit never produces. A set is accepted only while the data path is stopped (interface document). A set
+discards a step strobed in its own cycle, which the register unit never produces. A set is accepted only
+while the data path is stopped and no apply is armed (interface document). A set
 discards a pending step and keeps a pending addend and synchronized bit, which are applied at the next
 crossing of the set clock.
 

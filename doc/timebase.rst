@@ -43,7 +43,8 @@ Port                     Dir  Width    Description
 ``cycle_o``              out  64       free-running cycle counter
 ``mod_phase_o``          out  9        modulator phase, 0 to 399
 ``mod_period_o``         out  32       modulator period counter, wraps at 2^32
-``pulse_valid_o``        out  1        strobe, one per accepted or predicted pulse
+``pulse_valid_o``        out  1        strobe, one per accepted or predicted pulse, or per generator
+                                       pulse that the servo takes in PTP mode
 ``pulse_o``              out  pulse_t  label, timestamp and predicted flag of the last pulse
 ``glitch_o``             out  1        strobe, a rising edge was rejected
 ``missed_o``             out  1        strobe, a predicted pulse stood in for a missing one
@@ -60,7 +61,8 @@ Port                     Dir  Width    Description
 ``step_o``               out  1        strobe with ``ctx_valid_o``, the grid stepped
 =======================  ===  =======  ===================================================================
 
-``pulse_o`` changes only with ``pulse_valid_o`` and holds the last pulse in between. Its ``period`` and
+``pulse_o`` changes only with ``pulse_valid_o``, or with a generator pulse that the servo drops in PTP
+mode, and holds its value in between. It is read only at ``pulse_valid_o``. Its ``period`` and
 ``phase`` are the values of ``mod_period_o`` and ``mod_phase_o`` in the cycle that begins at the slot
 edge, captured together with the timestamp. A stand-in carries the period of its predecessor plus
 1,024 x ``pulse_period_ms`` and the same phase. The parameter
@@ -226,8 +228,9 @@ Servo
 -----
 
 ``btm_servo`` implements the Servo and Interval context sections of the Grid time specification, which
-define every value bit-exactly. It takes ``pulse_valid_o``, ``pulse_o`` and ``holdover_enter_o`` of the
-output registers, so it sees each pulse in the same cycle as the registers. The late-return strobe and
+define every value bit-exactly. It takes the pulse strobe, ``pulse_o`` and ``holdover_enter_o`` of the
+output registers, so it sees each pulse in the same cycle as the registers (in PTP mode ``pulse_valid_o``
+is that strobe gated by the servo's inbox, see `PTP mode`_). The late-return strobe and
 its slot are registered in ``btm_timebase`` in the same way and reach only the servo.
 
 Sequencing
@@ -410,19 +413,25 @@ apply is armed. It is registered, and the time base follows the new value from t
 
 While the source is PTP the front end ignores ``timepulse_i``. It is held in acquisition, so
 ``glitch_o``, ``missed_o`` and ``holdover_enter_o`` never strobe and ``tracking_o`` and ``holdover_o``
-stay low. ``pulse_valid_o`` strobes in the cycle after each ``ptp_pulse_valid_i``, and ``pulse_o`` then
-carries the generator pulse's ``label``, ``timestamp``, ``period`` and ``phase`` with ``predicted``
-clear, so the registers see the generator's pulses and labels. NEXT_LABEL is refused by the registers in
-this mode. The label register takes every emitted label, so after a change back to GPS the first
-timepulse is labelled with the last generator label plus one unless NEXT_LABEL is written.
+stay low. In the cycle after each ``ptp_pulse_valid_i``, ``pulse_o`` carries the generator pulse's
+``label``, ``timestamp``, ``period`` and ``phase`` with ``predicted`` clear, and ``pulse_valid_o``
+strobes when the servo's inbox takes the pulse (below), so the registers see the generator's pulses and
+labels. NEXT_LABEL is refused by the registers in this mode. The label register takes the label of every
+pulse that ``pulse_valid_o`` shows, so after a change back to GPS the first timepulse is labelled with the
+last such label plus one unless NEXT_LABEL is written.
 
 The servo's loop is bypassed. A generator pulse enters the servo's inbox like a pulse event, with
 ``cfg_i`` and ``epoch_i`` taken in the same way, and the servo forms the context on its own datapath: the
 crossing position t with the ALU, the reciprocal R with the restoring divider when the addend has changed,
 then v, pc and the position, and it pushes the context within the 2,000-cycle bound. Generator pulses
-are at least P / 2 apart while the data path runs. Only a set can bring two pulses closer than a context
-takes (100 ns apart at the least), and sets are accepted only while the data path is stopped. A pulse
-that finds the inbox full is then dropped with no context, which affects no running interval.
+are at least P / 2 apart, a step included, unless a set moves the clock, and sets are accepted only while
+the data path is stopped and no apply is armed. Sets in quick succession can bring pulses as close as 100 ns. When three pulses
+fall within the time the servo takes for one context, the third arrives while the inbox still holds the
+second and is dropped. The inbox decides in the cycle of the
+registered strobe, and ``pulse_valid_o`` is that strobe gated with the inbox's decision, so a dropped
+pulse forms no context and reaches neither the registers nor the label register. No apply takes effect
+or is refused at it. An apply armed for its label is refused as late at the next pulse, so no
+configuration starts at a pulse that forms no context.
 
 In PTP mode the servo stays in idle and its loop state is not updated. At a change of the source the
 status shows mode idle with SLEWING clear and PHASE_ERROR, DRIFT and SLEW_REMAINING zero, and LOCKED and
@@ -454,7 +463,9 @@ Port                     Dir  Width        Description
 =======================  ===  ===========  ===================================================================
 
 ``ptp_pulse_i`` must hold its value from ``ptp_pulse_valid_i`` until the servo has taken the pulse into
-its inbox, one cycle later. In GPS mode both PTP inputs are ignored.
+its inbox, one cycle later. ``pulse_valid_o`` is not a flop output, because it carries the inbox's
+decision of the same cycle. It is an AND of flop outputs and the decode of the servo's step. In GPS mode
+both PTP inputs are ignored.
 
 Verification
 ------------
@@ -469,9 +480,11 @@ asserts that the counter steps by one, that the phase stays in range and the per
 that every strobe lasts one cycle, that ``missed_o`` equals a predicted pulse, that the states are
 exclusive and holdover starts only with ``holdover_enter_o``, that glitches occur only while tracking,
 that an accepted pulse appears at timestamp + 4, that timestamps increase, that an accepted pulse lies in
-the window of its predecessor, that a stand-in lies exactly P after its predecessor, and that a late
-return leaves holdover less than P / 2 after a stand-in. The servo sits in these builds with its checker
-and all-zero registers, except in ``timebase_servo_glitch``.
+the window of its predecessor, that a stand-in lies exactly P after its predecessor, that a late
+return leaves holdover less than P / 2 after a stand-in, and that in PTP mode ``pulse_valid_o`` strobes
+exactly for the generator pulses that the servo's inbox takes. The servo's checker allows a dropped
+generator pulse only while RUN is clear in the configuration before and after it. The servo sits in
+these builds with its checker and all-zero registers, except in ``timebase_servo_glitch``.
 
 All tests run with Verilator 5.052 with assertions on, at 1 ms pulses.
 

@@ -103,7 +103,9 @@ module btm_regs_ptp
   // refusals
   assign set_command = wdata_i[0] & byte_mask_i[0];
   assign set_ns_refuse = merged_set_ns > 32'(PtpNsPerSecond - 1'b1);
-  assign command_refuse = set_command & ~stopped_i;
+  // A set waits for no pulse on its way, so an apply armed at that pulse would start on the time
+  // scale before the set. Refusing sets while an apply is armed keeps every start on the set clock.
+  assign command_refuse = set_command & (~stopped_i | armed_i);
   assign step_refuse = ($signed(
       merged_step
   ) > $signed(
@@ -149,7 +151,7 @@ module btm_regs_ptp
       addend_valid_q <= 1'b0;
       sync_valid_q   <= 1'b0;
     end else begin
-      set_valid_q    <= commit_i & req_command & set_command & stopped_i;
+      set_valid_q    <= commit_i & req_command & set_command & ~command_refuse;
       step_valid_q   <= commit_i & req_step & ~step_refuse;
       addend_valid_q <= commit_i & req_addend & ~addend_refuse;
       sync_valid_q   <= commit_i & req_sync;

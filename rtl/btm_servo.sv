@@ -24,7 +24,8 @@ module btm_servo
     output logic          [          31:0] spacing_cycles_o,
     output logic          [          31:0] spacing_periods_o,
     output logic          [    PhaseW-1:0] spacing_phase_o,
-    output logic          [BaseTicksW-1:0] spacing_ticks_o
+    output logic          [BaseTicksW-1:0] spacing_ticks_o,
+    output logic                           inbox_ready_o
 );
 
   localparam int unsigned GainPreShift = 16;
@@ -177,7 +178,8 @@ module btm_servo
       .event_addend_o      (event_addend_q),
       .event_step_o        (event_step_q),
       .event_synchronized_o(event_synchronized_q),
-      .other_waiting_o     (other_waiting)
+      .other_waiting_o     (other_waiting),
+      .ready_o             (inbox_ready_o)
   );
 
   // A change of the source returns the loop to idle once the events of the old source are done.

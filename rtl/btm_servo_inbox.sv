@@ -34,7 +34,8 @@ module btm_servo_inbox
     output logic       [  PtpAddendW-1:0] event_addend_o,
     output logic                          event_step_o,
     output logic                          event_synchronized_o,
-    output logic                          other_waiting_o
+    output logic                          other_waiting_o,
+    output logic                          ready_o
 );
 
   // event inbox
@@ -58,6 +59,7 @@ module btm_servo_inbox
   logic inbox_step_q;
   logic inbox_synchronized_q;
   logic event_take;
+  logic inbox_ready;
   logic pulse_write;
   logic ptp_write;
 
@@ -106,8 +108,9 @@ module btm_servo_inbox
   assign event_take = inbox_valid_q && !inbox_fresh_q && idle_i;
 
   // A generator pulse that finds the inbox full is dropped, and the waiting one keeps its
-  // configuration.
-  assign ptp_write = pulse_valid_i && ptp_i && (!inbox_valid_q || event_take);
+  // configuration. The time base withholds a dropped pulse from the registers with ready_o.
+  assign inbox_ready = !inbox_valid_q || event_take;
+  assign ptp_write = pulse_valid_i && ptp_i && inbox_ready;
   assign pulse_write = ptp_i ? ptp_write : (pulse_valid_i || late_valid_i);
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -245,5 +248,6 @@ module btm_servo_inbox
   assign event_step_o = event_step_q;
   assign event_synchronized_o = event_synchronized_q;
   assign other_waiting_o = inbox_valid_q && (inbox_ptp_q != ptp_i);
+  assign ready_o = inbox_ready;
 
 endmodule

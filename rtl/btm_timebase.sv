@@ -80,6 +80,9 @@ module btm_timebase
   logic pulse_source_q;
   logic gps_event;
   logic ptp_take;
+  logic pulse_valid_q;
+  logic servo_inbox_ready;
+  logic ptp_accept;
 
   logic label_pending_q;
   logic [LabelW-1:0] label_written_q;
@@ -191,9 +194,9 @@ module btm_timebase
     end else if (gps_event) begin
       label_pending_q <= 1'b0;
       label_last_q <= label_next;
-    end else if (ptp_take) begin
+    end else if (ptp_accept) begin
       label_pending_q <= 1'b0;
-      label_last_q <= ptp_pulse_i.label;
+      label_last_q <= pulse_o.label;
     end else if (next_label_valid_i) begin
       label_pending_q <= 1'b1;
       label_written_q <= next_label_i;
@@ -203,14 +206,14 @@ module btm_timebase
   // outputs
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      pulse_valid_o <= 1'b0;
+      pulse_valid_q <= 1'b0;
       glitch_o <= 1'b0;
       missed_o <= 1'b0;
       holdover_enter_o <= 1'b0;
       tracking_o <= 1'b0;
       holdover_o <= 1'b0;
     end else begin
-      pulse_valid_o <= gps_event || ptp_take;
+      pulse_valid_q <= gps_event || ptp_take;
       glitch_o <= event_glitch && !source_q;
       missed_o <= event_missed && !source_q;
       holdover_enter_o <= event_holdover_enter && !source_q;
@@ -256,13 +259,18 @@ module btm_timebase
     end
   end
 
+  // A generator pulse that the servo's inbox cannot take forms no context, so it is withheld from the
+  // registers and the label register as well. The inbox decides in this cycle from its own flops.
+  assign ptp_accept = pulse_valid_q && pulse_source_q && servo_inbox_ready;
+  assign pulse_valid_o = pulse_valid_q && (!pulse_source_q || servo_inbox_ready);
+
   assign cycle_o = cycle;
 
   // servo, fed with the registered pulse so that an apply at this pulse is seen with it
   btm_servo u_servo (
       .clk              (clk),
       .rst_ni           (rst_ni),
-      .pulse_valid_i    (pulse_valid_o),
+      .pulse_valid_i    (pulse_valid_q),
       .pulse_i          (pulse_o),
       .holdover_enter_i (holdover_enter_o),
       .late_valid_i     (late_valid_q),
@@ -281,7 +289,8 @@ module btm_timebase
       .spacing_cycles_o (spacing_cycles),
       .spacing_periods_o(spacing_periods),
       .spacing_phase_o  (spacing_phase),
-      .spacing_ticks_o  (spacing_ticks)
+      .spacing_ticks_o  (spacing_ticks),
+      .inbox_ready_o    (servo_inbox_ready)
   );
 
 endmodule

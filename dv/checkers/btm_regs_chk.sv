@@ -3,55 +3,55 @@ module btm_regs_chk
 #(
     parameter int unsigned NumChannels = 128
 ) (
-    input logic                       clk,
-    input logic                       rst_ni,
-    input cfg_t                       cfg_o,
-    input cfg_t                       cfg_gen_o               [2],
-    input logic                       epoch_o,
-    input logic                       framer_generation_i,
-    input logic                       local_run_i,
-    input logic                       local_generation_i,
-    input servo_cfg_t                 servo_cfg_o,
-    input logic                       coef_write_valid_o,
-    input coef_write_t                coef_write_o,
-    input logic                       next_label_valid_o,
-    input logic                       reset_pulse_valid_o,
-    input logic                       irq_o,
-    input logic                       group_delay_rd_en_i,
-    input logic        [         6:0] group_delay_rd_channel_i,
-    input logic        [IrqCount-1:0] irq_status,
-    input logic        [IrqCount-1:0] irq_enable,
-    input logic        [         2:0] coef_valid,
-    input logic        [         2:0] coef_protected,
-    input logic                       apply_done,
-    input logic                       apply_refused,
-    input logic                       in_transition,
-    input logic        [        31:0] window_o,
-    input logic                       armed,
-    input logic                       data_path_stopped,
-    input logic                       time_source_o,
-    input logic                       ptp_set_valid_o,
-    input logic                       ptp_step_valid_o,
-    input logic        [        31:0] ptp_step_o,
-    input logic                       ptp_addend_valid_o,
-    input logic        [        31:0] ptp_addend_o,
-    input logic                       ptp_sync_valid_o,
-    input logic                       ptp_latch_o,
-    input logic                       ptp_pop_o,
-    input logic        [        11:0] paddr_i,
-    input logic                       psel_i,
-    input logic                       penable_i,
-    input logic                       pwrite_i,
-    input logic        [        31:0] pwdata_i,
-    input logic        [         3:0] pstrb_i,
-    input logic                       pready_o,
-    input logic                       pslverr_o,
-    input logic                       pulse_valid_i,
-    input btm_ptp_pkg::ptp_pulse_t    ptp_pulse_i,
-    input logic        [         9:0] shadow_pulse_period_o,
-    input logic                       ptp_captured_i,
-    input logic        [         1:0] ptp_lost_i,
-    input logic                       ptp_applied_i
+    input logic                                   clk,
+    input logic                                   rst_ni,
+    input cfg_t                                   cfg_o,
+    input cfg_t                                   cfg_gen_o               [2],
+    input logic                                   epoch_o,
+    input logic                                   framer_generation_i,
+    input logic                                   local_run_i,
+    input logic                                   local_generation_i,
+    input servo_cfg_t                             servo_cfg_o,
+    input logic                                   coef_write_valid_o,
+    input coef_write_t                            coef_write_o,
+    input logic                                   next_label_valid_o,
+    input logic                                   reset_pulse_valid_o,
+    input logic                                   irq_o,
+    input logic                                   group_delay_rd_en_i,
+    input logic                    [         6:0] group_delay_rd_channel_i,
+    input logic                    [IrqCount-1:0] irq_status,
+    input logic                    [IrqCount-1:0] irq_enable,
+    input logic                    [         2:0] coef_valid,
+    input logic                    [         2:0] coef_protected,
+    input logic                                   apply_done,
+    input logic                                   apply_refused,
+    input logic                                   in_transition,
+    input logic                    [        31:0] window_o,
+    input logic                                   armed,
+    input logic                                   data_path_stopped,
+    input logic                                   time_source_o,
+    input logic                                   ptp_set_valid_o,
+    input logic                                   ptp_step_valid_o,
+    input logic                    [        31:0] ptp_step_o,
+    input logic                                   ptp_addend_valid_o,
+    input logic                    [        31:0] ptp_addend_o,
+    input logic                                   ptp_sync_valid_o,
+    input logic                                   ptp_latch_o,
+    input logic                                   ptp_pop_o,
+    input logic                    [        11:0] paddr_i,
+    input logic                                   psel_i,
+    input logic                                   penable_i,
+    input logic                                   pwrite_i,
+    input logic                    [        31:0] pwdata_i,
+    input logic                    [         3:0] pstrb_i,
+    input logic                                   pready_o,
+    input logic                                   pslverr_o,
+    input logic                                   pulse_valid_i,
+    input btm_ptp_pkg::ptp_pulse_t                ptp_pulse_i,
+    input logic                    [         9:0] shadow_pulse_period_o,
+    input logic                                   ptp_captured_i,
+    input logic                    [         1:0] ptp_lost_i,
+    input logic                                   ptp_applied_i
 );
 
   logic       framer_generation_q;
@@ -217,8 +217,7 @@ module btm_regs_chk
   assert property (@(posedge clk) disable iff (!rst_ni) ptp_step_valid_o |=> !ptp_step_valid_o);
 
   a_ptp_addend_strobe :
-  assert property (@(posedge clk) disable iff (!rst_ni)
-      ptp_addend_valid_o |=> !ptp_addend_valid_o);
+  assert property (@(posedge clk) disable iff (!rst_ni) ptp_addend_valid_o |=> !ptp_addend_valid_o);
 
   a_ptp_sync_strobe :
   assert property (@(posedge clk) disable iff (!rst_ni) ptp_sync_valid_o |=> !ptp_sync_valid_o);
@@ -229,10 +228,12 @@ module btm_regs_chk
   a_ptp_pop_strobe :
   assert property (@(posedge clk) disable iff (!rst_ni) ptp_pop_o |=> !ptp_pop_o);
 
-  // the clock is set and the source changed only while the data path is stopped
+  // the clock is set and the source changed only while the data path is stopped and nothing is armed
   a_ptp_set_stopped :
   assert property (@(posedge clk) disable iff (!rst_ni) ptp_set_valid_o |-> $past(
       data_path_stopped
+  ) && !$past(
+      armed
   ));
 
   a_time_source_change :
@@ -245,9 +246,11 @@ module btm_regs_chk
   ));
 
   a_ptp_step_legal :
-  assert property (@(posedge clk) disable iff (!rst_ni)
-      ptp_step_valid_o |-> $signed(ptp_step_o) <= 32'sd1_000_000_000 &&
-      $signed(ptp_step_o) >= -32'sd1_000_000_000);
+  assert property (@(posedge clk) disable iff (!rst_ni) ptp_step_valid_o |-> $signed(
+      ptp_step_o
+  ) <= 32'sd1_000_000_000 && $signed(
+      ptp_step_o
+  ) >= -32'sd1_000_000_000);
 
   a_ptp_addend_legal :
   assert property (@(posedge clk) disable iff (!rst_ni)
@@ -287,6 +290,9 @@ module btm_regs_chk
   c_ptp_command_refused_transition :
   cover property (@(posedge clk) disable iff (!rst_ni)
       set_command && !cfg_o.run && !local_run_i && local_run_q);
+
+  c_ptp_command_refused_armed :
+  cover property (@(posedge clk) disable iff (!rst_ni) set_command && data_path_stopped && armed);
 
   c_ptp_step_refused :
   cover property (@(posedge clk) disable iff (!rst_ni) apb_write_refused && apb_word == RegPtpStep);

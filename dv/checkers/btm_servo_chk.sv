@@ -7,6 +7,7 @@ module btm_servo_chk
     input logic                 holdover_enter_i,
     input pulse_t               pulse_i,
     input logic                 late_valid_i,
+    input cfg_t                 cfg_i,
     input logic                 ctx_valid_o,
     input interval_ctx_t        ctx_o,
     input servo_status_t        status_o,
@@ -127,6 +128,12 @@ module btm_servo_chk
   assert property (@(posedge clk) disable iff (!rst_ni)
     ((pulse_valid_i || late_valid_i) && inbox_valid_i && !ptp_i) |-> take_i);
 
+  // A generator pulse may be dropped only with the data path stopped before and after it, because
+  // the time base withholds it from the registers and no apply can take effect at it.
+  ptp_drop_only_stopped :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    pulse_dropped |-> (!cfg_i.run ##1 !cfg_i.run));
+
   push_in_time :
   assert property (@(posedge clk) disable iff (!rst_ni) age_q < PushBound);
 
@@ -245,6 +252,7 @@ bind btm_servo btm_servo_chk u_servo_chk (
     .holdover_enter_i    (holdover_enter_i),
     .pulse_i             (pulse_i),
     .late_valid_i        (late_valid_i),
+    .cfg_i               (cfg_i),
     .ctx_valid_o         (ctx_valid_o),
     .ctx_o               (ctx_o),
     .status_o            (status_o),

@@ -26,6 +26,7 @@ module btm_timebase_chk
     input logic                    ptp_pulse_valid_i,
     input ptp_pulse_t              ptp_pulse_i,
     input logic                    ptp_write_i,
+    input logic                    servo_pulse_valid_i,
     input logic                    ctx_valid_o,
     input logic                    ctx_ptp_i
 );
@@ -232,7 +233,7 @@ module btm_timebase_chk
   ptp_pulse_forwarded :
   assert property (@(posedge clk) disable iff (!rst_ni)
     (source_i && ptp_pulse_valid_i) |=>
-      (pulse_valid_o && pulse_source_i && !pulse_o.predicted &&
+      (servo_pulse_valid_i && pulse_source_i && !pulse_o.predicted &&
        (pulse_o.label == $past(
       ptp_pulse_i.label
   )) && (pulse_o.timestamp == $past(
@@ -242,6 +243,15 @@ module btm_timebase_chk
   )) && (pulse_o.phase == $past(
       ptp_pulse_i.phase
   ))));
+
+  // the registers see exactly the generator pulses that the servo's inbox takes
+  ptp_pulse_taken_by_servo :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    pulse_source_i |-> (pulse_valid_o == ptp_write_i));
+
+  gps_pulse_unqualified :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    !pulse_source_i |-> (pulse_valid_o == servo_pulse_valid_i));
 
   ptp_pulses_only :
   assert property (@(posedge clk) disable iff (!rst_ni)
@@ -276,30 +286,31 @@ module btm_timebase_chk
 endmodule
 
 bind btm_timebase btm_timebase_chk u_timebase_chk (
-    .clk              (clk),
-    .rst_ni           (rst_ni),
-    .cycle_o          (cycle_o),
-    .mod_phase_o      (mod_phase_o),
-    .mod_period_o     (mod_period_o),
-    .pulse_valid_o    (pulse_valid_o),
-    .pulse_o          (pulse_o),
-    .glitch_o         (glitch_o),
-    .missed_o         (missed_o),
-    .holdover_o       (holdover_o),
-    .tracking_o       (tracking_o),
-    .holdover_enter_o (holdover_enter_o),
-    .late_valid_i     (late_valid_q),
-    .late_i           (late_pulse_q),
-    .period_i         (u_tracker.period_q),
-    .periods_i        (u_tracker.periods_q),
-    .phases_i         (u_tracker.phases_q),
-    .window_low_i     (u_tracker.window_low_q),
-    .window_high_i    (u_tracker.window_high_q),
-    .source_i         (source_q),
-    .pulse_source_i   (pulse_source_q),
-    .ptp_pulse_valid_i(ptp_pulse_valid_i),
-    .ptp_pulse_i      (ptp_pulse_i),
-    .ptp_write_i      (u_servo.u_inbox.ptp_write),
-    .ctx_valid_o      (ctx_valid_o),
-    .ctx_ptp_i        (u_servo.event_ptp_q)
+    .clk                (clk),
+    .rst_ni             (rst_ni),
+    .cycle_o            (cycle_o),
+    .mod_phase_o        (mod_phase_o),
+    .mod_period_o       (mod_period_o),
+    .pulse_valid_o      (pulse_valid_o),
+    .pulse_o            (pulse_o),
+    .glitch_o           (glitch_o),
+    .missed_o           (missed_o),
+    .holdover_o         (holdover_o),
+    .tracking_o         (tracking_o),
+    .holdover_enter_o   (holdover_enter_o),
+    .late_valid_i       (late_valid_q),
+    .late_i             (late_pulse_q),
+    .period_i           (u_tracker.period_q),
+    .periods_i          (u_tracker.periods_q),
+    .phases_i           (u_tracker.phases_q),
+    .window_low_i       (u_tracker.window_low_q),
+    .window_high_i      (u_tracker.window_high_q),
+    .source_i           (source_q),
+    .pulse_source_i     (pulse_source_q),
+    .ptp_pulse_valid_i  (ptp_pulse_valid_i),
+    .ptp_pulse_i        (ptp_pulse_i),
+    .ptp_write_i        (u_servo.u_inbox.ptp_write),
+    .servo_pulse_valid_i(pulse_valid_q),
+    .ctx_valid_o        (ctx_valid_o),
+    .ctx_ptp_i          (u_servo.event_ptp_q)
 );

@@ -518,6 +518,7 @@ task automatic run_ptp_test(input string name);
     "ptp_capture": test_ptp_capture();
     "ptp_reset": test_ptp_reset();
     "ptp_gps_late": test_ptp_gps_late();
+    "ptp_drop": test_ptp_drop();
     default: $fatal(1, "unknown test %s", name);
   endcase
 
@@ -528,3 +529,4 @@ task automatic run_ptp_test(input string name);
 endtask
 
 `include "btm_tests_ptp_corners.svh"
+`include "btm_tests_ptp_drop.svh"

@@ -2774,7 +2774,7 @@ module tb_btm_regs;
     check(next_label_strobes == strobes_before + 1 && next_label == 32'h99,
           "NEXT_LABEL in GPS mode");
 
-    // TIME_SOURCE while an apply is armed; PTP_COMMAND is still accepted
+    // TIME_SOURCE and PTP_COMMAND while an apply is armed
     strobes_before = ptp_sets;
     wr(RegApplyLabel, 32'd50);
     wr(RegCtrl, 32'h1);
@@ -2783,13 +2783,15 @@ module tb_btm_regs;
     wr_refused(RegTimeSource, 32'h0, 4'b0010);
     wr(RegTimeSource, 32'h1, 4'b0000);
     rd_expect(RegTimeSource, 0, "TIME_SOURCE kept while armed");
-    wr(RegPtpCommand, 32'h1);
+    wr_refused(RegPtpCommand, 32'h1);
+    wr(RegPtpCommand, 32'h1, 4'b0000);
     wr(RegCtrl, 32'h2);
     wr(RegTimeSource, 32'h1);
     rd_expect(RegTimeSource, 1, "TIME_SOURCE after the cancel");
     wr(RegTimeSource, 32'h0);
+    wr(RegPtpCommand, 32'h1);
     idle(2);
-    check(ptp_sets == strobes_before + 1, "set while armed");
+    check(ptp_sets == strobes_before + 1, "set refused while armed, accepted after the cancel");
 
     // RUN active, first in the start's transition, then with the framer caught up
     load_bank(1'b0, 1'b0, 64);
@@ -2871,14 +2873,14 @@ module tb_btm_regs;
     rd_expect(RegTimeSource, 1, "TIME_SOURCE once stopped");
     wr(RegTimeSource, 32'h0);
 
-    // a set in the cycle of a start's pulse is judged on the stopped state before it
+    // a set in the cycle of a start's pulse finds the start still armed
     strobes_before = ptp_sets;
     write_shadow(1'b1, 3'd0, 1'b0, 9'd200, 10'd1000);
     wr(RegApplyLabel, 32'd62);
     wr(RegCtrl, 32'h1);
-    wr_with_pulse(RegPtpCommand, 32'h1, 32'd62);
+    wr_with_pulse(RegPtpCommand, 32'h1, 32'd62, 1'b1);
     idle(2);
-    check(cfg.run && ptp_sets == strobes_before + 1, "set with the start's pulse");
+    check(cfg.run && ptp_sets == strobes_before, "set with the start's pulse");
   endtask
 
   // PTP_TIME_NS latches the time, with three wait states; the other words return the latched parts

@@ -35,6 +35,7 @@ module tb_btm_servo;
   logic [31:0] spacing_periods;
   logic [PhaseW-1:0] spacing_phase;
   logic [BaseTicksW-1:0] spacing_ticks;
+  logic inbox_ready;
 
   always #1.221 clk = ~clk;
 
@@ -60,7 +61,8 @@ module tb_btm_servo;
       .spacing_cycles_o (spacing_cycles),
       .spacing_periods_o(spacing_periods),
       .spacing_phase_o  (spacing_phase),
-      .spacing_ticks_o  (spacing_ticks)
+      .spacing_ticks_o  (spacing_ticks),
+      .inbox_ready_o    (inbox_ready)
   );
 
   // oscillator and gps model

@@ -17,3 +17,12 @@ endef
 $(eval $(call timebase_ptp_test,ppm,16000000,+seed=1 +intervals=60 +lose_every=11))
 $(eval $(call timebase_ptp_test,addend,6000000,))
 $(eval $(call timebase_ptp_test,step,7000000,))
+
+# generator pulses brought close by sets while the data path is stopped, one of three dropped by the
+# servo's inbox each round: the pulses shown to the registers against the contexts pushed
+TESTS += timebase_ptp_drop
+timebase_ptp_drop_TOP := tb_btm_timebase_ptp_drop
+timebase_ptp_drop_SRC := $(RTL_SRC) $(wildcard dv/checkers/btm_ptp_chk.sv) dv/checkers/btm_timebase_chk.sv \
+	dv/checkers/btm_servo_chk.sv dv/unit/timebase_ptp/tb_btm_timebase_ptp_drop.sv
+timebase_ptp_drop_ARGS :=
+timebase_ptp_drop_CYCLES := 120000

@@ -300,11 +300,6 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   the time, capture and pulse values and the two six-stage reciprocal dividers (step split and
   realignment) hold most of the difference. Its timing has a wide margin, so the pipeline could be
   shortened; this has not been tried.
-- The servo checker's cover point `cover_ptp_dropped` (a generator pulse that finds the servo's inbox
-  full) is hit by no test of the suite, and `make coverage` lists it as a known cover point. Only a set
-  of the PTP clock to just before a boundary, within a context's push of the previous pulse, can cause
-  it, and no test makes that set. The rule that drops such a pulse (`doc/timebase.rst`, PTP mode) is
-  therefore untested.
 - The PTP top-level runs exchange a Sync every 0.5 ms, 32 times the field rate of 16 a second, because
   a top-level run covers tens of milliseconds. The field rate runs only in the time base's PTP bench
   at 1 s pulses (`timebase_ptp_ppm`), which simulates the cycles around each boundary and sets the clock
