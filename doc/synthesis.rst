@@ -188,6 +188,11 @@ Port                        Window           Reason
 ``mod_clk_b_o``                              rest of the ports' 0.25 ns
 ==========================  ===============  ===================================================
 
+In the whole design the windows start at the ``clk`` port, which holds while its clock is ideal, as in
+``make synth``. With a propagated clock the tree's latency would enter both checks, and the whole design
+would need its windows taken from the tree's insertion delay, as each unit takes its own from a
+reference flop. The whole design is not taken through clock tree synthesis here.
+
 These windows and the false paths are the only timing exceptions. At a unit's boundary
 ``rst_ni`` comes from the reset synchronizer of the top, so it is synchronous there and its recovery and
 removal checks are timed. Every input but ``clk`` is driven by a ``BUFx2_ASAP7_75t_R``, the port buffer of

@@ -187,10 +187,11 @@ record on the stream is repeated, up to eight times.
 In ``top_backpressure`` the FIFO is full while the last records of the old generation arrive. The
 first record of the new generation must then carry a gap count equal to the old records lost after
 the last one received plus any records of its own generation before it, and EPOCH only when it is the
-epoch record. The epoch record itself is never dropped at the top level, because the resampler starts
-the new generation's incomplete ticks only while the framer has 4 free record slots. The run
-therefore sees the epoch record with GAP and EPOCH (11 records lost), and a GAP record without EPOCH
-is tested only in the framer's bench.
+epoch record. The resampler holds the new generation's incomplete ticks while the framer has fewer
+than 4 free record slots, up to the streams' 64th input of the generation, and in this run the epoch
+record is not dropped. The run therefore sees
+the epoch record with GAP and EPOCH (11 records lost), and a GAP record without EPOCH is tested only in
+the framer's bench.
 
 Two watchdogs end a run with ``$fatal``: the cycle budget of the test, and a record timeout of 4 M cycles
 while records are awaited. Before the failure message the testbench prints the records received, those
@@ -681,6 +682,15 @@ final design`_, taken with about 8 jobs on the 8 cores.
      - full channel count, 256-tap minimum phase, 4 records (1.44 M cycles used)
      - 3 M
      - 65 s
+     - fast
+   * - top_pair_read_reset
+     - C128 M2
+     - RAMs random at power-up: PAIR_READ of channels 116, 64, 127 and 0 with every select from the
+       first cycle after the reset synchronizer releases, while the clearing sweep runs, then every
+       channel and select from cycle 200, each against the model's start values (fails on the
+       earlier design with the RAMs' power-up contents)
+     - 20 k
+     - 1 s
      - fast
    * - top_regs_bus
      - C1 M2
@@ -1180,7 +1190,8 @@ delay. At the top level that is 0.02 ns at r = 0 (``make long-top_pair_target_r0
 r = 4 (half of the 0.685 ns of the record fit of ``make long-top_pair_target_r4``, left by the quick
 steps), and 0.20 ns from the 0.39 ns of ``make test-pair_lms_rate4`` in the estimator's bench at the
 r = 4 settings of mu_delay 14 (0.43 ns from 0.85 ns at the former mu_delay 12). These bring the sum to
-19.20, 19.52 and 19.38 ns. At the former tracking defaults (w0 = 0.045) the servo's peaks were 19.03,
+19.20, 19.52 and 19.38 ns with ideal ports, and the port windows of the constraints add 0.25 ns to each
+(grid.rst, Timing budget). At the former tracking defaults (w0 = 0.045) the servo's peaks were 19.03,
 18.16 and 15.95 ns and the sums 19.95, 20.27 and 20.13 ns, and before the grid followed the drift
 18.98, 18.01 and 16.98 ns. The
 chain's peak comes from the first block after lock in that run (grid -5.49 ns, record -4.59 ns). Before
@@ -2742,8 +2753,8 @@ left these items without a check or with a partial one:
 * No top-level build in CI has MaxTaps below 256, and the build with one modulator per channel runs
   only in the long tier. No build with M = 1 drives ``mod_data_b_i``, so that the port is unused is not
   shown.
-* The first record of a configuration cannot be dropped at the ports, because the first ticks of a
-  generation start only while the framer has four free record slots. The record with GAP and without
+* No top-level test stalls the sink past the streams' 64th input of a generation, where the catch-up
+  pacing ends and the first record of a configuration can be dropped. The record with GAP and without
   EPOCH that the host must then take as the epoch is tested in the framer's bench only.
 * SETTLING is not compared with the model on records that carry GAP.
 * The overrun inputs of the units are raised only in the register bench, so ERROR_INFO bits 1 to 7 and
@@ -2908,6 +2919,11 @@ top_ptp_reset      C1 M2  a reset while records run and the master's strobes arr
                           records checked
 top_ptp_gps_late   C1 M2  GPS mode: NEXT_LABEL written past an armed label refuses the apply (REFUSED_LATE      2 M       fast
                           alone, CONFIG_ERROR, the arm cleared)
+top_ptp_drop       C1 M2  stopped: three sets 181 ns before boundaries b, b + 1, b + 2, each written at the     8 M       fast
+                          previous pulse, an addend write, then a start armed at L3 = pulse b + 2, which
+                          the servo drops: no PULSE, LAST_LABEL, TIMESTAMP, context or start at L3, the
+                          apply refused late at L3 + 1 (CONFIG_ERROR counted once), then a start at L3 + 2
+                          with its epoch record and records against the model
 =================  =====  ====================================================================================  ========  =====
 
 Every test passes on the present design. The wall times were taken with three runs at a time on a
@@ -2924,6 +2940,7 @@ Run (make target)               Result  Wall    Cycles   Figures
 ``make long-top_ptp_capture``   pass    159 s   10.6 M   53 records, two epochs, 5 losses
 ``make long-top_ptp_reset``     pass    238 s   13.7 M   28 records over two runs
 ``make test-top_ptp_gps_late``  pass    18 s    1.5 M    one late refusal
+``make test-top_ptp_drop``      pass    57 s    4.4 M    one dropped pulse, one late refusal, 8 records
 ==============================  ======  ======  =======  ======================================================
 
 Tone phase after settling, in ns, per channel (blocks of 8 records, 2 ms each):
@@ -3015,6 +3032,10 @@ Run (make target)                   Result  Wall    Cycles   Figures
 ``make test-timebase_ptp_addend``   pass    7 s     3.4 M    32 contexts, 496,000 ticks within 0.028 ps
 ``make test-timebase_ptp_step``     pass    8 s     4.2 M    26 contexts, 400,000 ticks within 0.001 ps, 8
                                                              stepped contexts with the expected jumps
+``make test-timebase_ptp_drop``     pass    1 s     0.1 M    40 rounds of three sets 181 ns before
+                                                             boundaries: 120 generator pulses, 40 dropped by
+                                                             the servo's inbox, the other 80 shown to the
+                                                             registers, each with its own context in order
 ==================================  ======  ======  =======  ===============================================
 
 Every context was pushed at most 487 cycles after its generator pulse, which came at most 10 cycles after its crossing.
