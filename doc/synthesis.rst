@@ -93,7 +93,7 @@ M1 and M2 rail pair with cuts, 8.5 million V1 shapes on the final filter's 390 u
 window into each of its workers and keeps batches of workers in memory, so on the large dies of the
 units with many macros these cuts set its memory. ``syn/pdn.tcl`` places one cut every ten sites
 (0.54 um), 0.61 million on the same die, which still ties the two rails together at every strap and
-between them. The units laid out before this change (Results on the present constraints) have the
+between them. The units laid out before this change (Results before the timing windows) have the
 platform's grid. It connects the M4 rails of each
 macro to the M5 straps, and the core straps stop at the edge of a 2 um halo around each macro. The rows
 are cut 2 um around each macro as well (``MACRO_ROWS_HALO_X`` and ``_Y``). A followpin rail reaches the
@@ -529,8 +529,45 @@ Unit                Size               Std cells     Macros
 ``btm_timebase``    full               20,063        none
 ==================  =================  ============  =========================
 
-Results on the present constraints
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+Results with the timing windows
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The units below were laid out on the present RTL and constraints, with the windows of the timing ports
+and the modulator clocks and a drive and a load on every port (Constraints), by ``make pnr
+UNIT=<unit>`` with ``JOBS`` of 2 to 4, pinned to six cores of an 8-core host beside other layouts and a
+CI run. ``scripts/btm_flow_report.py`` checked each on unrounded slacks and failing endpoints. Slacks
+are in ps to 0.1 ps, and the other columns are as in the next section.
+
+==================  ======  ======  ==================  ======  ======  ======  =====  =====  ===  =========  ======
+Unit                Size    Cells   Hold buffers        Macros  Setup   Setup   Hold   Hold   DRC  Wall time  Memory
+                                                                WC      BC      WC     BC
+==================  ======  ======  ==================  ======  ======  ======  =====  =====  ===  =========  ======
+``btm_local_cfg``   full    471     0 (0, 0)            0       1269.8  1503.3  47.7   31.9   0    2.6 min    1.2 GB
+``btm_sinc``        full    10,543  13 (6, 1)           1       534.5   771.6   68.8   18.7   0    18.6 min   3.3 GB
+``btm_ptp``         full    39,974  44 (26, 1)          0       40.0    70.5    32.3   24.5   0    40.8 min   9.0 GB
+``btm_timebase``    full    30,043  391 (380, 1)        0       34.6    71.8    34.9   21.1   0    65.9 min   7.8 GB
+``btm_modif``       C = 8   16,710  8 (6, 1)            0       -9.3    77.8    48.8   26.9   0    27.5 min   4.0 GB
+``btm_pair``        C = 2   61,648  174 (174, 1)        0       102.6   661.1   26.2   19.3   0    62.4 min   13.2 GB
+==================  ======  ======  ==================  ======  ======  ======  =====  =====  ===  =========  ======
+
+The worst setup paths of ``btm_ptp`` and ``btm_timebase`` at WC are the windows of ``ptp_event_i`` and
+``timepulse_i``. Taken from the slacks of the window checks at both corners, the layouts hold
+``ptp_event_i`` to -16 to +63 ps and ``timepulse_i`` to -13 to +65 ps. ``btm_modif`` misses the
+modulator clocks' window at WC: ``mod_clk_a_o`` leaves 159.3 ps and ``mod_clk_b_o`` 154.6 ps after the
+reference clock, through the asynchronously reset flop (101 ps from clock to output at WC), an
+inverter and the port buffer. At BC both lie 74.6 ps or more inside the window. The time
+base's wall time includes about 20 minutes for which its detailed router was paused for memory. The
+pair's first detailed routing was ended by the host's out-of-memory handler at 13.1 GB, while another
+router and a CI run's builds shared the host. The second run continued from the first run's global
+route, and its row sums the stage logs of both.
+
+``btm_regs`` went through global routing on the present RTL and constraints (``make pnr-grt``) with
+48,440 cells and 86 hold buffers and no failing endpoint: 75.4 ps of setup at WC, 813.8 ps at BC, and
+46.5 ps and 30.6 ps of hold, on parasitics estimated from the global route. Its detailed routing was not
+run, for time.
+
+Results before the timing windows
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The units below were laid out with the port delays referred to their own clock tree and minimum
 budgets of 1 % (Constraints), and with a row between stacked macros. Slacks are in ps, with extracted
@@ -925,7 +962,7 @@ units are timed only against the port delays of the constraints.
 
 On the present constraints ``btm_local_cfg``, ``btm_framer``, ``btm_sinc``, ``btm_timebase``,
 ``btm_token_gen``, ``btm_pair``, ``btm_droop``, ``btm_modif``, ``btm_resampler`` and ``btm_test`` were
-laid out to the end and met every goal (Results on the present constraints). ``btm_final_fir`` and
+laid out to the end and met every goal (Results before the timing windows). ``btm_final_fir`` and
 ``btm_halfband`` were taken through global routing twice each. In the first attempt the final filter's
 detailed router was stopped by the out-of-memory handler and the halfband's had not finished, and in
 the second, with the spaced rail vias of ``syn/pdn.tcl``, the final filter's detailed router was

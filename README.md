@@ -39,9 +39,13 @@ not laid out (see Layout). The known issues are listed below.
 Since release 1.0 the IEEE 1588 time input has been added (specification, review, model, RTL, unit,
 time-base and top-level tests, proofs of its capture FIFO and pending adjustments, mutants), and the
 final filter has a finished layout at a reduced size. The RTL of the time base, the servo and the
-register unit changed with it. Release 1.1 is not stated yet, because the closure of the time input is
-not complete: `btm_ptp` has no layout, the time base and the register unit have not been laid out
-again, `make gate` and the long tier have not been run on the present RTL (Known issues).
+register unit changed with it. Later the time base was changed to hide a PTP pulse that the servo
+drops from the register unit, a PTP set became refused while an apply is armed, the pair estimator's
+readout returns the start values during its clearing sweep, and the constraints gained windows for the
+timing ports and a drive and load on every port. Release 1.1 is not stated yet, because the closure is
+not complete: `btm_regs` and seven other units have not been laid out on the present RTL and
+constraints, and `make gate` and the long tier have not been run whole on the present RTL (Known
+issues).
 
 ## Features
 
@@ -167,7 +171,8 @@ Each figure names the make target that measured it.
 | Time error of the locked records in PTP mode against the master's time, the same runs | measured, not bounded | -0.59 ns, 17.52 ns (C = 1); -2.11 ns, 19.12 ns and -2.05 ns, 18.75 ns (C = 2) | `make long-top_ptp_run_c1`, `make long-top_ptp_run_c2` |
 | Grid in PTP mode at 1 s pulses, every base tick against the PTP clock, +50 and -50 ppm, 0.01 ppm/s, host servo; addend writes at ten points of an interval; steps of -1 s, -0.6 s and -30 ns and five others | +/-20 ns | 0.131 ps; 0.028 ps; 0.001 ps, every context bit-exact | `make test-timebase_ptp_ppm`, `make test-timebase_ptp_addend`, `make test-timebase_ptp_step` |
 | The same against the master's time, from the 30th interval | measured, not bounded | +50 ppm: 80.7 ns mean, 100.0 ns peak; -50 ppm: -84.2 ns, 103.2 ns (the host's PI servo lagging the 0.01 ppm/s drift) | `make test-timebase_ptp_ppm` |
-| Capture stamps of the PTP event strobes against the true instant, at -500, 0 and +500 ppm | +/-1.25 ns | 1.2113 ns at most in `ptp_capture` (1.2163 ns over the random edges of `ptp_random`), every stamp bit-exact against the model | `make test-ptp_capture`, `make test-ptp_random` |
+| Capture stamps of the PTP event strobes against the true instant, at -500, 0 and +500 ppm, ideal ports | +/-1.25 ns | 1.2113 ns at most in `ptp_capture` (1.2163 ns over the random edges of `ptp_random`), every stamp bit-exact against the model | `make test-ptp_capture`, `make test-ptp_random` |
+| The same at the chip's port: half a cycle at +500 ppm (1.2213 ns) plus the window of `ptp_event_i` to its first flop, setup and hold included | +/-1.25 ns | 1.3213 ns from the constraint's window of -50 to +100 ps (missed); -16 to +63 ps on the layout of `btm_ptp`, so 1.2843 ns there (missed) | `make pnr UNIT=btm_ptp` |
 | The same after a late holdover return, +20 ppm | +/-20 ns | 1.94 ns mean, 4.81 ns peak | `make long-top_holdover_late` |
 | A and B tone instants at r = 0, phase offsets 0, 1, 200, 399, capture cycles (0, 399), (399, 0), (200, 200), the fit on B alone after A is stuck | within 0.5 ns, trim within 2 ns | B - A -0.020 to 0.030 ns, trim at most 0.023 ns, every record as the model | `make long-top_capture_p0_a0_b399` and the eleven other `top_capture_*` runs |
 | Servo loop noise at 1 s pulses, +/-50 ppm, 0.01 ppm/s, 15 ns rms jitter, all runs together | 4.4 ns rms | 3.77 ns rms | `make long-servo_noise` |
@@ -179,7 +184,7 @@ Each figure names the make target that measured it.
 | Worst setup slack at full size, present RTL, end of floorplan, WC, ideal clock | 0 ps or more at 2,441 ps | 470 ps | `make synth SYNTH_STAGES="floorplan place"` |
 | Standard cells, macros and flops at full size, present RTL | | 540,661 cells, 70 of them macros, 85,800 flops | `make synth SYNTH_STAGES="floorplan place"` |
 | Worst slack at full size, present RTL, after detailed placement, ideal clock, estimated parasitics | 0 ps or more | 84 ps setup at WC (worst path in the pair estimator's squarer); hold -59 ps at BC on 257 endpoints, output ports among them (missed, left to the repair after clock tree synthesis); 13 slew violations of up to 2.1 ps | `make synth SYNTH_STAGES="floorplan place"` |
-| Layout unit by unit: every net routed, no router DRC violation, setup and hold slack at WC and BC, extracted parasitics | all routed, 0, 0 ps or more | On the present RTL and constraints `btm_local_cfg`, `btm_framer`, `btm_sinc`, `btm_timebase`, `btm_token_gen`, `btm_pair` (NumChannels 2), `btm_droop`, `btm_modif` (NumChannels 8), `btm_resampler` (NumChannels 16) and `btm_test` met every goal (worst setup 215 ps at WC, worst hold 0 ps at BC in `btm_test`). `btm_final_fir`, `btm_halfband` and `btm_regs` have no finished detailed route after two attempts each (missed); after global routing no endpoint fails (492, 500 and 34 ps of setup at WC, estimated parasitics) | `make pnr UNIT=<unit>` for the finished layouts, `make pnr-grt UNIT=<unit>` for the global-route figures |
+| Layout unit by unit: every net routed, no router DRC violation, setup and hold slack at WC and BC (unrounded, no failing endpoint), extracted parasitics | all routed, 0, 0 ps or more | On the present RTL and constraints `btm_local_cfg`, `btm_sinc`, `btm_ptp` and `btm_timebase` met every goal (worst setup 34.6 ps at WC, on the window of `timepulse_i`; worst hold 18.7 ps at BC); `btm_modif` (NumChannels 8) missed setup at WC by 9.3 ps on the modulator clocks' window and `btm_pair` (NumChannels 2) met every goal (102.6 ps setup at WC, 19.3 ps hold at BC). The other units were laid out only on the earlier constraints (see Layout) | `make pnr UNIT=<unit>` |
 | Coverage of the RTL by `make test`, lines and branches (generated sine table left out), and the checkers' cover properties | 90 %, 90 %, every one | 98.7 %, 93.2 %, 57 of 57 (179 tests, in the `.ci/run` of the present design and testbench on eight cores shared with a layout) | `make coverage` (in `make ci`) |
 | Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | 62 of 65 killed, rows 20, 61 and 64 waived as equivalent, in the two-core `.ci/run` of the earlier table; row 64 is since replaced by row 67, killed when run alone, which leaves rows 20 and 61 waived | `make mutants` (in `make ci`) |
 | Wall time of `.ci/run` from a clean clone with an empty compiler cache, two cores (`taskset -c 0,1`) of an otherwise idle host | half an hour (the aim of the requirements) | 4,307 s (72 minutes) (builds 32 minutes, mutants done at 59 minutes); the half-hour aim is missed on two cores | `make ci` |
@@ -210,46 +215,53 @@ negative setup or hold slack at WC (SS, 0.63 V, 100 C) or BC (FF, 0.77 V, 0 C), 
 parasitics and a propagated clock. Cells are the standard cells of the routed netlist without fill, tap
 and end cap cells. Wall time is that of `make pnr` for the unit on a machine shared with other jobs.
 
-On the present constraints, whose port delays start from the clock at a flop of the unit's own tree
-(`doc/synthesis.rst`, Constraints), every unit below was run. Each is the latest of at most two
-attempts, and the earlier constraints' runs are listed after it. Hold buffers are those of the flow's
-repair in all, and the most on one hold path from an input. The first five rows ran with the
-platform's power grid and hold buffers built from `BUFx2`. The other units ran with the present
-`syn/pdn.tcl`, whose sparser M1 to M2 rail vias cut the detailed router's memory on large dies, and
-with the platform's hold cells allowed in the repair (`doc/synthesis.rst`, Results on the present
-constraints).
+On the present constraints (`doc/synthesis.rst`, Constraints), with the windows of the timing ports,
+a drive and a load on every port and the check of unrounded slacks and failing endpoints, the units below
+were laid out on the present RTL with `make pnr UNIT=<unit>` on an 8-core host shared with the other
+layouts and a CI run. Slacks are given to 0.1 ps. Hold buffers are those of the flow's repair in all, and
+the most on one hold path from an input. The timing ports' windows reached by the layouts are given in
+the known issues.
 
 | Unit | Size | Cells | Hold buffers | Macros | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Wall time | Router memory | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `btm_local_cfg` | full | 471 | 0, 0 | 0 | 1276 ps | 1506 ps | 43 ps | 31 ps | 0 | 3.9 min | 1.5 GB | met |
+| `btm_local_cfg` | full | 471 | 0, 0 | 0 | 1269.8 ps | 1503.3 ps | 47.7 ps | 31.9 ps | 0 | 2.6 min | 1.2 GB | met |
+| `btm_sinc` | full | 10,543 | 13, 1 | 1 | 534.5 ps | 771.6 ps | 68.8 ps | 18.7 ps | 0 | 18.6 min | 3.3 GB | met |
+| `btm_ptp` | full | 39,974 | 44, 1 | 0 | 40.0 ps | 70.5 ps | 32.3 ps | 24.5 ps | 0 | 40.8 min | 9.0 GB | met (worst setup on the window of `ptp_event_i`) |
+| `btm_timebase` (with servo) | full | 30,043 | 391, 1 | 0 | 34.6 ps | 71.8 ps | 34.9 ps | 21.1 ps | 0 | 65.9 min, about 20 of them paused for memory | 7.8 GB | met (worst setup on the window of `timepulse_i`) |
+| `btm_modif` | NumChannels 8 | 16,710 | 8, 1 | 0 | -9.3 ps | 77.8 ps | 48.8 ps | 26.9 ps | 0 | 27.5 min | 4.0 GB | missed, first attempt: `mod_clk_a_o` and `mod_clk_b_o` leave 159.3 and 154.6 ps after the clock at WC, against the window's 150 ps |
+| `btm_regs` | full | 48,440 after global routing | 86, 1 | 0 | 75.4 ps | 813.8 ps | 46.5 ps | 30.6 ps | not run | to global routing | not run | global route only (`make pnr-grt`), estimated parasitics; detailed routing not run for time, after two earlier attempts that were stopped in it |
+| `btm_pair` | NumChannels 2 | 61,648 | 174, 1 | 0 | 102.6 ps | 661.1 ps | 26.2 ps | 19.3 ps | 0 | 62.4 min | 13.2 GB | met (second run of its detailed routing: the first was ended by the host's out-of-memory handler at 13.1 GB while another router and a CI run's builds shared the host; the first run's earlier stages were kept) |
+The units below were not laid out again on the present constraints. Their rows are of the constraints
+before the timing windows and the drive and load, whose port delays already started from the clock at a
+flop of the unit's own tree, and their slacks were checked by the earlier report, which rounded each
+slack to whole picoseconds before testing its sign and did not read the failing-endpoint counts. They
+were not checked again by the present report, because their run folders were not kept. The `btm_test`
+row's hold slack of 0 ps at BC may therefore be up to 0.5 ps negative.
+
+| Unit | Size | Cells | Hold buffers | Macros | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Wall time | Router memory | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `btm_framer` | full | 5,193 | 163, 5 | 4 | 727 ps | 896 ps | 47 ps | 29 ps | 0 | 34.3 min | 9.7 GB | met |
-| `btm_sinc` | full | 10,579 | 50, 2 | 1 | 586 ps | 790 ps | 39 ps | 16 ps | 0 | 31.4 min | 4.9 GB | met |
-| `btm_timebase` (with servo) | full | 26,020 | 391, 3 | 0 | 921 ps | 1329 ps | 33 ps | 22 ps | 0 | 91.6 min | 10.3 GB | met |
 | `btm_token_gen` | full | 43,782 | 696, 4 | 6 | 702 ps | 1203 ps | 38 ps | 7 ps | 0 | 81.8 min | 13.7 GB | met (no violation with a row between its stacked macros) |
-| `btm_pair` | NumChannels 2 | 61,865 | 204, 1 | 0 | 215 ps | 676 ps | 22 ps | 22 ps | 0 | 75.9 min | 13.4 GB | met |
 | `btm_droop` | full | 20,480 | 781, 2 | 3 | 649 ps | 828 ps | 57 ps | 10 ps | 0 | 45.2 min | 5.8 GB | met |
-| `btm_modif` | NumChannels 8 | 16,708 | 11, 1 | 0 | 870 ps | 1316 ps | 38 ps | 27 ps | 0 | 29.7 min | 4.7 GB | met |
 | `btm_resampler` | NumChannels 16 | 48,824 | 265, 1 | 8 | 270 ps | 748 ps | 48 ps | 23 ps | 0 | 85.7 min | 13.2 GB | met |
 | `btm_test` | full | 39,846 | 26, 1 | 1 | 385 ps | 1091 ps | 38 ps | 0 ps | 0 | 79.0 min | 8.6 GB | met |
-| `btm_regs` | full | 45,790 after global routing | 104, 1 | 0 | 34 ps | 811 ps | 47 ps | 27 ps | not finished | to global routing, then stopped in detailed routing for time | not measured | slacks from `make pnr-grt` |
 | `btm_final_fir` | NumChannels 16, MaxTaps 256 (the full size's router outgrew the host's memory in two attempts) | 20,858 | 129, 2 | 4 | 955 ps | 1360 ps | 36 ps | 29 ps | 0 | 45.4 min | 10.4 GB | met |
 | `btm_halfband` | full | 41,133 after global routing | 598, 1 | 13 | 500 ps | 1109 ps | 29 ps | 25 ps | not run | 44.4 min to global routing | not run | slacks from `make pnr-grt`'s script |
 
-The first three rows are from `make pnr UNIT=<unit> JOBS=3`. The time base and the token generator
-ran the same flow targets with `JOBS=2` in two steps (global routing, then the rest), so that one
-detailed router ran at a time, and were checked by the same report script. The pair ran with `make pnr
-UNIT=btm_pair JOBS=4`, and the other units of this group with `make pnr-grt UNIT=<unit> JOBS=2` and then
-`make pnr UNIT=<unit> JOBS=2`, beside the long tier on the same 8-core host. The final filter ran
-alone among layouts with `make pnr UNIT=btm_final_fir JOBS=4` at NumChannels 16, the size chosen to
-start from, with `CORE_UTILIZATION` 28 % so that its 166.6 um history macros fit the core. Its input
-write register now carries at most two hold buffers on one input path (89 of its 129 are on input
-paths), so the clock tree options were left as they are. NumChannels 32 was not tried, so whether a
-larger size stays within about 16 GB of router memory is not known. Its full-size global route had no
+The framer ran with `make pnr UNIT=<unit> JOBS=3`, and the token generator with `JOBS=2` in two steps
+(global routing, then the rest), so that one detailed router ran at a time. The pair ran with `make pnr
+UNIT=btm_pair JOBS=4`, and the droop filter, the resampler and the test unit with `make pnr-grt
+UNIT=<unit> JOBS=2` and then `make pnr UNIT=<unit> JOBS=2`, beside the long tier on the same 8-core host.
+The final filter ran alone among layouts with `make pnr UNIT=btm_final_fir JOBS=4` at NumChannels 16,
+the size chosen to start from, with `CORE_UTILIZATION` 28 % so that its 166.6 um history macros fit the
+core. Its input write register carries at most two hold buffers on one input path (89 of its 129 are on
+input paths), so the clock tree options were left as they are. NumChannels 32 was not tried, so whether
+a larger size stays within about 16 GB of router memory is not known. Its full-size global route had no
 failing endpoint (492 ps of setup at WC, 26 ps of hold at BC, estimated parasitics). The halfband went
 through global routing only at full size, and its slacks rest on parasitics estimated from the global
-route (`make pnr-grt UNIT=<unit>`). The register unit and the time base rows are of the RTL before the
-IEEE 1588 time input, which changed both. The report first counted both pins of each hold buffer on a
-path, so the counts of one path are given here at half the figure it printed for the earlier rows.
+route (`make pnr-grt UNIT=<unit>`). The report first counted both
+pins of each hold buffer on a path, so the counts of one path are given here at half the figure it
+printed for the earlier rows.
 
 The rows below were laid out on the earlier constraints, with every port delay taken from the clock at
 the `clk` port and minimum delays of 5 %, and with stacked macros less than a row apart.
@@ -288,13 +300,34 @@ method, the per-unit paths and the sizes are in `doc/synthesis.rst`.
 
 Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason.
 
-- The closure of the IEEE 1588 time input is not complete, so release 1.1 is not stated. `btm_ptp` has
-  no layout (its trial synthesis has 39,111 cells and +1,033 ps of setup slack at WC, with `syn/unit_run.sh`),
-  and `btm_timebase` (+1,290 ps in the same trial) and `btm_regs` have not been laid out on their
-  present RTL. `make gate` has not been run on the present RTL, and the long tier has not been run whole
-  on it: of the long runs only the PTP top-level tests, the multi-channel timing runs and the servo's
-  seeds ran on the RTL with the time input, beside the fast tier (`doc/verification.rst`). The GPS-mode
-  benches of the servo, the time base and the token generator pass bit-exactly on it.
+- The closure of the IEEE 1588 time input and of the later changes is not complete, so release 1.1 is
+  not stated. On the present RTL and constraints `btm_local_cfg`, `btm_sinc`, `btm_ptp`, `btm_timebase`
+  and `btm_pair` (NumChannels 2) met every layout goal and `btm_modif` missed by 9.3 ps (below).
+  `btm_regs` went through global routing only, with no failing endpoint (75.4 ps of setup at WC,
+  30.6 ps of hold at BC, estimated parasitics), and its detailed routing was not run for time.
+  `btm_framer`, `btm_token_gen`, `btm_droop`, `btm_resampler`, `btm_test`, `btm_final_fir` and
+  `btm_halfband` have not been laid out on the present constraints (their RTL is unchanged, and their
+  rows in Layout are of the earlier constraints and the earlier report). `make gate` has not been run on
+  the present RTL, and the long tier has not been run whole on it: the PTP top-level runs
+  (`top_ptp_run_c1`, `top_ptp_steps`, `top_ptp_period`, `top_ptp_capture`, `top_ptp_reset`) passed on it,
+  and of the other long runs only the multi-channel timing runs and the servo's seeds ran on the RTL
+  with the time input.
+- The modulator clocks miss their window of 0 to 150 ps after the clock at WC on the layout of
+  `btm_modif` (NumChannels 8, first attempt): `mod_clk_a_o` leaves 159.3 ps and `mod_clk_b_o` 154.6 ps
+  after the clock at the reference flop. The path is the clock-to-output delay of the asynchronously reset
+  flop (101 ps at WC), an inverter and the port buffer. The extra 9.3 ps add to the ports' 0.25 ns of
+  the timing budget (19.64 ns in all at 1 s pulses). At BC the window holds (74.6 ps of slack). No second
+  attempt was made.
+- The timing ports' windows reached by the layouts: `ptp_event_i` -16 to +63 ps (`btm_ptp`) and
+  `timepulse_i` -13 to +65 ps (`btm_timebase`), against -50 to +100 ps in the constraints. The
+  budgets use the constraints' windows.
+- The capture stamps miss the +/-1.25 ns bound at the chip's port. Half a cycle at +500 ppm is
+  1.2213 ns, and the path from `ptp_event_i` to its synchronizer's first flop adds its window, which
+  the constraints set to -50 to +100 ps (setup and hold of the flop included): 1.3213 ns, 71 ps over.
+  The layout of `btm_ptp` holds -16 to +63 ps, which gives 1.2843 ns, 34 ps over. The port buffer and
+  the flop's setup time alone take about 60 ps at WC, more than the 29 ps that the bound leaves, so
+  no layout can meet it while the stamp is centred on the clock edge. The stamp's arithmetic does not
+  subtract the mean of that path.
 - `btm_ptp` has about 5,200 flops against the plan's budget of about 500 for the clock, shadows and
   generator and 16 FIFO entries of about 110 bits (about 2,300 in all). The three-stage resolvers of
   the time, capture and pulse values and the two six-stage reciprocal dividers (step split and
