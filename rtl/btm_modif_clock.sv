@@ -18,6 +18,7 @@ module btm_modif_clock
   logic [CountW-1:0] count_q;
   logic [CountW-1:0] count_d;
   logic              clock_d;
+  logic              clock_n_q;
   logic              offset_load;
 
   assign phase_next = (mod_phase_i == LastPhase) ? '0 : mod_phase_i + 1'b1;
@@ -49,16 +50,21 @@ module btm_modif_clock
     end
   end
 
+  // the clock is held inverted so that the port is driven straight from the flop's QN. The only
+  // asynchronously reset flop in the library has no true output, and an inverter after it would
+  // push the port past its output window.
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      mod_clk_o <= 1'b0;
+      clock_n_q <= 1'b1;
       rise_o    <= 1'b0;
       count_q   <= '0;
     end else begin
-      mod_clk_o <= clock_d;
+      clock_n_q <= ~clock_d;
       rise_o    <= clock_d & ~mod_clk_o;
       count_q   <= count_d;
     end
   end
+
+  assign mod_clk_o = ~clock_n_q;
 
 endmodule
