@@ -37,7 +37,7 @@ $(GATE_NETLIST): $(RTL_SRC) syn/config.mk dv/gate/gate_synth.tcl $(GATE_DIR)/par
 
 # compile and run; GATE_INIT=0 or 1 starts every flop and macro word at that value instead of x
 GATE_INIT ?=
-# plusargs of the run, for example +dac for the test dac pattern (about 9,000 more cycles)
+# plusargs of the run, for example +dac for the test dac pattern (about 11,600 more cycles)
 GATE_ARGS ?=
 gate_init_files = $(if $(GATE_INIT),dv/gate/btm_gate_flops.v,$(filter %SEQ_RVT_TT_220101.v,$(GATE_CELLS)))
 gate_cell_files = $(filter-out %SEQ_RVT_TT_220101.v,$(GATE_CELLS)) $(gate_init_files)

@@ -23,7 +23,15 @@ module tb_btm_gate;
   localparam bit [11:0] RegCoefData = 12'h114, RegCoefAddr = 12'h118, RegCoefCrc = 12'h11C;
   localparam bit [11:0] RegCoefCheck = 12'h120, RegCoefCrcActual = 12'h124;
   localparam bit [11:0] RegGainTrackPhase = 12'h180, RegSlewLimit = 12'h1A8;
-  localparam bit [11:0] RegTestAmplitude = 12'h204, RegDacCtrl = 12'h240, RegGroupDelay = 12'h400;
+  localparam bit [11:0] RegTestAmplitude = 12'h204, RegDacCtrl = 12'h240;
+  localparam bit [11:0] RegPtpTimeNs = 12'h300, RegPtpTimeSecLo = 12'h304;
+  localparam bit [11:0] RegPtpTimeSecHi = 12'h308, RegPtpTimeFrac = 12'h30C;
+  localparam bit [11:0] RegPtpSetNs = 12'h310, RegPtpStep = 12'h320, RegPtpAddend = 12'h324;
+  localparam bit [11:0] RegPtpStatus = 12'h32C, RegPtpAddendActive = 12'h330;
+  localparam bit [11:0] RegPtpEventEnable = 12'h334, RegTimeSource = 12'h354;
+  localparam bit [11:0] RegGroupDelay = 12'h400;
+
+  localparam bit [31:0] PtpAddendNominal = 32'h71000000;
 
   localparam bit [31:0] BuildValue = {7'd0, 9'(MaxTaps), 6'd0, 2'(NumModulators), 8'(NumChannels)};
 
@@ -35,6 +43,7 @@ module tb_btm_gate;
   logic [NumChannels-1:0] mod_data_a_i = '0;
   logic [NumChannels-1:0] mod_data_b_i = '0;
   logic                   timepulse_i = 1'b0;
+  logic [            1:0] ptp_event_i = '0;
   logic [           11:0] paddr = '0;
   logic                   psel = 1'b0;
   logic                   penable = 1'b0;
@@ -245,9 +254,10 @@ module tb_btm_gate;
     pstrb = 4'h0;
   endtask
 
-  // wait states of a mapped access: two for a GROUP_DELAY read, one for a register read and for
-  // the test unit window
+  // wait states of a mapped access: three for a PTP_TIME_NS read, two for a GROUP_DELAY read, one
+  // for a register read and for the test unit window
   function automatic integer access_waits(input bit write, input bit [11:0] addr);
+    if (addr == RegPtpTimeNs) return write ? 0 : 3;
     if (addr >= RegGroupDelay && addr < RegGroupDelay + 12'(4 * NumChannels)) return write ? 0 : 2;
     if (addr >= 12'h200 && addr <= 12'h2FC) return 1;
     return write ? 0 : 1;
@@ -331,6 +341,33 @@ module tb_btm_gate;
            setup_cycle
            ));
     read_check("CYCLE_HI", RegCycleHi, 32'h0);
+  endtask
+
+  // PTP_TIME_NS returns the clock of its setup cycle and latches the rest; the clock is zero in
+  // cycle 0 and counts the nominal addend of 625 / 256 ns
+  task automatic ptp_time_check();
+    logic [31:0] data;
+    logic slverr;
+    integer waits;
+    integer setup_cycle;
+    bit [31:0] nanoseconds;
+    bit [31:0] fraction;
+    transfer(1'b0, RegPtpTimeNs, 32'h0, 4'h0, data, slverr, waits, setup_cycle);
+    reads = reads + 1;
+    nanoseconds = 32'((625 * setup_cycle) / 256);
+    fraction = 32'((625 * setup_cycle) % 256) << 24;
+    if (data !== nanoseconds || slverr !== 1'b0 || waits != 3)
+      fail($sformatf(
+           "PTP_TIME_NS %08h pslverr %b waits %0d, expected %08h waits 3 for setup cycle %0d",
+           data,
+           slverr,
+           waits,
+           nanoseconds,
+           setup_cycle
+           ));
+    read_check("PTP_TIME_SEC_LO", RegPtpTimeSecLo, 32'h0);
+    read_check("PTP_TIME_SEC_HI", RegPtpTimeSecHi, 32'h0);
+    read_check("PTP_TIME_FRAC", RegPtpTimeFrac, fraction);
   endtask
 
   // zlib crc-32 of one word, bits 7:0 first
@@ -421,12 +458,36 @@ module tb_btm_gate;
     read_check("TEST_FREQ", 12'h20C, 32'h04000000);
     read_check("TEST_START", 12'h210, 32'h0);
     read_check("TEST_STATUS", 12'h214, 32'h0);
-    read_check("TEST_MASK[0]", 12'h220, 32'h0);
+    for (int m = 0; m < 8; m++)
+      read_check($sformatf("TEST_MASK[%0d]", m), 12'h220 + 12'(4 * m), 32'h0);
     read_check("DAC_CTRL", RegDacCtrl, 32'h0);
     read_check("COUNT_SELECT", 12'h250, 32'h0);
     read_check("COUNT_CLIP", 12'h254, 32'h0);
     read_check("COUNT_INSTABILITY", 12'h258, 32'h0);
+    read_check("COUNT_CLEAR", 12'h25C, 32'h0);
     read_check("COUNT_STATUS", 12'h260, 32'h0);
+    read_check("PTP_TIME_SEC_LO", RegPtpTimeSecLo, 32'h0);
+    read_check("PTP_TIME_SEC_HI", RegPtpTimeSecHi, 32'h0);
+    read_check("PTP_TIME_FRAC", RegPtpTimeFrac, 32'h0);
+    ptp_time_check();
+    read_check("PTP_SET_NS", RegPtpSetNs, 32'h0);
+    read_check("PTP_SET_SEC_LO", 12'h314, 32'h0);
+    read_check("PTP_SET_SEC_HI", 12'h318, 32'h0);
+    read_check("PTP_COMMAND", 12'h31C, 32'h0);
+    read_check("PTP_STEP", RegPtpStep, 32'h0);
+    read_check("PTP_ADDEND", RegPtpAddend, PtpAddendNominal);
+    read_check("PTP_SYNC", 12'h328, 32'h0);
+    read_check("PTP_STATUS", RegPtpStatus, 32'h0);
+    read_check("PTP_ADDEND_ACTIVE", RegPtpAddendActive, PtpAddendNominal);
+    read_check("PTP_EVENT_ENABLE", RegPtpEventEnable, 32'h0);
+    read_check("PTP_CAPTURE_INFO", 12'h338, 32'h0);
+    read_check("PTP_CAPTURE_FRAC", 12'h33C, 32'h0);
+    read_check("PTP_CAPTURE_NS", 12'h340, 32'h0);
+    read_check("PTP_CAPTURE_SEC_LO", 12'h344, 32'h0);
+    read_check("PTP_CAPTURE_SEC_HI", 12'h348, 32'h0);
+    read_check("PTP_LOST0", 12'h34C, 32'h0);
+    read_check("PTP_LOST1", 12'h350, 32'h0);
+    read_check("TIME_SOURCE", RegTimeSource, 32'h0);
     read_check("GROUP_DELAY[0]", RegGroupDelay, 32'h0);
   endtask
 
@@ -453,6 +514,13 @@ module tb_btm_gate;
     read_check("SLEW_LIMIT", RegSlewLimit, 3518437);
     read_check("TEST_PERIOD", 12'h208, 64);
     read_check("TEST_MASK[0]", 12'h220, 32'h0);
+    read_check("PTP_TIME_FRAC", RegPtpTimeFrac, 32'h0);
+    ptp_time_check();
+    read_check("PTP_SET_NS", RegPtpSetNs, 32'h0);
+    read_check("PTP_STEP", RegPtpStep, 32'h0);
+    read_check("PTP_ADDEND", RegPtpAddend, PtpAddendNominal);
+    read_check("PTP_STATUS", RegPtpStatus, 32'h0);
+    read_check("PTP_EVENT_ENABLE", RegPtpEventEnable, 32'h0);
     read_check("GROUP_DELAY[0]", RegGroupDelay, 32'h0);
   endtask
 
@@ -463,12 +531,14 @@ module tb_btm_gate;
     read_check("unmapped", 12'h0DC, 32'h0, 1'b1);
     read_check("unmapped", 12'h150, 32'h0, 1'b1);
     read_check("unmapped", 12'h1B4, 32'h0, 1'b1);
-    read_check("unmapped", 12'h300, 32'h0, 1'b1);
+    read_check("unmapped", 12'h358, 32'h0, 1'b1);
     read_check("GROUP_DELAY[C]", RegGroupDelay + 12'(4 * NumChannels), 32'h0, 1'b1);
     write_check("ID", RegId, 32'hFFFFFFFF, 4'hF, 1'b1);
     read_check("ID", RegId, 32'h42544D01);
     write_check("ACTIVE0", RegActive0, 32'hFFFFFFFF, 4'hF, 1'b1);
     read_check("ACTIVE0", RegActive0, 32'h03E80000);
+    write_check("PTP_ADDEND_ACTIVE", RegPtpAddendActive, 32'h0, 4'hF, 1'b1);
+    read_check("PTP_ADDEND_ACTIVE", RegPtpAddendActive, PtpAddendNominal);
   endtask
 
   // writable registers read back through their field masks, refused values and byte strobes
@@ -484,7 +554,7 @@ module tb_btm_gate;
     refused("SH_PULSE_PERIOD", RegShPulsePeriod, 1001, 500);
     read_check("ACTIVE0", RegActive0, 32'h03E80000);
     read_check("ACTIVE1", RegActive1, 200);
-    write_read("IRQ_ENABLE", RegIrqEnable, 32'hFFFFFFFF, 32'h00001FFF);
+    write_read("IRQ_ENABLE", RegIrqEnable, 32'hFFFFFFFF, 32'h0000FFFF);
     write_read("IRQ_ENABLE", RegIrqEnable, 32'h0, 32'h0);
     write_read("NEXT_LABEL", 12'h054, 32'h12345678, 32'h12345678);
     write_read("WINDOW", RegWindow, 131071, 131071);
@@ -540,9 +610,37 @@ module tb_btm_gate;
     write_check("GROUP_DELAY[0]", RegGroupDelay, 32'h00012345, 4'b0011, 1'b1);
     read_check("GROUP_DELAY[0]", RegGroupDelay, 32'h0007FFFF);
 
+    // ptp registers; the step, addend and synchronized bit stay pending, because the first boundary
+    // of the clock is 1 s after reset
+    write_read("PTP_SET_NS", RegPtpSetNs, 999999999, 999999999);
+    refused("PTP_SET_NS", RegPtpSetNs, 1000000000, 999999999);
+    refused("PTP_SET_NS", RegPtpSetNs, 32'h40000000, 999999999);
+    write_read("PTP_SET_SEC_LO", 12'h314, 32'hFFFFFFFF, 32'hFFFFFFFF);
+    write_read("PTP_SET_SEC_HI", 12'h318, 32'hFFFFFFFF, 32'hFFFF);
+    write_read("PTP_STEP", RegPtpStep, 1000000000, 1000000000);
+    refused("PTP_STEP", RegPtpStep, 1000000001, 1000000000);
+    write_read("PTP_STEP", RegPtpStep, -1000000000, -1000000000);
+    refused("PTP_STEP", RegPtpStep, -1000000001, -1000000000);
+    write_read("PTP_ADDEND", RegPtpAddend, 32'h70B00000, 32'h70B00000);
+    refused("PTP_ADDEND", RegPtpAddend, 32'h70AFFFFF, 32'h70B00000);
+    write_read("PTP_ADDEND", RegPtpAddend, 32'h71500000, 32'h71500000);
+    refused("PTP_ADDEND", RegPtpAddend, 32'h71500001, 32'h71500000);
+    write_check("PTP_ADDEND", RegPtpAddend, 32'h000000FF, 4'b0001, 1'b1);
+    read_check("PTP_ADDEND", RegPtpAddend, 32'h71500000);
+    write_read("PTP_SYNC", 12'h328, 32'hFFFFFFFF, 32'h1);
+    read_check("PTP_STATUS", RegPtpStatus, 32'h7);
+    read_check("PTP_ADDEND_ACTIVE", RegPtpAddendActive, PtpAddendNominal);
+    write_read("PTP_EVENT_ENABLE", RegPtpEventEnable, 32'hFFFFFFFF, 32'h3);
+    write_read("TIME_SOURCE", RegTimeSource, 32'hFFFFFFFF, 32'h1);
+    read_check("PTP_STATUS", RegPtpStatus, 32'h17);
+    write_read("TIME_SOURCE", RegTimeSource, 32'h0, 32'h0);
+    read_check("PTP_STATUS", RegPtpStatus, 32'h7);
+
     // arm and cancel
     write_read("CTRL", RegCtrl, 32'h1, 32'h1);
     read_check("STATUS", RegStatus, 32'h1);
+    refused("TIME_SOURCE", RegTimeSource, 32'h1, 32'h0);
+    write_check("PTP_COMMAND", 12'h31C, 32'h1, 4'hF, 1'b1);
     write_read("CTRL", RegCtrl, 32'h2, 32'h0);
     read_check("STATUS", RegStatus, 32'h0);
     read_check("IRQ_STATUS", RegIrqStatus, 32'h0);
