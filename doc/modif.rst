@@ -81,8 +81,10 @@ cycles, so the edge moves later by 0 to 399 cycles and never earlier. The high t
 cycles and the low time is always between 200 and 599 cycles, so no runt pulse is possible. The checker
 asserts both bounds and that each edge of B rises at the sampled offset.
 
-In reset both clocks and every bit of ``mod_rst_o`` are low. After reset a clock stays low for at
-least 200 cycles and then rises at its offset as above. With M = 1 ``mod_clk_b_o`` keeps running with
+In reset both clocks and every bit of ``mod_rst_o`` are low. After reset the low count starts from
+the second cycle out of reset, so a clock first rises in the first cycle from cycle 201 on (cycle 0
+being the first out of reset) in which ``mod_phase_i`` equals its offset. With phase 0 in cycle 0 and
+the default offsets, ``mod_clk_a_o`` first rises in cycle 400 and ``mod_clk_b_o`` in cycle 600. With M = 1 ``mod_clk_b_o`` keeps running with
 the same rules, and ``mod_data_b_i`` is ignored.
 
 Edge numbers and capture

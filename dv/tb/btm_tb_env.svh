@@ -177,6 +177,9 @@ endtask
 
 task automatic poll_local_start();
   bit [31:0] value;
+  fork
+    watch_modulator_clocks();
+  join_none
   forever begin
     repeat (50000) @(posedge clk);
     if (polling) begin
@@ -317,6 +320,9 @@ task automatic arm_apply(input bit [31:0] label, input bit run, input int unsign
       board.expect_epoch(epoch);
     end
     model.expect_epoch(label, run, rate, bank, phase, period_ms, next_generation);
+    clock_armed = 1;
+    clock_armed_run = run;
+    clock_armed_offset = phase;
     armed_label = label;
     armed_period_ms = period_ms;
     armed_valid = 1;
@@ -446,6 +452,7 @@ task automatic finish_test();
            model.detections);
   $display("cycles %0d, pulses %0d, records %0d, beats %0d", cycle, pulses_sent, sink.records,
            sink.beats_total);
+  clock_report();
   read_register(RegErrorInfo, value);
   if (value != 0) fail($sformatf("ERROR_INFO %08h: an internal queue overran", value));
   $display("errors: testbench %0d, scoreboard %0d, sink %0d, apb %0d, model %0d", errors,
@@ -455,3 +462,5 @@ task automatic finish_test();
   else $display("TEST FAILED (%0d errors)", errors);
   $finish;
 endtask
+
+`include "btm_tb_modclk.svh"

@@ -406,6 +406,7 @@ task automatic run_test(input string name);
     "drift": test_drift();
     "timing_channels": test_timing_channels();
     "pair_read_reset": test_pair_read_reset();
+    "modclk": test_modclk();
     "test_pulse", "test_step", "test_sine", "test_dac", "test_counters": test_unit_test(name);
     default: run_pair_test(name);
   endcase
@@ -762,3 +763,4 @@ endtask
 `include "btm_tests_drift.svh"
 `include "btm_tests_timing_mc.svh"
 `include "btm_tests_pair_read.svh"
+`include "btm_tests_modclk.svh"

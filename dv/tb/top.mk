@@ -165,6 +165,11 @@ test-long:
 # the counter origin from rst_n, TIMESTAMP_LO, CYCLE_LO and the modulator clock, after a later reset
 TESTS += top_reset_phase
 
+# phase offset of b at a start and while running, a reset with both modulator clocks high
+$(eval $(call top_test,top_modclk,top_c1_m2,$(C1M2),+test=modclk +seed=35,13000000))
+TOP_FAST += top_modclk
+TESTS += top_modclk
+
 # one long-tier test on its own: make long-NAME
 long-%:
 	@mkdir -p $(BUILD)/log
