@@ -341,7 +341,8 @@ would hang, and Medium where a target or a budget would be missed.
      - ``regs_apb_protocol`` (wait states), the registers' bench and proof, ``top_regs_bus``. The
        full-size ``make synth SYNTH_STAGES="floorplan place"`` of the present RTL ends detailed placement
        with 84 ps of setup slack at WC, its worst path in the pair estimator (synthesis.rst, Whole
-       design). The register unit has not been laid out since the change.
+       design). The register unit's layout (``make pnr UNIT=btm_regs``) meets setup at WC with 90.2 ps
+       (synthesis.rst, Unit layouts).
    * - R23
      - The grid drew each pulse interval as a chord with the interval-mean tick length, while the servo
        holds a drift. At 0.01 ppm/s and 1 s pulses the grid lay up to 1.25 ns off the servo's curve in

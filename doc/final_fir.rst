@@ -277,9 +277,6 @@ final_fir_t96_c5           5     96     channel count and history not powers of 
 tone tests also require at least one pre-added pair beyond 24 bits (linear phase) and no clipped
 output. Every test passes, and the longest runs in under 20 s.
 
-The layout of the unit on its own at the default size (``make pnr UNIT=btm_final_fir``) has reached
-global routing but not the end of the flow. Synthesis gives 18,015 cells and 20 RAM macros. With the
-port delays referred to the unit's own clock tree, the hold repair inserts 2,434 buffers, up to 28 on
-each ``in_i`` bit, and after global routing the setup slack at WC is 514 ps with estimated parasitics.
-The detailed router was ended by the host's out-of-memory handler at 19.9 GB, so the stage timing above
-is not confirmed by a finished layout.
+The unit is laid out on its own at NumChannels 16 with MaxTaps 256 (``make pnr UNIT=btm_final_fir``,
+synthesis.rst, Unit layouts), because at the default size its detailed router needs more memory than a
+build host gives one layout.

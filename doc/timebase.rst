@@ -723,5 +723,4 @@ slow corner, timed by OpenSTA with ideal clock and no wires) gives 4,943 cells, 
 and a worst register-to-register arrival of 0.99 ns against the 2.441 ns period. It was a one-off run
 made before ``syn/unit_run.sh`` existed, and its script is not kept in the repository. It was taken
 before the half-cycle position and the late return were added and has not been repeated. The unit with
-its servo was laid out with ``make pnr UNIT=btm_timebase`` on the earlier constraints and on the RTL
-before the drift per tick (synthesis.rst).
+its servo is laid out with ``make pnr UNIT=btm_timebase`` (synthesis.rst, Unit layouts).

@@ -134,9 +134,8 @@ every multiply is a carry-save tree reduced over two stages or more.
 
 A generic Yosys synthesis of the unit without ABC (``synth -flatten -noabc`` with the macros as black
 boxes) gives about 4,600 flops and 47,000 simple gates besides the six RAM macros. It was a one-off run,
-and its script is not kept in the repository. The unit was laid out with ``make pnr UNIT=btm_token_gen``
-on the earlier constraints and RTL, with five context macros (synthesis.rst), and has not been laid out
-on its present RTL.
+and its script is not kept in the repository. The unit is laid out
+with ``make pnr UNIT=btm_token_gen`` (synthesis.rst, Unit layouts).
 
 Throughput and latency
 ----------------------

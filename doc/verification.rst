@@ -354,6 +354,18 @@ final design`_, taken with about 8 jobs on the 8 cores.
      - 16 M
      - not recorded
      - fast
+   * - top_modclk
+     - C1 M2
+     - phase offset 200 to 399 at the start and 399 to 1 while running (B has no edge in one
+       period), a reset while both modulator clocks are high, then a restart at offset 0. Every
+       top-level test compares each edge of ``mod_clk_a_o`` and ``mod_clk_b_o`` with the rules of
+       the modulator interface, from the release of reset, with the offsets that the test applied
+       and the switch points at which the local stages can take them, the first rise after reset
+       in cycle 201 or later. Here the three changes must appear with low times of 399, 202 and 400
+       cycles
+     - 13 M
+     - not recorded
+     - fast
    * - top_timepulse
      - C1 M2
      - four glitches 100 us after true pulses and one dropout, then four dropouts in a row
@@ -1398,8 +1410,8 @@ Run (make target)               Result  Figures
 
 The top-level runs give the figures they gave before, because the 1 ms gains of the top-level tests
 have no drift gain, so a and d stay 0 and the grid is the same. They show that the later context push
-of the servo (350 cycles) changes no record. The other top-level runs of the present design are under
-`Long tier on the final design`_ and CI time.
+of the servo (350 cycles) changes no record. The top-level runs on later RTL are under `Long tier on
+the final design`_ and CI time.
 
 The drift runs program drift gains, so d reaches the records. The 1 s defaults act per base tick in
 their frequency and drift gains, so at the 16 base ticks of a 1 ms pulse they move the grid 1,000
@@ -1566,7 +1578,8 @@ The pair target (2 ns and 0.01 %) is met at r = 4 (below) and at r = 0 and r = 1
 both in the readouts (``make long-top_pair_target_r0`` and ``make long-top_pair_target_r1``, mean delay
 residuals of 0.020 and 0.017 ns) and in the records. The r = 1 run is on the design with the start-up
 rule (142.8 M cycles). The r = 0 run (79.7 M cycles, 753 records, 1,594 s of wall time and 681 s of
-processor time) is on the present design with the rounded V, and on the design with the start-up rule
+processor time) is on the design with the rounded V, before the grid followed the servo's drift, and on
+the design with the start-up rule
 it had given 0.023 ns and 0.00002 % in the readouts (mean 0.003 ns) and 0.001 ns on the records. The hold of 64 pair ticks takes most of the quick phase at r = 1, so the
 trim stood at 60 ns when the default steps were written and the default steps did most of the work. At
 r = 0 the quick steps had taken the trim past the skew to 358 ns by pair tick 161. Before the rule the two
@@ -1621,7 +1634,8 @@ simulation had a quarter to half of a core. The processor times are what an idle
 
 ``top_pair_target_r4`` follows the bring-up that the pair document gives for slow rates, with the r = 4
 settings mu_gain 6, mu_delay 14, energy_shift 6, metric_shift 8, update_limit 128 and converge_count
-16,384 after the quick steps. On the present design, with the rounded V, it passed (``make
+16,384 after the quick steps. On the design with the rounded V, before the grid followed the servo's
+drift, it passed (``make
 long-top_pair_target_r4``, 364.1 M cycles, 3,964 s of wall time and 3,031 s of processor time on the
 shared host). Its readouts, checks and record fit below are the same as in the run on the final design
 with update_limit 384 and converge_count 32,768 (5,723 s of wall time), because both counts keep the
@@ -1993,12 +2007,12 @@ pair_lms_s256                              pass    13 s (run)      run before th
 
 The final filter's input buffer then gained its write register (``final_fir.rst``), which changes no
 sample and no record but the cycles in which the buffer's RAMs are used. The fast tier ran on the
-present design in ``.ci/run`` (CI time), and 13 runs of the long tier were repeated on it in one ``make
--k -j4`` over their ``long-NAME`` targets, on four cores beside layouts. All passed, every record was
-equal to the model's, and every figure named below came out as in the tables above:
+design with that register in ``.ci/run`` (CI time), and 13 runs of the long tier were repeated on it
+in one ``make -k -j4`` over their ``long-NAME`` targets, on four cores beside layouts. All passed,
+every record was equal to the model's, and every figure named below came out as in the tables above:
 
 =======================  ======  =========  ==========================================================
-Run                      Result  Run time   Figures on the present design
+Run                      Result  Run time   Figures on that design
 =======================  ======  =========  ==========================================================
 top_timing_m50_r2_l64    pass    421 s      mean -4.50 ns, peak 6.36 ns, chain 0.05 ns mean and 0.90 ns
                                             peak, 48 records in 6 blocks
@@ -2016,8 +2030,8 @@ top_reset                pass    46 s       20 records as the model
 top_m1_c3                pass    26 s       30 records as the model
 =======================  ======  =========  ==========================================================
 
-The run time is the one each test prints, without its build. The other long-tier runs have not been
-repeated on the present design.
+The run time is the one each test prints, without its build. The other long-tier runs were not
+repeated on that design.
 
 The grid then came to follow the servo's drift within each interval, the pair's step mean came to be
 rounded, the resampler registered its start period, the register unit registered the inputs of its
@@ -2026,12 +2040,12 @@ transition, and the servo's tracking defaults and bias limit changed (timebase.r
 first four changes, in one ``make -k -j16`` on six cores beside layouts and other runs, and all 16
 passed with every record equal to the model's and the same figures as in `Timing target`_ (block counts,
 record, grid and chain means and peaks). The top-level tests use the 1 kHz gains, which have no drift
-gain, so every context's drift per tick is 0 there. Six of them were run once more on the present
-design, with the new servo defaults (which the testbench writes), and again gave the same figures
+gain, so every context's drift per tick is 0 there. Six of them were run once more on the design
+with the new servo defaults (which the testbench writes), and again gave the same figures
 within 0.01 ns:
 
 =========================  ======  =========  ======================================================
-Run                        Result  Run time   Figures on the present design (record, chain)
+Run                        Result  Run time   Figures on that design (record, chain)
 =========================  ======  =========  ======================================================
 top_timing_m50_r2_l64      pass    1,464 s    -4.50 and 6.36 ns, chain 0.05 and 0.90 ns, 6 blocks
 top_timing_p50_r2_l64      pass    1,489 s    -3.67 and 10.66 ns, chain -0.03 and 0.61 ns, 7 blocks
@@ -2042,7 +2056,7 @@ top_timing_m50_r0_m64      pass    998 s      10.95 and 13.21 ns, chain 0.27 and
 =========================  ======  =========  ======================================================
 
 ``top_timing_p50_r0_l64`` runs in the fast tier on every ``make ci``. The r = 4 runs took 6,166 and
-6,183 s of wall time on the loaded host. ``long-servo_khz`` also passed on the present design with
+6,183 s of wall time on the loaded host. ``long-servo_khz`` also passed on that design with
 the figures of timebase.rst (3.85 ns rms, 15.91 ns peak), as did ``long-servo_noise``,
 ``long-servo_dropouts`` and the three ``long-timebase_servo_*`` runs (timebase.rst). Of the rest of the
 long tier, ``top_holdover_late``, ``top_holdover_over`` and ``top_holdover_under`` passed with the same
@@ -2050,13 +2064,13 @@ figures after the grid change, before the servo defaults changed, and the pair t
 r = 4 passed with the rounded step mean, before the grid change (Pair loop). The other long-tier runs
 have not been repeated since the first four changes.
 
-Twenty-five more runs of the long tier were then made on the present RTL, one at a time with ``make
-long-NAME`` at nice 10, on six cores shared with layouts, a full-size synthesis and other simulations,
-so their wall times say little and the processor time that each run printed is given. All passed, and
-every record was equal to the model's:
+Twenty-five more runs of the long tier were then made on the RTL before the IEEE 1588 time input, one
+at a time with ``make long-NAME`` at nice 10, on six cores shared with layouts, a full-size synthesis
+and other simulations, so their wall times say little and the processor time that each run printed is
+given. All passed, and every record was equal to the model's:
 
 ======================  ======  =========  ========  ============================================================
-Run                     Result  Processor  Cycles    Figures on the present design
+Run                     Result  Processor  Cycles    Figures on that RTL
 ======================  ======  =========  ========  ============================================================
 top_c16                 pass    328 s      24.9 M    170 records, 35 settled, 528 tone checks (worst residual
                                                      1.6e-6)
@@ -2091,19 +2105,19 @@ pair_lms_s256           pass    8 s                  128 channels converged, wor
 local_cfg_random        pass    5 s        11.9 M    20 switches, 14 while running, 8 waits for a done strobe
 ======================  ======  =========  ========  ============================================================
 
-The new ``top_timing_drift_p50_r0_l64`` also ran on the present RTL (Grid within the interval).
+The new ``top_timing_drift_p50_r0_l64`` also ran on that RTL (Grid within the interval).
 
-The other 46 runs of the long tier were then made on the present RTL, started together with ``make -k
+The other 46 runs of the long tier were then made on the same RTL, started together with ``make -k
 -j5`` over their ``test-NAME`` targets (the later ones with ``-j6``) and then the ``ref-`` steps of the
 four precision runs, at nice 5 on the 8-core host beside unit layouts and other simulations, so the
 processor time that each run printed is given. All 46 passed, every record was equal to the model's,
-and the four ``ref-`` steps passed. With the runs above, every run of the long tier has now passed on
-the present RTL. The testbench since gained the protocol checkers at the top level and the checks of
-RECORD_COUNT, the ready hold, the per-channel group delays and PAIR_READ in fast-tier tests, none of
-which is in these runs.
+and the four ``ref-`` steps passed. With the runs above, every run that the long tier then held passed
+on the RTL before the IEEE 1588 time input. The testbench since gained the protocol checkers at the top
+level and the checks of RECORD_COUNT, the ready hold, the per-channel group delays and PAIR_READ in
+fast-tier tests, none of which is in these runs.
 
 ==========================  ======  =========  ========  ============================================================
-Run                         Result  Processor  Cycles    Figures on the present design
+Run                         Result  Processor  Cycles    Figures on that RTL
 ==========================  ======  =========  ========  ============================================================
 top_pair_target_r4          pass    3,917 s    364.1 M   trim 63.0, 273.8, 311.3 (peak) and 299.9 ns at pair ticks
                                                          34, 85, 136 and 238, converged at tick 267, r = 4 settings
@@ -2260,6 +2274,66 @@ nearest. With the present prototype the captures give B - A of -0.020 to 0.030 n
 dBFS at r = 4, with lags of 0.09 to 0.30 ns (Capture phase and Double-precision reference give the
 earlier figures). The closest budgets are those of ``top_precision_r4_min`` (96 % used) and the two
 epoch runs (95 %).
+
+The IEEE 1588 time input, the PTP pulse withholding, the PAIR_READ sweep guard and the modulator clocks
+held inverted in their flops came after these runs. The runs below were made on the present RTL, with
+all four, one at a time with ``make long-NAME`` at nice 10 on two cores shared with other simulations,
+so the processor time that each run printed is given. They exercise the changed logic most: the pair
+estimator's readouts and restarts, the time base's pulses to the register unit through holdover and
+lock, and PTP mode. All passed, every record was equal to the model's, and every figure came out as
+in the earlier runs to the last printed digit (the tables above, and `PTP top-level tests`_ for the
+``top_ptp_*`` runs). From ``top_holdover_late`` on, the testbench also checked every rise of both
+modulator clocks against its phase offset (26,000 to 134,000 of each in a run) and found none out of
+place.
+
+======================  ======  =========  ========  ============================================================
+Run                     Result  Processor  Cycles    Figures on the present RTL
+======================  ======  =========  ========  ============================================================
+top_pair_target_r0      pass    1,219 s    79.7 M    trim 358.2 ns at pair tick 161, converged at pair tick 994,
+                                                     worst readout residual 0.038 ns and 0.00003 % over 32 checks
+                                                     (mean 0.020 ns), record fit 0.006 ns and -0.00001 %, 753
+                                                     records equal to the model
+top_holdover_late       pass    518 s      32.2 M    one late return behind a window of 64 cycles, no STEP, 38
+                                                     records SLEWING and none STEP, 5 blocks after the return,
+                                                     record 1.94 and 4.81 ns (rms 2.75 ns), grid 2.01 and 4.76
+                                                     ns, chain -0.06 and 0.12 ns, 289 records equal to the model
+top_timing_m50_r0_l256  pass    505 s      32.1 M    7 blocks, record 5.20 and 5.94 ns, grid 5.22 and 5.94 ns,
+                                                     chain -0.01 and 0.14 ns, 240 records equal to the model
+top_pair_crossfade      pass    422 s      31.4 M    converged at pair tick 480, readout residual 0.018 and
+                                                     -0.013 ns, departure 0.151 and 0.137 ns, 280 records equal
+                                                     to the model
+top_pair_unstable       pass    753 s      53.4 M    trim of channel 0 held at 32.2 ns from pair tick 84, restart
+                                                     at tick 133, converged at tick 549, worst readout residual
+                                                     0.045 and 0.040 ns, departure 0.151 and 0.275 ns (B alone on
+                                                     channel 1), none after A returned, 495 records equal to the
+                                                     model
+top_ptp_run_c1          pass    798 s      46.2 M    400 records (308 locked), 359 tone checks, 449 capture
+                                                     entries, against the PTP clock's grid 0.01 and 0.07 ns (45
+                                                     blocks), against the master -0.59 and 17.52 ns (38 blocks),
+                                                     host offset -0.11 ns mean and 11.54 ns rms
+top_ptp_steps           pass    474 s      27.4 M    217 records equal to the model, six steps with q of -1, 2,
+                                                     -3, 1, 0 and 0
+top_ptp_period          pass    611 s      35.6 M    118 records over 2 epochs equal to the model, two applies
+                                                     refused, the 4 ms epoch
+top_ptp_capture         pass    180 s      10.6 M    53 records over 2 epochs equal to the model
+top_ptp_reset           pass    224 s      13.7 M    28 records over two runs equal to the model
+top_ptp_run_c2          pass    452 s      25.7 M    200 records (112 locked), 318 tone checks, 248 capture
+                                                     entries, against the PTP clock's grid 0.01 and 0.05 ns and
+                                                     0.01 and 0.07 ns (20 blocks each), against the master -2.11
+                                                     and 19.12 ns and -2.05 and 18.75 ns (14 blocks each)
+top_pair_disagree       pass    521 s      41.6 M    converged at pair tick 480, channel 0 on A alone with G at
+                                                     1.114, channel 1 averaged (trim residual -0.008 ns), 381
+                                                     records equal to the model
+top_pair_fallback_b     pass    581 s      47.0 M    converged at pair tick 384, A detected 4 times (health 15),
+                                                     restart at tick 425, converged again at 713, PAIR_FALLBACK
+                                                     at tick 756 with health 3 and 0, channel 1 trim residual
+                                                     0.023 and 0.006 ns after it, trim of channel 0 at 360.4 ns
+                                                     and G -0.076 %, 433 records equal to the model
+top_pair_c4             pass    626 s      39.6 M    every channel converged at pair tick 465, worst readout
+                                                     residual 0.048, 0.069, 0.158 and 0.072 ns (worst gain
+                                                     0.00011 %), record fit 0.028, -0.002, -0.026 and 0.004 ns,
+                                                     360 records equal to the model
+======================  ======  =========  ========  ============================================================
 
 Simulation speed
 ----------------
@@ -2442,8 +2516,9 @@ Test
 
 ``dv/gate/tb_btm_gate.sv`` is a plain module that drives the ports at the falling clock edge and samples
 the outputs 1 ns before the rising one. Every expected value comes from the documents (``interface.rst``,
-``modif.rst``, ``test.rst`` and ``timebase.rst``). The run holds ``rst_n`` high for four cycles from X,
-drops it for eight and releases it between two edges, and then:
+``modif.rst``, ``test.rst``, ``timebase.rst`` and ``ptp.rst``). ``timepulse_i`` and ``ptp_event_i`` are
+held low. The run holds ``rst_n`` high for four cycles from X, drops it for eight and releases it between
+two edges, and then:
 
 =====================================  ==================================================================
 Step                                   Check
@@ -2453,16 +2528,24 @@ In reset                               ``pready``, ``pslverr``, ``tvalid``, ``tl
                                        ``test_dac_o`` are zero
 First transfer, setup in the first     CYCLE_LO is 0 (the count of the setup cycle), CYCLE_HI 0
 cycle after the release
-Reset values                           every register with a specified reset value (85, from ID and
-                                       BUILD to the test unit window and GROUP_DELAY[0]), data,
-                                       ``pslverr`` and wait states
-Unmapped and read-only                 seven unmapped reads (GROUP_DELAY[C] included) complete with
-                                       ``pslverr`` and zero, writes to ID and ACTIVE0 are refused
-Writable registers                     44 registers written and read back through their field masks,
+Reset values                           every register with a specified reset value (115, from ID and
+                                       BUILD through the test unit window and the PTP registers to
+                                       GROUP_DELAY[0]), data, ``pslverr`` and wait states. PTP_TIME_NS
+                                       returns the clock of its setup cycle (zero in cycle 0, then
+                                       625 / 256 ns a cycle), and the time words it latches read zero
+                                       before it and its seconds and fraction after it
+Unmapped and read-only                 seven unmapped reads (0x358 and GROUP_DELAY[C] included) complete
+                                       with ``pslverr`` and zero, writes to ID, ACTIVE0 and
+                                       PTP_ADDEND_ACTIVE are refused
+Writable registers                     52 registers written and read back through their field masks,
                                        refused values (SH_PHASE, SH_PULSE_PERIOD, WINDOW, CAPTURE,
-                                       BANK0_CFG, SLEW_LIMIT, TEST_PERIOD, GROUP_DELAY and others) leave
-                                       the old value, byte strobes merge in WINDOW and GROUP_DELAY,
-                                       CTRL arms and cancels and STATUS follows
+                                       BANK0_CFG, SLEW_LIMIT, TEST_PERIOD, GROUP_DELAY, PTP_SET_NS,
+                                       PTP_STEP, PTP_ADDEND and others) leave the old value, byte
+                                       strobes merge in WINDOW, GROUP_DELAY and PTP_ADDEND, PTP_STATUS
+                                       shows the pending step, addend and synchronized bit and
+                                       SOURCE_PTP, CTRL arms and cancels and STATUS follows, and
+                                       TIME_SOURCE and a PTP_COMMAND set are refused while the apply
+                                       is armed
 Coefficient load                       32 words into bank 0, COEF_ADDR and COEF_CRC_ACTUAL against
                                        the testbench's own CRC-32, a failing check sets CRC_ERROR and
                                        ``irq_o``, a write one clears both, a passing check sets
@@ -2471,8 +2554,8 @@ Reset pulse                            RESET_WIDTH 1, a pulse on stream 0 is hig
                                        cycles and changes at phase 5, stream S is refused
 Cycle counter                          CYCLE_LO against the count of its setup cycle at six points,
                                        with CYCLE_HI zero
-Second reset                           22 registers, most of them written before, at their reset
-                                       values, and the counter from zero
+Second reset                           31 registers, most of them written before, at their reset
+                                       values, and the counter and the PTP clock from zero
 =====================================  ==================================================================
 
 In every cycle from the first cycle after ``rst_n`` falls to the end of the run, that is from before
@@ -2482,7 +2565,7 @@ must be low, ``mod_rst_o`` low outside the pulse, ``test_dac_o`` low while the D
 low unless CRC_ERROR is enabled and set. Each modulator clock must be low until its first rise at its
 phase (0 for A, 200 for B, before cycle 1,000), and then high exactly in the 200 phases from it.
 ``+dac`` adds the test DAC at amplitude zero, whose loop from zero state gives the bits 1, 0, 0, 1 from
-period 16 on. It adds about 9,000 cycles, so ``make gate`` leaves it out.
+period 16 on. It adds about 11,600 cycles, so ``make gate`` leaves it out.
 
 The run fails on an unknown control output, a mismatched read, wait state or ``pslverr``, a missing
 netlist, an unexpected compiler message, a simulator error or the cycle watchdog (40,000 cycles).
@@ -2499,13 +2582,15 @@ compiler after eight minutes and was dropped.
 Results
 ^^^^^^^
 
-``make gate``, ``make gate-init0`` and ``make gate-init1`` passed on the present RTL, run one after the
-other on the netlist of ``gate_synth.tcl`` that ``make gate`` made in a clean folder, at nice 10 on a
-host shared with a layout and five long simulations. In every run every read, wait state and
+``make gate``, ``make gate-init0`` and ``make gate-init1`` passed on the present RTL, with the PTP unit
+and the modulator clocks taken from the QN outputs of their flops. They were run one after the other
+with ``GATE_FROM`` on the netlist that ``gate_synth.tcl`` had made of this RTL, on two cores of a host
+shared with layouts. ``make gate-rtl`` passed on the same RTL. In every run every read, wait state and
 ``pslverr`` matched, the reset pulse of stream 0 was high for 400 cycles, and from the first cycle after
 ``rst_n`` fell every control output was known in every cycle to the end of the run. Before the reset
 the nine control outputs were X in the run from X and 0 in the run from 0. In the run from 1 they were
-high, except ``pready`` and ``pslverr``, and the reset brought them low.
+high, except ``pready``, ``pslverr`` and the two modulator clocks, which are the QN outputs of flops
+that start at 1, and the reset brought them low.
 
 The same run passed earlier on the flow's own netlist of the RTL before the input buffer's write
 register, written by the flow's ``synth`` target with ``syn/config.mk`` and ``VERILOG_TOP_PARAMS`` of
@@ -2516,31 +2601,33 @@ was not repeated on the present RTL.
 =====================================  =======================================================
 Quantity                               Result
 =====================================  =======================================================
-Netlist                                283,737 cells (283,726 standard cells and 11 macros),
-                                       50,362 flops (7,574 with asynchronous reset)
-Synthesis by ``gate_synth.tcl``        235 s wall, 208 s processor time, 1.1 GB peak
-Cycles simulated                       1,317 in each run (1,311 of them with the control outputs
+Netlist                                324,821 cells (324,810 standard cells and 11 macros),
+                                       56,377 flops: 46,396 ``DFFHQx4`` without reset and 9,981
+                                       ``DFFASRHQNx1``, 9,669 of them reset and 312 set
+                                       asynchronously
+Synthesis by ``gate_synth.tcl``        384 s wall, 250 s processor time, 1.3 GB peak
+Cycles simulated                       1,749 in each run (1,743 of them with the control outputs
                                        checked)
-Transfers                              214 reads and 108 writes
-``make gate`` from a clean folder      7.4 minutes wall (synthesis 3.9, Icarus 3.5), 460 s
-                                       processor time, 3.0 GB peak in the Icarus compiler
-``make gate`` on an existing netlist   209 s wall (compiler 22 s, simulation 183 s), 207 s
-                                       processor time
-``make gate-init0``                    76 s wall (simulation 54 s), 75 s processor time, 2.6 GB
-                                       peak in the Icarus compiler
-``make gate-init1``                    69 s wall (simulation 47 s), 67 s processor time, 2.6 GB
-                                       peak in the Icarus compiler
+Transfers                              281 reads and 129 writes
+``make gate`` on an existing netlist   454 s wall (compiler 39 s, simulation 415 s), 308 s
+                                       processor time, 3.6 GB peak
+``make gate-init0``                    137 s wall (compiler 36 s, simulation 101 s), 94 s
+                                       processor time, 3.2 GB peak
+``make gate-init1``                    92 s wall (compiler 24 s, simulation 68 s), 92 s processor
+                                       time, 3.2 GB peak
+``make gate-rtl``                      156 s wall, most of it the Verilator build, 13,344 cycles
+                                       with ``+dac``, 285 reads and 131 writes
 ``make gate GATE_FROM=`` flow netlist  7.2 minutes wall, 224 s processor time, 2.9 GB peak
 (earlier RTL)                          (Icarus compiler)
 Synthesis by the flow (earlier RTL)    24.1 minutes wall, 669 s processor time, 1.0 GB
 =====================================  =======================================================
 
-A whole ``make gate`` thus takes about 8 minutes of processor time. A profile of an earlier run showed
+A whole ``make gate`` thus takes about 9 minutes of processor time. A profile of an earlier run showed
 most of the time in the evaluation of the flops' UDPs (48,540 flops then, two UDPs each, evaluated at both clock
-edges), which is why the test is kept to about 1,300 cycles. The test DAC check (``+dac``, 13,312
-cycles in all) was run on the RTL only (``make gate-rtl``, passed).
+edges), which is why the test is kept to about 1,750 cycles. The test DAC check (``+dac``) was run on
+the RTL only.
 
-The runs from 0 and from 1 simulate in a quarter to a third of the time of the run from X. The
+The runs from 0 and from 1 take about a third of the processor time of the run from X. The
 stand-ins are one small UDP per flop where the library has two, one of them with a notifier input,
 which is the likely reason.
 
@@ -2552,8 +2639,8 @@ The gate-level run does not cover:
 * the records. RUN is never set, because a record needs the 8,192-word prototype load, a timepulse,
   an accepted apply and the lead of the bank (millions of cycles), so ``tvalid``, ``tdata`` and the
   whole sample path are checked only to stay quiet, and no checked value passes through a macro;
-* the time base beyond the counter (no timepulse), the servo, the pair unit (absent at M = 1) and the
-  test unit's injection;
+* the time base beyond the counter (no timepulse), the servo, the PTP unit beyond its clock and
+  registers (no event, set or boundary), the pair unit (absent at M = 1) and the test unit's injection;
 * other sizes, and the ``fakeram7_64x256`` and ``fakeram7_256x256`` macros, which this build does not
   use.
 
@@ -2936,7 +3023,10 @@ top_ptp_drop       C1 M2  stopped: three sets 181 ns before boundaries b, b + 1,
                           with its epoch record and records against the model
 =================  =====  ====================================================================================  ========  =====
 
-Every test passes on the present design. The wall times were taken with three runs at a time on a
+Every test passed. The runs below were made on the RTL with the IEEE 1588 time input, before the PTP
+pulse withholding and the PAIR_READ sweep guard, except ``top_ptp_drop``, which was run on the RTL with
+both. The six long-tier runs gave the same figures on the present RTL (`Long tier on the final
+design`_). The wall times were taken with three runs at a time on a
 loaded host (a single run simulates about 90,000 cycles a second).
 
 ==============================  ======  ======  =======  ======================================================
