@@ -419,25 +419,25 @@ hold path from an input. DRC is the number of violations left by the detailed ro
 sum of the flow's stage logs, and memory the largest peak among them. In the Size column C is
 NumChannels and S is NumStreams.
 
-==================  ======  =======  ============  =======  =======  =======  =======  =======  =======  =========  =======  =================
-Unit                Size    Cells    Hold buffers  Macros   Setup    Setup    Hold     Hold     DRC      Wall time  Memory   Result
-                                                            WC       BC       WC       BC
-==================  ======  =======  ============  =======  =======  =======  =======  =======  =======  =========  =======  =================
-``btm_local_cfg``   full    471      0 (0, 0)      0        1269.8   1503.3   47.7     31.9     0        2.6 min    1.2 GB   met
-``btm_token_gen``   full    pending  pending       pending  pending  pending  pending  pending  pending  pending    pending  pending
-``btm_timebase``    full    30,043   391 (380, 1)  0        34.6     71.8     34.9     21.1     0        65.9 min   7.8 GB   met
-``btm_ptp``         full    39,974   44 (26, 1)    0        40.0     70.5     32.3     24.5     0        40.8 min   9.0 GB   met
-``btm_framer``      full    5,183    152 (5, 3)    4        769.2    874.1    74.1     26.7     0        18.2 min   4.4 GB   met
-``btm_sinc``        full    10,543   13 (6, 1)     1        534.5    771.6    68.8     18.7     0        18.6 min   3.3 GB   met
-``btm_test``        full    39,862   33 (1, 1)     1        368.3    1089.3   51.4     5.1      0        65.0 min   8.8 GB   met
-``btm_final_fir``   C = 16  20,865   124 (85, 2)   4        783.1    1251.0   47.2     32.8     0        67.7 min   9.0 GB   met
-``btm_droop``       full    20,450   748 (24, 2)   3        613.5    817.4    71.9     16.5     0        52.6 min   5.7 GB   met
-``btm_pair``        C = 2   61,648   174 (174, 1)  0        102.6    661.1    26.2     19.3     0        62.4 min   13.2 GB  met
-``btm_modif``       C = 8   16,783   1 (1, 1)      0        7.4      86.1     44.4     25.2     0        35.6 min   4.3 GB   met
-``btm_resampler``   C = 16  pending  pending       pending  pending  pending  pending  pending  pending  pending    pending  pending
-``btm_halfband``    S = 64  pending  pending       pending  pending  pending  pending  pending  pending  pending    pending  pending
-``btm_regs``        full    48,440   86 (85, 1)    0        90.2     798.8    39.9     28.4     0        108.7 min  11.7 GB  met
-==================  ======  =======  ============  =======  =======  =======  =======  =======  =======  =========  =======  =================
+=================  ======  =======  ==============  =======  =======  =======  =======  =======  =======  =========  =======  =======
+Unit               Size    Cells    Hold buffers    Macros   Setup    Setup    Hold     Hold     DRC      Wall time  Memory   Result
+                                                             WC       BC       WC       BC
+=================  ======  =======  ==============  =======  =======  =======  =======  =======  =======  =========  =======  =======
+``btm_local_cfg``  full    471      0 (0, 0)        0        1269.8   1503.3   47.7     31.9     0        2.6 min    1.2 GB   met
+``btm_token_gen``  full    44,400   1,324 (543, 3)  6        681.6    1216.1   86.5     27.2     0        71.5 min   9.1 GB   met
+``btm_timebase``   full    30,043   391 (380, 1)    0        34.6     71.8     34.9     21.1     0        65.9 min   7.8 GB   met
+``btm_ptp``        full    39,974   44 (26, 1)      0        40.0     70.5     32.3     24.5     0        40.8 min   9.0 GB   met
+``btm_framer``     full    5,183    152 (5, 3)      4        769.2    874.1    74.1     26.7     0        18.2 min   4.4 GB   met
+``btm_sinc``       full    10,543   13 (6, 1)       1        534.5    771.6    68.8     18.7     0        18.6 min   3.3 GB   met
+``btm_test``       full    39,862   33 (1, 1)       1        368.3    1089.3   51.4     5.1      0        65.0 min   8.8 GB   met
+``btm_final_fir``  C = 16  20,865   124 (85, 2)     4        783.1    1251.0   47.2     32.8     0        67.7 min   9.0 GB   met
+``btm_droop``      full    20,450   748 (24, 2)     3        613.5    817.4    71.9     16.5     0        52.6 min   5.7 GB   met
+``btm_pair``       C = 2   61,648   174 (174, 1)    0        102.6    661.1    26.2     19.3     0        62.4 min   13.2 GB  met
+``btm_modif``      C = 8   16,783   1 (1, 1)        0        7.4      86.1     44.4     25.2     0        35.6 min   4.3 GB   met
+``btm_resampler``  C = 16  pending  pending         pending  pending  pending  pending  pending  pending  pending    pending  pending
+``btm_halfband``   S = 64  pending  pending         pending  pending  pending  pending  pending  pending  pending    pending  pending
+``btm_regs``       full    48,440   86 (85, 1)      0        90.2     798.8    39.9     28.4     0        108.7 min  11.7 GB  met
+=================  ======  =======  ==============  =======  =======  =======  =======  =======  =======  =========  =======  =======
 
 A row marked pending has no layout yet on the present RTL and constraints. The register unit's row is
 from ``make pnr-grt``, so its slacks rest on parasitics estimated from the global route, its cells are

@@ -40,7 +40,11 @@ export CORE_UTILIZATION ?= $(or $(BTM_UTIL_$(DESIGN_NAME)),40)
 export PLACE_DENSITY ?= 0.55
 # repair leaves a margin, because hold at the ports and setup both lose a few ps from the estimated
 # parasitics of repair to the extracted ones after routing
-export HOLD_SLACK_MARGIN ?= 25
+# The token generator's context inputs reach the write data of its FIFO macros without a register.
+# With the 25 ps margin four of them missed hold at BC by up to 2.9 ps once extracted, so its repair
+# keeps 50 ps.
+BTM_HOLD_MARGIN_btm_token_gen = 50
+export HOLD_SLACK_MARGIN ?= $(or $(BTM_HOLD_MARGIN_$(DESIGN_NAME)),25)
 export SETUP_SLACK_MARGIN ?= 25
 export MACRO_PLACE_HALO = 2 2
 export MACRO_PLACEMENT_TCL = $(BTM_ROOT)/syn/macro_place.tcl
