@@ -419,35 +419,38 @@ hold path from an input. DRC is the number of violations left by the detailed ro
 sum of the flow's stage logs, and memory the largest peak among them. In the Size column C is
 NumChannels and S is NumStreams.
 
-=================  ======  =======  ==============  =======  =======  =======  =======  =======  =======  =========  =======  =======
-Unit               Size    Cells    Hold buffers    Macros   Setup    Setup    Hold     Hold     DRC      Wall time  Memory   Result
-                                                             WC       BC       WC       BC
-=================  ======  =======  ==============  =======  =======  =======  =======  =======  =======  =========  =======  =======
-``btm_local_cfg``  full    471      0 (0, 0)        0        1269.8   1503.3   47.7     31.9     0        2.6 min    1.2 GB   met
-``btm_token_gen``  full    44,400   1,324 (543, 3)  6        681.6    1216.1   86.5     27.2     0        71.5 min   9.1 GB   met
-``btm_timebase``   full    30,043   391 (380, 1)    0        34.6     71.8     34.9     21.1     0        65.9 min   7.8 GB   met
-``btm_ptp``        full    39,974   44 (26, 1)      0        40.0     70.5     32.3     24.5     0        40.8 min   9.0 GB   met
-``btm_framer``     full    5,183    152 (5, 3)      4        769.2    874.1    74.1     26.7     0        18.2 min   4.4 GB   met
-``btm_sinc``       full    10,543   13 (6, 1)       1        534.5    771.6    68.8     18.7     0        18.6 min   3.3 GB   met
-``btm_test``       full    39,862   33 (1, 1)       1        368.3    1089.3   51.4     5.1      0        65.0 min   8.8 GB   met
-``btm_final_fir``  C = 16  20,865   124 (85, 2)     4        783.1    1251.0   47.2     32.8     0        67.7 min   9.0 GB   met
-``btm_droop``      full    20,450   748 (24, 2)     3        613.5    817.4    71.9     16.5     0        52.6 min   5.7 GB   met
-``btm_pair``       C = 2   61,648   174 (174, 1)    0        102.6    661.1    26.2     19.3     0        62.4 min   13.2 GB  met
-``btm_modif``      C = 8   16,783   1 (1, 1)        0        7.4      86.1     44.4     25.2     0        35.6 min   4.3 GB   met
-``btm_resampler``  C = 16  pending  pending         pending  pending  pending  pending  pending  pending  pending    pending  pending
-``btm_halfband``   S = 64  pending  pending         pending  pending  pending  pending  pending  pending  pending    pending  pending
-``btm_regs``       full    48,440   86 (85, 1)      0        90.2     798.8    39.9     28.4     0        108.7 min  11.7 GB  met
-=================  ======  =======  ==============  =======  =======  =======  =======  =======  =======  =========  =======  =======
+=================  ======  ======  ==============  ======  ======  ======  ======  ======  ======  =========  =======  ======
+Unit               Size    Cells   Hold buffers    Macros  Setup   Setup   Hold    Hold    DRC     Wall time  Memory   Result
+                                                           WC      BC      WC      BC
+=================  ======  ======  ==============  ======  ======  ======  ======  ======  ======  =========  =======  ======
+``btm_local_cfg``  full    471     0 (0, 0)        0       1269.8  1503.3  47.7    31.9    0       2.6 min    1.2 GB   met
+``btm_token_gen``  full    44,400  1,324 (543, 3)  6       681.6   1216.1  86.5    27.2    0       71.5 min   9.1 GB   met
+``btm_timebase``   full    30,043  391 (380, 1)    0       34.6    71.8    34.9    21.1    0       65.9 min   7.8 GB   met
+``btm_ptp``        full    39,974  44 (26, 1)      0       40.0    70.5    32.3    24.5    0       40.8 min   9.0 GB   met
+``btm_framer``     full    5,183   152 (5, 3)      4       769.2   874.1   74.1    26.7    0       18.2 min   4.4 GB   met
+``btm_sinc``       full    10,543  13 (6, 1)       1       534.5   771.6   68.8    18.7    0       18.6 min   3.3 GB   met
+``btm_test``       full    39,862  33 (1, 1)       1       368.3   1089.3  51.4    5.1     0       65.0 min   8.8 GB   met
+``btm_final_fir``  C = 16  20,865  124 (85, 2)     4       783.1   1251.0  47.2    32.8    0       67.7 min   9.0 GB   met
+``btm_droop``      full    20,450  748 (24, 2)     3       613.5   817.4   71.9    16.5    0       52.6 min   5.7 GB   met
+``btm_pair``       C = 2   61,648  174 (174, 1)    0       102.6   661.1   26.2    19.3    0       62.4 min   13.2 GB  met
+``btm_modif``      C = 8   16,783  1 (1, 1)        0       7.4     86.1    44.4    25.2    0       35.6 min   4.3 GB   met
+``btm_resampler``  C = 16  48,853  258 (199, 1)    8       236.6   749.9   50.5    5.9     0       49.1 min   14.1 GB  met
+``btm_halfband``   S = 64  43,678  4,142 (65, 6)   13      525.3   1150.6  38.1    11.0    0       108.3 min  17.1 GB  met
+``btm_regs``       full    48,440  86 (85, 1)      0       90.2    798.8   39.9    28.4    0       108.7 min  11.7 GB  met
+=================  ======  ======  ==============  ======  ======  ======  ======  ======  ======  =========  =======  ======
 
-A row marked pending has no layout yet on the present RTL and constraints. The register unit's row is
-from ``make pnr-grt``, so its slacks rest on parasitics estimated from the global route, its cells are
-counted after global routing, and its wall time and memory are those of the stages up to global
-routing.
+The register unit's run
+continued from the global route of ``make pnr-grt UNIT=btm_regs`` on the same RTL and constraints, so
+its wall time adds up the stage logs of both.
 
-The layouts ran with ``make pnr UNIT=<unit>`` and ``JOBS`` of 2 to 4, several at once on six cores of
-an 8-core host with 23 GB of memory, beside other jobs. The wall times are therefore those of a shared
-host. That of the time base includes about 20 minutes for which its detailed router was paused for
-memory, and that of the pair adds up the stage logs of two runs of its detailed routing.
+The layouts ran with ``make pnr UNIT=<unit>`` and ``JOBS`` of 2 to 6, up to three at once on six cores
+of an 8-core host with 24 GB of memory, beside simulations. The wall times are therefore those of a
+shared host. They include the time a detailed router was paused for memory: 31 minutes for the final
+filter and about 20 for the time base. The pair's row adds up the stage logs of two runs of its
+detailed routing, the first of which the host's out-of-memory handler ended. The halfband's and the
+resampler's detailed routing ran alone with ``JOBS`` of 5 and 6 from their global routes, after
+earlier runs of it beside other routers had been stopped, and their rows add up the stage logs of the
+finished run of each stage.
 
 Reduced sizes
 ^^^^^^^^^^^^^
@@ -475,10 +478,20 @@ inside the -50 to +100 ps of the constraints.
 Modulator clock window
 ^^^^^^^^^^^^^^^^^^^^^^
 
-``btm_modif`` misses the window of the modulator clocks at WC. ``mod_clk_a_o`` leaves 159.3 ps and
-``mod_clk_b_o`` 154.6 ps after the reference flop's clock, against 150 ps, through the asynchronously
-reset flop (101 ps from clock to output at WC), an inverter and the port buffer. At BC both lie 74.6 ps
-or more inside the window.
+The worst setup path of ``btm_modif`` at WC is the window of the modulator clocks. Each clock leaves
+the inverting output of its asynchronously reset flop (``DFFASRHQNx1``, the library's only flop with an
+asynchronous reset, which has no true output) through the port buffer, because the flop holds the
+clock inverted (modif.rst). The layout holds ``mod_clk_a_o`` to 62.0 to 142.6 ps and ``mod_clk_b_o`` to
+60.0 to 137.9 ps after the reference flop's clock, inside the 0 to 150 ps of the constraints. With an
+inverter after the flop, the unit's first layout missed the window by 9.3 ps at WC.
+
+Hold margin of the token generator
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The token generator's context inputs reach the write data of its FIFO macros without a register, and
+the macros ask for 50 ps of hold. With the repair's margin of 25 ps, four of these inputs missed hold at
+BC by up to 2.9 ps in the extracted layout. ``syn/config.mk`` therefore gives this unit a margin of
+50 ps (``BTM_HOLD_MARGIN_btm_token_gen``), and its row is of that run.
 
 Hold buffers at the ports
 ^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -28,7 +28,7 @@ RTL is SystemVerilog for one 409.6 MHz clock on ASAP7.
 ## Release
 
 This is release 1.0. Every feature of the requirements' first release is built, and no data corruption
-or hang is known. For the release, on the present RTL: `make ci` passed (`.ci/run`, with lint, proofs,
+or hang is known. For the release, on the RTL of release 1.0: `make ci` passed (`.ci/run`, with lint, proofs,
 the fast tier with coverage and the mutants), the whole long tier passed (`make test-long`, run in
 several passes, `doc/verification.rst`), `make gate`, `make gate-init0` and `make gate-init1` passed, the
 full-size `make synth SYNTH_STAGES="floorplan place"` ran, and every unit went through `make pnr`. Ten
@@ -37,15 +37,14 @@ route after two attempts each and are listed with their global-route figures. Th
 not laid out (see Layout). The known issues are listed below.
 
 Since release 1.0 the IEEE 1588 time input has been added (specification, review, model, RTL, unit,
-time-base and top-level tests, proofs of its capture FIFO and pending adjustments, mutants), and the
-final filter has a finished layout at a reduced size. The RTL of the time base, the servo and the
-register unit changed with it. Later the time base was changed to hide a PTP pulse that the servo
-drops from the register unit, a PTP set became refused while an apply is armed, the pair estimator's
-readout returns the start values during its clearing sweep, and the constraints gained windows for the
-timing ports and a drive and load on every port. Release 1.1 is not stated yet, because the closure is
-not complete: `btm_regs` and seven other units have not been laid out on the present RTL and
-constraints, and `make gate` and the long tier have not been run whole on the present RTL (Known
-issues).
+time-base and top-level tests, proofs of its capture FIFO and pending adjustments, mutants). The time
+base now withholds from the register unit a PTP pulse that the servo drops, a PTP set is refused while
+an apply is armed, the pair estimator's readout returns the start values during its clearing sweep,
+the modulator clocks leave their flops' inverting outputs directly, and the constraints give the
+timing ports windows and every port a drive and a load. On the present RTL and constraints every unit
+met every goal of `make pnr` (see Layout), `make gate`, `make gate-init0` and `make gate-init1` passed, and
+fourteen runs of the long tier passed. Release 1.1 is not stated yet, because the rest of the long
+tier and the full-size `make synth` have not been run on the present RTL (Known issues).
 
 ## Features
 
@@ -182,10 +181,10 @@ Each figure names the make target that measured it.
 | The same through a 24 h drift onset up to 0.01 ppm/s | 18.5 ns peak | 18.28 ns | `make test-servo_onset` |
 | The three runs above on eight seeds each, worst seed (onset seeds 41 to 48, noise 11 to 18, dropouts 21 to 28, four drift profiles a seed for noise and dropouts) | 4.4 ns rms, 18.5 ns peak | onset 4.00 ns rms about its mean (4.35 ns about zero), 18.28 ns peak; noise 3.86 ns, 17.15 ns; dropouts 3.83 ns, 17.06 ns | `make long-servo_onset_s41` to `s48`, `make long-servo_noise_s11` to `s18`, `make long-servo_dropouts_s21` to `s28` |
 | Servo at 1 kHz pulses, the same stimulus | 4.4 ns rms, 18.5 ns peak | 3.85 ns rms, 15.91 ns peak (lock count 32) | `make long-servo_khz` |
-| Worst setup slack at full size, present RTL, end of floorplan, WC, ideal clock | 0 ps or more at 2,441 ps | 470 ps | `make synth SYNTH_STAGES="floorplan place"` |
-| Standard cells, macros and flops at full size, present RTL | | 540,661 cells, 70 of them macros, 85,800 flops | `make synth SYNTH_STAGES="floorplan place"` |
-| Worst slack at full size, present RTL, after detailed placement, ideal clock, estimated parasitics | 0 ps or more | 84 ps setup at WC (worst path in the pair estimator's squarer); hold -59 ps at BC on 257 endpoints, output ports among them (missed, left to the repair after clock tree synthesis); 13 slew violations of up to 2.1 ps | `make synth SYNTH_STAGES="floorplan place"` |
-| Layout unit by unit: every net routed, no router DRC violation, setup and hold slack at WC and BC (unrounded, no failing endpoint), extracted parasitics | all routed, 0, 0 ps or more | On the present RTL and constraints `btm_local_cfg`, `btm_sinc`, `btm_ptp` and `btm_timebase` met every goal (worst setup 34.6 ps at WC, on the window of `timepulse_i`; worst hold 18.7 ps at BC); `btm_modif` (NumChannels 8) missed setup at WC by 9.3 ps on the modulator clocks' window and `btm_pair` (NumChannels 2) met every goal (102.6 ps setup at WC, 19.3 ps hold at BC). The other units were laid out only on the earlier constraints (see Layout) | `make pnr UNIT=<unit>` |
+| Worst setup slack at full size, RTL of release 1.0, end of floorplan, WC, ideal clock | 0 ps or more at 2,441 ps | 470 ps | `make synth SYNTH_STAGES="floorplan place"` |
+| Standard cells, macros and flops at full size, RTL of release 1.0 | | 540,661 cells, 70 of them macros, 85,800 flops | `make synth SYNTH_STAGES="floorplan place"` |
+| Worst slack at full size, RTL of release 1.0, after detailed placement, ideal clock, estimated parasitics | 0 ps or more | 84 ps setup at WC (worst path in the pair estimator's squarer); hold -59 ps at BC on 257 endpoints, output ports among them (missed, left to the repair after clock tree synthesis); 13 slew violations of up to 2.1 ps | `make synth SYNTH_STAGES="floorplan place"` |
+| Layout unit by unit: every net routed, no router DRC violation, setup and hold slack at WC and BC (unrounded, no failing endpoint), extracted parasitics | all routed, 0, 0 ps or more | On the present RTL and constraints every unit met every goal, five of them at reduced sizes and `btm_token_gen` and `btm_modif` on their second attempts: worst setup 7.4 ps at WC (`btm_modif`, on the modulator clocks' window), worst hold 5.1 ps at BC (`btm_test`); 0 DRC violations and every net routed (see Layout) | `make pnr UNIT=<unit>` |
 | Coverage of the RTL by `make test`, lines and branches (generated sine table left out), and the checkers' cover properties | 90 %, 90 %, every one | 98.9 %, 91.0 %, 133 of 133 (214 tests, the coverage stage of `.ci/run` on the present design, run again on five cores) | `make coverage` (in `make ci`) |
 | Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | 71 of 73 killed, rows 20 and 61 waived as equivalent, on the present RTL (the mutant stage of a two-core `.ci/run` from a clean clone) | `make mutants` (in `make ci`) |
 | Wall time of `.ci/run` from a clean clone with an empty compiler cache, two cores (`taskset -c 0,1`) of an otherwise idle host | half an hour (the aim of the requirements) | 4,307 s (72 minutes) (builds 32 minutes, mutants done at 59 minutes) before the IEEE 1588 time input; the half-hour aim is missed on two cores. Not measured on the present design: beside layouts on the other six cores the suite was built at 3,110 s and the mutants done at 5,336 s | `make ci` |
@@ -206,122 +205,72 @@ Simulation speed and the wall time of each test are in `doc/verification.rst`.
 
 ### Layout
 
-The whole design has about 540,000 standard cells, while a build host with 24 GB of memory routes at most
-about 60,000 ASAP7 cells (18 GB). Layout is therefore done unit by unit with `make pnr`, which takes each unit of
-`btm_dfe` through the whole OpenROAD flow at 2,441 ps from the one `syn/config.mk` and
-`syn/constraint.sdc`, and checks it with `scripts/btm_flow_report.py`. A unit runs at full size
+The whole design has about 540,000 standard cells, while a build host with 24 GB of memory routes at
+most about 60,000 ASAP7 cells (18 GB). Layout is therefore done unit by unit with `make pnr`, which
+takes each unit of `btm_dfe` through the whole OpenROAD flow at 2,441 ps from the one `syn/config.mk`
+and `syn/constraint.sdc`, and checks it with `scripts/btm_flow_report.py`. A unit runs at full size
 where the flow fits and otherwise at the reduced size of `BTM_SIZE_<unit>` in `syn/config.mk`, and
-`make pnr UNIT=btm_timebase` runs one unit. The goal is every net routed, no router DRC violation and no
-negative setup or hold slack at WC (SS, 0.63 V, 100 C) or BC (FF, 0.77 V, 0 C), with extracted
-parasitics and a propagated clock. Cells are the standard cells of the routed netlist without fill, tap
-and end cap cells. Wall time is that of `make pnr` for the unit on a machine shared with other jobs.
+`make pnr UNIT=btm_timebase` runs one unit. The goal is every net routed, no router DRC violation and
+no failing endpoint for setup or hold at WC (SS, 0.63 V, 100 C) or BC (FF, 0.77 V, 0 C), with extracted
+parasitics and a propagated clock, checked on the unrounded slacks. The constraints
+(`doc/synthesis.rst`, Constraints) hold the timing ports to a window at their first flop and the
+modulator clocks to 0 to 150 ps after the clock, and give every input a `BUFx2` drive and every output
+a load of 3.898 fF.
 
-On the present constraints (`doc/synthesis.rst`, Constraints), with the windows of the timing ports,
-a drive and a load on every port and the check of unrounded slacks and failing endpoints, the units below
-were laid out on the present RTL with `make pnr UNIT=<unit>` on an 8-core host shared with the other
-layouts and a CI run. Slacks are given to 0.1 ps. Hold buffers are those of the flow's repair in all, and
-the most on one hold path from an input. The timing ports' windows reached by the layouts are given in
-the known issues.
-
-| Unit | Size | Cells | Hold buffers | Macros | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Wall time | Router memory | Result |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `btm_local_cfg` | full | 471 | 0, 0 | 0 | 1269.8 ps | 1503.3 ps | 47.7 ps | 31.9 ps | 0 | 2.6 min | 1.2 GB | met |
-| `btm_sinc` | full | 10,543 | 13, 1 | 1 | 534.5 ps | 771.6 ps | 68.8 ps | 18.7 ps | 0 | 18.6 min | 3.3 GB | met |
-| `btm_ptp` | full | 39,974 | 44, 1 | 0 | 40.0 ps | 70.5 ps | 32.3 ps | 24.5 ps | 0 | 40.8 min | 9.0 GB | met (worst setup on the window of `ptp_event_i`) |
-| `btm_timebase` (with servo) | full | 30,043 | 391, 1 | 0 | 34.6 ps | 71.8 ps | 34.9 ps | 21.1 ps | 0 | 65.9 min, about 20 of them paused for memory | 7.8 GB | met (worst setup on the window of `timepulse_i`) |
-| `btm_modif` | NumChannels 8 | 16,710 | 8, 1 | 0 | -9.3 ps | 77.8 ps | 48.8 ps | 26.9 ps | 0 | 27.5 min | 4.0 GB | missed, first attempt: `mod_clk_a_o` and `mod_clk_b_o` leave 159.3 and 154.6 ps after the clock at WC, against the window's 150 ps |
-| `btm_regs` | full | 48,440 after global routing | 86, 1 | 0 | 75.4 ps | 813.8 ps | 46.5 ps | 30.6 ps | not run | to global routing | not run | global route only (`make pnr-grt`), estimated parasitics; detailed routing not run for time, after two earlier attempts that were stopped in it |
-| `btm_pair` | NumChannels 2 | 61,648 | 174, 1 | 0 | 102.6 ps | 661.1 ps | 26.2 ps | 19.3 ps | 0 | 62.4 min | 13.2 GB | met (second run of its detailed routing: the first was ended by the host's out-of-memory handler at 13.1 GB while another router and a CI run's builds shared the host; the first run's earlier stages were kept) |
-The units below were not laid out again on the present constraints. Their rows are of the constraints
-before the timing windows and the drive and load, whose port delays already started from the clock at a
-flop of the unit's own tree, and their slacks were checked by the earlier report, which rounded each
-slack to whole picoseconds before testing its sign and did not read the failing-endpoint counts. They
-were not checked again by the present report, because their run folders were not kept. The `btm_test`
-row's hold slack of 0 ps at BC may therefore be up to 0.5 ps negative.
+The units below were laid out on the present RTL and constraints with `make pnr UNIT=<unit>` and `JOBS`
+of 2 to 6, up to three layouts at once on six cores of an 8-core host beside simulations. Slacks are
+in ps. Cells are the standard cells of the routed netlist without fill, tap and end cap cells. Hold
+buffers are those of the flow's repair in all, and in parentheses those in the fan-out of the inputs
+and the most on one hold path from an input. Wall time is the sum of the flow's stage logs and
+includes the time a router was paused for memory.
 
 | Unit | Size | Cells | Hold buffers | Macros | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Wall time | Router memory | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `btm_framer` | full | 5,193 | 163, 5 | 4 | 727 ps | 896 ps | 47 ps | 29 ps | 0 | 34.3 min | 9.7 GB | met |
-| `btm_token_gen` | full | 43,782 | 696, 4 | 6 | 702 ps | 1203 ps | 38 ps | 7 ps | 0 | 81.8 min | 13.7 GB | met (no violation with a row between its stacked macros) |
-| `btm_droop` | full | 20,480 | 781, 2 | 3 | 649 ps | 828 ps | 57 ps | 10 ps | 0 | 45.2 min | 5.8 GB | met |
-| `btm_resampler` | NumChannels 16 | 48,824 | 265, 1 | 8 | 270 ps | 748 ps | 48 ps | 23 ps | 0 | 85.7 min | 13.2 GB | met |
-| `btm_test` | full | 39,846 | 26, 1 | 1 | 385 ps | 1091 ps | 38 ps | 0 ps | 0 | 79.0 min | 8.6 GB | met |
-| `btm_final_fir` | NumChannels 16, MaxTaps 256 (the full size's router outgrew the host's memory in two attempts) | 20,858 | 129, 2 | 4 | 955 ps | 1360 ps | 36 ps | 29 ps | 0 | 45.4 min | 10.4 GB | met |
-| `btm_halfband` | full | 41,133 after global routing | 598, 1 | 13 | 500 ps | 1109 ps | 29 ps | 25 ps | not run | 44.4 min to global routing | not run | slacks from `make pnr-grt`'s script |
+| `btm_local_cfg` | full | 471 | 0 (0, 0) | 0 | 1269.8 | 1503.3 | 47.7 | 31.9 | 0 | 2.6 min | 1.2 GB | met |
+| `btm_token_gen` | full | 44,400 | 1,324 (543, 3) | 6 | 681.6 | 1216.1 | 86.5 | 27.2 | 0 | 71.5 min | 9.1 GB | met on the second attempt |
+| `btm_timebase` (with servo) | full | 30,043 | 391 (380, 1) | 0 | 34.6 | 71.8 | 34.9 | 21.1 | 0 | 65.9 min | 7.8 GB | met |
+| `btm_ptp` | full | 39,974 | 44 (26, 1) | 0 | 40.0 | 70.5 | 32.3 | 24.5 | 0 | 40.8 min | 9.0 GB | met |
+| `btm_framer` | full | 5,183 | 152 (5, 3) | 4 | 769.2 | 874.1 | 74.1 | 26.7 | 0 | 18.2 min | 4.4 GB | met |
+| `btm_sinc` | full | 10,543 | 13 (6, 1) | 1 | 534.5 | 771.6 | 68.8 | 18.7 | 0 | 18.6 min | 3.3 GB | met |
+| `btm_test` | full | 39,862 | 33 (1, 1) | 1 | 368.3 | 1089.3 | 51.4 | 5.1 | 0 | 65.0 min | 8.8 GB | met |
+| `btm_final_fir` | NumChannels 16, MaxTaps 256 | 20,865 | 124 (85, 2) | 4 | 783.1 | 1251.0 | 47.2 | 32.8 | 0 | 67.7 min | 9.0 GB | met |
+| `btm_droop` | full | 20,450 | 748 (24, 2) | 3 | 613.5 | 817.4 | 71.9 | 16.5 | 0 | 52.6 min | 5.7 GB | met |
+| `btm_pair` | NumChannels 2 | 61,648 | 174 (174, 1) | 0 | 102.6 | 661.1 | 26.2 | 19.3 | 0 | 62.4 min | 13.2 GB | met |
+| `btm_modif` | NumChannels 8 | 16,783 | 1 (1, 1) | 0 | 7.4 | 86.1 | 44.4 | 25.2 | 0 | 35.6 min | 4.3 GB | met on the second attempt |
+| `btm_resampler` | NumChannels 16 | 48,853 | 258 (199, 1) | 8 | 236.6 | 749.9 | 50.5 | 5.9 | 0 | 49.1 min | 14.1 GB | met |
+| `btm_halfband` | NumStreams 64 | 43,678 | 4,142 (65, 6) | 13 | 525.3 | 1150.6 | 38.1 | 11.0 | 0 | 108.3 min | 17.1 GB | met |
+| `btm_regs` | full | 48,440 | 86 (85, 1) | 0 | 90.2 | 798.8 | 39.9 | 28.4 | 0 | 108.7 min | 11.7 GB | met |
 
-The framer ran with `make pnr UNIT=<unit> JOBS=3`, and the token generator with `JOBS=2` in two steps
-(global routing, then the rest), so that one detailed router ran at a time. The pair ran with `make pnr
-UNIT=btm_pair JOBS=4`, and the droop filter, the resampler and the test unit with `make pnr-grt
-UNIT=<unit> JOBS=2` and then `make pnr UNIT=<unit> JOBS=2`, beside the long tier on the same 8-core host.
-The final filter ran alone among layouts with `make pnr UNIT=btm_final_fir JOBS=4` at NumChannels 16,
-the size chosen to start from, with `CORE_UTILIZATION` 28 % so that its 166.6 um history macros fit the
-core. Its input write register carries at most two hold buffers on one input path (89 of its 129 are on
-input paths), so the clock tree options were left as they are. NumChannels 32 was not tried, so whether
-a larger size stays within about 16 GB of router memory is not known. Its full-size global route had no
-failing endpoint (492 ps of setup at WC, 26 ps of hold at BC, estimated parasitics). The halfband went
-through global routing only at full size, and its slacks rest on parasitics estimated from the global
-route (`make pnr-grt UNIT=<unit>`). The report first counted both
-pins of each hold buffer on a path, so the counts of one path are given here at half the figure it
-printed for the earlier rows.
+The worst setup paths of `btm_timebase`, `btm_ptp` and `btm_modif` at WC are their port windows. From
+the window checks at both corners, the layouts hold `timepulse_i` to -13 to +65 ps and `ptp_event_i`
+to -16 to +63 ps (both against -50 to +100 ps), and the modulator clocks to 60.0 to 142.6 ps (against
+0 to 150 ps) after the clock at the reference flop. The budgets use the constraints' windows.
 
-The rows below were laid out on the earlier constraints, with every port delay taken from the clock at
-the `clk` port and minimum delays of 5 %, and with stacked macros less than a row apart.
+The first layout of `btm_modif` missed the modulator clocks' window by 9.3 ps at WC, because the
+library's only asynchronously reset flop has no true output and an inverter stood between it and the
+port buffer. The clock is now held inverted in the flop, so the port leaves its QN directly. The first
+layout of `btm_token_gen` missed hold at BC by 2.9 ps on four context inputs that reach the write data
+of its FIFO macros without a register, so its hold repair keeps a margin of 50 ps instead of 25 ps
+(`syn/config.mk`). The register unit's run continued from the global route of
+`make pnr-grt UNIT=btm_regs` on the same RTL and constraints. The final filter's router was paused for
+31 minutes and the time base's for about 20, and the pair's row adds up the stage logs of two runs of
+its detailed routing, the first of which the host's out-of-memory handler ended.
+The halfband's and the resampler's detailed routing ran alone with `JOBS` of 5 and 6 from their global
+routes, after earlier runs of it beside other routers had been stopped, and their rows add up the stage
+logs of the finished run of each stage.
 
-| Unit | Size | Cells | Macros | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Wall time | Result |
-|---|---|---|---|---|---|---|---|---|---|---|
-| `btm_local_cfg`, first run (repair to 0 ps) | full | 583 | 0 | 1371 ps | 1553 ps | 46 ps | -7 ps | 0 | 13.2 min | missed, five output ports fail hold at BC |
-| `btm_local_cfg` | full | 705 | 0 | 1334 ps | 1536 ps | 49 ps | 21 ps | 0 | 6.2 min | met |
-| `btm_framer` | full | 6,433 | 4 | 688 ps | 840 ps | 81 ps | 26 ps | 0 | 43.6 min | met |
-| `btm_sinc` | full | 10,664 | 1 | 535 ps | 769 ps | 66 ps | 19 ps | 0 | 58.6 min | met |
-| `btm_modif` | NumChannels 8 | 17,020 | 0 | 1033 ps | 1387 ps | 55 ps | 27 ps | 0 | 124.5 min | met |
-| `btm_droop` | full | 21,134 | 3 | 466 ps | 744 ps | 70 ps | 8 ps | 0 | 92.4 min | met |
-| `btm_timebase` (with servo), third run | full | 26,894 | 0 | 1063 ps | 1413 ps | 53 ps | 25 ps | 0 | 101.7 min | met (first run stopped in detailed routing, second ended there by the out-of-memory handler) |
-| `btm_token_gen` | full | 27,294 | 5 | 926 ps | 1339 ps | 67 ps | 26 ps | 4 | 115.1 min | missed, four M4 spacing violations where the stacked macros meet |
-| `btm_final_fir`, second run (input write register) | full | 29,138 after global routing | 20 | 30 ps | 975 ps | 83 ps | 29 ps | not finished | 105.7 min, stopped | detailed routing ended by the out-of-memory handler at 13.3 GB; slacks from the global route |
-| `btm_halfband` | full | 47,087 after global routing | 13 | 277 ps | 881 ps | 85 ps | 39 ps | not finished | 42.0 min, stopped | stopped at the start of detailed routing for memory; slacks from the global route |
-| `btm_regs` | full | 47,986 after global routing | 0 | 34 ps | 526 ps | 71 ps | 33 ps | not finished | 49.2 min, stopped | stopped early in detailed routing for memory; slacks from the global route |
-| `btm_test` | full | 40,761 | 1 | 460 ps | 1172 ps | 43 ps | 1 ps | 0 | 51.3 min | met (detailed routing run again with `JOBS=8` after a stopped first run) |
-| `btm_resampler` | NumChannels 16 | 55,436 after global routing | 8 | -6 ps | 618 ps | 74 ps | 31 ps | not finished | 28.0 min, stopped | stopped before detailed routing for memory; one endpoint misses setup at WC, slacks from the global route |
-
-The figures are from `make pnr UNIT=<unit>`. The first five units ran with `JOBS=1` to `JOBS=4` on a
-few cores beside other work. The others ran with `JOBS=2`, up to seven flows at once, and their detailed
-routers, which take 8.6 to 13.3 GB each, were paused and resumed so that at most two ran together, so
-their wall times include pauses. A stopped row gives the slacks of the flow's global route result,
-timed by a one-off OpenSTA script, not kept in the repository, with the steps that `syn/grt_report.tcl`
-(`make pnr-grt`) now takes: a propagated clock and parasitics estimated from the global route. They are
-not sign-off figures. On the earlier constraints every unit's inputs carry long hold-buffer chains, because
-the minimum input delay is given against the clock at the port while the unit's own clock tree arrives
-0.1 to 0.9 ns later (`doc/synthesis.rst`, Port delays and the clock tree). The final filter's input buffer now registers
-its write, which removed the setup miss of 58 ps from `in_i` into its RAM macro seen in its first run.
-The first `btm_local_cfg` run is kept as the first of its two attempts: its output ports missed hold
-at BC once the extracted parasitics were read, so the flow's repair now leaves a 25 ps margin. The
-method, the per-unit paths and the sizes are in `doc/synthesis.rst`.
+The final filter, the halfband, the pair, the resampler and the modulator interface run at the reduced
+sizes of `syn/config.mk`, because at full size their detailed routers need more memory than such a
+host gives one layout (`doc/synthesis.rst`, Reduced sizes).
 
 ## Known issues
 
 Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason.
 
-- The closure of the IEEE 1588 time input and of the later changes is not complete, so release 1.1 is
-  not stated. On the present RTL and constraints `btm_local_cfg`, `btm_sinc`, `btm_ptp`, `btm_timebase`
-  and `btm_pair` (NumChannels 2) met every layout goal and `btm_modif` missed by 9.3 ps (below).
-  `btm_regs` went through global routing only, with no failing endpoint (75.4 ps of setup at WC,
-  30.6 ps of hold at BC, estimated parasitics), and its detailed routing was not run for time.
-  `btm_framer`, `btm_token_gen`, `btm_droop`, `btm_resampler`, `btm_test`, `btm_final_fir` and
-  `btm_halfband` have not been laid out on the present constraints (their RTL is unchanged, and their
-  rows in Layout are of the earlier constraints and the earlier report). `make gate` has not been run on
-  the present RTL, and the long tier has not been run whole on it: the PTP top-level runs
-  (`top_ptp_run_c1`, `top_ptp_steps`, `top_ptp_period`, `top_ptp_capture`, `top_ptp_reset`) passed on it,
-  and of the other long runs only the multi-channel timing runs and the servo's seeds ran on the RTL
-  with the time input.
-- The modulator clocks miss their window of 0 to 150 ps after the clock at WC on the layout of
-  `btm_modif` (NumChannels 8, first attempt): `mod_clk_a_o` leaves 159.3 ps and `mod_clk_b_o` 154.6 ps
-  after the clock at the reference flop. The path is the clock-to-output delay of the asynchronously reset
-  flop (101 ps at WC), an inverter and the port buffer. The extra 9.3 ps add to the ports' 0.25 ns of
-  the timing budget (19.64 ns in all at 1 s pulses). At BC the window holds (74.6 ps of slack). No second
-  attempt was made.
-- The timing ports' windows reached by the layouts: `ptp_event_i` -16 to +63 ps (`btm_ptp`) and
-  `timepulse_i` -13 to +65 ps (`btm_timebase`), against -50 to +100 ps in the constraints. The
-  budgets use the constraints' windows.
+- Release 1.1 is not stated, because its closure is not complete. On the present RTL the fast tier,
+  `make gate` and fourteen runs of the long tier passed (`doc/verification.rst`, Long tier on the final
+  design), and the multi-channel timing runs and the servo's seeds ran on the RTL with the time input.
+  The rest of the long tier and the full-size `make synth` have not been run on the present RTL.
 - The capture stamps miss the +/-1.25 ns bound at the chip's port. Half a cycle at +500 ppm is
   1.2213 ns, and the path from `ptp_event_i` to its synchronizer's first flop adds its window, which
   the constraints set to -50 to +100 ps (setup and hold of the flop included): 1.3213 ns, 71 ps over.
@@ -423,8 +372,9 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   mutant rows.
 - The long tier passed whole on the RTL of release 1.0, in several passes on a host shared with layouts
   (`doc/verification.rst`, Long tier on the final design), and has not been run whole on the present
-  RTL (see the first item). Those runs predate the testbench's
-  protocol checkers at the top level and the newer checks of the fast-tier tests. Several budgets are
+  RTL, where fourteen of its runs passed (see the first item). The earlier runs predate the testbench's
+  protocol checkers and modulator clock monitor at the top level and the newer checks of the fast-tier
+  tests. Several budgets are
   close to the cycles their runs use (`top_precision_r4_min` 96 %, the two epoch runs 95 %).
 - Coverage meets its limits in total, but `btm_droop_csa.sv`, `btm_fir_csa_tree.sv` and
   `btm_regs_crc.sv` stay far below them, because they hold constant functions run only at elaboration.
@@ -441,50 +391,29 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   covers M = 1 only in the unit benches and the lint build.
 - The saturation of the clip and instability counts and COUNT_STATUS.LOST are checked only by the test
   unit's own bench.
-- Synthesis and layout: the full-size `make synth SYNTH_STAGES="floorplan place"` of the present RTL
-  (540,661 cells with 70 macros, 85,800 flops, 2 hours 39 minutes, 8.7 GB) ends detailed placement with
-  84 ps of setup slack at WC (ideal clock, estimated parasitics; the worst path is in the pair
-  estimator's squarer), 13 slew violations of up to 2.1 ps, and -59 ps of hold at BC on 257 endpoints,
-  output ports among them, left to the repair after clock tree synthesis. Clock tree synthesis and
-  routing of the whole design have not been run, and the paths between units are timed only against the
-  port delays of the constraints. Layout is done unit by unit (see Layout), and `make pnr` with every
-  unit fails:
-  - On the present RTL and constraints `btm_local_cfg`, `btm_framer`, `btm_sinc`, `btm_timebase`,
-    `btm_token_gen`, `btm_pair` (NumChannels 2), `btm_droop`, `btm_modif` (NumChannels 8),
-    `btm_resampler` (NumChannels 16) and `btm_test` met every goal. The test unit's worst hold slack
-    at BC is 0 ps, at the limit.
-  - `btm_final_fir` has no finished layout at full size after two attempts, so it is laid out at
-    NumChannels 16 with MaxTaps 256, where it met every goal (10.4 GB of router memory). A larger size
-    has not been tried.
-  - `btm_halfband` has no finished layout at full size after two attempts (no failing endpoint after
-    global routing: 500 ps of setup slack at WC, 25 ps of hold at BC, estimated parasitics; its
-    detailed router grew past 16 GB with the platform's power grid). A first run at NumStreams 64 (`BTM_SIZE_btm_halfband`) kept all 13
-    macros, since each window RAM is one 64-word macro at any stream count up to 64, and reached
-    45,151 cells after global routing with 323 ps of setup slack at WC (hold left unrepaired at 437
-    endpoints within the 25 ps margin, estimated parasitics). Its detailed router was ended by the
-    host's out-of-memory handler at 14.8 GB, at 80 % of its first pass, while a 6.5 GB simulation build
-    ran beside it, so it did not run alone as planned.
-  - `btm_regs` has no finished layout after two attempts: the first, on the earlier constraints, was
-    stopped in detailed routing for memory, and the second, on the present RTL and constraints, was
-    stopped in detailed routing when no time was left for it. Its best figures are those of the second
-    global route: 45,790 cells, 34 ps of setup slack at WC and 27 ps of hold at BC (estimated
-    parasitics), which leaves little margin for the extracted parasitics.
-  - The final filter's `in_i` carried 14 `BUFx2` hold buffers per bit into its input buffer's write
-    register, whose clock arrived late at BC (463 against 361 ps for the reference flop). With the
-    platform's hold cells allowed in the repair (`syn/cts_pre.tcl`) it carries four, with the register
-    clocked 185 ps after the reference flop. The units laid out before that change
-    have their hold buffers built from `BUFx2`.
+- Synthesis and layout: the full-size `make synth SYNTH_STAGES="floorplan place"` ran on the RTL of
+  release 1.0, before the IEEE 1588 time input (540,661 cells with 70 macros, 85,800 flops, 2 hours 39
+  minutes, 8.7 GB), and ended detailed placement with 84 ps of setup slack at WC (ideal clock,
+  estimated parasitics; the worst path is in the pair estimator's squarer), 13 slew violations of up
+  to 2.1 ps, and -59 ps of hold at BC on 257 endpoints, output ports among them, left to the repair
+  after clock tree synthesis. It has not been run on the present RTL, which adds the PTP unit (39,974
+  cells in its layout). Clock tree synthesis and routing of the whole design have not been run, and the
+  paths between units are timed only against the port delays of the constraints. Layout is done unit by
+  unit, five units at reduced sizes (see Layout).
+  Every unit met every layout goal on the present RTL and constraints.
   - Ports that still reach RAM macro pins without a register: the final filter's coefficient port, the
-    run bits of the halfband's `cfg_gen_i` and the token generator's context inputs, which carry up to
-    four hold buffers per bit.
+    run bits of the halfband's `cfg_gen_i` and the token generator's context inputs. The halfband's
+    `cfg_gen_i` carries up to six hold buffers on one path, and the token generator's context inputs
+    up to three each, with a hold margin of 50 ps in its repair (Layout).
 - The gate-level runs in Icarus from X (`make gate`), and from every flop and RAM word at 0 and at 1
   (`make gate-init0`, `make gate-init1`), passed on a synthesized, unplaced netlist of NumChannels 1,
-  NumModulators 1 and MaxTaps 64 of the present RTL (283,737 cells with 11 macros). Each run is 1,317
-  cycles of zero-delay simulation with register reads checked against the specification, and every
-  control output was known from the first cycle after `rst_n` falls. The netlist comes from a Yosys
-  script with the flow's settings and an untimed ABC mapping. The flow's own netlist passed the same run
-  only on the RTL before the final filter's write register. The run sets no RUN and checks no record,
-  and no routed netlist has been simulated (`doc/verification.rst`, Gate-level run).
+  NumModulators 1 and MaxTaps 64 of the present RTL (324,821 cells with 11 macros). Each run is 1,749
+  cycles of zero-delay simulation with register reads checked against the specification, the PTP
+  registers among them, and every control output was known from the first cycle after `rst_n` falls.
+  The netlist comes from a Yosys script with the flow's settings and an untimed ABC mapping. The flow's
+  own netlist passed the same run only on the RTL before the final filter's write register. The run
+  sets no RUN and checks no record, and no routed netlist has been simulated (`doc/verification.rst`,
+  Gate-level run).
 
 ## Documents
 
