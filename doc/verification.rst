@@ -2370,15 +2370,13 @@ final design took 95 and 99 minutes on a shared host (``top_pair_target_r4``, 5,
 CI time
 -------
 
-On the present design ``.ci/run`` was started on a clean clone with an empty HOME and a cold compiler
-cache under ``taskset -c 0,1``, while layouts kept the host's other six cores busy. Lint, the checks and
-the 13 proofs passed, the suite was built at 3,110 s (289 of 1,207 compilations hit the cache), and the
-mutants were done at 5,336 s (71 of 73 rows killed, rows 20 and 61 waived). The coverage stage's runs
-went at about a fifth of their speed on an idle host, so the run was stopped at about 7,200 s with 17 of
-its 214 runs done, all passed. The coverage stage was then run again in the same clone on five cores
-(``make coverage``, 1,130 s): 214 tests passed with 98.9 % of lines, 91.0 % of branches and 133 of 133
-cover points. The whole ``.ci/run`` therefore did not run in one piece, and its two-core time on an idle
-host is not measured.
+On the present design ``.ci/run`` ran on a clean clone with an empty HOME and a cold compiler cache
+under ``taskset -c 0,1``, while unit layouts used the host's other six cores for most of the run. It
+passed in 6,463 s (108 minutes): lint, the checks and the 13 proofs passed, the suite was built at
+2,366 s (290 of 1,208 compilations hit the cache), the mutants were done at 4,259 s (71 of 73 rows
+killed, rows 20 and 61 waived), and the suite was done at 6,461 s with 215 tests passed, 98.9 % of
+lines (5,428 of 5,490), 91.0 % of branches (34,800 of 38,224) and 133 of 133 cover points. Its time
+on an idle two-core host has not been measured.
 
 Before the later fixes, ``.ci/run`` on a clean clone with an empty HOME ran on the 8-core host
 beside a layout, simulations and other builds, without ``taskset``, in 2,467 s: suite built at
