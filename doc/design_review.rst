@@ -9,7 +9,8 @@ the pair estimator and the test unit were integrated and the servo was tuned. R1
 verification and synthesis of the integrated design. R23 to R27 concern the grid that follows the
 servo's drift within each interval. R23 was found by measurement, and R24 to R27 by a review of the grid
 document, given only the requirements and that document, before the RTL of the change was written. R28
-to R31 were found by a review of the design against the interface document and the constraints.
+to R31 were found by a review of the design against the interface document and the constraints, and
+R32 in the repair of R30.
 Where the covering test does not exist yet, the row says so.
 
 Tests run by ``make test`` and CI (the fast tier) are named without a tier. A test that runs only in
@@ -435,6 +436,22 @@ would hang, and Medium where a target or a budget would be missed.
        port, a listed miss); drive and load are set; the check tests unrounded slacks and failing
        endpoints (synthesis.rst, Constraints).
      - ``make pnr`` of the units (synthesis.rst and the README's layout table).
+   * - R32
+     - The refusal of R30 is judged in the set's access cycle, so it closes only the order arm, then
+       set. A generator pulse crossed before an accepted set reaches the register unit about 11 cycles
+       later, and an apply armed in that time started the data path on the time scale that the set
+       replaced. With sets in quick succession the set's own pulse then found the servo's inbox full and
+       was dropped while running, so its interval had neither records nor a count. A TIME_SOURCE write
+       left the same gap, because pulses of the old source reach the register unit for two cycles after
+       it.
+     - High
+     - The register unit keeps the cycle of the latest set's strobe, and its apply logic ignores a
+       generator pulse stamped before it. The time base marks each pulse with its source
+       (``pulse_ptp_o``), and the apply logic and LOCKED ignore a pulse of the other source
+       (interface.rst, PTP registers and Where requests meet).
+     - ``top_ptp_stale`` (the set in the crossing cycle of the armed label's pulse and one and two
+       cycles after it) and ``top_ptp_source_pulse`` (both directions of a source change), which both
+       fail on the earlier design, ``regs_ptp_stale``, ``regs_ptp_source``, CHECKERS.
 
 IEEE 1588 time input
 --------------------

@@ -72,7 +72,11 @@ updated by transfers that complete without PSLVERR, with byte strobes. A bank co
 from a COEF_CHECK until the next COEF_SELECT of it, COEF_DATA into it or write of its BANKn_CFG. The
 framer is a model whose records start only while RUN is set and only with a generation that is still
 live. Samples of the old generation are taken to be in flight from an apply that keeps RUN set until the
-framer starts a record of the new generation. Pulses and labels are free.
+framer starts a record of the new generation. Pulses, labels, their source (``pulse_ptp_i``) and the
+stamp of a generator pulse are free, except that the cycle counter steps by one without wrapping, a
+generator pulse's stamp is held from the cycle before its ``pulse_valid_i`` and lies at least two
+cycles before it (the time base's register and the generator's latency). The other fields of
+``ptp_pulse_i`` are zero, so PTP mode refuses every period change.
 
 ====================================  ======================================================================
 Property                              Statement
@@ -95,11 +99,19 @@ Property                              Statement
 ``delay_engine_read``                 a group delay read on the engine port returns, two cycles later, the
                                       active value, which takes the shadow value at the epoch
 ``delay_host_read``                   a host read of GROUP_DELAY[c] returns the shadow value
+``stale_rule``                        the apply logic takes a pulse exactly when its source is TIME_SOURCE
+                                      and it is not a generator pulse stamped before the latest set's
+                                      strobe cycle
 ====================================  ======================================================================
 
-Tasks ``epoch``, ``hold``, ``coef``, ``delay_engine`` and ``delay_host`` use ``abc pdr`` and are
-unbounded. All pass. Task ``reach`` reaches an epoch with a new phase offset, a late apply, a coefficient
-write and a nonzero group delay on the engine port within 8 cycles. The proof takes 77 s of wall time.
+The apply model of the other tasks takes the pulses that the unit's apply logic takes, and task
+``stale`` proves those equal to the documented rule (``stale_rule``), by k-induction with ``smtbmc
+yices`` at depth 8 with the lemma that the unit keeps the strobe cycle that the harness keeps. With the
+rule written into the apply model itself PDR did not converge, because the unit judges the stamp a cycle
+ahead of the pulse. Tasks ``epoch``, ``hold``, ``coef``, ``delay_engine`` and ``delay_host`` use ``abc
+pdr`` and are unbounded. All pass. Task ``reach`` reaches an epoch with a new phase offset, a late apply,
+a coefficient write, a nonzero group delay on the engine port and a stale generator pulse meeting an
+armed apply. The proof takes about 120 s of wall time on an idle host.
 
 Halfband engine
 ---------------

@@ -376,6 +376,7 @@ Input                              Width  Kind            Effect
 ``ptp_synchronized_i``             1      level           PTP_STATUS.SYNCHRONIZED
 ``ptp_applied_i``                  1      one cycle       sets IRQ_STATUS bit 15 (PTP_APPLIED) in the next cycle
 ``ptp_pulse_i``                    269    with the pulse  generator pulse (``ptp_pulse_t``), read at ``pulse_valid_i``
+``pulse_ptp_i``                    1      with the pulse  the pulse at ``pulse_valid_i`` is a generator pulse
 =================================  =====  ==============  ==============================================================
 
 A strobe counts once per cycle in which it is high. ``local_run_i`` rises when the local stages start a
@@ -396,9 +397,15 @@ words read zero after reset until the first PTP_TIME_NS read.
 
 A set is written as PTP_SET_NS, PTP_SET_SEC_LO and PTP_SET_SEC_HI, which are ordinary registers, and
 PTP_COMMAND.SET loads them into the clock in the cycle after the access cycle, with the fraction cleared.
-It is accepted only while the data path is stopped and no apply is armed, because a generator pulse
-already on its way to the register unit carries the time before the set, and an apply armed at it would
-start the data path on that time scale. PTP_STEP, PTP_ADDEND and PTP_SYNC hold the value
+It is accepted only while the data path is stopped and no apply is armed, because an armed apply could
+meet a pulse on either time scale. A generator pulse whose ``timestamp`` (its crossing cycle) lies
+before the set's strobe cycle carries the time before the set, and it can reach ``pulse_valid_i`` after
+the set and after an apply armed behind it. The register unit keeps the cycle of the latest set's strobe,
+and the apply logic ignores such a pulse. An armed apply neither takes effect nor is refused at it and
+waits for its label on the time scale of the set, so an apply whose label the set has passed is refused
+with REFUSED_LATE at the first pulse after the set. The pulse is still a pulse event (PULSE, LAST_LABEL,
+TIMESTAMP_LO). The unit compares the pulse a cycle ahead, so ``ptp_pulse_i`` must show a generator pulse
+from the cycle before its ``pulse_valid_i``, as the time base's register gives. PTP_STEP, PTP_ADDEND and PTP_SYNC hold the value
 written last. Each accepted write also strobes the value into the clock's pending copy in the cycle after
 its access cycle, and the pending values take effect together at the next boundary of the PTP clock, when
 PTP_ADDEND_ACTIVE and PTP_STATUS.SYNCHRONIZED change and PTP_APPLIED is raised. A write with every strobe
@@ -411,11 +418,13 @@ does nothing. PTP_CAPTURE_INFO bits 15:8 and 23:16 count the events of each inpu
 before this one was written, saturating at 255, and LOST is set when either count is nonzero.
 
 TIME_SOURCE selects the reference of the grid. It changes only while the data path is stopped and no
-apply is armed, so a source change never meets an apply. In PTP mode NEXT_LABEL is refused, the labels
+apply is armed. Pulses of the old source still reach ``pulse_valid_i`` in the access cycle and the two
+cycles after it, with ``pulse_ptp_i`` telling their source, and the apply logic ignores every pulse whose
+source differs from TIME_SOURCE in force, so an apply armed after the write never meets the old source. In PTP mode NEXT_LABEL is refused, the labels
 come from the PTP clock, and the pulse events that the register unit sees (``pulse_valid_i``, PULSE,
 LAST_LABEL, TIMESTAMP_LO) are the generator's. The window, MISS_LIMIT, GLITCH_COUNT and MISSED_COUNT are not
 used. TIME_STATUS shows LOCKED from the ``synchronized`` bit of ``ptp_pulse_i`` at the last
-``pulse_valid_i`` since TIME_SOURCE was set, with TRACKING, HOLDOVER and SLEWING clear and the servo mode
+generator pulse (``pulse_valid_i`` with ``pulse_ptp_i``) since TIME_SOURCE was set, with TRACKING, HOLDOVER and SLEWING clear and the servo mode
 idle. PHASE_ERROR, DRIFT and SLEW_REMAINING read zero, and FREQ_ERROR
 shows the tick length of the last PTP context minus 64 periods (time base document, PTP mode).
 
@@ -540,7 +549,8 @@ Configuration apply
 The active configuration (``cfg_o``, read in ACTIVE0 and ACTIVE1) changes only at an apply. The host
 writes the shadow registers SH_RUN, SH_RATE, SH_BANK, SH_PHASE, SH_PULSE_PERIOD and GROUP_DELAY, writes
 the label of the pulse in APPLY_LABEL, and sets CTRL.APPLY_ARM. At every pulse (``pulse_valid_i``, accepted
-or predicted alike) while armed, the difference d = ``pulse_i.label`` - APPLY_LABEL is taken modulo 2^32
+or predicted alike) while armed, except a pulse of the other source or a generator pulse from before the
+latest set (PTP registers), the difference d = ``pulse_i.label`` - APPLY_LABEL is taken modulo 2^32
 as a signed number:
 
 * d < 0: the pulse is earlier than the label and nothing happens;
@@ -694,7 +704,8 @@ A GROUP_DELAY write and the end of a transition in one cycle                The 
 A SH_PULSE_PERIOD write between a crossing and its pulse (PTP mode)         The pulse's ``grid_period`` is the shadow period before the write, so an apply at that pulse that changes the period is refused with REFUSED_PTP_GRID.
 ``record_i`` or ``gap_i`` that ends a transition, and an apply pulse        The apply is judged with the transition still in progress and is refused. A ``framer_generation_i`` that already equalled the active generation in the cycle before the pulse cycle counts as caught up.
 ``step_i`` or ``lock_lost_i`` and a write one to clear of its bit           The bit stays set.
-A TIME_SOURCE write and a pulse in its access cycle                         The pulse belongs to the old source, because the time base takes the new source from the next cycle, so a generator pulse there sets no LOCKED.
+A TIME_SOURCE write and a pulse up to two cycles after its access cycle     The pulse belongs to the old source (``pulse_ptp_i``), because the time base takes the new source from the next cycle and passes each pulse a cycle later. After the access cycle the apply logic ignores it and it sets no LOCKED. In the access cycle it meets no armed apply, because the write is refused while one is armed, and the write clears LOCKED.
+PTP_COMMAND.SET and a generator pulse on its way                            A pulse stamped before the set's strobe cycle is ignored by the apply logic, however late it reaches ``pulse_valid_i``, and one stamped in that cycle or later is judged. The generator marks no crossing in the strobe cycle, so every pulse it stamps later carries the set time.
 A coefficient write and an engine read of that bank                         They never meet, see below.
 A CYCLE_LO read and a carry into the upper half                             Both halves are taken at the same edge, so the pair is coherent.
 A TIMESTAMP_LO read and a pulse                                             The read returns the low half from before the pulse and latches the upper half from before it.

@@ -460,10 +460,13 @@ Port                     Dir  Width        Description
 ``time_source_i``        in   1            grid source, 0 GPS timepulse and servo, 1 PTP clock (TIME_SOURCE)
 ``ptp_pulse_valid_i``    in   1            strobe, one per generator pulse of ``btm_ptp``
 ``ptp_pulse_i``          in   ptp_pulse_t  generator pulse (``btm_ptp_pkg``), held between strobes
+``pulse_ptp_o``          out  1            the pulse at ``pulse_valid_o`` is a generator pulse
 =======================  ===  ===========  ===================================================================
 
 ``ptp_pulse_i`` must hold its value from ``ptp_pulse_valid_i`` until the servo has taken the pulse into
-its inbox, one cycle later. ``pulse_valid_o`` is not a flop output, because it carries the inbox's
+its inbox, one cycle later. ``pulse_ptp_o`` is the registered source that picked the pulse, so after a
+change of ``time_source_i`` it shows the old source for the pulses still on their way (two cycles), and the
+registers judge each pulse by it. ``pulse_valid_o`` is not a flop output, because it carries the inbox's
 decision of the same cycle. It is an AND of flop outputs and the decode of the servo's step. In GPS mode
 both PTP inputs are ignored.
 
@@ -482,7 +485,8 @@ exclusive and holdover starts only with ``holdover_enter_o``, that glitches occu
 that an accepted pulse appears at timestamp + 4, that timestamps increase, that an accepted pulse lies in
 the window of its predecessor, that a stand-in lies exactly P after its predecessor, that a late
 return leaves holdover less than P / 2 after a stand-in, and that in PTP mode ``pulse_valid_o`` strobes
-exactly for the generator pulses that the servo's inbox takes. The servo's checker allows a dropped
+exactly for the generator pulses that the servo's inbox takes, with ``pulse_ptp_o`` equal to
+``time_source_i`` of two cycles before. The servo's checker allows a dropped
 generator pulse only while RUN is clear in the configuration before and after it. The servo sits in
 these builds with its checker and all-zero registers, except in ``timebase_servo_glitch``.
 

@@ -16,7 +16,9 @@ The testbench is plain SystemVerilog (classes, interfaces and tasks) and runs un
 together with the APB and stream protocol checkers (``btm_apb_chk`` and ``btm_axis_chk``). These are
 bound at ``btm_regs`` and ``btm_framer`` as in the unit benches, and again at the ports of ``btm_dfe``
 by ``btm_dfe_chk``, which takes ``rst_n`` as its reset so that the cycles before the synchronizer
-releases are checked as well.
+releases are checked as well. ``btm_dfe_chk`` also asserts the register unit's contract on generator
+pulses: at each one it sees, ``ptp_pulse_i`` was the same in the cycle before and carries the label and
+timestamp of ``pulse_i``.
 Random numbers come from one xorshift generator per component, seeded from ``+seed``, so a run never
 depends on the order in which processes wake. The Makefile starts every run with
 ``+verilator+rand+reset+2 +btm_ram_random``, so flops and RAMs hold random values at time zero.
@@ -889,6 +891,17 @@ ptp_apply          applies in PTP mode refused with REFUSED_PTP_PERIOD, REFUSED_
                    pulse or in its cycle) and with the rules of every mode, a new period accepted with
                    the grid label, an armed label skipped by a step refused as late, and GPS mode
                    ignoring the grid
+ptp_stale          generator pulses meeting an armed apply after a set: stamped a cycle before the
+                   set's strobe with the label and with a later one (ignored, not late), stamped in the
+                   strobe cycle (taken), the strobe in the pulse's cycle and the one before (ignored),
+                   a pulse stamped between two sets (ignored), and the reported case of a set in the
+                   crossing cycle of the start's pulse with the arm two cycles later (refused as late at
+                   the next pulse, then a start taken)
+ptp_source         a GPS pulse in PTP mode and a generator pulse in GPS mode meeting an armed apply
+                   with its label and a later one (ignored, not late), then a pulse of the source in
+                   force applying; LOCKED only from a generator pulse in PTP mode, also 0 to 3 cycles
+                   after the TIME_SOURCE access; an apply armed right behind a TIME_SOURCE write in both
+                   directions
 =================  ====================================================================================
 
 The counters are preset near saturation through the bench's hierarchy, because 2^32 events cannot be
@@ -902,8 +915,14 @@ included), and that ``time_source_o``, ``ptp_event_enable_o`` and ``shadow_pulse
 registers. An apply that changes the period in PTP mode is expected to take ``grid_label`` as its epoch
 label. The register checker covers every PTP refusal and the requests that meet in one cycle (a clear
 and a PTP event, ``local_run_i`` falling under PTP_COMMAND, SH_PULSE_PERIOD written before its pulse,
-a pop and a capture, a set or a source change with a pulse), and asserts that a new period in PTP
-mode is only taken at a pulse on its grid, with the grid label. Each test runs in under 2,200 cycles.
+a pop and a capture, a set or a source change with a pulse, an ignored pulse at and past the armed
+label), and asserts that a new period in PTP mode is only taken at a pulse on its grid, with the grid
+label, that no apply takes effect or is refused at a pulse of the other source or a generator pulse
+stamped before the latest set's strobe (``a_ignored_pulse_no_apply``, ``a_ignored_pulse_keeps_arm``,
+from its own record of the strobe cycle), and that LOCKED changes only at a generator pulse in PTP mode
+or a TIME_SOURCE write. The bench drives ``pulse_ptp_i`` with TIME_SOURCE of two cycles before, as the
+time base does, and shows each generator pulse on ``ptp_pulse_i`` a cycle before its ``pulse_valid_i``.
+Each test runs in under 2,200 cycles.
 
 Every PTP test passes (``make test-regs_ptp_NAME``). ``regs_ptp_status`` first failed on a pulse with
 the synchronized bit set in the access cycle of the TIME_SOURCE write that enters PTP mode: the general
@@ -2984,62 +3003,78 @@ against the master's time of the tag (reported, with a minimum number of blocks)
 epoch of a period change holds the generator's label in the old numbering, as the interface document
 defines it, so the tests read it from the next pulse on.
 
-=================  =====  ====================================================================================  ========  =====
-Test               Build  Scenario                                                                              Budget    Tier
-=================  =====  ====================================================================================  ========  =====
-top_ptp_run_c1     C1 M2  +50 ppm, 0.01 ppm/s, r = 0, 64-tap linear bank, 500 Hz tone, 400 records, host        60 M      long
-                          servo, at least 24 locked blocks against the master
-top_ptp_run_c2     C2 M2  as top_ptp_run_c1 at -50 ppm on two channels, 200 records, at least 8 locked blocks   34 M      long
-top_ptp_steps      C1 M2  running at r = 0: steps of -0.7 ms (q = -1, p = +0.3 ms), +2 ms, -3 ms, +0.7 ms (q =  36 M      long
-                          1, p = -0.3 ms), -30 ns and +25 ns, each pending until the next boundary, the
-                          reference's label, remainder and step bit against the split, LAST_LABEL, the STEP
-                          and PTP_APPLIED interrupts, four label jumps
-top_ptp_period     C1 M2  SH_PULSE_PERIOD 3 ms refused (REFUSED_PTP_PERIOD and REFUSED_PTP_GRID); 1 to 4 ms     45 M      long
-                          with r from 0 to 4 at n mod 4 = 2 refused (REFUSED_PTP_GRID alone,
-                          CONFIG_ERROR_COUNT), then at n mod 4 = 0 with the epoch labelled S x 250 + n / 4,
-                          records at r = 4 on the 4 ms labels, no glitch or missed pulse
-top_ptp_refusals   C1 M2  while running: PTP_COMMAND, TIME_SOURCE and NEXT_LABEL refused, PTP_SET_NS above      14 M      fast
-                          999,999,999, PTP_ADDEND outside 0x70B00000 to 0x71500000 and PTP_STEP beyond +/-1 s
-                          with PSLVERR, the limits accepted with the last write of each kind pending (a step
-                          of zero applied with PTP_APPLIED and no STEP), an apply armed 3 pulses ahead skipped
-                          by a 5 ms step (REFUSED_LATE, CONFIG_ERROR), latched time reads against the
-                          reference
-top_ptp_capture    C1 M2  the FIFO filled with 16 entries and 3 and 2 events of inputs 0 and 1 lost across an   14 M      long
-                          epoch: PTP_STATUS count, PTP_LOST0/1, PTP_LOST interrupt, the counts in the next
-                          entry; strobes at the minimum width and spacing (2 cycles high, 2 low) on one input
-                          and on both in the same cycles; the records of the new generation from its epoch
-top_ptp_reset      C1 M2  a reset while records run and the master's strobes arrive, the first access (ID) in   18 M      long
-                          the first cycle after it, the PTP registers at their reset values, TIME_SOURCE
-                          refused while stopped with an apply armed, then the host's whole sequence again with
-                          records checked
-top_ptp_gps_late   C1 M2  GPS mode: NEXT_LABEL written past an armed label refuses the apply (REFUSED_LATE      2 M       fast
-                          alone, CONFIG_ERROR, the arm cleared)
-top_ptp_drop       C1 M2  stopped: three sets 181 ns before boundaries b, b + 1, b + 2, each written at the     8 M       fast
-                          previous pulse, an addend write, then a start armed at L3 = pulse b + 2, which
-                          the servo drops: no PULSE, LAST_LABEL, TIMESTAMP, context or start at L3, the
-                          apply refused late at L3 + 1 (CONFIG_ERROR counted once), then a start at L3 + 2
-                          with its epoch record and records against the model
-=================  =====  ====================================================================================  ========  =====
+====================  =====  ====================================================================================  ========  =====
+Test                  Build  Scenario                                                                              Budget    Tier
+====================  =====  ====================================================================================  ========  =====
+top_ptp_run_c1        C1 M2  +50 ppm, 0.01 ppm/s, r = 0, 64-tap linear bank, 500 Hz tone, 400 records, host        60 M      long
+                             servo, at least 24 locked blocks against the master
+top_ptp_run_c2        C2 M2  as top_ptp_run_c1 at -50 ppm on two channels, 200 records, at least 8 locked blocks   34 M      long
+top_ptp_steps         C1 M2  running at r = 0: steps of -0.7 ms (q = -1, p = +0.3 ms), +2 ms, -3 ms, +0.7 ms (q =  36 M      long
+                             1, p = -0.3 ms), -30 ns and +25 ns, each pending until the next boundary, the
+                             reference's label, remainder and step bit against the split, LAST_LABEL, the STEP
+                             and PTP_APPLIED interrupts, four label jumps
+top_ptp_period        C1 M2  SH_PULSE_PERIOD 3 ms refused (REFUSED_PTP_PERIOD and REFUSED_PTP_GRID); 1 to 4 ms     45 M      long
+                             with r from 0 to 4 at n mod 4 = 2 refused (REFUSED_PTP_GRID alone,
+                             CONFIG_ERROR_COUNT), then at n mod 4 = 0 with the epoch labelled S x 250 + n / 4,
+                             records at r = 4 on the 4 ms labels, no glitch or missed pulse
+top_ptp_refusals      C1 M2  while running: PTP_COMMAND, TIME_SOURCE and NEXT_LABEL refused, PTP_SET_NS above      14 M      fast
+                             999,999,999, PTP_ADDEND outside 0x70B00000 to 0x71500000 and PTP_STEP beyond +/-1 s
+                             with PSLVERR, the limits accepted with the last write of each kind pending (a step
+                             of zero applied with PTP_APPLIED and no STEP), an apply armed 3 pulses ahead skipped
+                             by a 5 ms step (REFUSED_LATE, CONFIG_ERROR), latched time reads against the
+                             reference
+top_ptp_capture       C1 M2  the FIFO filled with 16 entries and 3 and 2 events of inputs 0 and 1 lost across an   14 M      long
+                             epoch: PTP_STATUS count, PTP_LOST0/1, PTP_LOST interrupt, the counts in the next
+                             entry; strobes at the minimum width and spacing (2 cycles high, 2 low) on one input
+                             and on both in the same cycles; the records of the new generation from its epoch
+top_ptp_reset         C1 M2  a reset while records run and the master's strobes arrive, the first access (ID) in   18 M      long
+                             the first cycle after it, the PTP registers at their reset values, TIME_SOURCE
+                             refused while stopped with an apply armed, then the host's whole sequence again with
+                             records checked
+top_ptp_gps_late      C1 M2  GPS mode: NEXT_LABEL written past an armed label refuses the apply (REFUSED_LATE      2 M       fast
+                             alone, CONFIG_ERROR, the arm cleared)
+top_ptp_drop          C1 M2  stopped: three sets 181 ns before boundaries b, b + 1, b + 2, each written at the     8 M       fast
+                             previous pulse, an addend write, then a start armed at L3 = pulse b + 2, which
+                             the servo drops: no PULSE, LAST_LABEL, TIMESTAMP, context or start at L3, the
+                             apply refused late at L3 + 1 (CONFIG_ERROR counted once), then a start at L3 + 2
+                             with its epoch record and records against the model
+top_ptp_stale         C1 M2  stopped: three rounds of the reported case, a set 126 to 225 ns before boundaries b   8 M       fast
+                             and b + 1, then a set for b + 2 whose access cycle falls in the crossing cycle of
+                             pulse L2 = b + 1 or one or two cycles later, and the start for L2 armed two cycles
+                             after the set: no start at L2, the apply refused late at the first pulse after the
+                             set that the servo takes (CONFIG_ERROR counted once, no records), then a start on
+                             the set clock with its epoch record and 8 records without GAP
+top_ptp_source_pulse  C1 M2  TIME_SOURCE written two cycles before a pulse of the old source reaches the           8 M       fast
+                             registers and APPLY_ARM for that pulse in its cycle, GPS to PTP and PTP to GPS
+                             (pulse cycles measured on irq_o): no start or refusal at the pulse, no LOCKED from
+                             it, then the apply refused late at the first pulse of the new source
+====================  =====  ====================================================================================  ========  =====
 
 Every test passed. The runs below were made on the RTL with the IEEE 1588 time input, before the PTP
 pulse withholding and the PAIR_READ sweep guard, except ``top_ptp_drop``, which was run on the RTL with
-both. The six long-tier runs gave the same figures on the present RTL (`Long tier on the final
+both, and ``top_ptp_stale`` and ``top_ptp_source_pulse``, which were run on the present RTL. Both of
+these fail on the RTL before the register unit ignored stale pulses and pulses of the other source:
+``top_ptp_stale`` with the start taken at L2 and then ``ptp_drop_only_stopped`` at the set's pulse,
+``top_ptp_source_pulse`` with a configuration started at the pulse of the old source in both
+directions and LOCKED set from a timepulse. The six long-tier runs gave the same figures on the present RTL (`Long tier on the final
 design`_). The wall times were taken with three runs at a time on a
 loaded host (a single run simulates about 90,000 cycles a second).
 
-==============================  ======  ======  =======  ======================================================
-Run (make target)               Result  Wall    Cycles   Figures
-==============================  ======  ======  =======  ======================================================
-``make long-top_ptp_run_c1``    pass    892 s   46.2 M   400 records (308 locked), 359 tone checks, 449 entries
-``make long-top_ptp_run_c2``    pass    428 s   25.7 M   200 records (112 locked), 318 tone checks, 248 entries
-``make long-top_ptp_steps``     pass    548 s   27.4 M   217 records, six steps, four label jumps
-``make long-top_ptp_period``    pass    728 s   35.6 M   118 records, two refusals, the 4 ms epoch
-``make test-top_ptp_refusals``  pass    153 s   10.2 M   49 records, 13 refused writes, one late apply
-``make long-top_ptp_capture``   pass    159 s   10.6 M   53 records, two epochs, 5 losses
-``make long-top_ptp_reset``     pass    238 s   13.7 M   28 records over two runs
-``make test-top_ptp_gps_late``  pass    18 s    1.5 M    one late refusal
-``make test-top_ptp_drop``      pass    57 s    4.4 M    one dropped pulse, one late refusal, 8 records
-==============================  ======  ======  =======  ======================================================
+==================================  ======  ======  =======  ======================================================
+Run (make target)                   Result  Wall    Cycles   Figures
+==================================  ======  ======  =======  ======================================================
+``make long-top_ptp_run_c1``        pass    892 s   46.2 M   400 records (308 locked), 359 tone checks, 449 entries
+``make long-top_ptp_run_c2``        pass    428 s   25.7 M   200 records (112 locked), 318 tone checks, 248 entries
+``make long-top_ptp_steps``         pass    548 s   27.4 M   217 records, six steps, four label jumps
+``make long-top_ptp_period``        pass    728 s   35.6 M   118 records, two refusals, the 4 ms epoch
+``make test-top_ptp_refusals``      pass    153 s   10.2 M   49 records, 13 refused writes, one late apply
+``make long-top_ptp_capture``       pass    159 s   10.6 M   53 records, two epochs, 5 losses
+``make long-top_ptp_reset``         pass    238 s   13.7 M   28 records over two runs
+``make test-top_ptp_gps_late``      pass    18 s    1.5 M    one late refusal
+``make test-top_ptp_drop``          pass    57 s    4.4 M    one dropped pulse, one late refusal, 8 records
+``make test-top_ptp_stale``         pass    90 s    5.3 M    offsets 0, 1, 2, three late refusals, 8 records
+``make test-top_ptp_source_pulse``  pass    66 s    3.6 M    both directions ignored, two late refusals
+==================================  ======  ======  =======  ======================================================
 
 Tone phase after settling, in ns, per channel (blocks of 8 records, 2 ms each):
 
@@ -3109,6 +3144,9 @@ step                steps of -1 s, -0.6 s, -30 ns, +30 ns, +0.6 s, +1 s, -0.5 s 
                     1 cycle after one. The label jump of 1 + q with q from the step split, the step flag of
                     every context, and PTP_SYNC set before the first step, cleared with it (one
                     ``lock_lost_o``) and set again with the fourth
+source              ``time_source_i`` back to GPS in the cycle of a generator pulse and in the cycle after
+                    it: the pulse, taken on the old source, still reaches ``pulse_valid_o`` with
+                    ``pulse_ptp_o`` set and forms its context
 ==================  ====================================================================================
 
 The host model pairs every capture entry with its frame by the lost counts, and the bench checks each

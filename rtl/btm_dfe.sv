@@ -59,6 +59,7 @@ module btm_dfe
   logic [PhaseW-1:0] timebase_modif_phase;
   logic [31:0] timebase_modif_period;
   logic timebase_regs_pulse_valid;
+  logic timebase_regs_pulse_ptp;
   pulse_t timebase_regs_pulse;
   logic timebase_regs_glitch;
   logic timebase_regs_missed;
@@ -221,6 +222,7 @@ module btm_dfe
       .mod_period_o      (timebase_modif_period),
       .pulse_valid_o     (timebase_regs_pulse_valid),
       .pulse_o           (timebase_regs_pulse),
+      .pulse_ptp_o       (timebase_regs_pulse_ptp),
       .glitch_o          (timebase_regs_glitch),
       .missed_o          (timebase_regs_missed),
       .holdover_o        (timebase_regs_holdover),
@@ -312,6 +314,7 @@ module btm_dfe
       .cycle_i                    (timebase_regs_cycle),
       .pulse_valid_i              (timebase_regs_pulse_valid),
       .pulse_i                    (timebase_regs_pulse),
+      .pulse_ptp_i                (timebase_regs_pulse_ptp),
       .glitch_i                   (timebase_regs_glitch),
       .missed_i                   (timebase_regs_missed),
       .holdover_i                 (timebase_regs_holdover),

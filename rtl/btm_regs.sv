@@ -22,6 +22,7 @@ module btm_regs #(
     input logic [63:0] cycle_i,
     input logic pulse_valid_i,
     input btm_pkg::pulse_t pulse_i,
+    input logic pulse_ptp_i,
     input logic glitch_i,
     input logic missed_i,
     input logic holdover_i,
@@ -230,6 +231,7 @@ module btm_regs #(
 
   // submodule outputs
   logic                         armed;
+  logic                         apply_pulse;
   logic                         apply_done;
   logic                         apply_refused;
   logic      [             6:0] apply_reasons;
@@ -560,7 +562,7 @@ module btm_regs #(
       .gap_i                (gap_i),
       .local_run_i          (local_run_i),
       .local_generation_i   (local_generation_i),
-      .pulse_valid_i        (pulse_valid_i),
+      .pulse_valid_i        (apply_pulse),
       .pulse_label_i        (pulse_i.label),
       .ptp_mode_i           (time_source_o),
       .grid_ok_i            (ptp_pulse_i.grid_ok),
@@ -774,8 +776,12 @@ module btm_regs #(
       .refuse_o            (ptp_refuse),
       .stopped_i           (data_path_stopped),
       .armed_i             (armed),
+      .cycle_i             (cycle_i),
       .pulse_valid_i       (pulse_valid_i),
+      .pulse_ptp_i         (pulse_ptp_i),
+      .pulse_timestamp_i   (ptp_pulse_i.timestamp),
       .pulse_synchronized_i(ptp_pulse_i.synchronized),
+      .apply_pulse_o       (apply_pulse),
       .set_valid_o         (ptp_set_valid_o),
       .set_time_o          (ptp_set_time_o),
       .step_valid_o        (ptp_step_valid_o),
@@ -797,7 +803,6 @@ module btm_regs #(
     pprot_i,
     paddr_i[1:0],
     ptp_pulse_i.label,
-    ptp_pulse_i.timestamp,
     ptp_pulse_i.period,
     ptp_pulse_i.phase,
     ptp_pulse_i.delta,

@@ -18,8 +18,12 @@ module btm_regs_ptp
     input logic stopped_i,
     input logic armed_i,
 
-    input logic pulse_valid_i,
-    input logic pulse_synchronized_i,
+    input  logic [CycleW-1:0] cycle_i,
+    input  logic              pulse_valid_i,
+    input  logic              pulse_ptp_i,
+    input  logic [CycleW-1:0] pulse_timestamp_i,
+    input  logic              pulse_synchronized_i,
+    output logic              apply_pulse_o,
 
     output logic                      set_valid_o,
     output ptp_set_t                  set_time_o,
@@ -47,6 +51,9 @@ module btm_regs_ptp
   logic                      addend_valid_q;
   logic                      sync_valid_q;
   logic                      pop_q;
+  logic     [    CycleW-1:0] set_cycle_q;
+  logic                      pulse_before_set_q;
+  logic                      pulse_stale;
 
   logic                      req_set_ns;
   logic                      req_set_sec_low;
@@ -103,8 +110,7 @@ module btm_regs_ptp
   // refusals
   assign set_command = wdata_i[0] & byte_mask_i[0];
   assign set_ns_refuse = merged_set_ns > 32'(PtpNsPerSecond - 1'b1);
-  // A set waits for no pulse on its way, so an apply armed at that pulse would start on the time
-  // scale before the set. Refusing sets while an apply is armed keeps every start on the set clock.
+  // an armed apply could meet pulses of either time scale
   assign command_refuse = set_command & (~stopped_i | armed_i);
   assign step_refuse = ($signed(
       merged_step
@@ -167,13 +173,32 @@ module btm_regs_ptp
     end
   end
 
+  // A generator pulse stamped before the cycle of a set's strobe carries the time before the set and
+  // reaches pulse_valid_i about 11 cycles after its crossing, so it can meet an apply armed after the
+  // set. The held pulse is judged a cycle ahead, since the time base passes it on a cycle later, and a
+  // strobe in either of those cycles comes after its crossing.
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      set_cycle_q <= '0;
+      pulse_before_set_q <= 1'b0;
+    end else begin
+      if (set_valid_q) set_cycle_q <= cycle_i;
+      pulse_before_set_q <= set_valid_q | (pulse_timestamp_i < set_cycle_q);
+    end
+  end
+
+  assign pulse_stale   = pulse_ptp_i & (pulse_before_set_q | set_valid_q);
+
+  // a pulse of the other source was on its way at a source change
+  assign apply_pulse_o = pulse_valid_i & (pulse_ptp_i == time_source_q) & ~pulse_stale;
+
   // synchronized bit of the last generator pulse, cleared by a change of the source
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       locked_q <= 1'b0;
     end else if (commit_i && req_time_source && !time_source_refuse) begin
       locked_q <= 1'b0;
-    end else if (pulse_valid_i && time_source_q) begin
+    end else if (pulse_valid_i && pulse_ptp_i && time_source_q) begin
       locked_q <= pulse_synchronized_i;
     end
   end

@@ -23,6 +23,7 @@ module btm_timebase
     output logic          [      31:0] mod_period_o,
     output logic                       pulse_valid_o,
     output pulse_t                     pulse_o,
+    output logic                       pulse_ptp_o,
     output logic                       glitch_o,
     output logic                       missed_o,
     output logic                       holdover_o,
@@ -263,6 +264,9 @@ module btm_timebase
   // registers and the label register as well. The inbox decides in this cycle from its own flops.
   assign ptp_accept = pulse_valid_q && pulse_source_q && servo_inbox_ready;
   assign pulse_valid_o = pulse_valid_q && (!pulse_source_q || servo_inbox_ready);
+
+  // source of each pulse, the old one for pulses on their way at a change
+  assign pulse_ptp_o = pulse_source_q;
 
   assign cycle_o = cycle;
 

@@ -19,7 +19,14 @@ module btm_dfe_chk
     input logic [ 7:0] tkeep,
     input logic        tlast,
     input logic        tvalid,
-    input logic        tready
+    input logic        tready,
+
+    // the time base's pulse as the register unit sees it
+    input logic                    rst_sync_n,
+    input logic                    regs_pulse_valid,
+    input pulse_t                  regs_pulse,
+    input logic                    regs_pulse_ptp,
+    input btm_ptp_pkg::ptp_pulse_t regs_ptp_pulse
 );
 
   // on rst_n rather than the synchronized reset, so the cycles before the release are checked too
@@ -53,6 +60,16 @@ module btm_dfe_chk
       .tready(tready)
   );
 
+  // the register unit judges a generator pulse from ptp_pulse_i of the cycle before pulse_valid_i
+  regs_ptp_pulse_held :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+      regs_pulse_valid && regs_pulse_ptp |-> $stable(regs_ptp_pulse));
+
+  regs_ptp_pulse_shown :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+      regs_pulse_valid && regs_pulse_ptp |->
+      regs_ptp_pulse.label == regs_pulse.label && regs_ptp_pulse.timestamp == regs_pulse.timestamp);
+
 endmodule
 
 bind btm_dfe btm_dfe_chk #(
@@ -74,5 +91,11 @@ bind btm_dfe btm_dfe_chk #(
     .tkeep  (tkeep),
     .tlast  (tlast),
     .tvalid (tvalid),
-    .tready (tready)
+    .tready (tready),
+
+    .rst_sync_n      (rst_sync_n),
+    .regs_pulse_valid(timebase_regs_pulse_valid),
+    .regs_pulse      (timebase_regs_pulse),
+    .regs_pulse_ptp  (timebase_regs_pulse_ptp),
+    .regs_ptp_pulse  (ptp_timebase_pulse)
 );

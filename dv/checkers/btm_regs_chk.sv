@@ -47,11 +47,17 @@ module btm_regs_chk
     input logic                                   pready_o,
     input logic                                   pslverr_o,
     input logic                                   pulse_valid_i,
+    input pulse_t                                 pulse_i,
+    input logic                                   pulse_ptp_i,
+    input logic                    [  CycleW-1:0] cycle_i,
     input btm_ptp_pkg::ptp_pulse_t                ptp_pulse_i,
     input logic                    [         9:0] shadow_pulse_period_o,
+    input logic                    [  LabelW-1:0] apply_label_next,
+    input logic                                   ptp_locked,
     input logic                                   ptp_captured_i,
     input logic                    [         1:0] ptp_lost_i,
-    input logic                                   ptp_applied_i
+    input logic                                   ptp_applied_i,
+    input logic                                   ptp_pulse_before_set
 );
 
   logic       framer_generation_q;
@@ -313,6 +319,88 @@ module btm_regs_chk
   cover property (@(posedge clk) disable iff (!rst_ni)
       apb_write_refused && apb_word == RegNextLabel && time_source_o);
 
+  // pulses kept from the apply logic: a pulse of the other source, or a generator pulse stamped
+  // before the cycle of the latest set strobe
+  logic [CycleW-1:0] set_cycle_q;
+  logic [CycleW-1:0] set_cycle;
+  logic              pulse_other_source;
+  logic              pulse_stale;
+  logic              pulse_ignored;
+  logic              ctrl_write;
+  logic              apply_armed_now;
+  logic              time_source_written;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      set_cycle_q <= '0;
+    end else if (ptp_set_valid_o) begin
+      set_cycle_q <= cycle_i;
+    end
+  end
+
+  assign set_cycle = ptp_set_valid_o ? cycle_i : set_cycle_q;
+  assign pulse_other_source = pulse_valid_i && (pulse_ptp_i != time_source_o);
+  assign pulse_stale = pulse_valid_i && pulse_ptp_i && time_source_o &&
+      (ptp_pulse_i.timestamp < set_cycle);
+  assign pulse_ignored = pulse_other_source || pulse_stale;
+
+  // the arm as the apply logic sees it, with a CTRL write of this cycle
+  assign ctrl_write = apb_write_done && apb_word == RegCtrl && pstrb_i[0];
+  assign apply_armed_now = (armed || (ctrl_write && pwdata_i[0])) && !(ctrl_write && pwdata_i[1]);
+  assign time_source_written = apb_write_done && !pslverr_o && pstrb_i != '0 &&
+      apb_word == RegTimeSource;
+
+  a_ignored_pulse_no_apply :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      pulse_ignored |-> !apply_done && !apply_refused);
+
+  a_ignored_pulse_keeps_arm :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      pulse_ignored && armed && !ctrl_write |=> armed && !epoch_o);
+
+  a_locked_other_source :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      pulse_other_source && !time_source_written |=> $stable(
+      ptp_locked
+  ));
+
+  a_locked_changes :
+  assert property (@(posedge clk) disable iff (!rst_ni) !$stable(
+      ptp_locked
+  ) |-> $past(
+      time_source_written || (pulse_valid_i && pulse_ptp_i && time_source_o)
+  ));
+
+  a_locked_from_generator :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+      pulse_valid_i && pulse_ptp_i && time_source_o && !time_source_written |=>
+      ptp_locked == $past(
+      ptp_pulse_i.synchronized
+  ));
+
+  // reset state of the stale flag, which the next cycle overwrites
+  a_ptp_stale_reset :
+  assert property (@(posedge clk) !rst_ni |-> !ptp_pulse_before_set);
+
+  c_stale_pulse_at_label :
+  cover property (@(posedge clk) disable iff (!rst_ni)
+      pulse_stale && apply_armed_now && pulse_i.label == apply_label_next);
+
+  c_stale_pulse_past_label :
+  cover property (@(posedge clk) disable iff (!rst_ni) pulse_stale && apply_armed_now && $signed(
+      pulse_i.label - apply_label_next
+  ) > 0);
+
+  c_gps_pulse_at_label_ptp_mode :
+  cover property (@(posedge clk) disable iff (!rst_ni)
+      pulse_other_source && time_source_o && apply_armed_now &&
+      pulse_i.label == apply_label_next);
+
+  c_ptp_pulse_at_label_gps_mode :
+  cover property (@(posedge clk) disable iff (!rst_ni)
+      pulse_other_source && !time_source_o && apply_armed_now &&
+      pulse_i.label == apply_label_next);
+
   // applies at a generator pulse, judged one cycle later: a refusal clears the arm without an epoch
   logic              ptp_pulse_armed_q;
   logic              period_illegal_q;
@@ -336,7 +424,7 @@ module btm_regs_chk
       pulse_step_q        <= 1'b0;
       grid_label_q        <= '0;
     end else begin
-      ptp_pulse_armed_q   <= armed && pulse_valid_i && time_source_o;
+      ptp_pulse_armed_q   <= armed && pulse_valid_i && time_source_o && !pulse_ignored;
       period_illegal_q    <= period_illegal;
       period_change_q     <= shadow_pulse_period_o != cfg_o.pulse_period_ms;
       grid_ok_q           <= ptp_pulse_i.grid_ok;
@@ -468,9 +556,15 @@ bind btm_regs btm_regs_chk #(
     .pready_o                (pready_o),
     .pslverr_o               (pslverr_o),
     .pulse_valid_i           (pulse_valid_i),
+    .pulse_i                 (pulse_i),
+    .pulse_ptp_i             (pulse_ptp_i),
+    .cycle_i                 (cycle_i),
     .ptp_pulse_i             (ptp_pulse_i),
     .shadow_pulse_period_o   (shadow_pulse_period_o),
+    .apply_label_next        (apply_label_next),
+    .ptp_locked              (ptp_locked),
     .ptp_captured_i          (ptp_captured_i),
     .ptp_lost_i              (ptp_lost_i),
-    .ptp_applied_i           (ptp_applied_i)
+    .ptp_applied_i           (ptp_applied_i),
+    .ptp_pulse_before_set    (u_ptp.pulse_before_set_q)
 );

@@ -16,6 +16,12 @@ module btm_regs_fv_chk
     input logic                          pslverr_o,
     input logic                          pulse_valid_i,
     input pulse_t                        pulse_i,
+    input logic                          pulse_ptp_i,
+    input logic        [     CycleW-1:0] cycle_i,
+    input logic        [     CycleW-1:0] ptp_pulse_stamp_i,
+    input logic                          time_source_o,
+    input logic                          ptp_set_valid_o,
+    input logic                          apply_pulse,
     input logic                          framer_generation_i,
     input cfg_t                          cfg_o,
     input cfg_t                          cfg_gen_o                  [2],
@@ -131,6 +137,24 @@ module btm_regs_fv_chk
     end
   end
 
+  // pulses that reach the apply logic: the source in force, and no generator pulse stamped before
+  // the latest set strobe
+  logic [CycleW-1:0] set_cycle_q;
+  logic [CycleW-1:0] set_cycle;
+  logic              pulse_counts;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      set_cycle_q <= '0;
+    end else if (ptp_set_valid_o) begin
+      set_cycle_q <= cycle_i;
+    end
+  end
+
+  assign set_cycle = ptp_set_valid_o ? cycle_i : set_cycle_q;
+  assign pulse_counts = pulse_valid_i && (pulse_ptp_i == time_source_o) &&
+      !(pulse_ptp_i && ptp_pulse_stamp_i < set_cycle);
+
   // apply decision by the documented rules
   logic [      LabelW-1:0] label_difference;
   logic                    apply_match;
@@ -145,8 +169,8 @@ module btm_regs_fv_chk
   logic [             2:0] protection;
 
   assign label_difference = pulse_i.label - apply_label;
-  assign apply_match = pulse_valid_i && armed && (pulse_i.label == apply_label);
-  assign apply_late = pulse_valid_i && armed && (pulse_i.label != apply_label) &&
+  assign apply_match = pulse_counts && armed && (pulse_i.label == apply_label);
+  assign apply_late = pulse_counts && armed && (pulse_i.label != apply_label) &&
       !label_difference[LabelW-1];
   assign rate_mask = ((PulsePeriodW + 2)'(1) << shadow_rate) - 1'b1;
   assign cfg_old = cfg_o.generation ? cfg_gen_o[0] : cfg_gen_o[1];
@@ -262,6 +286,9 @@ module btm_regs_fv_chk
     if (psel_i && !penable_i) host_delay_expect_q <= delay_shadow_q[delay_index];
   end
 
+  stale_rule :
+  assert property (@(posedge clk) disable iff (!rst_ni) apply_pulse == pulse_counts);
+
   epoch_from_match :
   assert property (@(posedge clk) disable iff (!rst_ni) epoch_o |-> apply_match_q);
 
@@ -310,6 +337,12 @@ bind btm_regs btm_regs_fv_chk #(
     .pslverr_o                  (pslverr_o),
     .pulse_valid_i              (pulse_valid_i),
     .pulse_i                    (pulse_i),
+    .pulse_ptp_i                (pulse_ptp_i),
+    .cycle_i                    (cycle_i),
+    .ptp_pulse_stamp_i          (ptp_pulse_i.timestamp),
+    .time_source_o              (time_source_o),
+    .ptp_set_valid_o            (ptp_set_valid_o),
+    .apply_pulse                (apply_pulse),
     .framer_generation_i        (framer_generation_i),
     .cfg_o                      (cfg_o),
     .cfg_gen_o                  (cfg_gen_o),

@@ -9,6 +9,7 @@ module btm_timebase_chk
     input logic       [      31:0] mod_period_o,
     input logic                    pulse_valid_o,
     input pulse_t                  pulse_o,
+    input logic                    pulse_ptp_o,
     input logic                    glitch_o,
     input logic                    missed_o,
     input logic                    holdover_o,
@@ -21,6 +22,7 @@ module btm_timebase_chk
     input logic       [PhaseW-1:0] phases_i,
     input logic       [      31:0] window_low_i,
     input logic       [      31:0] window_high_i,
+    input logic                    time_source_i,
     input logic                    source_i,
     input logic                    pulse_source_i,
     input logic                    ptp_pulse_valid_i,
@@ -261,6 +263,13 @@ module btm_timebase_chk
       source_i
   )));
 
+  // the source that took the pulse, registered twice from time_source_i
+  pulse_ptp_from_source :
+  assert property (@(posedge clk) disable iff (!rst_ni)
+    (pulse_valid_o && (settled_q > 3'd1)) |-> (pulse_ptp_o == $past(
+      time_source_i, 2
+  )));
+
   ptp_front_end_held :
   assert property (@(posedge clk) disable iff (!rst_ni) ((settled_q != '0) && $past(
       source_i
@@ -283,6 +292,15 @@ module btm_timebase_chk
 
   cover_late_return :
   cover property (@(posedge clk) disable iff (!rst_ni) late_valid_i);
+
+  // pulses of the old source after a change of time_source_i
+  cover_ptp_pulse_after_change :
+  cover property (@(posedge clk) disable iff (!rst_ni)
+    pulse_valid_o && pulse_ptp_o && !time_source_i);
+
+  cover_gps_pulse_after_change :
+  cover property (@(posedge clk) disable iff (!rst_ni)
+    pulse_valid_o && !pulse_ptp_o && time_source_i);
 endmodule
 
 bind btm_timebase btm_timebase_chk u_timebase_chk (
@@ -293,6 +311,7 @@ bind btm_timebase btm_timebase_chk u_timebase_chk (
     .mod_period_o       (mod_period_o),
     .pulse_valid_o      (pulse_valid_o),
     .pulse_o            (pulse_o),
+    .pulse_ptp_o        (pulse_ptp_o),
     .glitch_o           (glitch_o),
     .missed_o           (missed_o),
     .holdover_o         (holdover_o),
@@ -305,6 +324,7 @@ bind btm_timebase btm_timebase_chk u_timebase_chk (
     .phases_i           (u_tracker.phases_q),
     .window_low_i       (u_tracker.window_low_q),
     .window_high_i      (u_tracker.window_high_q),
+    .time_source_i      (time_source_i),
     .source_i           (source_q),
     .pulse_source_i     (pulse_source_q),
     .ptp_pulse_valid_i  (ptp_pulse_valid_i),

@@ -4,15 +4,19 @@ hold proof
 coef proof
 delay_engine proof
 delay_host proof
+stale
 reach
 
 [options]
 proof: mode prove
+stale: mode prove
+stale: depth 8
 reach: mode cover
 reach: depth 16
 
 [engines]
 proof: abc pdr
+stale: smtbmc yices
 reach: smtbmc yices
 
 [script]
@@ -25,6 +29,7 @@ hold: chformal -assert -remove btm_regs_fv/t:$check btm_regs_fv/hold_* %d
 coef: chformal -assert -remove btm_regs_fv/t:$check btm_regs_fv/coef_* %d
 delay_engine: chformal -assert -remove btm_regs_fv/t:$check btm_regs_fv/delay_engine_* %d
 delay_host: chformal -assert -remove btm_regs_fv/t:$check btm_regs_fv/delay_host_* %d
+stale: chformal -assert -remove btm_regs_fv/t:$check btm_regs_fv/stale_* btm_regs_fv/lemma_* %u %d
 reach: chformal -assert -remove
 
 [files]

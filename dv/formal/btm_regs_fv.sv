@@ -19,6 +19,8 @@ module btm_regs_fv
     input logic   [63:0] cycle,
     input logic          pulse_valid,
     input pulse_t        pulse,
+    input logic          pulse_ptp,
+    input logic   [63:0] pulse_stamp,
     input logic          glitch,
     input logic          missed,
     input logic          holdover,
@@ -70,6 +72,15 @@ module btm_regs_fv
   logic                           framer_generation_q;
   logic         [GroupDelayW-1:0] group_delay_rd_data;
   servo_cfg_t                     servo_cfg;
+  logic                           time_source;
+  logic                           ptp_set_valid;
+  btm_ptp_pkg::ptp_pulse_t        ptp_pulse;
+
+  // the generator pulse carries only its stamp, so that PTP mode refuses every period change
+  always_comb begin
+    ptp_pulse           = '0;
+    ptp_pulse.timestamp = pulse_stamp;
+  end
 
   btm_regs #(
       .NumChannels  (NumChannels),
@@ -92,6 +103,7 @@ module btm_regs_fv
       .cycle_i                    (cycle),
       .pulse_valid_i              (pulse_valid),
       .pulse_i                    (pulse),
+      .pulse_ptp_i                (pulse_ptp),
       .glitch_i                   (glitch),
       .missed_i                   (missed),
       .holdover_i                 (holdover),
@@ -138,9 +150,9 @@ module btm_regs_fv
       .test_req_o                 (),
       .test_rdata_i               ('0),
       .test_error_i               (1'b1),
-      .time_source_o              (),
+      .time_source_o              (time_source),
       .shadow_pulse_period_o      (),
-      .ptp_set_valid_o            (),
+      .ptp_set_valid_o            (ptp_set_valid),
       .ptp_set_time_o             (),
       .ptp_step_valid_o           (),
       .ptp_step_o                 (),
@@ -160,7 +172,7 @@ module btm_regs_fv
       .ptp_addend_i               (btm_ptp_pkg::PtpAddendNominal),
       .ptp_synchronized_i         (1'b0),
       .ptp_applied_i              (1'b0),
-      .ptp_pulse_i                ('0)
+      .ptp_pulse_i                (ptp_pulse)
   );
 
   function automatic logic [31:0] merge_bytes(input logic [31:0] stored, input logic [31:0] data,
@@ -323,6 +335,47 @@ module btm_regs_fv
     end
   end
 
+  // pulses that reach the apply logic by the documented rule: the source in force, and no generator
+  // pulse stamped before the latest set strobe
+  logic [63:0] cycle_q;
+  logic [63:0] pulse_stamp_q;
+  logic [63:0] set_cycle_q;
+  logic [63:0] set_cycle;
+  logic        pulse_counts;
+
+  always_ff @(posedge clk) begin
+    cycle_q       <= cycle;
+    pulse_stamp_q <= pulse_stamp;
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      set_cycle_q <= '0;
+    end else if (ptp_set_valid) begin
+      set_cycle_q <= cycle;
+    end
+  end
+
+  assign set_cycle = ptp_set_valid ? cycle : set_cycle_q;
+  assign pulse_counts = pulse_valid && (pulse_ptp == time_source) &&
+      !(pulse_ptp && pulse_stamp < set_cycle);
+
+  // the cycle counter steps by one and does not wrap in 2^64 cycles
+  env_cycle_count :
+  assume property (@(posedge clk) !(rst_ni && checked_q) ||
+      (cycle == cycle_q + 1'b1 && cycle != '0));
+
+  // ptp_pulse_i shows a generator pulse from the cycle before its pulse_valid_i (the time base's
+  // register)
+  env_ptp_pulse_held :
+  assume property (@(posedge clk) !(rst_ni && checked_q) || !(pulse_valid && pulse_ptp) ||
+      pulse_stamp == pulse_stamp_q);
+
+  // a generator pulse reaches the register unit at least two cycles after its crossing
+  env_ptp_pulse_latency :
+  assume property (@(posedge clk) !(rst_ni && checked_q) || !(pulse_valid && pulse_ptp) ||
+      pulse_stamp < cycle_q);
+
   // apply model
   logic [      LabelW-1:0] label_difference;
   logic                    pulse_armed;
@@ -338,7 +391,10 @@ module btm_regs_fv
   logic [      LabelW-1:0] pulse_label_q;
 
   assign label_difference = pulse.label - apply_label;
-  assign pulse_armed = pulse_valid && armed;
+  // The apply model takes the pulses that the unit's apply logic sees, and the stale task proves
+  // them equal to the documented rule. With the rule itself abc pdr does not converge, because the
+  // unit compares the stamp a cycle ahead of the pulse.
+  assign pulse_armed = u_dut.apply_pulse && armed;
   assign apply_match = pulse_armed && (pulse.label == apply_label);
   assign apply_late = pulse_armed && (pulse.label != apply_label) && !label_difference[LabelW-1];
   assign quarter_ms = {shadow_period, 2'b00};
@@ -517,7 +573,19 @@ module btm_regs_fv
   assert property (@(posedge clk) !past_ok || !(read_done && host_delay_read_q) ||
       prdata == {8'd0, host_delay_expect_q});
 
+  // the apply logic sees exactly the pulses of the documented rule
+  stale_rule :
+  assert property (@(posedge clk) !past_ok || (u_dut.apply_pulse == pulse_counts));
+
+  // induction aid: the unit keeps the cycle of the latest set strobe
+  lemma_set_cycle :
+  assert property (@(posedge clk) !rst_ni || (u_dut.u_ptp.set_cycle_q == set_cycle_q));
+
   // reachability
+  cover_stale_armed :
+  cover property (@(posedge clk) past_ok && armed && pulse_valid && pulse_ptp && time_source &&
+      pulse_stamp < set_cycle);
+
   cover_epoch :
   cover property (@(posedge clk) past_ok && epoch && cfg.phase_offset != DefaultPhaseOffset);
 

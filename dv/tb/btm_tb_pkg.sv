@@ -526,6 +526,46 @@ package btm_tb_pkg;
       busy = 0;
     endtask
 
+    // two writes with no idle cycle between them: the second's setup cycle follows the first's last
+    // access cycle
+    task write_pair(input bit [11:0] first_addr, input bit [31:0] first_data,
+                    input bit [11:0] second_addr, input bit [31:0] second_data,
+                    input int unsigned timeout = 64);
+      bit first_error, second_error;
+      while (busy) @(posedge vif.clk);
+      busy = 1;
+      @(negedge vif.clk);
+      vif.psel = 1;
+      vif.penable = 0;
+      vif.pwrite = 1;
+      vif.paddr = first_addr;
+      vif.pwdata = first_data;
+      vif.pstrb = 4'hf;
+      vif.pprot = 3'b000;
+      @(negedge vif.clk);
+      vif.penable = 1;
+      wait_ready(first_addr, timeout);
+      first_error = vif.pslverr;
+
+      @(negedge vif.clk);
+      vif.penable = 0;
+      vif.paddr   = second_addr;
+      vif.pwdata  = second_data;
+      @(negedge vif.clk);
+      vif.penable = 1;
+      wait_ready(second_addr, timeout);
+      second_error = vif.pslverr;
+      @(negedge vif.clk);
+      vif.psel = 0;
+      vif.penable = 0;
+      busy = 0;
+      if (first_error || second_error) begin
+        errors++;
+        $display("ERROR apb writes %03h = %08h and %03h = %08h back to back: pslverr %0d and %0d",
+                 first_addr, first_data, second_addr, second_data, first_error, second_error);
+      end
+    endtask
+
     task wait_ready(input bit [11:0] addr, input int unsigned timeout);
       int unsigned waited;
       waited = 0;

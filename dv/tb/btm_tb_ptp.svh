@@ -185,6 +185,13 @@ function automatic void ptp_bus_edge(output bit pop, output ptp_model_in_t next)
   endcase
 endfunction
 
+// access cycle of the last completed write to each address, for tests that place a write on a cycle
+longint ptp_write_access[bit [11:0]];
+
+always @(posedge clk)
+  if (apb.psel && apb.penable && apb.pready && apb.pwrite)
+    ptp_write_access[apb.paddr] = longint'(cycle_now()) - 1;
+
 always @(posedge clk) begin
   bit pop;
   ptp_model_in_t next;

@@ -519,6 +519,8 @@ task automatic run_ptp_test(input string name);
     "ptp_reset": test_ptp_reset();
     "ptp_gps_late": test_ptp_gps_late();
     "ptp_drop": test_ptp_drop();
+    "ptp_stale": test_ptp_stale();
+    "ptp_source_pulse": test_ptp_source_pulse();
     default: $fatal(1, "unknown test %s", name);
   endcase
 
@@ -530,3 +532,5 @@ endtask
 
 `include "btm_tests_ptp_corners.svh"
 `include "btm_tests_ptp_drop.svh"
+`include "btm_tests_ptp_stale.svh"
+`include "btm_tests_ptp_source.svh"

@@ -313,7 +313,9 @@ $(eval $(call top_test,top_ptp_capture,top_c1_m2,$(C1M2),+test=ptp_capture +offs
 $(eval $(call top_test,top_ptp_reset,top_c1_m2,$(C1M2),+test=ptp_reset +offset_ppm=30 +seed=106,18000000))
 $(eval $(call top_test,top_ptp_gps_late,top_c1_m2,$(C1M2),+test=ptp_gps_late +seed=107,2000000))
 $(eval $(call top_test,top_ptp_drop,top_c1_m2,$(C1M2),+test=ptp_drop +seed=108,8000000))
-PTP_TOP_FAST := top_ptp_gps_late top_ptp_refusals top_ptp_drop
+$(eval $(call top_test,top_ptp_stale,top_c1_m2,$(C1M2),+test=ptp_stale +seed=109,8000000))
+$(eval $(call top_test,top_ptp_source_pulse,top_c1_m2,$(C1M2),+test=ptp_source_pulse +seed=110,8000000))
+PTP_TOP_FAST := top_ptp_gps_late top_ptp_refusals top_ptp_drop top_ptp_stale top_ptp_source_pulse
 PTP_TOP_LONG := top_ptp_run_c1 top_ptp_run_c2 top_ptp_steps top_ptp_period top_ptp_capture top_ptp_reset
 TOP_FAST += $(PTP_TOP_FAST)
 TESTS += $(PTP_TOP_FAST)

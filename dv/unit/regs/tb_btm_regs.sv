@@ -42,6 +42,7 @@ module tb_btm_regs;
   logic [63:0] cycle;
   logic pulse_valid;
   pulse_t pulse;
+  logic pulse_ptp;
   logic glitch;
   logic missed;
   logic holdover;
@@ -133,6 +134,7 @@ module tb_btm_regs;
       .cycle_i                    (cycle),
       .pulse_valid_i              (pulse_valid),
       .pulse_i                    (pulse),
+      .pulse_ptp_i                (pulse_ptp),
       .glitch_i                   (glitch),
       .missed_i                   (missed),
       .holdover_i                 (holdover),
@@ -230,6 +232,19 @@ module tb_btm_regs;
     cycle  <= cycle_load ? cycle_load_value : cycle + 64'd1;
     if (cycles > watchdog_cycles) $fatal(1, "watchdog: %0d cycles", cycles);
   end
+
+  // The time base registers TIME_SOURCE and then each pulse, so a pulse carries the source of two
+  // cycles before. A test may force the source of its pulses.
+  logic [1:0] source_delay = '0;
+  bit source_forced = 1'b0;
+  logic source_force_value = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_ni) source_delay <= '0;
+    else source_delay <= {source_delay[0], time_source};
+  end
+
+  assign pulse_ptp = source_forced ? source_force_value : source_delay[1];
 
   always @(negedge clk) begin
     if (!rst_ni) begin
@@ -450,6 +465,14 @@ module tb_btm_regs;
   int pulse_cycle = -10;
   logic [31:0] pulse_label_seen;
   logic [31:0] pulse_epoch_label;
+  int apply_pulses = 0;
+
+  // the apply logic takes only pulses of the source in force, and generator pulses stamped no
+  // earlier than the strobe of the latest set
+  logic [63:0] set_strobe_cycle = '0;
+  logic pulse_for_apply;
+  assign pulse_for_apply = pulse_valid && pulse_ptp == time_source &&
+      !(pulse_ptp && ptp_pulse.timestamp < set_strobe_cycle);
 
   // in PTP mode an apply that changes the period takes the pulse's label in the new numbering
   always @(negedge clk) begin
@@ -469,11 +492,17 @@ module tb_btm_regs;
               pulse_label_seen
               ));
       end
-      if (pulse_valid) begin
+      if (pulse_for_apply) begin
         pulse_cycle = cycles;
         pulse_label_seen = pulse_epoch_label;
       end
     end
+  end
+
+  // A pulse in the strobe cycle of a set cannot meet an armed apply, because the set is refused
+  // while armed. The unit's internal apply strobe is counted so that tests can see such a pulse.
+  always @(posedge clk) begin
+    if (rst_ni && u_dut.apply_pulse) apply_pulses++;
   end
 
   always @(negedge clk) begin
@@ -676,6 +705,7 @@ module tb_btm_regs;
     ptp_synchronized  = 1'b0;
     ptp_addend_active = btm_ptp_pkg::PtpAddendNominal;
     ptp_pulse         = '0;
+    source_forced     = 1'b0;
     for (int c = 0; c < NumChannels; c++) begin
       gd_shadow[c]   = '0;
       gd_active[c]   = '0;
@@ -2461,17 +2491,20 @@ module tb_btm_regs;
     #0.2;
     if (!rst_ni) begin
       ptp_model_reset();
-      apb_setup_q = 1'b0;
-      apb_done_q  = 1'b0;
+      apb_setup_q      = 1'b0;
+      apb_done_q       = 1'b0;
+      set_strobe_cycle = '0;
     end else begin
       logic [11:0] word;
       bit done;
+      bit set_strobe;
       word = {paddr[11:2], 2'b00};
       done = psel && penable && pready;
 
       // strobes in the cycle after the access cycle
-      check(ptp_set_valid == (accepted_q(RegPtpCommand) && apb_strb_q[0] && apb_wdata_q[0]),
-            $sformatf("ptp_set_valid_o %0d", ptp_set_valid));
+      set_strobe = accepted_q(RegPtpCommand) && apb_strb_q[0] && apb_wdata_q[0];
+      if (set_strobe) set_strobe_cycle = cycle;
+      check(ptp_set_valid == set_strobe, $sformatf("ptp_set_valid_o %0d", ptp_set_valid));
       if (ptp_set_valid) begin
         ptp_sets++;
         check(
@@ -2535,18 +2568,31 @@ module tb_btm_regs;
     ptp_applied  = 1'b0;
   endtask
 
-  // a generator pulse as the time base passes it on
-  task automatic send_ptp_pulse(input logic [31:0] label, input bit grid_ok,
+  // crossing to pulse_valid_i through the generator, the servo's inbox and the time base
+  localparam int unsigned PtpPulseDelay = 11;
+
+  // the generator's pulse as the time base holds it, from the cycle before its pulse_valid_i
+  task automatic show_ptp_pulse(input logic [31:0] label, input bit grid_ok,
                                 input logic [31:0] grid_label, input logic [9:0] grid_period,
-                                input bit stepped = 1'b0, input bit synchronized = 1'b0);
+                                input bit stepped, input bit synchronized,
+                                input logic [63:0] crossing);
     ptp_pulse.label        = label;
     ptp_pulse.grid_ok      = grid_ok;
     ptp_pulse.grid_label   = grid_label;
     ptp_pulse.grid_period  = grid_period;
-    ptp_pulse.timestamp    = cycle;
+    ptp_pulse.timestamp    = crossing;
     ptp_pulse.step         = stepped;
     ptp_pulse.synchronized = synchronized;
     ptp_pulse.addend       = ptp_addend_active;
+  endtask
+
+  // a generator pulse as the time base passes it on, in the cycle after the call
+  task automatic send_ptp_pulse(input logic [31:0] label, input bit grid_ok,
+                                input logic [31:0] grid_label, input logic [9:0] grid_period,
+                                input bit stepped = 1'b0, input bit synchronized = 1'b0);
+    show_ptp_pulse(label, grid_ok, grid_label, grid_period, stepped, synchronized,
+                   cycle + 64'd1 - 64'(PtpPulseDelay));
+    @(negedge clk);
     send_pulse(label);
   endtask
 
@@ -3217,18 +3263,22 @@ module tb_btm_regs;
     wr(RegTimeSource, 32'h0);
 
     // a pulse in the setup or the access cycle of the TIME_SOURCE write belongs to the old source
+    show_ptp_pulse(32'd10, 1'b1, 32'd10, 10'd1000, 1'b0, 1'b1, cycle + 64'd1 - 64'(PtpPulseDelay));
+    idle(1);
     fork
       wr(RegTimeSource, 32'h1);
-      send_ptp_pulse(32'd10, 1'b1, 32'd10, 10'd1000, 1'b0, 1'b1);
+      send_pulse(32'd10);
     join
     rd_expect(RegTimeStatus, 32'h0, "pulse in the setup cycle of the TIME_SOURCE write");
     wr(RegTimeSource, 32'h0);
     fork
       wr(RegTimeSource, 32'h1);
       begin
+        show_ptp_pulse(32'd11, 1'b1, 32'd11, 10'd1000, 1'b0, 1'b1,
+                       cycle + 64'd1 - 64'(PtpPulseDelay));
         idle(1);
         #0.1 check(psel && penable && pready, "pulse outside the access cycle");
-        send_ptp_pulse(32'd11, 1'b1, 32'd11, 10'd1000, 1'b0, 1'b1);
+        send_pulse(32'd11);
       end
     join
     rd_expect(RegTimeStatus, 32'h0, "pulse in the access cycle of the TIME_SOURCE write");
@@ -3369,9 +3419,11 @@ module tb_btm_regs;
     fork
       wr(RegShPulsePeriod, 32'd125);
       begin
+        show_ptp_pulse(32'd78, 1'b1, 32'd156, 10'd250, 1'b0, 1'b0,
+                       cycle + 64'd1 - 64'(PtpPulseDelay));
         idle(1);
         #0.1 check(psel && penable && pready, "pulse outside the access cycle");
-        send_ptp_pulse(32'd78, 1'b1, 32'd156, 10'd250);
+        send_pulse(32'd78);
       end
     join
     idle(2);
@@ -3414,6 +3466,419 @@ module tb_btm_regs;
     ptp_apply_at(32'd100, 1'b1, 32'd555, 10'd250, 1'b1, '0);
     model_apply(1'b0, 3'd2, 1'b0, 9'd12, 10'd100, 32'd100);
     check_cfg("GPS apply after PTP mode");
+  endtask
+
+  // what an apply leaves behind, to tell an ignored pulse from one the apply logic took
+  typedef struct {
+    logic [31:0] active0;
+    logic [31:0] active1;
+    logic [31:0] status;
+    logic [31:0] ctrl;
+    logic [31:0] errors;
+    int epochs;
+    int apply_pulses;
+  } apply_view_t;
+
+  task automatic apply_view(output apply_view_t view);
+    rd(RegActive0, view.active0);
+    rd(RegActive1, view.active1);
+    rd(RegStatus, view.status);
+    rd(RegCtrl, view.ctrl);
+    rd(RegConfigErrorCount, view.errors);
+    view.epochs = epochs;
+    view.apply_pulses = apply_pulses;
+  endtask
+
+  // a generator pulse with the crossing cycle given, or a pulse of the source given
+  task automatic send_stamped_pulse(input logic [31:0] label, input logic [63:0] crossing,
+                                    input bit synchronized = 1'b0);
+    show_ptp_pulse(label, 1'b1, label, 10'd1000, 1'b0, synchronized, crossing);
+    @(negedge clk);
+    send_pulse(label);
+  endtask
+
+  task automatic send_pulse_from(input bit source, input logic [31:0] label,
+                                 input bit synchronized = 1'b0);
+    show_ptp_pulse(label, 1'b1, label, 10'd1000, 1'b0, synchronized,
+                   cycle + 64'd1 - 64'(PtpPulseDelay));
+    @(negedge clk);
+    source_forced      = 1'b1;
+    source_force_value = source;
+    send_pulse(label);
+    source_forced = 1'b0;
+  endtask
+
+  // the last pulse was a pulse event, and the apply logic did not see it
+  task automatic expect_ignored(input apply_view_t earlier, input logic [31:0] label,
+                                input string what);
+    apply_view_t later;
+    logic [31:0] irq_status;
+    apply_view(later);
+    check(later.apply_pulses == earlier.apply_pulses, {what, ": pulse taken by the apply logic"});
+    check(later.epochs == earlier.epochs, {what, ": epoch_o at an ignored pulse"});
+    check(later.active0 == earlier.active0 && later.active1 == earlier.active1, $sformatf(
+          "%s: ACTIVE0/1 %08h/%08h, expected %08h/%08h unchanged",
+          what,
+          later.active0,
+          later.active1,
+          earlier.active0,
+          earlier.active1
+          ));
+    check(later.status == earlier.status, $sformatf(
+          "%s: STATUS %08h, expected %08h unchanged", what, later.status, earlier.status));
+    check(later.ctrl == earlier.ctrl, $sformatf(
+          "%s: CTRL %08h, expected %08h unchanged", what, later.ctrl, earlier.ctrl));
+    check(later.errors == earlier.errors, $sformatf(
+          "%s: CONFIG_ERROR_COUNT %0d, expected %0d", what, later.errors, earlier.errors));
+    rd(RegIrqStatus, irq_status);
+    check(irq_status[IrqPulse] && !irq_status[IrqApplyDone] && !irq_status[IrqConfigError],
+          $sformatf("%s: IRQ_STATUS %04h, expected PULSE alone", what, irq_status));
+    rd_expect(RegLastLabel, label, {what, ": LAST_LABEL of the ignored pulse"});
+    rd_expect(RegTimestampLo, pulse.timestamp[31:0], {what, ": TIMESTAMP_LO of the ignored pulse"});
+  endtask
+
+  // the last pulse met the armed label and the apply took effect as modelled
+  task automatic expect_taken(input apply_view_t earlier, input string what);
+    apply_view_t later;
+    logic [31:0] irq_status;
+    apply_view(later);
+    check(later.apply_pulses == earlier.apply_pulses + 1, {
+          what, ": pulse not taken by the apply logic"});
+    check(later.epochs == earlier.epochs + 1, $sformatf(
+          "%s: %0d epochs, expected one", what, later.epochs - earlier.epochs));
+    check(!later.ctrl[0] && !later.status[StatusArmed], $sformatf(
+          "%s: still armed, CTRL %08h", what, later.ctrl));
+    check(later.status[StatusReasons+:7] == '0, $sformatf(
+          "%s: refusal reasons %07b", what, later.status[StatusReasons+:7]));
+    check(later.errors == earlier.errors, $sformatf(
+          "%s: CONFIG_ERROR_COUNT %0d, expected %0d", what, later.errors, earlier.errors));
+    rd(RegIrqStatus, irq_status);
+    check(irq_status[IrqApplyDone] && !irq_status[IrqConfigError], $sformatf(
+          "%s: IRQ_STATUS %04h, expected APPLY_DONE", what, irq_status));
+    check_cfg(what);
+  endtask
+
+  // the last pulse was past the armed label and the apply was refused as late
+  task automatic expect_late(input apply_view_t earlier, input string what);
+    apply_view_t later;
+    logic [31:0] irq_status;
+    apply_view(later);
+    check(later.apply_pulses == earlier.apply_pulses + 1, {
+          what, ": pulse not taken by the apply logic"});
+    check(later.epochs == earlier.epochs, {what, ": epoch_o at a late pulse"});
+    check(later.active0 == earlier.active0 && later.active1 == earlier.active1, $sformatf(
+          "%s: ACTIVE0/1 %08h/%08h, expected %08h/%08h unchanged",
+          what,
+          later.active0,
+          later.active1,
+          earlier.active0,
+          earlier.active1
+          ));
+    check(!later.ctrl[0] && later.status[StatusReasons+:7] == ReasonLatePtp, $sformatf(
+          "%s: CTRL %08h, STATUS %08h, expected disarmed with REFUSED_LATE",
+          what,
+          later.ctrl,
+          later.status
+          ));
+    check(later.errors == earlier.errors + 1, $sformatf(
+          "%s: CONFIG_ERROR_COUNT %0d, expected %0d", what, later.errors, earlier.errors + 1));
+    rd(RegIrqStatus, irq_status);
+    check(irq_status[IrqConfigError] && !irq_status[IrqApplyDone], $sformatf(
+          "%s: IRQ_STATUS %04h, expected CONFIG_ERROR", what, irq_status));
+  endtask
+
+  // an accepted set, returning the cycle of its strobe
+  task automatic ptp_set(output logic [63:0] strobe);
+    int sets_before;
+    sets_before = ptp_sets;
+    wr(RegPtpCommand, 32'h1);
+    idle(1);
+    check(ptp_sets == sets_before + 1, "set refused");
+    strobe = set_strobe_cycle;
+  endtask
+
+  task automatic arm(input logic [31:0] label);
+    wr(RegApplyLabel, label);
+    wr(RegCtrl, 32'h1);
+    wr(RegIrqStatus, 32'hffff);
+  endtask
+
+  // generator pulses stamped before the strobe of the latest set, in PTP mode
+  task automatic test_ptp_stale();
+    apply_view_t view;
+    logic [63:0] strobe;
+    logic [63:0] first_strobe;
+    logic [31:0] label;
+    wait_group_delay_init();
+    model_cfg_reset();
+    wr(RegTimeSource, 32'h1);
+    wr(RegPtpSetSecLo, 32'd8);
+    idle(4);
+
+    // stale pulses with the armed label and a later one, then a current pulse with the label
+    label = 32'd8_151;
+    wr(RegPtpSetNs, 32'd150_999_863);
+    ptp_set(strobe);
+    write_shadow(1'b0, 3'd0, 1'b0, 9'd21, 10'd1000);
+    arm(label);
+    apply_view(view);
+    send_stamped_pulse(label, strobe - 64'd1);
+    expect_ignored(view, label, "armed label stamped a cycle before the set's strobe");
+    wr(RegIrqStatus, 32'hffff);
+    send_stamped_pulse(label + 32'd1, strobe - 64'd1);
+    expect_ignored(view, label + 32'd1, "later label stamped before the set's strobe");
+    wr(RegIrqStatus, 32'hffff);
+    send_stamped_pulse(label, strobe);
+    model_apply(1'b0, 3'd0, 1'b0, 9'd21, 10'd1000, label);
+    expect_taken(view, "armed label stamped in the set's strobe cycle");
+
+    // the set's strobe in the cycle before the pulse, with the apply armed in the pulse cycle
+    label = 32'd8_153;
+    write_shadow(1'b0, 3'd0, 1'b0, 9'd22, 10'd1000);
+    wr(RegApplyLabel, label);
+    wr(RegIrqStatus, 32'hffff);
+    idle(PtpPulseDelay + 4);
+    apply_view(view);
+    first_strobe = set_strobe_cycle;
+    fork
+      begin
+        wr(RegPtpCommand, 32'h1);
+        wr(RegCtrl, 32'h1);
+      end
+      begin
+        idle(2);
+        show_ptp_pulse(label, 1'b1, label, 10'd1000, 1'b0, 1'b0,
+                       cycle + 64'd1 - 64'(PtpPulseDelay));
+        idle(1);
+        #0.1 check(psel && penable && pready && paddr == RegCtrl, "pulse outside the arm");
+        send_pulse(label);
+      end
+    join
+    check(set_strobe_cycle == pulse.timestamp - 64'd1, $sformatf(
+          "set's strobe at %0d, pulse at %0d", set_strobe_cycle, pulse.timestamp));
+    check(ptp_pulse.timestamp > first_strobe, "pulse not stamped after the earlier set");
+    view.ctrl = 32'h1;
+    view.status[StatusArmed] = 1'b1;
+    expect_ignored(view, label, "set's strobe in the cycle before the pulse, arm in its cycle");
+    wr(RegIrqStatus, 32'hffff);
+    send_stamped_pulse(label, set_strobe_cycle + 64'd1);
+    model_apply(1'b0, 3'd0, 1'b0, 9'd22, 10'd1000, label);
+    expect_taken(view, "current pulse after the set in the cycle before");
+
+    // the set's strobe in the pulse's own cycle; nothing can be armed yet, so only the unit's
+    // apply strobe shows the pulse ignored
+    label = 32'd8_155;
+    idle(PtpPulseDelay + 4);
+    wr(RegIrqStatus, 32'hffff);
+    apply_view(view);
+    first_strobe = set_strobe_cycle;
+    fork
+      wr(RegPtpCommand, 32'h1);
+      begin
+        idle(1);
+        show_ptp_pulse(label, 1'b1, label, 10'd1000, 1'b0, 1'b0,
+                       cycle + 64'd1 - 64'(PtpPulseDelay));
+        idle(1);
+        send_pulse(label);
+      end
+    join
+    check(set_strobe_cycle == pulse.timestamp, $sformatf(
+          "set's strobe at %0d, pulse at %0d", set_strobe_cycle, pulse.timestamp));
+    check(ptp_pulse.timestamp > first_strobe, "pulse not stamped after the earlier set");
+    expect_ignored(view, label, "set's strobe in the pulse's own cycle");
+    write_shadow(1'b0, 3'd0, 1'b0, 9'd23, 10'd1000);
+    arm(label);
+    apply_view(view);
+    send_stamped_pulse(label, set_strobe_cycle + 64'd1);
+    model_apply(1'b0, 3'd0, 1'b0, 9'd23, 10'd1000, label);
+    expect_taken(view, "current pulse after the set in the pulse cycle");
+
+    // two sets in a row: a pulse stamped between their strobes is stale after the second
+    label = 32'd8_157;
+    write_shadow(1'b0, 3'd0, 1'b0, 9'd24, 10'd1000);
+    idle(4);
+    ptp_set(first_strobe);
+    ptp_set(strobe);
+    check(strobe == first_strobe + 64'd3, $sformatf(
+          "strobes of the two sets %0d cycles apart", strobe - first_strobe));
+    arm(label);
+    apply_view(view);
+    send_stamped_pulse(label, first_strobe + 64'd1);
+    expect_ignored(view, label, "stamped between two sets");
+    wr(RegIrqStatus, 32'hffff);
+    send_stamped_pulse(label, strobe + 64'd1);
+    model_apply(1'b0, 3'd0, 1'b0, 9'd24, 10'd1000, label);
+    expect_taken(view, "stamped after the second of two sets");
+
+    // A start armed two cycles after the access cycle of a set that falls in the crossing cycle of
+    // the start's pulse. The start waits, and the next pulse, stamped after the set, is past the
+    // label and refuses it.
+    label = 32'd8_251;
+    load_bank(1'b0, 1'b0, 64);
+    write_shadow(1'b1, 3'd0, 1'b0, 9'd200, 10'd1000);
+    wr(RegPtpSetNs, 32'd251_999_863);
+    wr(RegApplyLabel, label);
+    wr(RegIrqStatus, 32'hffff);
+    idle(PtpPulseDelay + 4);
+    apply_view(view);
+    fork
+      begin
+        wr(RegPtpCommand, 32'h1);
+        wr(RegCtrl, 32'h1);
+      end
+      begin
+        logic [63:0] crossing;
+        idle(1);
+        crossing = cycle;
+        idle(PtpPulseDelay - 1);
+        show_ptp_pulse(label, 1'b1, label, 10'd1000, 1'b0, 1'b1, crossing);
+        idle(1);
+        send_pulse(label);
+      end
+    join
+    check(set_strobe_cycle == ptp_pulse.timestamp + 64'd1, $sformatf(
+          "set's access cycle %0d, crossing %0d", set_strobe_cycle - 64'd1, ptp_pulse.timestamp));
+    view.ctrl = 32'h1;
+    view.status[StatusArmed] = 1'b1;
+    expect_ignored(view, label, "start's pulse stamped in the set's access cycle");
+    wr(RegIrqStatus, 32'hffff);
+    send_stamped_pulse(label + 32'd1, cycle + 64'd1 - 64'(PtpPulseDelay), 1'b1);
+    check(ptp_pulse.timestamp > set_strobe_cycle, "next pulse stamped before the set");
+    expect_late(view, "first pulse after the set, past the start's label");
+    check(!cfg.run, "data path started at a refused apply");
+
+    // a start armed for a label ahead of the set's time takes effect
+    wr(RegIrqStatus, 32'hffff);
+    arm(label + 32'd2);
+    apply_view(view);
+    send_stamped_pulse(label + 32'd2, cycle + 64'd1 - 64'(PtpPulseDelay), 1'b1);
+    model_apply(1'b1, 3'd0, 1'b0, 9'd200, 10'd1000, label + 32'd2);
+    expect_taken(view, "start after the set");
+  endtask
+
+  // pulses of the other source at the apply logic and at LOCKED
+  task automatic test_ptp_source();
+    apply_view_t view;
+    logic [31:0] time_status;
+    wait_group_delay_init();
+    model_cfg_reset();
+
+    // a GPS pulse in PTP mode
+    wr(RegTimeSource, 32'h1);
+    write_shadow(1'b0, 3'd0, 1'b0, 9'd31, 10'd1000);
+    arm(32'd40);
+    apply_view(view);
+    send_pulse_from(1'b0, 32'd40);
+    expect_ignored(view, 32'd40, "GPS pulse with the armed label in PTP mode");
+    wr(RegIrqStatus, 32'hffff);
+    send_pulse_from(1'b0, 32'd41);
+    expect_ignored(view, 32'd41, "GPS pulse past the armed label in PTP mode");
+    wr(RegIrqStatus, 32'hffff);
+    send_pulse_from(1'b1, 32'd40);
+    model_apply(1'b0, 3'd0, 1'b0, 9'd31, 10'd1000, 32'd40);
+    expect_taken(view, "generator pulse with the armed label in PTP mode");
+
+    // a generator pulse in GPS mode
+    wr(RegTimeSource, 32'h0);
+    write_shadow(1'b0, 3'd0, 1'b0, 9'd32, 10'd1000);
+    arm(32'd50);
+    apply_view(view);
+    send_pulse_from(1'b1, 32'd50);
+    expect_ignored(view, 32'd50, "generator pulse with the armed label in GPS mode");
+    wr(RegIrqStatus, 32'hffff);
+    send_pulse_from(1'b1, 32'd51);
+    expect_ignored(view, 32'd51, "generator pulse past the armed label in GPS mode");
+    wr(RegIrqStatus, 32'hffff);
+    send_pulse_from(1'b0, 32'd50);
+    model_apply(1'b0, 3'd0, 1'b0, 9'd32, 10'd1000, 32'd50);
+    expect_taken(view, "GPS pulse with the armed label in GPS mode");
+
+    // LOCKED is taken only from a generator pulse
+    wr(RegTimeSource, 32'h1);
+    send_pulse_from(1'b0, 32'd60, 1'b1);
+    rd(RegTimeStatus, time_status);
+    check(!time_status[2], $sformatf("TIME_STATUS %08h: LOCKED from a GPS pulse", time_status));
+    send_pulse_from(1'b1, 32'd61, 1'b1);
+    rd(RegTimeStatus, time_status);
+    check(time_status[2], $sformatf(
+          "TIME_STATUS %08h: no LOCKED from a synchronized generator pulse", time_status));
+    send_pulse_from(1'b0, 32'd62, 1'b0);
+    rd(RegTimeStatus, time_status);
+    check(time_status[2], $sformatf("TIME_STATUS %08h: LOCKED cleared by a GPS pulse", time_status
+          ));
+    send_pulse_from(1'b1, 32'd63, 1'b0);
+    rd(RegTimeStatus, time_status);
+    check(!time_status[2], $sformatf(
+          "TIME_STATUS %08h: LOCKED kept at an unsynchronized generator pulse", time_status));
+
+    // pulses on their way at a TIME_SOURCE write keep the old source in the access cycle and the
+    // two cycles after it
+    for (int offset = 0; offset < 4; offset++) begin
+      bit source;
+      wr(RegTimeSource, 32'h0);
+      idle(3);
+      fork
+        wr(RegTimeSource, 32'h1);
+        begin
+          idle(offset);
+          show_ptp_pulse(32'd70 + 32'(offset), 1'b1, 32'd70 + 32'(offset), 10'd1000, 1'b0, 1'b1,
+                         cycle + 64'd1 - 64'(PtpPulseDelay));
+          idle(1);
+          source = pulse_ptp;
+          send_pulse(32'd70 + 32'(offset));
+        end
+      join
+      check(source == (offset == 3), $sformatf(
+            "time base model: source %0d of the pulse %0d cycles after the access cycle",
+            source,
+            offset
+            ));
+      rd(RegTimeStatus, time_status);
+      check(time_status[2] == (offset == 3), $sformatf(
+            "TIME_STATUS %08h after a synchronized pulse %0d cycles after the TIME_SOURCE access",
+            time_status,
+            offset
+            ));
+    end
+
+    // an apply armed right behind the TIME_SOURCE write meets a pulse of the old source in its
+    // access cycle, in both directions
+    for (int direction = 0; direction < 2; direction++) begin
+      logic [31:0] label;
+      bit source;
+      string what;
+      label = 32'd80 + 32'(direction * 10);
+      wr(RegTimeSource, 32'(direction));
+      write_shadow(1'b0, 3'd0, 1'b0, 9'(33 + direction), 10'd1000);
+      wr(RegApplyLabel, label);
+      wr(RegIrqStatus, 32'hffff);
+      idle(3);
+      apply_view(view);
+      fork
+        begin
+          wr(RegTimeSource, 32'(!direction));
+          wr(RegCtrl, 32'h1);
+        end
+        begin
+          idle(2);
+          show_ptp_pulse(label, 1'b1, label, 10'd1000, 1'b0, 1'b0,
+                         cycle + 64'd1 - 64'(PtpPulseDelay));
+          idle(1);
+          #0.1 check(psel && penable && pready && paddr == RegCtrl, "pulse outside the arm");
+          source = pulse_ptp;
+          send_pulse(label);
+        end
+      join
+      check(source == 1'(direction), $sformatf("time base model: source %0d", source));
+      view.ctrl = 32'h1;
+      view.status[StatusArmed] = 1'b1;
+      what = $sformatf("pulse of the old source (%0d) two cycles after the write", direction);
+      expect_ignored(view, label, what);
+      wr(RegIrqStatus, 32'hffff);
+      send_pulse(label);
+      model_apply(1'b0, 3'd0, 1'b0, 9'(33 + direction), 10'd1000, label);
+      expect_taken(view, $sformatf("pulse of the new source (%0d)", !direction));
+    end
   endtask
 
   initial begin
@@ -3472,6 +3937,8 @@ module tb_btm_regs;
       "ptp_events": test_ptp_events();
       "ptp_status": test_ptp_status();
       "ptp_apply": test_ptp_apply();
+      "ptp_stale": test_ptp_stale();
+      "ptp_source": test_ptp_source();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     idle(4);

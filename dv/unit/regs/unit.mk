@@ -20,6 +20,8 @@ regs_ptp_capture_CYCLES := 1200
 regs_ptp_events_CYCLES := 500
 regs_ptp_status_CYCLES := 1200
 regs_ptp_apply_CYCLES := 1000
+regs_ptp_stale_CYCLES := 1400
+regs_ptp_source_CYCLES := 1000
 
 REGS_SRC := rtl/btm_pkg.sv rtl/btm_ptp_pkg.sv rtl/btm_pair_pkg.sv rtl/btm_regs_pkg.sv rtl/btm_ram_core.sv rtl/btm_ram_1r1w.sv \
 	rtl/btm_regs_crc.sv rtl/btm_regs_decode.sv rtl/btm_regs_apb.sv rtl/btm_regs_counter.sv rtl/btm_regs_events.sv rtl/btm_regs_apply.sv \
@@ -29,7 +31,7 @@ REGS_SRC := rtl/btm_pkg.sv rtl/btm_ptp_pkg.sv rtl/btm_pair_pkg.sv rtl/btm_regs_p
 
 REGS_TESTS := reset_values apb_protocol apb_random pslverr coef apply irq reset_traffic servo \
 	group_delay prototype stop_bank time ptp_access ptp_refused ptp_time ptp_capture ptp_events \
-	ptp_status ptp_apply
+	ptp_status ptp_apply ptp_stale ptp_source
 
 # Verilator inlines the bench's tasks into one coroutine of about 15 MB of C++, which takes gcc
 # minutes at -O1 and a minute at -O0; the runs are short, so the bench is compiled at -O0

@@ -153,6 +153,7 @@ module tb_btm_timebase #(
   logic [31:0] mod_period;
   logic pulse_valid;
   pulse_t pulse;
+  logic pulse_ptp;
   logic glitch;
   logic missed;
   logic holdover;
@@ -183,6 +184,7 @@ module tb_btm_timebase #(
       .mod_period_o      (mod_period),
       .pulse_valid_o     (pulse_valid),
       .pulse_o           (pulse),
+      .pulse_ptp_o       (pulse_ptp),
       .glitch_o          (glitch),
       .missed_o          (missed),
       .holdover_o        (holdover),
@@ -387,7 +389,7 @@ module tb_btm_timebase #(
           fail("counters not at their reset values during reset");
         if (pulse_valid !== 1'b0 || glitch !== 1'b0 || missed !== 1'b0 ||
             holdover_enter !== 1'b0 || tracking !== 1'b0 || holdover !== 1'b0 || pulse !== '0 ||
-            ctx_valid !== 1'b0 || lock_lost !== 1'b0 || step !== 1'b0)
+            pulse_ptp !== 1'b0 || ctx_valid !== 1'b0 || lock_lost !== 1'b0 || step !== 1'b0)
           fail("outputs not at their reset values during reset");
         cycle_prev = cycle;
       end else begin
@@ -456,6 +458,9 @@ module tb_btm_timebase #(
                e.predicted,
                e.label
                ));
+
+        // the time source is held at GPS, so every pulse is a GPS pulse
+        if (pulse_valid === 1'b1 && pulse_ptp !== 1'b0) fail("pulse_ptp_o set in GPS mode");
 
         // spacing against the last context, once the servo has had time to finish its event
         if (pulse_valid === 1'b1 && contexts.size() > 0 && ev_edge.size() > 0 &&

@@ -67,6 +67,7 @@ module tb_btm_timebase_ptp;
   logic [31:0] mod_period;
   logic pulse_valid;
   pulse_t pulse;
+  logic pulse_ptp;
   logic glitch;
   logic missed;
   logic holdover;
@@ -130,6 +131,7 @@ module tb_btm_timebase_ptp;
       .mod_period_o      (mod_period),
       .pulse_valid_o     (pulse_valid),
       .pulse_o           (pulse),
+      .pulse_ptp_o       (pulse_ptp),
       .glitch_o          (glitch),
       .missed_o          (missed),
       .holdover_o        (holdover),
@@ -251,6 +253,14 @@ module tb_btm_timebase_ptp;
   int mixed_losses = 0;
   int max_push = 0;
   int max_pulse_latency = 0;
+
+  // time source of the cycle before and the one before that, and a change timed at a generator pulse
+  bit source_seen_q = 0;
+  bit source_expect = 0;
+  bit source_drop_armed = 0;
+  int source_drop_lag = 0;
+  longint source_drop_cycle = -1;
+  int old_source_pulses = 0;
   real set_residual_peak = 0.0;
   int sets = 0;
   int step_first_tick[$];
@@ -346,6 +356,8 @@ module tb_btm_timebase_ptp;
     bit [31:0] restrobe_value;
 
     sim_cycle = longint'(cycle);
+    source_expect = source_seen_q;
+    source_seen_q = time_source;
     cycles_run++;
     if (budget > 0 && cycles_run > budget) begin
       $display("RESULT %s watchdog: cycle budget %0d exceeded", test_name, budget);
@@ -435,6 +447,7 @@ module tb_btm_timebase_ptp;
       fail($sformatf("cycle_o %0d, model cycle %0d", sim_cycle, model.c - 1));
     check_model_outputs();
     check_dut_outputs();
+    if (sim_cycle == source_drop_cycle) time_source = 1'b0;
   endtask
 
   // the model's crossings and events of this cycle
@@ -522,6 +535,10 @@ module tb_btm_timebase_ptp;
     // generator pulses against the model, and the time base's own pulse
     if (ptp_pulse_valid === 1'b1) begin
       ptp_model_pulse_t e;
+      if (source_drop_armed) begin
+        source_drop_cycle = sim_cycle + source_drop_lag;
+        source_drop_armed = 0;
+      end
       dut_pulses.push_back(ptp_pulse);
       dut_pulse_cycles.push_back(sim_cycle);
       if (model_pulses.size() == 0) fail("generator pulse with no crossing in the model");
@@ -559,6 +576,9 @@ module tb_btm_timebase_ptp;
       end
     end
     if (pulse_valid === 1'b1) begin
+      if (pulse_ptp !== source_expect)
+        fail($sformatf("pulse_ptp_o %b, time source two cycles before %b", pulse_ptp, source_expect));
+      if (source_drop_cycle >= 0 && sim_cycle >= source_drop_cycle) old_source_pulses++;
       if (dut_pulses.size() == 0 || dut_pulse_cycles[$] != sim_cycle - 1)
         fail("time base pulse_valid_o not in the cycle after ptp_pulse_valid_i");
       else if (pulse.label !== dut_pulses[$].label || pulse.timestamp !== dut_pulses[$].timestamp ||

@@ -142,6 +142,47 @@
              StepSpan, BankLength);
   endtask
 
+  // time_source_i back to GPS in the cycle of a generator pulse and in the cycle after it. The time
+  // base took the pulse on the old source, so it still reaches pulse_valid_o as a generator pulse and
+  // gives its context.
+  task automatic test_source();
+    int lags[2] = '{0, 1};
+    foreach (lags[i]) begin
+      longint crossing_at;
+      longint waited;
+      source_drop_cycle = -1;
+      old_source_pulses = 0;
+      start(30.0, 0.0, 0.0, 13 + i);
+      run_interval(no_actions);
+      crossing_at = next_crossing();
+      skip_to(crossing_at - PreCycles);
+      source_drop_lag = lags[i];
+      source_drop_armed = 1;
+      waited = 0;
+      while ((source_drop_cycle < 0 || contexts.size() < 2) &&
+             waited < SetSearch * 400 + PreCycles + PostCycles) begin
+        advance();
+        host_service();
+        waited++;
+      end
+      source_drop_armed = 0;
+      run_cycles(200);
+      if (source_drop_cycle < 0) fail("no generator pulse after the first interval");
+      if (time_source !== 1'b0) fail("time source not changed");
+      if (old_source_pulses != 1)
+        fail($sformatf(
+             "%0d pulses after the change in lag %0d, expected the one on its way",
+             old_source_pulses,
+             lags[i]
+             ));
+      if (contexts.size() != 2)
+        fail($sformatf(
+             "%0d contexts with the change in lag %0d, expected 2", contexts.size(), lags[i]));
+      $display("RESULT %s source changed %0d cycles after the generator pulse: %0d pulse shown with pulse_ptp_o set, %0d contexts",
+               test_name, lags[i], old_source_pulses, contexts.size());
+    end
+  endtask
+
   task automatic run_test();
     int intervals = 60;
     void'($value$plusargs("intervals=%d", intervals));
@@ -149,6 +190,7 @@
       "ppm": test_ppm(intervals);
       "addend": test_addend();
       "step": test_steps();
+      "source": test_source();
       default: fail($sformatf("no test %s", test_name));
     endcase
   endtask

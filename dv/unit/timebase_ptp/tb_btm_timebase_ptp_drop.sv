@@ -39,6 +39,7 @@ module tb_btm_timebase_ptp_drop;
   logic [31:0] mod_period;
   logic pulse_valid;
   pulse_t pulse;
+  logic pulse_ptp;
   logic glitch;
   logic missed;
   logic holdover;
@@ -102,6 +103,7 @@ module tb_btm_timebase_ptp_drop;
       .mod_period_o      (mod_period),
       .pulse_valid_o     (pulse_valid),
       .pulse_o           (pulse),
+      .pulse_ptp_o       (pulse_ptp),
       .glitch_o          (glitch),
       .missed_o          (missed),
       .holdover_o        (holdover),
@@ -142,6 +144,7 @@ module tb_btm_timebase_ptp_drop;
         else if (pulse.label !== generator_labels[$])
           fail($sformatf(
                "time base pulse label %0d, generator %0d", pulse.label, generator_labels[$]));
+        if (pulse_ptp !== 1'b1) fail("generator pulse shown without pulse_ptp_o");
         shown_labels.push_back(pulse.label);
         shown_cycles.push_back(sim_cycle);
         shown_count++;

@@ -17,6 +17,7 @@ endef
 $(eval $(call timebase_ptp_test,ppm,16000000,+seed=1 +intervals=60 +lose_every=11))
 $(eval $(call timebase_ptp_test,addend,6000000,))
 $(eval $(call timebase_ptp_test,step,7000000,))
+$(eval $(call timebase_ptp_test,source,1000000,))
 
 # generator pulses brought close by sets while the data path is stopped, one of three dropped by the
 # servo's inbox each round: the pulses shown to the registers against the contexts pushed
