@@ -420,8 +420,8 @@ would hang, and Medium where a target or a budget would be missed.
        started on the time scale before the set, the grid jumped by the set inside a running interval,
        and the next pulse could be dropped while running.
      - High
-     - PTP_COMMAND.SET is refused while an apply is armed, as TIME_SOURCE already was, so no start
-       meets a set on its way (interface.rst, PTP registers).
+     - PTP_COMMAND.SET is refused while an apply is armed, as TIME_SOURCE already was (interface.rst,
+       PTP registers). The pulses still on their way after an accepted set are covered by R32.
      - ``regs_ptp_refused`` (a set refused while armed, accepted after the cancel, and a set refused in
        the cycle of a start's pulse), the checker's ``a_ptp_set_stopped`` and
        ``c_ptp_command_refused_armed``.
@@ -451,7 +451,10 @@ would hang, and Medium where a target or a budget would be missed.
        (interface.rst, PTP registers and Where requests meet).
      - ``top_ptp_stale`` (the set in the crossing cycle of the armed label's pulse and one and two
        cycles after it) and ``top_ptp_source_pulse`` (both directions of a source change), which both
-       fail on the earlier design, ``regs_ptp_stale``, ``regs_ptp_source``, CHECKERS.
+       fail on the earlier design, ``regs_ptp_stale``, ``regs_ptp_source``, ``timebase_ptp_source``,
+       the checkers' ``a_ignored_pulse_no_apply``, ``a_locked_other_source``,
+       ``pulse_ptp_from_source`` and ``regs_ptp_pulse_held``, the register proof's ``stale_rule``,
+       mutant rows 77 to 79.
 
 IEEE 1588 time input
 --------------------

@@ -140,11 +140,27 @@ reciprocal of its zero addend in the first cycle after reset, so every bench wit
 The PTP changes moved the lines of rows 26, 30, 32, 33, 34, 51, 52, 53, 55, 62 and 66 without changing
 their text, and ``locate`` set them to the new lines.
 
-The table holds 73 rows, and rows 20 and 61 are waived as equivalent. The last run of the whole table,
-given in ``verification.rst`` (CI time), killed every row but the three waived ones. Row 67 and the
-eight rows of the seventh draw, each run alone (``scripts/btm_mutants.py run --ids``), are killed, so
-71 rows are killed. The whole
-table has not been run since row 64 was replaced.
+An eighth draw added rows 77 to 79 for the register unit's rule on stale generator pulses and pulses
+of the other source, from the lines changed since the table of the seventh draw (``draw --since``
+that revision, seed ``batumi``, the script's default) with a share of three from the register unit. The
+time base's one changed line, the new source output, has no operator of the list. Row 77 turns the stamp
+comparison from ``<`` into ``<=``, so a pulse stamped in the set's strobe cycle counts as stale. The
+generator never stamps a pulse in that cycle, but the interface document defines the unit's rule there,
+and ``regs_ptp_stale`` sends such a pulse. Row 79 sets the reset value of the stale flag, which the next
+cycle overwrites before any pulse can count, so the register checker asserts the flag clear in reset
+(``a_ptp_stale_reset``), as the servo and token generator checkers do for rows 32 and 35. Each row was
+run alone before the next CI run.
+
+===  ========  ==========================  ========================================  =====================  ====
+Row  Unit      File                        Fault                                     Killed by              Run
+===  ========  ==========================  ========================================  =====================  ====
+77   regs      ``btm_regs_ptp.sv``         pulse stamped in the strobe cycle stale   ``regs_ptp_stale``     1 s
+78   regs      ``btm_regs_ptp.sv``         source comparison inverted                ``regs_ptp_stale``     1 s
+79   regs      ``btm_regs_ptp.sv``         stale flag set in reset                   ``regs_ptp_stale``     1 s
+===  ========  ==========================  ========================================  =====================  ====
+
+The table holds 76 rows, and rows 20 and 61 are waived as equivalent. The last run of the whole table,
+given in ``verification.rst`` (CI time), killed every row but the waived ones.
 
 Running
 -------

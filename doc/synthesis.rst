@@ -425,7 +425,7 @@ Unit               Size    Cells   Hold buffers    Macros  Setup   Setup   Hold 
 =================  ======  ======  ==============  ======  ======  ======  ======  ======  ======  =========  =======  ======
 ``btm_local_cfg``  full    471     0 (0, 0)        0       1269.8  1503.3  47.7    31.9    0       2.6 min    1.2 GB   met
 ``btm_token_gen``  full    44,400  1,324 (543, 3)  6       681.6   1216.1  86.5    27.2    0       71.5 min   9.1 GB   met
-``btm_timebase``   full    30,043  391 (380, 1)    0       34.6    71.8    34.9    21.1    0       65.9 min   7.8 GB   met
+``btm_timebase``   full    29,964  311 (296, 2)    0       35.0    67.5    36.1    21.5    0       120.6 min  7.5 GB   met
 ``btm_ptp``        full    39,974  44 (26, 1)      0       40.0    70.5    32.3    24.5    0       40.8 min   9.0 GB   met
 ``btm_framer``     full    5,183   152 (5, 3)      4       769.2   874.1   74.1    26.7    0       18.2 min   4.4 GB   met
 ``btm_sinc``       full    10,543  13 (6, 1)       1       534.5   771.6   68.8    18.7    0       18.6 min   3.3 GB   met
@@ -436,17 +436,19 @@ Unit               Size    Cells   Hold buffers    Macros  Setup   Setup   Hold 
 ``btm_modif``      C = 8   16,783  1 (1, 1)        0       7.4     86.1    44.4    25.2    0       35.6 min   4.3 GB   met
 ``btm_resampler``  C = 16  48,853  258 (199, 1)    8       236.6   749.9   50.5    5.9     0       49.1 min   14.1 GB  met
 ``btm_halfband``   S = 64  43,678  4,142 (65, 6)   13      525.3   1150.6  38.1    11.0    0       108.3 min  17.1 GB  met
-``btm_regs``       full    48,440  86 (85, 1)      0       90.2    798.8   39.9    28.4    0       108.7 min  11.7 GB  met
+``btm_regs``       full    49,464  98 (98, 1)      0       75.3    823.0   44.6    27.7    0       102.4 min  12.3 GB  met
 =================  ======  ======  ==============  ======  ======  ======  ======  ======  ======  =========  =======  ======
 
-The register unit's run
-continued from the global route of ``make pnr-grt UNIT=btm_regs`` on the same RTL and constraints, so
-its wall time adds up the stage logs of both.
+The register unit and the time base were laid out again when the register unit's rule on stale
+generator pulses and pulses of the other source changed both, and the other twelve rows are of RTL that
+this change left alone. The register unit's detailed routing was ended by the host's out-of-memory
+handler beside the time base's router and a compiler and was run again from its global route, and its
+row adds up the stage logs of the finished runs.
 
 The layouts ran with ``make pnr UNIT=<unit>`` and ``JOBS`` of 2 to 6, up to three at once on six cores
 of an 8-core host with 24 GB of memory, beside simulations. The wall times are therefore those of a
 shared host. They include the time a detailed router was paused for memory: 31 minutes for the final
-filter and about 20 for the time base. The pair's row adds up the stage logs of two runs of its
+filter. The pair's row adds up the stage logs of two runs of its
 detailed routing, the first of which the host's out-of-memory handler ended. The halfband's and the
 resampler's detailed routing ran alone with ``JOBS`` of 5 and 6 from their global routes, after
 earlier runs of it beside other routers had been stopped, and their rows add up the stage logs of the
@@ -472,7 +474,7 @@ Timing ports
 
 The worst setup paths of ``btm_ptp`` and ``btm_timebase`` at WC are the windows of ``ptp_event_i`` and
 ``timepulse_i``. Taken from the slacks of the window checks at both corners, the layouts hold
-``ptp_event_i`` to -16 to +63 ps and ``timepulse_i`` to -13 to +65 ps after the reference flop's clock,
+``ptp_event_i`` to -16 to +63 ps and ``timepulse_i`` to -12 to +65 ps after the reference flop's clock,
 inside the -50 to +100 ps of the constraints.
 
 Modulator clock window

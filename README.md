@@ -39,7 +39,8 @@ not laid out (see Layout). The known issues are listed below.
 Since release 1.0 the IEEE 1588 time input has been added (specification, review, model, RTL, unit,
 time-base and top-level tests, proofs of its capture FIFO and pending adjustments, mutants). The time
 base now withholds from the register unit a PTP pulse that the servo drops, a PTP set is refused while
-an apply is armed, the pair estimator's readout returns the start values during its clearing sweep,
+an apply is armed, the register unit's apply logic ignores a generator pulse stamped before the latest
+set and a pulse of the old source after a source change, the pair estimator's readout returns the start values during its clearing sweep,
 the modulator clocks leave their flops' inverting outputs directly, and the constraints give the
 timing ports windows and every port a drive and a load. On the present RTL and constraints every unit
 met every goal of `make pnr` (see Layout), `make gate`, `make gate-init0` and `make gate-init1` passed, and
@@ -227,7 +228,7 @@ includes the time a router was paused for memory.
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `btm_local_cfg` | full | 471 | 0 (0, 0) | 0 | 1269.8 | 1503.3 | 47.7 | 31.9 | 0 | 2.6 min | 1.2 GB | met |
 | `btm_token_gen` | full | 44,400 | 1,324 (543, 3) | 6 | 681.6 | 1216.1 | 86.5 | 27.2 | 0 | 71.5 min | 9.1 GB | met on the second attempt |
-| `btm_timebase` (with servo) | full | 30,043 | 391 (380, 1) | 0 | 34.6 | 71.8 | 34.9 | 21.1 | 0 | 65.9 min | 7.8 GB | met |
+| `btm_timebase` (with servo) | full | 29,964 | 311 (296, 2) | 0 | 35.0 | 67.5 | 36.1 | 21.5 | 0 | 120.6 min | 7.5 GB | met |
 | `btm_ptp` | full | 39,974 | 44 (26, 1) | 0 | 40.0 | 70.5 | 32.3 | 24.5 | 0 | 40.8 min | 9.0 GB | met |
 | `btm_framer` | full | 5,183 | 152 (5, 3) | 4 | 769.2 | 874.1 | 74.1 | 26.7 | 0 | 18.2 min | 4.4 GB | met |
 | `btm_sinc` | full | 10,543 | 13 (6, 1) | 1 | 534.5 | 771.6 | 68.8 | 18.7 | 0 | 18.6 min | 3.3 GB | met |
@@ -238,10 +239,10 @@ includes the time a router was paused for memory.
 | `btm_modif` | NumChannels 8 | 16,783 | 1 (1, 1) | 0 | 7.4 | 86.1 | 44.4 | 25.2 | 0 | 35.6 min | 4.3 GB | met on the second attempt |
 | `btm_resampler` | NumChannels 16 | 48,853 | 258 (199, 1) | 8 | 236.6 | 749.9 | 50.5 | 5.9 | 0 | 49.1 min | 14.1 GB | met |
 | `btm_halfband` | NumStreams 64 | 43,678 | 4,142 (65, 6) | 13 | 525.3 | 1150.6 | 38.1 | 11.0 | 0 | 108.3 min | 17.1 GB | met |
-| `btm_regs` | full | 48,440 | 86 (85, 1) | 0 | 90.2 | 798.8 | 39.9 | 28.4 | 0 | 108.7 min | 11.7 GB | met |
+| `btm_regs` | full | 49,464 | 98 (98, 1) | 0 | 75.3 | 823.0 | 44.6 | 27.7 | 0 | 102.4 min | 12.3 GB | met |
 
 The worst setup paths of `btm_timebase`, `btm_ptp` and `btm_modif` at WC are their port windows. From
-the window checks at both corners, the layouts hold `timepulse_i` to -13 to +65 ps and `ptp_event_i`
+the window checks at both corners, the layouts hold `timepulse_i` to -12 to +65 ps and `ptp_event_i`
 to -16 to +63 ps (both against -50 to +100 ps), and the modulator clocks to 60.0 to 142.6 ps (against
 0 to 150 ps) after the clock at the reference flop. The budgets use the constraints' windows.
 
@@ -250,9 +251,10 @@ library's only asynchronously reset flop has no true output and an inverter stoo
 port buffer. The clock is now held inverted in the flop, so the port leaves its QN directly. The first
 layout of `btm_token_gen` missed hold at BC by 2.9 ps on four context inputs that reach the write data
 of its FIFO macros without a register, so its hold repair keeps a margin of 50 ps instead of 25 ps
-(`syn/config.mk`). The register unit's run continued from the global route of
-`make pnr-grt UNIT=btm_regs` on the same RTL and constraints. The final filter's router was paused for
-31 minutes and the time base's for about 20, and the pair's row adds up the stage logs of two runs of
+(`syn/config.mk`). `btm_regs` and `btm_timebase` were laid out again after the register unit's rule
+on stale generator pulses changed both. The other rows are of RTL that this change left alone. The
+register unit's detailed routing was ended by the host's out-of-memory handler once and run again from
+its global route. The final filter's router was paused for 31 minutes, and the pair's row adds up the stage logs of two runs of
 its detailed routing, the first of which the host's out-of-memory handler ended.
 The halfband's and the resampler's detailed routing ran alone with `JOBS` of 5 and 6 from their global
 routes, after earlier runs of it beside other routers had been stopped, and their rows add up the stage
