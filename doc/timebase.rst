@@ -425,7 +425,9 @@ The servo's loop is bypassed. A generator pulse enters the servo's inbox like a 
 crossing position t with the ALU, the reciprocal R with the restoring divider when the addend has changed,
 then v, pc and the position, and it pushes the context within the 2,000-cycle bound. Generator pulses
 are at least P / 2 apart, a step included, unless a set moves the clock, and sets are accepted only while
-the data path is stopped and no apply is armed. Sets in quick succession can bring pulses as close as 100 ns. When three pulses
+the data path is stopped and no apply is armed. The registers' apply logic ignores a generator pulse
+stamped before the latest set, so no start takes effect at a pulse still on its way at a set, and the
+data path is still stopped when the pulses that a set brings close arrive. Sets in quick succession can bring pulses as close as 100 ns. When three pulses
 fall within the time the servo takes for one context, the third arrives while the inbox still holds the
 second and is dropped. The inbox decides in the cycle of the
 registered strobe, and ``pulse_valid_o`` is that strobe gated with the inbox's decision, so a dropped

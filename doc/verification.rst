@@ -2303,7 +2303,10 @@ lock, and PTP mode. All passed, every record was equal to the model's, and every
 in the earlier runs to the last printed digit (the tables above, and `PTP top-level tests`_ for the
 ``top_ptp_*`` runs). From ``top_holdover_late`` on, the testbench also checked every rise of both
 modulator clocks against its phase offset (26,000 to 134,000 of each in a run) and found none out of
-place.
+place. The register unit's rule on stale generator pulses and pulses of the other source came after
+these runs, and the six ``top_ptp_*`` runs of the table were run again on the RTL with it (``make
+long-NAME``, two at a time on two cores). All six passed with the same cycles, records and figures to
+the last printed digit.
 
 ======================  ======  =========  ========  ============================================================
 Run                     Result  Processor  Cycles    Figures on the present RTL
@@ -2599,10 +2602,9 @@ compiler after eight minutes and was dropped.
 Results
 ^^^^^^^
 
-``make gate``, ``make gate-init0`` and ``make gate-init1`` passed on the present RTL, with the PTP unit
-and the modulator clocks taken from the QN outputs of their flops. They were run one after the other
-with ``GATE_FROM`` on the netlist that ``gate_synth.tcl`` had made of this RTL, on two cores of a host
-shared with layouts. ``make gate-rtl`` passed on the same RTL. In every run every read, wait state and
+``make gate``, ``make gate-init0``, ``make gate-init1`` and ``make gate-rtl`` passed on the present RTL,
+with the register unit's rule on stale generator pulses. They were run one after the other, the first
+with the synthesis by ``gate_synth.tcl``, on four cores of a host shared with CI and simulations. In every run every read, wait state and
 ``pslverr`` matched, the reset pulse of stream 0 was high for 400 cycles, and from the first cycle after
 ``rst_n`` fell every control output was known in every cycle to the end of the run. Before the reset
 the nine control outputs were X in the run from X and 0 in the run from 0. In the run from 1 they were
@@ -2618,22 +2620,18 @@ was not repeated on the present RTL.
 =====================================  =======================================================
 Quantity                               Result
 =====================================  =======================================================
-Netlist                                324,821 cells (324,810 standard cells and 11 macros),
-                                       56,377 flops: 46,396 ``DFFHQx4`` without reset and 9,981
-                                       ``DFFASRHQNx1``, 9,669 of them reset and 312 set
-                                       asynchronously
-Synthesis by ``gate_synth.tcl``        384 s wall, 250 s processor time, 1.3 GB peak
+Netlist                                325,709 cells (325,698 standard cells and 11 macros),
+                                       56,442 flops: 46,396 ``DFFHQx4`` without reset and 10,046
+                                       ``DFFASRHQNx1`` with an asynchronous reset or set
+Synthesis by ``gate_synth.tcl``        304 s wall
 Cycles simulated                       1,749 in each run (1,743 of them with the control outputs
                                        checked)
 Transfers                              281 reads and 129 writes
-``make gate`` on an existing netlist   454 s wall (compiler 39 s, simulation 415 s), 308 s
-                                       processor time, 3.6 GB peak
-``make gate-init0``                    137 s wall (compiler 36 s, simulation 101 s), 94 s
-                                       processor time, 3.2 GB peak
-``make gate-init1``                    92 s wall (compiler 24 s, simulation 68 s), 92 s processor
-                                       time, 3.2 GB peak
-``make gate-rtl``                      156 s wall, most of it the Verilator build, 13,344 cycles
-                                       with ``+dac``, 285 reads and 131 writes
+``make gate`` after the synthesis      403 s wall (compiler and simulation)
+``make gate-init0``                    122 s wall
+``make gate-init1``                    124 s wall
+``make gate-rtl``                      13,344 cycles with ``+dac``, 285 reads and 131 writes (its
+                                       wall time was not taken)
 ``make gate GATE_FROM=`` flow netlist  7.2 minutes wall, 224 s processor time, 2.9 GB peak
 (earlier RTL)                          (Icarus compiler)
 Synthesis by the flow (earlier RTL)    24.1 minutes wall, 669 s processor time, 1.0 GB

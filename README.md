@@ -40,12 +40,14 @@ Since release 1.0 the IEEE 1588 time input has been added (specification, review
 time-base and top-level tests, proofs of its capture FIFO and pending adjustments, mutants). The time
 base now withholds from the register unit a PTP pulse that the servo drops, a PTP set is refused while
 an apply is armed, the register unit's apply logic ignores a generator pulse stamped before the latest
-set and a pulse of the old source after a source change, the pair estimator's readout returns the start values during its clearing sweep,
-the modulator clocks leave their flops' inverting outputs directly, and the constraints give the
-timing ports windows and every port a drive and a load. On the present RTL and constraints every unit
-met every goal of `make pnr` (see Layout), `make gate`, `make gate-init0` and `make gate-init1` passed, and
-fourteen runs of the long tier passed. Release 1.1 is not stated yet, because the rest of the long
-tier and the full-size `make synth` have not been run on the present RTL (Known issues).
+set and a pulse of the old source after a source change, the pair estimator's readout returns the start
+values during its clearing sweep, the modulator clocks leave their flops' inverting outputs directly,
+and the constraints give the timing ports windows and every port a drive and a load. On the present RTL
+and constraints every unit met every goal of `make pnr` (see Layout) and `make gate`, `make gate-init0`
+and `make gate-init1` passed. Fourteen runs of the long tier passed on the RTL just before the register
+unit's rule on stale pulses, and the six PTP runs among them again on the present RTL. Release 1.1 is
+not stated yet, because the rest of the long tier and the full-size `make synth` have not been run on
+the present RTL (Known issues).
 
 ## Features
 
@@ -269,8 +271,10 @@ host gives one layout (`doc/synthesis.rst`, Reduced sizes).
 Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason.
 
 - Release 1.1 is not stated, because its closure is not complete. On the present RTL the fast tier,
-  `make gate` and fourteen runs of the long tier passed (`doc/verification.rst`, Long tier on the final
-  design), and the multi-channel timing runs and the servo's seeds ran on the RTL with the time input.
+  `make gate` and the six PTP runs of the long tier passed, and eight more long-tier runs passed on the
+  RTL just before the register unit's rule on stale pulses, which acts only on applies in PTP mode and
+  at a source change (`doc/verification.rst`, Long tier on the final design). The multi-channel timing
+  runs and the servo's seeds ran on the RTL with the time input.
   The rest of the long tier and the full-size `make synth` have not been run on the present RTL.
 - The capture stamps miss the +/-1.25 ns bound at the chip's port. Half a cycle at +500 ppm is
   1.2213 ns, and the path from `ptp_event_i` to its synchronizer's first flop adds its window, which
@@ -406,7 +410,7 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
     up to three each, with a hold margin of 50 ps in its repair (Layout).
 - The gate-level runs in Icarus from X (`make gate`), and from every flop and RAM word at 0 and at 1
   (`make gate-init0`, `make gate-init1`), passed on a synthesized, unplaced netlist of NumChannels 1,
-  NumModulators 1 and MaxTaps 64 of the present RTL (324,821 cells with 11 macros). Each run is 1,749
+  NumModulators 1 and MaxTaps 64 of the present RTL (325,709 cells with 11 macros). Each run is 1,749
   cycles of zero-delay simulation with register reads checked against the specification, the PTP
   registers among them, and every control output was known from the first cycle after `rst_n` falls.
   The netlist comes from a Yosys script with the flow's settings and an untimed ABC mapping. The flow's
