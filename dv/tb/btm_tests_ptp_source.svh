@@ -28,43 +28,19 @@ task automatic source_write_pair(input longint access, input bit [11:0] first_ad
                                  input bit [31:0] first_data, input bit [11:0] second_addr,
                                  input bit [31:0] second_data, output longint first_access,
                                  output longint second_access);
-  bit first_error, second_error;
+  int unsigned errors;
   while (host.busy) @(posedge clk);
-  host.busy = 1;
   @(posedge clk);
   if (longint'(cycle_now()) > access - 1)
     $fatal(1, "write pair for access cycle %0d started in cycle %0d", access, cycle_now());
   while (longint'(cycle_now()) < access - 1) @(posedge clk);
-
-  @(negedge clk);
-  apb.psel = 1'b1;
-  apb.penable = 1'b0;
-  apb.pwrite = 1'b1;
-  apb.paddr = first_addr;
-  apb.pwdata = first_data;
-  apb.pstrb = 4'hf;
-  apb.pprot = 3'b000;
-  @(negedge clk);
-  apb.penable = 1'b1;
-  host.wait_ready(first_addr, 4);
-  first_access = longint'(cycle_now()) - 1;
-  first_error = apb.pslverr;
-
-  @(negedge clk);
-  apb.penable = 1'b0;
-  apb.paddr = second_addr;
-  apb.pwdata = second_data;
-  @(negedge clk);
-  apb.penable = 1'b1;
-  host.wait_ready(second_addr, 4);
-  second_access = longint'(cycle_now()) - 1;
-  second_error = apb.pslverr;
-  @(negedge clk);
-  host.idle();
-
-  if (first_error || second_error)
-    $fatal(1, "writes %03h = %08h and %03h = %08h back to back: pslverr %0d and %0d", first_addr,
-           first_data, second_addr, second_data, first_error, second_error);
+  errors = host.errors;
+  host.write_pair(first_addr, first_data, second_addr, second_data, 4);
+  first_access  = ptp_write_access[first_addr];
+  second_access = ptp_write_access[second_addr];
+  if (host.errors != errors)
+    $fatal(1, "writes %03h = %08h and %03h = %08h back to back: pslverr", first_addr, first_data,
+           second_addr, second_data);
   if (first_access != access || second_access != access + 2)
     $fatal(1, "write pair in access cycles %0d and %0d, placed at %0d and %0d", first_access,
            second_access, access, access + 2);

@@ -3756,6 +3756,33 @@ module tb_btm_regs;
     expect_taken(view, "start after the set");
   endtask
 
+  // pulses of the other source meet an armed apply with its label and past it, then a pulse of the
+  // source in force applies
+  task automatic other_source_round(input bit ptp_mode, input logic [31:0] label,
+                                    input logic [8:0] phase);
+    apply_view_t view;
+    string mode;
+    string own;
+    string other;
+    mode  = ptp_mode ? "PTP" : "GPS";
+    own   = ptp_mode ? "generator pulse" : "GPS pulse";
+    other = ptp_mode ? "GPS pulse" : "generator pulse";
+    wr(RegTimeSource, {31'h0, ptp_mode});
+    write_shadow(1'b0, 3'd0, 1'b0, phase, 10'd1000);
+    arm(label);
+    apply_view(view);
+    send_pulse_from(!ptp_mode, label);
+    expect_ignored(view, label, $sformatf("%s with the armed label in %s mode", other, mode));
+    wr(RegIrqStatus, 32'hffff);
+    send_pulse_from(!ptp_mode, label + 32'd1);
+    expect_ignored(view, label + 32'd1, $sformatf("%s past the armed label in %s mode", other, mode
+                   ));
+    wr(RegIrqStatus, 32'hffff);
+    send_pulse_from(ptp_mode, label);
+    model_apply(1'b0, 3'd0, 1'b0, phase, 10'd1000, label);
+    expect_taken(view, $sformatf("%s with the armed label in %s mode", own, mode));
+  endtask
+
   // pulses of the other source at the apply logic and at LOCKED
   task automatic test_ptp_source();
     apply_view_t view;
@@ -3763,35 +3790,8 @@ module tb_btm_regs;
     wait_group_delay_init();
     model_cfg_reset();
 
-    // a GPS pulse in PTP mode
-    wr(RegTimeSource, 32'h1);
-    write_shadow(1'b0, 3'd0, 1'b0, 9'd31, 10'd1000);
-    arm(32'd40);
-    apply_view(view);
-    send_pulse_from(1'b0, 32'd40);
-    expect_ignored(view, 32'd40, "GPS pulse with the armed label in PTP mode");
-    wr(RegIrqStatus, 32'hffff);
-    send_pulse_from(1'b0, 32'd41);
-    expect_ignored(view, 32'd41, "GPS pulse past the armed label in PTP mode");
-    wr(RegIrqStatus, 32'hffff);
-    send_pulse_from(1'b1, 32'd40);
-    model_apply(1'b0, 3'd0, 1'b0, 9'd31, 10'd1000, 32'd40);
-    expect_taken(view, "generator pulse with the armed label in PTP mode");
-
-    // a generator pulse in GPS mode
-    wr(RegTimeSource, 32'h0);
-    write_shadow(1'b0, 3'd0, 1'b0, 9'd32, 10'd1000);
-    arm(32'd50);
-    apply_view(view);
-    send_pulse_from(1'b1, 32'd50);
-    expect_ignored(view, 32'd50, "generator pulse with the armed label in GPS mode");
-    wr(RegIrqStatus, 32'hffff);
-    send_pulse_from(1'b1, 32'd51);
-    expect_ignored(view, 32'd51, "generator pulse past the armed label in GPS mode");
-    wr(RegIrqStatus, 32'hffff);
-    send_pulse_from(1'b0, 32'd50);
-    model_apply(1'b0, 3'd0, 1'b0, 9'd32, 10'd1000, 32'd50);
-    expect_taken(view, "GPS pulse with the armed label in GPS mode");
+    other_source_round(1'b1, 32'd40, 9'd31);
+    other_source_round(1'b0, 32'd50, 9'd32);
 
     // LOCKED is taken only from a generator pulse
     wr(RegTimeSource, 32'h1);
