@@ -23,24 +23,25 @@ Running
 
 .. code-block:: text
 
-   PASS regs (175s, epoch:PASS hold:PASS coef:PASS delay_engine:PASS delay_host:PASS reach:PASS)
-   PASS halfband (152s, jobs_s1:PASS jobs_s2:PASS jobs_free_s2:PASS stream_s1:PASS reach_s1:PASS)
-   PASS modif (135s, timed:PASS)
-   PASS framer (44s, record:PASS flow:PASS reach:PASS)
-   PASS local_cfg (37s, switch:PASS reach:PASS)
-   PASS sinc (82s, sched:PASS bound:PASS reach:PASS)
-   PASS droop (170s, sched:PASS bound:PASS reach:PASS)
-   PASS final_fir (155s, sched:PASS bound:PASS)
-   PASS resampler (107s, order_s2:PASS window_s1:PASS reach_s1:PASS)
-   PASS token (106s, ticks:PASS reach:PASS)
-   10 passed, 0 failed
+   PASS regs (513s, epoch:PASS hold:PASS coef:PASS delay_engine:PASS delay_host:PASS stale:PASS reach:PASS)
+   PASS halfband (349s, jobs_s1:PASS jobs_s2:PASS jobs_free_s2:PASS stream_s1:PASS reach_s1:PASS)
+   PASS modif (343s, timed:PASS)
+   PASS framer (76s, record:PASS flow:PASS reach:PASS)
+   PASS local_cfg (46s, switch:PASS reach:PASS)
+   PASS sinc (155s, sched:PASS bound:PASS reach:PASS)
+   PASS droop (356s, sched:PASS bound:PASS reach:PASS)
+   PASS final_fir (401s, sched:PASS bound:PASS)
+   PASS pair_trim (283s, trim:PASS reach:PASS)
+   PASS resampler (238s, order_s2:PASS window_s1:PASS reach_s1:PASS)
+   PASS token (343s, ticks:PASS reach:PASS)
+   PASS ptp_fifo (647s, order:PASS order16:PASS reach:PASS)
+   PASS ptp_pending (7s, apply:PASS reach:PASS)
+   13 passed, 0 failed
 
-These times are from one run of ``.ci/run`` on an 8-core host, with the ten proofs in parallel beside the
-coverage builds. The limit is generous because ``make ci`` runs the proofs beside the coverage builds, and a
-proof that reaches it counts as failed. The pair trim proof joined the list after that run.
-A later run of ``make formal`` with all eleven proofs passed them in 1,380 s of wall time on a host whose
-load average stayed between 30 and 60 on 8 cores, where the registers took 1,364 s, close to the limit,
-and the pair trim 1,064 s (108 s of CPU time).
+These times are from the two-core run of ``.ci/run`` on the present design (``verification.rst``, CI
+time), where the thirteen proofs ran in parallel beside the coverage builds on two cores, so each
+took several times its time on an idle host. The limit is generous because ``make ci`` runs the proofs
+beside the coverage builds, and a proof that reaches it counts as failed.
 
 A proof passes when every task passes. A task that fails or cannot be built makes the proof FAIL, and a
 task that runs out of time or ends without a result makes it UNDECIDED. Both count as failed, and the
