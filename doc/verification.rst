@@ -2392,9 +2392,19 @@ final design took 95 and 99 minutes on a shared host (``top_pair_target_r4``, 5,
 CI time
 -------
 
-On the present design ``.ci/run`` ran on a clean clone with an empty HOME and a cold compiler cache
-under ``taskset -c 0,1``, while unit layouts used the host's other six cores for most of the run. It
-passed in 6,463 s (108 minutes): lint, the checks and the 13 proofs passed, the suite was built at
+On the present design, with the register unit's rule on stale pulses, ``.ci/run`` ran on a clean clone
+with an empty HOME and a cold compiler cache under ``taskset -c 0,1`` on an 8-core host with nothing
+else running. Lint, the coefficient and header checks, elaboration and the 13 proofs passed (the proofs'
+output is in ``formal.rst``), and the suite was built at 3,984 s (290 of 1,209 compilations hit the
+cache). After 145 minutes the suite had reported 7 runs, all passed, and the mutants no row, so the
+run was stopped unfinished. Its coverage and mutant figures are therefore not measured on the present
+design, and its two-core time on that host is over CI's limit of 120 minutes. The new tests passed
+alone (``top_ptp_stale``, ``top_ptp_source_pulse``, ``regs_ptp_stale``, ``regs_ptp_source``,
+``timebase_ptp_source``), with every register, time base and fast-tier PTP test, and mutant rows 77 to
+79 were each killed alone.
+
+On the design before that rule the same run, with unit layouts on the host's other six cores for most
+of it on another host, passed in 6,463 s (108 minutes): lint, the checks and the 13 proofs passed, the suite was built at
 2,366 s (290 of 1,208 compilations hit the cache), the mutants were done at 4,259 s (71 of 73 rows
 killed, rows 20 and 61 waived), and the suite was done at 6,461 s with 215 tests passed, 98.9 % of
 lines (5,428 of 5,490), 91.0 % of branches (34,800 of 38,224) and 133 of 133 cover points. Its time
