@@ -136,9 +136,9 @@ listed failing tests, which do not fail the run). It ends with a line giving how
 stages (checks, coverage, mutants) passed and failed. `make test` runs the same tests without
 coverage. Single tests run as `make test-NAME` in the fast tier and `make long-NAME` in the long tier,
 and `make test-long` runs the whole long tier. From a clean clone with an empty compiler cache on two
-cores (`taskset -c 0,1`) `.ci/run` passed in 108 minutes on the design before the register unit's rule
-on stale pulses, with layouts on the host's other cores, and the present design's run on another host
-had not finished after 145 minutes (`doc/verification.rst`, CI time).
+cores (`taskset -c 0,1`) `.ci/run` passed on the present design in 176 minutes on a slower host, over
+CI's limit of 120 minutes, and in 108 minutes on the design before the register unit's rule on stale
+pulses on another host (`doc/verification.rst`, CI time).
 Tools: Verilator 5.052, gcc, slang, Yosys with read_slang, SymbiYosys with Yices, Verible, lcov, ccache
 (optional) and Python 3 with NumPy and SciPy (`.ci/run` installs NumPy 2.4.6 and SciPy 1.17.1, with
 which the committed tables were generated). `make gate` also needs Icarus Verilog (run with version
@@ -188,9 +188,9 @@ Each figure names the make target that measured it.
 | Standard cells, macros and flops at full size, RTL of release 1.0 | | 540,661 cells, 70 of them macros, 85,800 flops | `make synth SYNTH_STAGES="floorplan place"` |
 | Worst slack at full size, RTL of release 1.0, after detailed placement, ideal clock, estimated parasitics | 0 ps or more | 84 ps setup at WC (worst path in the pair estimator's squarer); hold -59 ps at BC on 257 endpoints, output ports among them (missed, left to the repair after clock tree synthesis); 13 slew violations of up to 2.1 ps | `make synth SYNTH_STAGES="floorplan place"` |
 | Layout unit by unit: every net routed, no router DRC violation, setup and hold slack at WC and BC (unrounded, no failing endpoint), extracted parasitics | all routed, 0, 0 ps or more | On the present RTL and constraints every unit met every goal, five of them at reduced sizes and `btm_token_gen` and `btm_modif` on their second attempts: worst setup 7.4 ps at WC (`btm_modif`, on the modulator clocks' window), worst hold 5.1 ps at BC (`btm_test`); 0 DRC violations and every net routed (see Layout) | `make pnr UNIT=<unit>` |
-| Coverage of the RTL by `make test`, lines and branches (generated sine table left out), and the checkers' cover properties | 90 %, 90 %, every one | 98.9 %, 91.0 %, 133 of 133 (215 tests, the coverage stage of a two-core `.ci/run` on the design before the register unit's rule on stale pulses; not measured since) | `make coverage` (in `make ci`) |
-| Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | 71 of 73 killed, rows 20 and 61 waived as equivalent, on the RTL before the register unit's rule on stale pulses (the mutant stage of a two-core `.ci/run` from a clean clone); rows 77 to 79 of that rule each killed alone by `regs_ptp_stale` | `make mutants` (in `make ci`) |
-| Wall time of `.ci/run` from a clean clone with an empty compiler cache, two cores (`taskset -c 0,1`) | half an hour (the aim of the requirements) | present design on a host otherwise idle: not finished after 145 minutes (checks and proofs passed, suite built at 66 minutes, 7 of its runs reported), so over the 120-minute limit there (missed); 6,463 s (108 minutes) on the design before the rule on stale pulses on another host, with layouts beside; 4,307 s (72 minutes) before the IEEE 1588 time input | `make ci` |
+| Coverage of the RTL by `make test`, lines and branches (generated sine table left out), and the checkers' cover properties | 90 %, 90 %, every one | 98.9 %, 91.1 %, 139 of 139 (220 tests, the coverage stage of a two-core `.ci/run` on the present design) | `make coverage` (in `make ci`) |
+| Mutants killed (deliberate test bugs, applied to copies) | every row, at most two waived | 74 of 76 killed, rows 20 and 61 waived as equivalent, on the present RTL (the mutant stage of a two-core `.ci/run` from a clean clone) | `make mutants` (in `make ci`) |
+| Wall time of `.ci/run` from a clean clone with an empty compiler cache, two cores (`taskset -c 0,1`) | half an hour (the aim of the requirements) | 10,568 s (176 minutes) on the present design, suite built at 66 minutes and mutants done at 156, on a slower host than the runs below, idle but for the fast tier on its other cores in the last 31 minutes (missed, and over CI's limit of 120 minutes on that host); 6,463 s (108 minutes) on the design before the rule on stale pulses on another host, with layouts beside; 4,307 s (72 minutes) before the IEEE 1588 time input | `make ci` |
 | Test sine injected after the sinc, 250 Hz, 0.6 of full scale | A times the chain's gain, at the instant of its words | 1.0000001 of it, -0.23 ns | `make long-top_test_sine` |
 | Test DAC looped into a modulator input, 250 Hz, 0.5 of full scale | A times the final bank's gain | 1.0000095 of it, -0.01 ns, every bit as the model's | `make long-top_test_dac` |
 | Pair residual, B 300 ns late with 0.5 % gain mismatch, band-limited noise at -20 dBFS, r = 0 | 2 ns, 0.01 % | 0.038 ns and 0.00003 % worst over 32 readouts after convergence, 0.006 ns and -0.00001 % fitted on the records | `make long-top_pair_target_r0` |
@@ -271,14 +271,12 @@ host gives one layout (`doc/synthesis.rst`, Reduced sizes).
 
 Each line is a failing test, a missed or unmeasured target, or a feature not yet built, with its reason.
 
-- Release 1.1 is not stated, because its closure is not complete. On the present RTL lint, elaboration,
-  the proofs, every register and time base test, the fast-tier PTP tests, `top_smoke`, `top_reset`,
-  `make gate` and the six PTP runs of the long tier passed. The rest of the fast tier passed on the RTL
-  just before the register unit's rule on stale pulses, and eight more long-tier runs passed on the
-  RTL just before the register unit's rule on stale pulses, which acts only on applies in PTP mode and
-  at a source change (`doc/verification.rst`, Long tier on the final design). The multi-channel timing
-  runs and the servo's seeds ran on the RTL with the time input.
-  The rest of the long tier and the full-size `make synth` have not been run on the present RTL.
+- Release 1.1 is not stated, because its closure is not complete. On the present RTL `make ci`, `make
+  test`, `make gate` and the six PTP runs of the long tier passed, and eight more long-tier runs passed
+  on the RTL just before the register unit's rule on stale pulses, which acts only on applies in PTP
+  mode and at a source change (`doc/verification.rst`, Long tier on the final design). The multi-channel
+  timing runs and the servo's seeds ran on the RTL with the time input. The rest of the long tier and
+  the full-size `make synth` have not been run on the present RTL.
 - The capture stamps miss the +/-1.25 ns bound at the chip's port. Half a cycle at +500 ppm is
   1.2213 ns, and the path from `ptp_event_i` to its synchronizer's first flop adds its window, which
   the constraints set to -50 to +100 ps (setup and hold of the flop included): 1.3213 ns, 71 ps over.
@@ -371,11 +369,10 @@ Each line is a failing test, a missed or unmeasured target, or a feature not yet
   control lines. The draw gives the odd row of a unit's share to a control line, and most later draws
   took one or three rows from a unit (`doc/mutants.rst`).
 - `.ci/run` misses the requirements' aim of half an hour on two cores, and on the last host it was
-  measured on it misses CI's limit of 120 minutes. From a clean clone with a cold compiler cache under
-  `taskset -c 0,1`, on a host with nothing else running, the present design's run had passed its checks
-  and proofs and built the suite at 3,984 s (66 minutes), and had reported 7 of the suite's runs and no
-  mutant row when it was stopped after 145 minutes. The design before the register unit's rule on stale
-  pulses passed in 6,463 s (108 minutes) on another host, with layouts beside it, so most of the
+  measured on it also misses CI's limit of 120 minutes. From a clean clone with a cold compiler cache
+  under `taskset -c 0,1` the present design's run passed in 10,568 s (176 minutes), with the suite
+  built at 3,984 s. The design before the register unit's rule on stale pulses passed in 6,463 s (108
+  minutes) on another host with its suite built at 2,366 s from nearly the same builds, so most of the
   difference is the host. The time is in the builds of the suite and of the mutant rows and in the
   coverage runs (`doc/verification.rst`, CI time).
 - The long tier passed whole on the RTL of release 1.0, in several passes on a host shared with layouts
