@@ -2393,15 +2393,16 @@ CI time
 -------
 
 On the present design, with the register unit's rule on stale pulses, ``.ci/run`` ran on a clean clone
-of the code (later commits change documents only) with an empty HOME and a cold compiler cache under ``taskset -c 0,1`` on an 8-core host with nothing
-else running for its first 145 minutes, and ``make test`` (220 tests passed) on the other six cores for
-its last 31. It passed in 10,568 s (176 minutes): lint, the checks and the 13 proofs passed (the proofs'
-output is in ``formal.rst``), the suite was built at 3,984 s (290 of 1,209 compilations hit the cache),
-the mutants were done at 9,349 s (74 of 76 rows killed, rows 20 and 61 waived, 1,433 of 1,678 of the
-copies' compilations hit the cache), and the suite was done at 10,568 s with 220 tests passed, 98.9 %
-of lines (5,435 of 5,497), 91.1 % of branches (34,823 of 38,242) and 139 of 139 cover points. The
-host was slower than that of the runs below. The suite's builds, nearly the same as in the next run,
-took 1.7 times as long, and the run is over CI's limit of 120 minutes there.
+of the code (later commits change documents only) with an empty HOME and a cold compiler cache under
+``taskset -c 0,1`` on an 8-core host with nothing else running for its first 145 minutes, and ``make
+test`` (220 tests passed) on the other six cores for its last 31. It passed in 10,568 s (176 minutes):
+lint, the checks and the 13 proofs passed (the proofs' output is in ``formal.rst``), the suite was built
+at 3,984 s (290 of 1,209 compilations hit the cache), the mutants were done at 9,349 s (74 of 76 rows
+killed, rows 20 and 61 waived, 1,433 of 1,678 of the copies' compilations hit the cache), and the suite
+was done at 10,568 s with 220 tests passed, 98.9 % of lines (5,435 of 5,497), 91.1 % of branches (34,823
+of 38,242) and 139 of 139 cover points. The host was slower than that of the runs below. The suite's
+builds, nearly the same as in the next run, took 1.7 times as long, and the run is over CI's limit of
+120 minutes there.
 
 On the design before that rule the same run, with unit layouts on the host's other six cores for most
 of it on another host, passed in 6,463 s (108 minutes): lint, the checks and the 13 proofs passed, the suite was built at
